@@ -157,6 +157,7 @@
 `define YNK_HM_EPOCH        19:16
 `define YNK_HM_RESP         21:20
 `define YNK_HM_LAST         22
+`define YNK_HM_GRANTED      23
 `define YNK_HM_SIZE         26:24
 `define YNK_HM_BURST        28:27
 `define YNK_HM_LEN          39:32
