@@ -1,0 +1,276 @@
+Target network interface
+========================
+
+The target NI (``ynk_target_ni``) connects one memory or I/O controller to
+the M port of its router. It takes M_REQ packets from the network, turns each
+into one AXI4 INCR burst inside one 64-byte line, and returns the read data
+and write responses as M_RSP packets. It holds up to XNI_ENTRIES requests at
+once, each with its own AXI ID and a 64-byte slot for its data, and it shares
+them between the partitions by quota and reservation. It never refuses to take
+an M_REQ flit. A request that finds no entry gets a RETRY response, and the
+tile NI resends it after a GRANT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contents
+   * - ``ynk_target_ni``
+     - eject buffer, credits, request intake and admission, partition counts,
+       events
+   * - ``ynk_xni_table``
+     - entry states, same-line order, issue to the AR and AW channels, R and B
+       intake
+   * - ``ynk_xni_wdata``
+     - write data RAM (two halves of the line) and the W channel
+   * - ``ynk_xni_pack``
+     - response packets, read data RAM (one bank per byte lane)
+   * - ``ynk_xni_grant``
+     - waiting tiles, grant slots and their timers
+   * - ``ynk_rr_pick``
+     - round-robin pick as a binary tree, also used by the configuration
+       controller
+
+Parameters and ports
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Parameter
+     - Meaning
+   * - FLIT_WIDTH
+     - flit payload, at least 256 bits
+   * - DATA_WIDTH
+     - AXI data width, 256 bits (one beat is one half line)
+   * - ADDR_WIDTH
+     - address width, below 64
+   * - XNI_ENTRIES
+     - request entries, a power of two up to 64. The AXI ID width is
+       log2(XNI_ENTRIES).
+   * - VC_DEPTH
+     - flits per class in the eject buffer and credits toward the router
+   * - MESH_X, MESH_Y
+     - mesh size, MESH_X a power of two
+   * - CTRL_INDEX
+     - controller number, for reference only
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``rst_n``, ``ctrl_rst_n``
+     - in
+     - block reset and controller reset, both synchronous
+   * - ``coord_x``, ``coord_y``
+     - in
+     - position of the host router
+   * - ``init_done``
+     - in
+     - no response is injected before it is high
+   * - ``cfg_route``
+     - in
+     - exported bundle of the host router (MEM bits give the first hop)
+   * - ``cfg_quota``
+     - in
+     - 16 × {reservation[14:8], quota[6:0]}, partition p at ``[16p +: 16]``
+   * - ``cfg_grant_timeout``
+     - in
+     - cycles a grant waits for its resend
+   * - ``cfg_stop``
+     - in
+     - bit M_RSP stops response injection at a packet boundary
+   * - ``m_rtr_valid``, ``m_rtr_flit``, ``s_rtr_credit``
+     - out, out, in
+     - injection into the router, one credit pulse per freed router slot
+   * - ``s_rtr_valid``, ``s_rtr_flit``, ``m_rtr_credit``
+     - in, in, out
+     - ejection from the router, one credit pulse per freed NI slot
+   * - ``ni_reset``
+     - out
+     - the NI is in reset, so the router sinks flits for it
+   * - ``rtr_rx_empty``
+     - in
+     - the router holds no flit from this NI
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
+     - 
+     - AXI4 master, full channel set without user signals
+   * - ``idle``
+     - out
+     - per class, no packet partly received (M_REQ) or injected (M_RSP)
+   * - ``evt_valid``, ``evt_code``, ``evt_data``, ``evt_lost``
+     - out
+     - one event per cycle, and a second one in the same cycle is lost
+
+Normal operation
+----------------
+
+A request packet enters the M_REQ eject buffer (VC_DEPTH flits). Flits of
+other classes are not expected at an M port and are dropped with their credit
+returned. The intake registers each header and decides on it in the next
+cycle. An admitted request takes the lowest free entry. Its header fields are
+kept in flops, and its data flits are written into the half-line RAM rows of
+the entry together with the line-aligned strobes from the header. The entry
+becomes ready for issue when its tail has arrived and no earlier request to
+the same line is still open.
+
+A ready entry is picked round robin and goes to the AR channel, or to the AW
+channel with its burst queued for the W channel. The AXI ID is the entry
+number, the burst is INCR with the request's own size, length and address,
+and AxLOCK is 0. The W engine reads one beat per cycle from the write data
+RAM and sets WSTRB to the header strobes of the beat's own byte lanes. W beats
+follow the AW order and may run ahead of their AW handshake. RREADY and
+BREADY are high outside reset. Each R beat is written into the read data RAM
+at its own byte lanes, so narrow beats and beats of different IDs can be
+interleaved in any order. The entry keeps the worst RRESP of its burst. The
+last R beat or the B response completes the entry.
+
+Completed entries are picked round robin for a response packet. A write gets a
+header-only WACK, and a read gets RDATA with the data flits of the halves that
+its beats touch, lower half first. Both copy TAG, GEN and EPOCH from the
+request and carry RESP. A response is started only when a credit is available
+and every flit of it is in the NI, and each following flit waits for a credit
+of its own. The first hop (LA_PORT) comes from ``ynk_lbdr`` with the MEM bits
+of the host router. RETRY and GRANT messages wait in one queue of their own,
+and the NI alternates between that queue and the completed entries at packet
+boundaries.
+
+Same-line order
+---------------
+
+Every admitted request records the youngest open entry of its line (an entry
+that is received, waiting or issued) and waits until that entry has its B or
+last R. Entries of one line therefore reach the controller one at a time and
+in arrival order, even when the controller reorders responses across IDs. A
+truncated request keeps its place in this chain, so a later request to its
+line still waits for every earlier one.
+
+Quotas, reservations and grants
+-------------------------------
+
+Each partition p has a count of the entries and grants that it holds. A
+request of partition p is admitted when all of the following hold.
+
+* The count is below the quota of p.
+* The count is below the reservation of p, or the sum over all partitions of
+  max(count, reservation) is below XNI_ENTRIES.
+* The free entries outnumber the grants that are reserved.
+* No tile of p is waiting for a grant. This keeps a new request from
+  overtaking a refused one.
+
+A refused request gets a RETRY (header only, with its TAG, GEN and EPOCH), and
+its tile's waiting count is raised. Whenever a partition with waiting tiles
+could be admitted, the NI picks one round robin over partitions and then round
+robin over the waiting tiles of that partition, reserves one entry for that
+tile in one of 8 grant slots and sends it a GRANT (header only, TAG 0). The
+partition and tile picks are registered stages, and an offer is checked
+against the current counts and waiting list when it is taken. A GRANT enters
+the same queue as the RETRY messages, behind the RETRY of the refusal that it
+answers. If it could overtake that RETRY, the tile would find nothing held,
+ignore the GRANT, and wait for another that never comes. A
+resend with GRANTED = 1 from a tile that holds a grant uses it without a quota
+check. A grant that is not used within ``cfg_grant_timeout`` cycles is
+released and logged as ``YNK_EVT_GRANT_RECLAIM`` with the tile as destination.
+
+The NI admits at most one request or grant every other cycle, so the counts,
+sums and free-entry pick that the decision reads are registered and still
+current. A
+header-only read still needs three response flits, so this does not limit the
+throughput.
+
+Special cases
+-------------
+
+A request whose packet ends with an error tail (a truncated packet from a
+failed link or a reset tile NI) is never issued. It waits for its same-line
+predecessors like any other entry and is then answered with SLVERR (WACK for a
+write, RDATA with its data flits for a read), and ``YNK_EVT_TRUNCATED`` is
+logged with the source tile. SLVERR and DECERR from the controller are passed
+back in RESP.
+
+Resets
+------
+
+The NI is in reset while ``rst_n`` or ``ctrl_rst_n`` is low, and ``ni_reset``
+is then high. In reset it takes no flit, returns no credit, drives no AXI
+valid, and holds RREADY and BREADY low, so the router sinks flits for it. The
+controller must be reset with it, because every open entry is lost. After the
+reset the NI ignores credit returns until ``rtr_rx_empty`` is high, then loads
+VC_DEPTH credits. A request that reaches the NI in the first cycle after the
+reset is taken normally.
+
+During a reconfiguration the NI stops injecting responses at a packet
+boundary while ``cfg_stop`` bit M_RSP is set. Completed entries, retries and
+grants then wait in the NI and leave with the new routes after the commit.
+
+Verification
+------------
+
+The unit testbench models the router M port at flit level with credits, a tile
+side that builds request packets and checks every response, and an AXI slave
+memory that takes addresses and data with random back-pressure, executes
+bursts in random order after random latency, and interleaves R beats of
+different IDs. Expected read data comes from a reference memory that is
+updated in the order the requests are sent. The slave asserts that no two
+bursts to one line are open at once and that WSTRB stays inside each beat. The
+bound checker ``ynk_xni_chk`` asserts credit use, packet framing, AXI
+stability, bursts inside a line, and that the partition counts equal the held
+entries plus the live grants.
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wno-fatal -j 2 -f dv/unit/xni/tb_xni.f \
+     --top-module tb_xni -Mdir build/xni -o tb_xni && build/xni/tb_xni
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - Test
+     - Checks
+     - Result
+   * - sizes
+     - every size at aligned offsets, write then read then full-line read
+     - pass
+   * - same_line
+     - 600 random reads and writes of any size and offset on four lines
+     - pass
+   * - errors
+     - controller SLVERR and DECERR on reads and writes
+     - pass
+   * - truncated
+     - error tails answered with SLVERR, never issued, logged
+     - pass
+   * - quota
+     - two partitions at one controller, 18 refusals, grants to both
+     - pass
+   * - reservation
+     - shared pool full, the reserved entries of another partition still
+       admit
+     - pass
+   * - reclaim
+     - ignored grants reclaimed and logged, then served
+     - pass
+   * - stop
+     - no response packet starts while the M_RSP stop is set, and the held
+       responses leave after it is released
+     - pass
+   * - ctrl_reset
+     - controller reset under traffic, stray credits ignored, a request in
+       the first cycle after the reset
+     - pass
+
+The same testbench also runs a reduced configuration with 8 entries and 2-flit
+buffers, where the quota and reservation figures shrink to fit. All 9 tests
+pass there too.
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wno-fatal -j 2 -f dv/unit/xni/tb_xni.f \
+     --top-module tb_xni -GXNI_ENTRIES=8 -GVC_DEPTH=2 -Mdir build/xni_small -o tb_xni \
+     && build/xni_small/tb_xni

@@ -1,0 +1,114 @@
+// Target NI checker
+`include "ynk_defs.vh"
+
+module ynk_xni_chk #(
+    parameter int FLIT_WIDTH  = `YNK_FLIT_WIDTH,
+    parameter int ADDR_WIDTH  = `YNK_ADDR_WIDTH,
+    parameter int XNI_ENTRIES = `YNK_XNI_ENTRIES,
+    parameter int VC_DEPTH    = `YNK_VC_DEPTH
+) (
+    input logic clk,
+    input logic rst_int_n,
+    input logic init_done,
+
+    // Router port
+    input logic                             rx_mreq,
+    input logic                             ej_space,
+    input logic                             m_rtr_valid,
+    input logic [`YNK_RF_W(FLIT_WIDTH)-1:0] m_rtr_flit,
+    input logic                             flit_sent,
+    input logic                             credit_live_reg,
+    input logic [                      7:0] credit_count,
+
+    // AXI address and data channels
+    input logic                           awvalid,
+    input logic                           awready,
+    input logic [$clog2(XNI_ENTRIES)-1:0] awid,
+    input logic [         ADDR_WIDTH-1:0] awaddr,
+    input logic [                    7:0] awlen,
+    input logic [                    2:0] awsize,
+    input logic                           arvalid,
+    input logic                           arready,
+    input logic [$clog2(XNI_ENTRIES)-1:0] arid,
+    input logic [         ADDR_WIDTH-1:0] araddr,
+    input logic [                    7:0] arlen,
+    input logic [                    2:0] arsize,
+    input logic                           wvalid,
+    input logic                           wready,
+    input logic                           wlast,
+
+    // Accounting
+    input logic [XNI_ENTRIES-1:0] busy_mask,
+    input logic [            6:0] count_sum,
+    input logic [            6:0] grants_live,
+    input logic                   reclaim_valid,
+    input logic                   accept,
+    input logic                   refuse,
+    input logic                   cooldown_reg
+);
+
+  int busy_count;
+  always_comb begin
+    busy_count = 0;
+    for (int i = 0; i < XNI_ENTRIES; i++) busy_count += int'(busy_mask[i]);
+  end
+
+  // Eject buffer never overflows
+  a_eject_space :
+  assert property (@(posedge clk) disable iff (!rst_int_n) rx_mreq |-> ej_space);
+
+  // Injection only on a credit, never above the buffer depth
+  a_send_credit :
+  assert property (@(posedge clk) disable iff (!rst_int_n)
+      flit_sent |-> credit_live_reg && credit_count != 0 && init_done);
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_int_n) int'(credit_count) <= VC_DEPTH);
+
+  // Packets leave whole and in order
+  logic in_packet_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_int_n) in_packet_reg <= 1'b0;
+    else if (m_rtr_valid) in_packet_reg <= !m_rtr_flit[`YNK_RF_TAIL];
+  end
+  a_head_framing :
+  assert property (@(posedge clk) disable iff (!rst_int_n)
+      m_rtr_valid |-> (m_rtr_flit[`YNK_RF_HEAD] == !in_packet_reg));
+  a_rsp_class :
+  assert property (@(posedge clk) disable iff (!rst_int_n)
+      m_rtr_valid |-> m_rtr_flit[`YNK_RF_CLS] == `YNK_CLS_M_RSP);
+
+  // AXI valid held with stable payload until ready
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_int_n)
+      awvalid && !awready |=> awvalid && $stable(awid) && $stable(awaddr) && $stable(awlen));
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_int_n)
+      arvalid && !arready |=> arvalid && $stable(arid) && $stable(araddr) && $stable(arlen));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_int_n)
+      wvalid && !wready |=> wvalid && $stable(wlast));
+
+  // Bursts stay inside one line
+  function automatic int burst_end(logic [5:0] offset, logic [7:0] len, logic [2:0] size);
+    int bytes = 1 << size;
+    return (int'(offset) & ~(bytes - 1)) + (int'(len) + 1) * bytes;
+  endfunction
+  a_aw_line :
+  assert property (@(posedge clk) disable iff (!rst_int_n)
+      awvalid |-> burst_end(awaddr[5:0], awlen, awsize) <= 64);
+  a_ar_line :
+  assert property (@(posedge clk) disable iff (!rst_int_n)
+      arvalid |-> burst_end(araddr[5:0], arlen, arsize) <= 64);
+
+  // Partition counts cover every held entry and live grant
+  a_count_sum :
+  assert property (@(posedge clk) disable iff (!rst_int_n)
+      int'(count_sum) == busy_count + int'(grants_live) + int'(reclaim_valid));
+
+  // One decision per header, none in the cycle after an admission
+  a_decide_once :
+  assert property (@(posedge clk) disable iff (!rst_int_n) !(accept && refuse));
+  a_cooldown :
+  assert property (@(posedge clk) disable iff (!rst_int_n) cooldown_reg |-> !accept);
+
+endmodule

@@ -1,0 +1,646 @@
+// Configuration fabric unit testbench
+`include "ynk_defs.vh"
+
+module tb_cfg;
+
+  localparam int MESH_X = 8;
+  localparam int MESH_Y = 8;
+  localparam int ADDR_WIDTH = 40;
+  localparam int XNI_ENTRIES = 64;
+  localparam int T = MESH_X * MESH_Y;
+  localparam int K = MESH_Y;
+  localparam int VC = `YNK_NUM_VC;
+  localparam logic [T-1:0] FUSES = (64'd1 << 9) | (64'd1 << 45);
+
+  // Clock and reset
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Stimulus
+  logic [T-1:0] fuse = FUSES;
+  logic [T-1:0] tile_rst_n = '1;
+  logic psel = 0;
+  logic penable = 0;
+  logic pwrite = 0;
+  logic [19:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  wire pready, pslverr, irq, init_done;
+  wire [31:0] prdata;
+  logic [T*VC-1:0] rt_idle = '1;
+  logic [T*4-1:0] rt_link_failed = '0;
+  logic [T-1:0] rt_evt_valid = '0;
+  logic [T*4-1:0] rt_evt_code = '0;
+  logic [T*24-1:0] rt_evt_data = '0;
+  logic [T-1:0] rt_evt_lost = '0;
+  logic [T*VC-1:0] tni_idle = '1;
+  logic [T-1:0] tni_evt_valid = '0;
+  logic [T*4-1:0] tni_evt_code = '0;
+  logic [T*24-1:0] tni_evt_data = '0;
+  logic [T-1:0] tni_evt_lost = '0;
+  logic [K*VC-1:0] xni_idle = '1;
+  logic [K-1:0] xni_evt_valid = '0;
+  logic [K*4-1:0] xni_evt_code = '0;
+  logic [K*24-1:0] xni_evt_data = '0;
+  logic [K-1:0] xni_evt_lost = '0;
+
+  // Observed outputs
+  wire [T*`YNK_RX_W-1:0] rt_cfg_route;
+  wire [T*`YNK_LC_W-1:0] rt_cfg_link;
+  wire [T-1:0] rt_drain_exclude;
+  wire [VC-1:0] rt_drain_prio;
+  wire [T*4-1:0] tni_part;
+  wire [T*ADDR_WIDTH-1:0] tni_win_base, tni_win_limit;
+  wire [T*K-1:0] tni_ctrl_en;
+  wire [T*T-1:0] tni_member;
+  wire [T*32-1:0] tni_token, tni_timeouts;
+  wire [T*4-1:0] tni_epoch;
+  wire [VC-1:0] tni_stop, xni_stop;
+  wire [K*256-1:0] xni_quota;
+  wire [K*16-1:0] xni_grant_timeout;
+  wire [K-1:0] xni_drain_exclude;
+
+  ynk_cfg_fabric #(
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y),
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .XNI_ENTRIES(XNI_ENTRIES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fuse(fuse),
+      .tile_rst_n(tile_rst_n),
+      .s_apb_psel(psel),
+      .s_apb_penable(penable),
+      .s_apb_pwrite(pwrite),
+      .s_apb_paddr(paddr),
+      .s_apb_pwdata(pwdata),
+      .s_apb_pstrb(pstrb),
+      .s_apb_pprot(3'd0),
+      .s_apb_pready(pready),
+      .s_apb_prdata(prdata),
+      .s_apb_pslverr(pslverr),
+      .irq(irq),
+      .init_done(init_done),
+      .rt_cfg_route(rt_cfg_route),
+      .rt_cfg_link(rt_cfg_link),
+      .rt_drain_exclude(rt_drain_exclude),
+      .rt_drain_prio(rt_drain_prio),
+      .rt_idle(rt_idle),
+      .rt_link_failed(rt_link_failed),
+      .rt_evt_valid(rt_evt_valid),
+      .rt_evt_code(rt_evt_code),
+      .rt_evt_data(rt_evt_data),
+      .rt_evt_lost(rt_evt_lost),
+      .tni_part(tni_part),
+      .tni_win_base(tni_win_base),
+      .tni_win_limit(tni_win_limit),
+      .tni_ctrl_en(tni_ctrl_en),
+      .tni_member(tni_member),
+      .tni_token(tni_token),
+      .tni_timeouts(tni_timeouts),
+      .tni_epoch(tni_epoch),
+      .tni_stop(tni_stop),
+      .tni_idle(tni_idle),
+      .tni_evt_valid(tni_evt_valid),
+      .tni_evt_code(tni_evt_code),
+      .tni_evt_data(tni_evt_data),
+      .tni_evt_lost(tni_evt_lost),
+      .xni_quota(xni_quota),
+      .xni_grant_timeout(xni_grant_timeout),
+      .xni_drain_exclude(xni_drain_exclude),
+      .xni_stop(xni_stop),
+      .xni_idle(xni_idle),
+      .xni_evt_valid(xni_evt_valid),
+      .xni_evt_code(xni_evt_code),
+      .xni_evt_data(xni_evt_data),
+      .xni_evt_lost(xni_evt_lost)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+
+  function automatic void check(bit ok, string what);
+    if (!ok) begin
+      errors++;
+      if (errors <= 20) $display("  error: %s", what);
+    end
+  endfunction
+
+  task automatic finish_test(string name);
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors);
+    end
+    errors = 0;
+  endtask
+
+  // APB master, driven at the falling edge
+  task automatic apb(input bit wr, input logic [19:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = wr;
+    paddr = addr;
+    pwdata = wdata;
+    pstrb = strb;
+    @(negedge clk);
+    penable = 1'b1;
+    do @(negedge clk); while (!pready);
+    rdata = prdata;
+    err = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [19:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic err;
+    apb(1'b1, addr, wdata, 4'hf, rdata, err);
+    check(!err, $sformatf("write %05h gave PSLVERR", addr));
+  endtask
+
+  task automatic apb_read(input logic [19:0] addr, output logic [31:0] rdata);
+    logic err;
+    apb(1'b0, addr, 32'd0, 4'h0, rdata, err);
+    check(!err, $sformatf("read %05h gave PSLVERR", addr));
+  endtask
+
+  task automatic expect_read(input logic [19:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] got;
+    apb_read(addr, got);
+    check(got === want, $sformatf("%s at %05h: got %08h want %08h", what, addr, got, want));
+  endtask
+
+  task automatic expect_error(input bit wr, input logic [19:0] addr, input logic [3:0] strb,
+                              input string what);
+    logic [31:0] rdata;
+    logic err;
+    apb(wr, addr, 32'h5a5a_5a5a, strb, rdata, err);
+    check(err === 1'b1, $sformatf("%s at %05h: no PSLVERR", what, addr));
+  endtask
+
+  function automatic logic [19:0] node_addr(int node, int index);
+    return 20'(32'(`YNK_NODE_BASE) + node * 32'(`YNK_NODE_STRIDE) + 4 * index);
+  endfunction
+
+  // Reference defaults, written from the register table
+  function automatic logic [14:0] xy_route(int x, int y);
+    logic [3:0] conn;
+    conn = {x > 0, y > 0, x < MESH_X - 1, y < MESH_Y - 1};
+    return {3'd7, 8'b1100_1100, conn};
+  endfunction
+
+  function automatic logic [9:0] default_part(int x, int y, bit fused);
+    logic [3:0] tree;
+    tree = {y == 0 && x > 0, y > 0, y == 0 && x < MESH_X - 1, y < MESH_Y - 1};
+    return {fused, tree, !fused, 4'd0};
+  endfunction
+
+  function automatic logic [31:0] router_reset(int node, int index);
+    int x = node % MESH_X;
+    int y = node / MESH_X;
+    logic [63:0] members = ~64'(FUSES);
+    case (index)
+      0, 1: return 32'(xy_route(x, y));
+      2: return 32'(default_part(x, y, FUSES[node]));
+      3: return 0;
+      4, 5: return 0;
+      6: return 32'hffff_ffff;
+      7: return 32'h0000_00ff;
+      8: return 32'h0000_00ff;
+      9: return members[31:0];
+      10: return members[63:32];
+      11: return 0;
+      12: return 32'h2040_4008;
+      13: return 32'h0000_1040;
+      14: return {16'd256, 16'd1024};
+      15: return {17'd0, 4'd0, 5'b11111, FUSES[node], FUSES[node], 4'd0};
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] xni_reset(int index);
+    if (index < 16) return 32'(XNI_ENTRIES);
+    case (index)
+      16: return 256;
+      17: return 32'h0000_07c0;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Test: init timing and PREADY hold
+  task automatic test_init();
+    int release_cycle;
+    int done_cycle;
+    int ready_cycle;
+    logic [31:0] rdata;
+    logic err;
+    $display("test init: init_done at %0d cycles, PREADY held", `YNK_INIT_CYCLES);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    release_cycle = cycle;
+    fork
+      begin
+        while (!init_done) @(posedge clk);
+        done_cycle = cycle;
+      end
+      begin
+        apb(1'b0, `YNK_G_ID, 0, 0, rdata, err);
+        ready_cycle = cycle;
+      end
+    join
+    check(done_cycle - release_cycle == `YNK_INIT_CYCLES,
+          $sformatf("init_done after %0d cycles", done_cycle - release_cycle));
+    check(ready_cycle > done_cycle, $sformatf("PREADY at %0d before init_done at %0d",
+                                              ready_cycle, done_cycle));
+    check(rdata == `YNK_G_ID_VALUE && !err, "ID read during init");
+    finish_test("init");
+  endtask
+
+  // Test: first-cycle access after init
+  task automatic test_first_access();
+    int done_cycle;
+    logic [31:0] rdata;
+    logic err;
+    $display("test first_access: node write in the first cycle after init");
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Hold the access phase so it is sampled with init_done first high
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = node_addr(3, `YNK_R_TOKEN);
+    pwdata = 32'h8001_0203;
+    pstrb = 4'hf;
+    @(negedge clk);
+    penable = 1'b1;
+    while (!init_done) @(negedge clk);
+    done_cycle = cycle;
+    while (!pready) @(negedge clk);
+    check(!pslverr, "first write PSLVERR");
+    check(cycle - done_cycle <= 8, $sformatf("first write took %0d cycles", cycle - done_cycle));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_read(node_addr(3, `YNK_R_TOKEN), 32'h8001_0203, "first write read back");
+    apb(1'b0, node_addr(3, `YNK_R_TOKEN + 32), 0, 0, rdata, err);
+    check(rdata == 0 && !err, "active TOKEN still reset value");
+    finish_test("first_access");
+  endtask
+
+  // Test: every reset value through the trees and on the ports
+  task automatic test_reset_values();
+    logic [31:0] rdata;
+    $display("test reset_values: every node register and global register");
+    for (int node = 0; node < T; node++) begin
+      for (int index = 0; index < 18; index++) begin
+        expect_read(node_addr(node, index), router_reset(node, index), $sformatf(
+                    "node %0d reg %0d", node, index));
+        if (32'h4ff7 & (32'd1 << index)) begin
+          expect_read(node_addr(node, index + 32), router_reset(node, index), $sformatf(
+                      "node %0d active reg %0d", node, index));
+        end
+      end
+      begin
+        logic [9:0] part;
+        part = default_part(node % MESH_X, node / MESH_X, FUSES[node]);
+        check(rt_cfg_route[node*`YNK_RX_W+:`YNK_RX_W] ==
+              {part[8:5], !FUSES[node], 4'd0, xy_route(node % MESH_X, node / MESH_X),
+               xy_route(node % MESH_X, node / MESH_X)}, $sformatf("rt_cfg_route %0d", node));
+      end
+      check(rt_cfg_link[node*`YNK_LC_W+:`YNK_LC_W] == 48'h1040_2040_4008,
+            $sformatf("rt_cfg_link %0d", node));
+      check(tni_member[node*T+:T] == ~FUSES, $sformatf("tni_member %0d", node));
+      check(tni_win_limit[node*ADDR_WIDTH+:ADDR_WIDTH] == '1, "tni_win_limit");
+      check(tni_timeouts[node*32+:32] == {16'd256, 16'd1024}, "tni_timeouts");
+    end
+    for (int k = 0; k < K; k++) begin
+      for (int index = 0; index < 21; index++) begin
+        expect_read(node_addr(64 + k, index), xni_reset(index), $sformatf(
+                    "xni %0d reg %0d", k, index));
+        if (index < 16) begin
+          expect_read(node_addr(64 + k, index + 32), xni_reset(index), $sformatf(
+                      "xni %0d active reg %0d", k, index));
+        end
+      end
+      check(xni_grant_timeout[k*16+:16] == 256, "xni_grant_timeout");
+      check(xni_quota[k*256+:16] == 16'(XNI_ENTRIES), "xni_quota");
+    end
+    expect_read(`YNK_G_ID, `YNK_G_ID_VALUE, "ID");
+    expect_read(`YNK_G_STATUS, 32'h1, "STATUS");
+    expect_read(`YNK_G_DRAIN_TIMEOUT, 1024, "DRAIN_TIMEOUT");
+    expect_read(`YNK_G_IRQ_STATUS, 0, "IRQ_STATUS");
+    expect_read(`YNK_G_IRQ_MASK, 0, "IRQ_MASK");
+    expect_read(`YNK_G_LOG_COUNT, 0, "LOG_COUNT");
+    expect_read(`YNK_G_LOG_OVERFLOW, 0, "LOG_OVERFLOW");
+    expect_read(`YNK_G_LOG_DATA, 0, "LOG_DATA");
+    expect_read(`YNK_G_LOG_INFO, 0, "LOG_INFO");
+    expect_read(`YNK_G_RECONF_CYCLES, 0, "RECONF_CYCLES");
+    expect_read(`YNK_G_FUSE_LO, FUSES[31:0], "FUSE_LO");
+    expect_read(`YNK_G_FUSE_HI, FUSES[63:32], "FUSE_HI");
+    apb_read(`YNK_G_TIMESTAMP, rdata);
+    check(rdata > 64, "TIMESTAMP counts");
+    finish_test("reset_values");
+  endtask
+
+  // Test: illegal accesses
+  task automatic test_pslverr();
+    $display("test pslverr: strobes, unmapped, read-only and broadcast reads");
+    expect_error(1'b1, node_addr(7, `YNK_R_TOKEN), 4'h7, "partial strobe");
+    expect_read(node_addr(7, `YNK_R_TOKEN), 0, "partial strobe wrote nothing");
+    expect_error(1'b1, `YNK_G_DRAIN_TIMEOUT, 4'h0, "zero strobe global");
+    expect_read(`YNK_G_DRAIN_TIMEOUT, 1024, "zero strobe wrote nothing");
+    expect_error(1'b0, 20'h0003c, 4'h0, "unmapped global");
+    expect_error(1'b0, 20'h00100, 4'h0, "unmapped global page");
+    expect_error(1'b0, 20'h20000, 4'h0, "beyond node space");
+    expect_error(1'b0, node_addr(64 + K, 0), 4'h0, "absent target NI node");
+    expect_error(1'b0, node_addr(100, 0), 4'h0, "absent node");
+    expect_error(1'b0, node_addr(5, 18), 4'h0, "unmapped router register");
+    expect_error(1'b0, node_addr(64, 21), 4'h0, "unmapped target NI register");
+    expect_error(1'b0, node_addr(5, 32 + `YNK_R_NODE_CTRL), 4'h0, "active copy of immediate");
+    expect_error(1'b1, node_addr(5, 32 + `YNK_R_TOKEN), 4'hf, "write to active copy");
+    expect_error(1'b1, node_addr(5, `YNK_R_STATUS), 4'hf, "write to STATUS");
+    expect_error(1'b1, node_addr(64, `YNK_X_EVENT), 4'hf, "write to EVENT");
+    expect_error(1'b0, node_addr(127, `YNK_R_TOKEN), 4'h0, "read of broadcast node");
+    expect_error(1'b1, `YNK_G_ID, 4'hf, "write to ID");
+    expect_error(1'b0, `YNK_G_ID + 1, 4'h0, "unaligned");
+    finish_test("pslverr");
+  endtask
+
+  // Test: broadcast writes reach every router node
+  task automatic test_broadcast();
+    $display("test broadcast: LINK_CFG and TOKEN to node 127");
+    apb_write(node_addr(127, `YNK_R_LINK_CFG), 32'h1122_3344);
+    apb_write(node_addr(127, `YNK_R_TOKEN), 32'h8000_0100);
+    for (int node = 0; node < T; node++) begin
+      expect_read(node_addr(node, `YNK_R_LINK_CFG), 32'h1122_3344, "broadcast LINK_CFG");
+      expect_read(node_addr(node, `YNK_R_TOKEN), 32'h8000_0100, "broadcast TOKEN shadow");
+      check(rt_cfg_link[node*`YNK_LC_W+:32] == 32'h1122_3344, "rt_cfg_link after broadcast");
+      check(tni_token[node*32+:32] == 0, "TOKEN active before commit");
+    end
+    expect_read(node_addr(64, 0), XNI_ENTRIES, "target NI untouched by broadcast");
+    finish_test("broadcast");
+  endtask
+
+  // Test: epoch advance on tile resets
+  task automatic test_epoch();
+    $display("test epoch: tile_rst_n pulses advance the reset epoch");
+    for (int pulse = 0; pulse < 3; pulse++) begin
+      tile_rst_n[12] <= 1'b0;
+      repeat (3) @(posedge clk);
+      tile_rst_n[12] <= 1'b1;
+      @(posedge clk);
+    end
+    tile_rst_n[40] <= 1'b0;
+    repeat (2) @(posedge clk);
+    check(tni_epoch[12*4+:4] == 3, $sformatf("epoch 12 is %0d", tni_epoch[12*4+:4]));
+    check(tni_epoch[40*4+:4] == 1, "epoch 40 advances at assertion");
+    expect_read(node_addr(12, `YNK_R_STATUS), {17'd0, 4'd3, 5'b11111, 6'd0}, "STATUS epoch");
+    expect_read(node_addr(40, `YNK_R_STATUS), {17'd0, 4'd1, 5'b11111, 2'd1, 4'd0},
+                "STATUS NI in reset");
+    tile_rst_n[40] <= 1'b1;
+    finish_test("epoch");
+  endtask
+
+  // Drive one router event
+  task automatic raise_event(int node, logic [3:0] code, logic [23:0] data);
+    rt_evt_valid[node] <= 1'b1;
+    rt_evt_code[node*4+:4] <= code;
+    rt_evt_data[node*24+:24] <= data;
+    @(posedge clk);
+    rt_evt_valid[node] <= 1'b0;
+  endtask
+
+  // Test: events into the log, irq, mask and overflow
+  task automatic test_events();
+    logic [31:0] rdata;
+    int order[$];
+    $display("test events: log, irq, mask and overflow");
+    apb_write(`YNK_G_IRQ_MASK, 32'h0);
+
+    // One event from a router, a tile NI and a target NI
+    raise_event(10, `YNK_EVT_PART_DROP, 24'h00_0abc);
+    tni_evt_valid[20] <= 1'b1;
+    tni_evt_code[20*4+:4] <= `YNK_EVT_STALE_RSP;
+    tni_evt_data[20*24+:24] <= 24'h12_3456;
+    xni_evt_valid[2] <= 1'b1;
+    xni_evt_code[2*4+:4] <= `YNK_EVT_GRANT_RECLAIM;
+    xni_evt_data[2*24+:24] <= 24'h65_4321;
+    @(posedge clk);
+    tni_evt_valid[20] <= 1'b0;
+    xni_evt_valid[2] <= 1'b0;
+    repeat (40) @(posedge clk);
+    check(irq, "irq with log entries");
+    expect_read(`YNK_G_LOG_COUNT, 3, "LOG_COUNT");
+    expect_read(`YNK_G_IRQ_STATUS, 1, "IRQ_STATUS not empty");
+    for (int entry = 0; entry < 3; entry++) begin
+      logic [31:0] data_word, info_word;
+      apb_read(`YNK_G_LOG_DATA, data_word);
+      apb_read(`YNK_G_LOG_INFO, info_word);
+      check(info_word[31], "LOG_INFO valid");
+      case (info_word[30:24])
+        10: check(data_word == {4'd0, `YNK_EVT_PART_DROP, 24'h00_0abc}, "router event record");
+        20: check(data_word == {4'd0, `YNK_EVT_STALE_RSP, 24'h12_3456}, "tile NI event record");
+        66: check(data_word == {4'd0, `YNK_EVT_GRANT_RECLAIM, 24'h65_4321}, "xni event record");
+        default: check(0, $sformatf("log entry from node %0d", info_word[30:24]));
+      endcase
+      order.push_back(int'(info_word[30:24]));
+      apb_write(`YNK_G_LOG_POP, 1);
+    end
+    check(order.size() == 3 && order[0] != order[1] && order[1] != order[2] && order[0] != order[2],
+          "three distinct nodes logged");
+    expect_read(`YNK_G_LOG_COUNT, 0, "log empty after pops");
+    repeat (4) @(posedge clk);
+    check(!irq, "irq drops with empty log");
+
+    // Masked source keeps irq low
+    apb_write(`YNK_G_IRQ_MASK, 32'h1);
+    raise_event(33, `YNK_EVT_SINK, 24'h1);
+    repeat (40) @(posedge clk);
+    check(!irq, "masked irq");
+    expect_read(`YNK_G_IRQ_STATUS, 1, "masked status still set");
+    apb_write(`YNK_G_IRQ_MASK, 32'h0);
+    repeat (3) @(posedge clk);
+    check(irq, "unmasked irq");
+
+    // Lost events in a node while one is pending
+    tni_evt_valid[33] <= 1'b1;
+    rt_evt_valid[33] <= 1'b1;
+    @(posedge clk);
+    tni_evt_valid[33] <= 1'b0;
+    rt_evt_valid[33] <= 1'b0;
+    repeat (40) @(posedge clk);
+    apb_read(node_addr(33, `YNK_R_EVENT_LOST), rdata);
+    check(rdata == 1, $sformatf("EVENT_LOST %0d", rdata));
+    expect_read(node_addr(33, `YNK_R_EVENT_LOST), 0, "EVENT_LOST clears on read");
+
+    // Overflow past the log depth
+    for (int n = 0; n < 40; n++) begin
+      raise_event(n, `YNK_EVT_LINK_FAIL, 24'(n));
+    end
+    repeat (600) @(posedge clk);
+    apb_read(`YNK_G_LOG_COUNT, rdata);
+    check(rdata == `YNK_LOG_DEPTH, $sformatf("LOG_COUNT at overflow %0d", rdata));
+    apb_read(`YNK_G_LOG_OVERFLOW, rdata);
+    check(rdata == 42 - `YNK_LOG_DEPTH, $sformatf("LOG_OVERFLOW %0d", rdata));
+    expect_read(`YNK_G_IRQ_STATUS, 3, "overflow status");
+    apb_write(`YNK_G_IRQ_STATUS, 32'h2);
+    expect_read(`YNK_G_IRQ_STATUS, 1, "overflow cleared");
+    for (int n = 0; n < `YNK_LOG_DEPTH; n++) apb_write(`YNK_G_LOG_POP, 1);
+    expect_read(`YNK_G_LOG_COUNT, 0, "log drained");
+    finish_test("events");
+  endtask
+
+  // Watch the stop vector change order during a reconfiguration
+  logic [VC-1:0] stop_seen[$];
+  always @(posedge clk) begin
+    if (stop_seen.size() == 0 || stop_seen[$] != tni_stop) stop_seen.push_back(tni_stop);
+  end
+
+  task automatic wait_reconf(output logic [31:0] status);
+    do begin
+      apb_read(`YNK_G_STATUS, status);
+    end while (status[1]);
+  endtask
+
+  // Test: shadow write, reconfiguration and commit
+  task automatic test_commit();
+    logic [31:0] status, cycles;
+    $display("test commit: shadow write, reconfiguration, active copy");
+    apb_write(node_addr(9, `YNK_R_MEM_ROUTE), 32'h0000_7a5f);
+    apb_write(node_addr(9, `YNK_R_PART), 32'h0000_0035);
+    apb_write(node_addr(65, 3), 32'h0000_0510);
+    expect_read(node_addr(9, `YNK_R_MEM_ROUTE), 32'h7a5f, "shadow MEM_ROUTE");
+    expect_read(node_addr(9, 32 + `YNK_R_MEM_ROUTE), 32'(xy_route(1, 1)), "active MEM_ROUTE");
+    check(rt_cfg_route[9*`YNK_RX_W+:15] == xy_route(1, 1), "port before commit");
+
+    // Hold C_REQ busy for a while in one router
+    stop_seen.delete();
+    rt_idle[30*VC+`YNK_CLS_C_REQ] <= 1'b0;
+    apb_write(`YNK_G_RECONF_CMD, 1);
+    repeat (100) @(posedge clk);
+    check(tni_stop == 5'b00001 && rt_drain_prio == 5'b00001, "C_REQ stopped first");
+    apb_read(`YNK_G_STATUS, status);
+    check(status[1], "busy while draining");
+    rt_idle[30*VC+`YNK_CLS_C_REQ] <= 1'b1;
+    wait_reconf(status);
+    check(!status[2], "not aborted");
+    check(status[7:4] == 1, "configuration epoch advanced");
+    check(stop_seen.size() >= 5 && stop_seen[1] == 5'b00001 && stop_seen[2] == 5'b00011 &&
+          stop_seen[3] == 5'b01011 && stop_seen[4] == 5'b11111 && stop_seen[$] == 0,
+          "stop order C_REQ, C_SNP, M_REQ, responses, then resume");
+    expect_read(node_addr(9, 32 + `YNK_R_MEM_ROUTE), 32'h7a5f, "active MEM_ROUTE after commit");
+    check(rt_cfg_route[9*`YNK_RX_W+:15] == 15'h7a5f, "port after commit");
+    check(tni_part[9*4+:4] == 5, "tni_part after commit");
+    check(rt_cfg_route[9*`YNK_RX_W+`YNK_RX_MEMBER] == 1'b0, "fused tile stays out of MEMBER");
+    check(xni_quota[1*256+3*16+:16] == 16'h0510, "quota after commit");
+    check(tni_token[0+:32] == 32'h8000_0100, "broadcast TOKEN after commit");
+    apb_read(`YNK_G_RECONF_CYCLES, cycles);
+    check(cycles > 100 && cycles < 2000, $sformatf("RECONF_CYCLES %0d", cycles));
+    expect_read(`YNK_G_IRQ_STATUS, 4, "reconfiguration done status");
+    apb_write(`YNK_G_IRQ_STATUS, 4);
+    finish_test("commit");
+  endtask
+
+  // Test: drain timeout aborts and drain_exclude unblocks
+  task automatic test_abort();
+    logic [31:0] status, data_word, info_word;
+    $display("test abort: drain timeout, then drain_exclude");
+    apb_write(`YNK_G_DRAIN_TIMEOUT, 300);
+    apb_write(node_addr(17, `YNK_R_DOM_ROUTE), 32'h0000_1234);
+    xni_idle[5*VC+`YNK_CLS_M_REQ] <= 1'b0;
+    apb_write(`YNK_G_RECONF_CMD, 1);
+    wait_reconf(status);
+    check(status[2], "aborted");
+    check(status[7:4] == 1, "epoch unchanged by abort");
+    check(tni_stop == 0, "stops released after abort");
+    expect_read(node_addr(17, 32 + `YNK_R_DOM_ROUTE), 32'(xy_route(1, 2)), "old config kept");
+    repeat (10) @(posedge clk);
+    apb_read(`YNK_G_LOG_DATA, data_word);
+    apb_read(`YNK_G_LOG_INFO, info_word);
+    check(data_word[27:24] == `YNK_EVT_RECONF_ABORT, "abort logged");
+    check(data_word[23:18] == 2, "abort at the M_REQ step");
+    check(info_word[30:24] == 127, "abort logged by the controller");
+    apb_write(`YNK_G_LOG_POP, 1);
+
+    // Exclude the stuck node and try again
+    apb_write(node_addr(64 + 5, `YNK_X_NODE_CTRL), 1);
+    check(xni_drain_exclude[5], "drain_exclude port");
+    apb_write(`YNK_G_RECONF_CMD, 1);
+    wait_reconf(status);
+    check(!status[2], "completes with the node excluded");
+    check(status[7:4] == 2, "epoch after second reconfiguration");
+    expect_read(node_addr(17, 32 + `YNK_R_DOM_ROUTE), 32'h1234, "new config active");
+    xni_idle[5*VC+`YNK_CLS_M_REQ] <= 1'b1;
+    apb_write(node_addr(64 + 5, `YNK_X_NODE_CTRL), 0);
+    finish_test("abort");
+  endtask
+
+  // Test: isolated routers are excluded from the drain
+  task automatic test_isolate();
+    $display("test isolate: every link failed, and a neighbour reporting a dead router");
+    rt_link_failed[0*4+:4] <= 4'b0011;
+    repeat (3) @(posedge clk);
+    check(rt_drain_exclude[0], "corner router with both links failed is excluded");
+    expect_read(node_addr(0, `YNK_R_NODE_CTRL), 1, "NODE_CTRL set by isolation");
+    apb_write(node_addr(0, `YNK_R_NODE_CTRL), 0);
+    check(!rt_drain_exclude[0], "firmware clears the exclusion");
+    rt_link_failed[0*4+:4] <= 4'b0000;
+    rt_link_failed[27*4+:4] <= 4'b0111;
+    repeat (3) @(posedge clk);
+    check(!rt_drain_exclude[27], "router with a live link stays in the drain");
+    rt_link_failed[27*4+:4] <= 4'b0000;
+
+    // Neighbour of node 10 through E is node 11, of node 20 through N is node 28
+    raise_event(10, `YNK_EVT_NBR_DEAD, 24'(32'(`YNK_PORT_E) << 3));
+    raise_event(20, `YNK_EVT_NBR_DEAD, 24'(32'(`YNK_PORT_N) << 3));
+    repeat (60) @(posedge clk);
+    check(rt_drain_exclude[11] && rt_drain_exclude[28], "dead neighbours excluded");
+    check($countones(rt_drain_exclude) == 2, "no other node excluded");
+    expect_read(`YNK_G_LOG_COUNT, 2, "both reports logged");
+    apb_write(`YNK_G_LOG_POP, 1);
+    apb_write(`YNK_G_LOG_POP, 1);
+    apb_write(node_addr(11, `YNK_R_NODE_CTRL), 0);
+    apb_write(node_addr(28, `YNK_R_NODE_CTRL), 0);
+    finish_test("isolate");
+  endtask
+
+  initial begin
+    test_init();
+    test_reset_values();
+    test_first_access();
+    test_pslverr();
+    test_broadcast();
+    test_epoch();
+    test_events();
+    test_commit();
+    test_abort();
+    test_isolate();
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #4000000;
+    $display("FAIL watchdog");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1013 @@
+// Target NI unit testbench
+`include "ynk_defs.vh"
+
+module tb_xni #(
+    parameter int XNI_ENTRIES = 64,
+    parameter int VC_DEPTH = 5
+);
+
+  localparam int FLIT_WIDTH = 256;
+  localparam int DATA_WIDTH = 256;
+  localparam int ADDR_WIDTH = 40;
+  localparam int MAX_OUT = XNI_ENTRIES * 5 / 8;
+  localparam bit FULL_SIZE = XNI_ENTRIES >= 64;
+  localparam int MESH_X = 8;
+  localparam int MESH_Y = 8;
+  localparam int XID = $clog2(XNI_ENTRIES);
+  localparam int RF_W = `YNK_RF_W(FLIT_WIDTH);
+  localparam int PL = `YNK_RF_CTRL_W;
+  localparam int VC = `YNK_NUM_VC;
+  localparam int OWN_X = 0;
+  localparam int OWN_Y = 1;
+
+  typedef logic [RF_W-1:0] flit_t;
+  typedef logic [7:0] line_t[64];
+
+  // Clock and reset
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+  int unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic rst_n = 1'b0;
+  logic ctrl_rst_n = 1'b1;
+  logic init_done = 1'b0;
+  logic [16*16-1:0] cfg_quota;
+  logic [15:0] cfg_grant_timeout = 16'd256;
+  logic [VC-1:0] cfg_stop = '0;
+  logic [`YNK_RX_W-1:0] cfg_route;
+
+  // Router side
+  logic s_rtr_valid = 1'b0;
+  flit_t s_rtr_flit = '0;
+  logic [VC-1:0] s_rtr_credit = '0;
+  logic rtr_rx_empty = 1'b1;
+  wire m_rtr_valid;
+  wire [RF_W-1:0] m_rtr_flit;
+  wire [VC-1:0] m_rtr_credit;
+  wire ni_reset;
+
+  // AXI
+  wire awvalid, arvalid, wvalid, wlast, bready, rready;
+  logic awready = 0, arready = 0, wready = 0;
+  wire [XID-1:0] awid, arid;
+  wire [ADDR_WIDTH-1:0] awaddr, araddr;
+  wire [7:0] awlen, arlen;
+  wire [2:0] awsize, arsize, awprot, arprot;
+  wire [1:0] awburst, arburst;
+  wire awlock, arlock;
+  wire [3:0] awcache, arcache, awqos, arqos, awregion, arregion;
+  wire [DATA_WIDTH-1:0] wdata;
+  wire [DATA_WIDTH/8-1:0] wstrb;
+  logic bvalid = 0, rvalid = 0, rlast = 0;
+  logic [XID-1:0] bid = '0, rid = '0;
+  logic [1:0] bresp = '0, rresp = '0;
+  logic [DATA_WIDTH-1:0] rdata = '0;
+  wire [VC-1:0] idle;
+  wire evt_valid, evt_lost;
+  wire [3:0] evt_code;
+  wire [23:0] evt_data;
+
+  ynk_target_ni #(
+      .FLIT_WIDTH(FLIT_WIDTH),
+      .DATA_WIDTH(DATA_WIDTH),
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .XNI_ENTRIES(XNI_ENTRIES),
+      .VC_DEPTH(VC_DEPTH),
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y),
+      .CTRL_INDEX(0)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl_rst_n(ctrl_rst_n),
+      .coord_x(3'(OWN_X)),
+      .coord_y(3'(OWN_Y)),
+      .init_done(init_done),
+      .cfg_route(cfg_route),
+      .cfg_quota(cfg_quota),
+      .cfg_grant_timeout(cfg_grant_timeout),
+      .cfg_stop(cfg_stop),
+      .m_rtr_valid(m_rtr_valid),
+      .m_rtr_flit(m_rtr_flit),
+      .s_rtr_credit(s_rtr_credit),
+      .s_rtr_valid(s_rtr_valid),
+      .s_rtr_flit(s_rtr_flit),
+      .m_rtr_credit(m_rtr_credit),
+      .ni_reset(ni_reset),
+      .rtr_rx_empty(rtr_rx_empty),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_awid(awid),
+      .m_axi_awaddr(awaddr),
+      .m_axi_awlen(awlen),
+      .m_axi_awsize(awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_awlock(awlock),
+      .m_axi_awcache(awcache),
+      .m_axi_awprot(awprot),
+      .m_axi_awqos(awqos),
+      .m_axi_awregion(awregion),
+      .m_axi_wvalid(wvalid),
+      .m_axi_wready(wready),
+      .m_axi_wdata(wdata),
+      .m_axi_wstrb(wstrb),
+      .m_axi_wlast(wlast),
+      .m_axi_bvalid(bvalid),
+      .m_axi_bready(bready),
+      .m_axi_bid(bid),
+      .m_axi_bresp(bresp),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_arid(arid),
+      .m_axi_araddr(araddr),
+      .m_axi_arlen(arlen),
+      .m_axi_arsize(arsize),
+      .m_axi_arburst(arburst),
+      .m_axi_arlock(arlock),
+      .m_axi_arcache(arcache),
+      .m_axi_arprot(arprot),
+      .m_axi_arqos(arqos),
+      .m_axi_arregion(arregion),
+      .m_axi_rvalid(rvalid),
+      .m_axi_rready(rready),
+      .m_axi_rid(rid),
+      .m_axi_rdata(rdata),
+      .m_axi_rresp(rresp),
+      .m_axi_rlast(rlast),
+      .idle(idle),
+      .evt_valid(evt_valid),
+      .evt_code(evt_code),
+      .evt_data(evt_data),
+      .evt_lost(evt_lost)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+
+  function automatic void check(bit ok, string what);
+    if (!ok) begin
+      errors++;
+      if (errors <= 20) $display("  error at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  task automatic finish_test(string name);
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors);
+    end
+    errors = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference memory and burst geometry, from the memory packet rules
+  // ---------------------------------------------------------------------------
+  function automatic logic [7:0] init_byte(longint addr);
+    return 8'((addr * 37) ^ (addr >> 8) ^ 8'h5a);
+  endfunction
+
+  logic [7:0] ref_mem[longint];
+  logic [7:0] slv_mem[longint];
+
+  function automatic logic [7:0] ref_read(longint addr);
+    return ref_mem.exists(addr) ? ref_mem[addr] : init_byte(addr);
+  endfunction
+
+  function automatic logic [7:0] slv_read(longint addr);
+    return slv_mem.exists(addr) ? slv_mem[addr] : init_byte(addr);
+  endfunction
+
+  // Bytes of the line that the beats of an INCR burst covered
+  function automatic logic [63:0] burst_cover(int offset, int size, int len);
+    logic [63:0] covered = '0;
+    int addr = offset;
+    int bytes = 1 << size;
+    for (int beat = 0; beat <= len; beat++) begin
+      int aligned = addr & ~(bytes - 1);
+      for (int b = addr; b < aligned + bytes && b < 64; b++) covered[b] = 1'b1;
+      addr = aligned + bytes;
+    end
+    return covered;
+  endfunction
+
+  // Controller error regions
+  function automatic logic [1:0] region_resp(longint addr);
+    if (addr[20]) return `YNK_RESP_SLVERR;
+    if (addr[21]) return `YNK_RESP_DECERR;
+    return `YNK_RESP_OKAY;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tile-side requests
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int tile;
+    int part;
+    int tag;
+    int gen;
+    int epoch;
+    bit write;
+    longint addr;
+    int size;
+    int len;
+    logic [63:0] strb;
+    logic [63:0] covered;
+    logic [7:0] data[64];
+    logic [7:0] expect_data[64];
+    logic [1:0] expect_resp;
+    bit truncate;
+    int retries;
+    bit done;
+  } req_t;
+
+  req_t reqs[int];
+  int req_by_key[int];  // key = tile * 64 + tag
+  int next_req_id = 0;
+  int held[int][$];  // per tile, refused requests oldest first
+  int tile_gen[int];
+  int tile_part[int];
+  int tile_epoch[int];
+  bit ignore_grants = 0;
+  int outstanding = 0;
+  int retry_seen = 0;
+  int grant_seen = 0;
+  int grant_seen_part[int];
+  int reclaim_events = 0;
+  int reclaim_tiles[$];
+  int rsp_heads = 0;
+  int trunc_events = 0;
+
+  flit_t tx_queue[$];
+
+  function automatic int free_tag(int tile);
+    for (int tag = 0; tag < 64; tag++) begin
+      if (!req_by_key.exists(tile * 64 + tag)) return tag;
+    end
+    return -1;
+  endfunction
+
+  function automatic flit_t route_ctrl(int tile, int part, bit head, bit tail, bit err);
+    flit_t flit = '0;
+    flit[`YNK_RF_CLS] = `YNK_CLS_M_REQ;
+    flit[`YNK_RF_HEAD] = head;
+    flit[`YNK_RF_TAIL] = tail;
+    flit[`YNK_RF_ERR] = err;
+    flit[`YNK_RF_DST_X] = 3'(OWN_X);
+    flit[`YNK_RF_DST_Y] = 3'(OWN_Y);
+    flit[`YNK_RF_DST_M] = 1'b1;
+    flit[`YNK_RF_SRC_X] = 3'(tile % MESH_X);
+    flit[`YNK_RF_SRC_Y] = 3'(tile / MESH_X);
+    flit[`YNK_RF_PART] = 4'(part);
+    flit[`YNK_RF_LA_PORT] = `YNK_PORT_M;
+    return flit;
+  endfunction
+
+  // Build the packet of one request, data flits only for the halves touched
+  task automatic send_request(int id, bit granted);
+    req_t r = reqs[id];
+    flit_t head;
+    int first_half = (r.addr % 64) >= 32;
+    int last_half = 0;
+    for (int b = 0; b < 64; b++) if (r.covered[b]) last_half = b >= 32;
+    head = route_ctrl(r.tile, r.part, 1'b1, !r.write, 1'b0);
+    head[PL+:4] = r.write ? `YNK_OP_WR : `YNK_OP_RD;
+    head[PL+`YNK_HM_WRITE] = r.write;
+    head[PL+6+:6] = 6'(r.tag);
+    head[PL+12+:4] = 4'(r.gen);
+    head[PL+16+:4] = 4'(r.epoch);
+    head[PL+`YNK_HM_GRANTED] = granted;
+    head[PL+24+:3] = 3'(r.size);
+    head[PL+27+:2] = `YNK_BURST_INCR;
+    head[PL+32+:8] = 8'(r.len);
+    head[PL+40+:4] = 4'h3;
+    head[PL+44+:3] = 3'h2;
+    head[PL+64+:64] = 64'(r.addr);
+    head[PL+128+:64] = r.write ? r.strb : 64'd0;
+    tx_queue.push_back(head);
+    if (r.write) begin
+      for (int half = first_half; half <= last_half; half++) begin
+        flit_t flit = route_ctrl(r.tile, r.part, 1'b0, half == last_half, 1'b0);
+        for (int b = 0; b < 32; b++) flit[PL+8*b+:8] = r.data[half*32+b];
+        if (r.truncate && half == last_half) begin
+          // Cut the packet short as a router does
+          flit[`YNK_RF_ERR] = 1'b1;
+          flit[`YNK_RF_TAIL] = 1'b1;
+          tx_queue.push_back(flit);
+          break;
+        end
+        tx_queue.push_back(flit);
+      end
+    end
+  endtask
+
+  // Create a request, update the reference in send order
+  function automatic int new_request(int tile, bit write, longint addr, int size, int len);
+    req_t r;
+    int id = next_req_id++;
+    longint line = addr & ~64'd63;
+    r.tile = tile;
+    r.part = tile_part.exists(tile) ? tile_part[tile] : 0;
+    r.tag = free_tag(tile);
+    if (!tile_gen.exists(tile)) tile_gen[tile] = 0;
+    tile_gen[tile] = (tile_gen[tile] + 1) % 16;
+    r.gen = tile_gen[tile];
+    r.epoch = tile_epoch.exists(tile) ? tile_epoch[tile] : 0;
+    r.write = write;
+    r.addr = addr;
+    r.size = size;
+    r.len = len;
+    r.covered = burst_cover(int'(addr % 64), size, len);
+    r.strb = '0;
+    r.truncate = 0;
+    r.retries = 0;
+    r.done = 0;
+    r.expect_resp = region_resp(addr);
+    for (int b = 0; b < 64; b++) begin
+      r.data[b] = 8'($urandom);
+      if (write && r.covered[b] && ($urandom % 4 != 0)) r.strb[b] = 1'b1;
+      if (write && r.strb[b] && r.expect_resp == `YNK_RESP_OKAY) ref_mem[line+b] = r.data[b];
+      r.expect_data[b] = ref_read(line + b);
+    end
+    reqs[id] = r;
+    req_by_key[tile*64+r.tag] = id;
+    outstanding++;
+    return id;
+  endfunction
+
+  // Random request in_beat one line
+  function automatic int random_request(int tile, bit write, longint line);
+    int size = $urandom % 6;
+    int bytes = 1 << size;
+    int offset = ($urandom % 64) & ~(bytes - 1);
+    int max_beats = (64 - offset) / bytes;
+    int len = $urandom % max_beats;
+    if ($urandom % 4 == 0) offset = offset + ($urandom % bytes);
+    return new_request(tile, write, line + offset, size, len);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Response checking at the router M port
+  // ---------------------------------------------------------------------------
+  flit_t rx_packet[$];
+  int router_credit_used = 0;
+  int credit_pending[$];
+
+  function automatic int expect_port(int dst_x, int dst_y);
+    if (dst_x > OWN_X) return `YNK_PORT_E;
+    if (dst_x < OWN_X) return `YNK_PORT_W;
+    if (dst_y > OWN_Y) return `YNK_PORT_N;
+    if (dst_y < OWN_Y) return `YNK_PORT_S;
+    return `YNK_PORT_L;
+  endfunction
+
+  task automatic handle_response();
+    flit_t head = rx_packet[0];
+    logic [FLIT_WIDTH-1:0] payload = head[PL+:FLIT_WIDTH];
+    int op = payload[3:0];
+    int tag = payload[11:6];
+    int gen = payload[15:12];
+    int epoch = payload[19:16];
+    int tile = int'(head[`YNK_RF_DST_Y]) * MESH_X + int'(head[`YNK_RF_DST_X]);
+    check(head[`YNK_RF_CLS] == `YNK_CLS_M_RSP, "response class");
+    check(head[`YNK_RF_SRC_X] == OWN_X && head[`YNK_RF_SRC_Y] == OWN_Y, "response source");
+    check(!head[`YNK_RF_DST_M], "response to the L port");
+    check(head[`YNK_RF_LA_PORT] == 3'(expect_port(head[`YNK_RF_DST_X], head[`YNK_RF_DST_Y])),
+          "first hop of the response");
+    if (op == `YNK_OP_GRANT) begin
+      grant_seen++;
+      check(rx_packet.size() == 1, "GRANT is header only");
+      grant_seen_part[int'(head[`YNK_RF_PART])]++;
+      if (!ignore_grants && held.exists(tile) && held[tile].size() > 0) begin
+        int id = held[tile].pop_front();
+        send_request(id, 1'b1);
+      end
+      return;
+    end
+    if (!req_by_key.exists(tile * 64 + tag)) begin
+      check(0, $sformatf("response for unknown tag %0d of tile %0d", tag, tile));
+      return;
+    end
+    begin
+      int id = req_by_key[tile*64+tag];
+      req_t r = reqs[id];
+      check(gen == r.gen && epoch == r.epoch, "response GEN and EPOCH");
+      check(head[`YNK_RF_PART] == 4'(r.part), "response partition");
+      if (op == `YNK_OP_RETRY) begin
+        retry_seen++;
+        check(rx_packet.size() == 1, "RETRY is header only");
+        reqs[id].retries++;
+        held[tile].push_back(id);
+        return;
+      end
+      if (r.write) begin
+        check(op == `YNK_OP_WACK, $sformatf("write answered with op %0d", op));
+        check(rx_packet.size() == 1, "WACK is header only");
+        check(payload[21:20] == (r.truncate ? `YNK_RESP_SLVERR : r.expect_resp), $sformatf(
+              "WACK resp %0d for %h", payload[21:20], r.addr));
+      end else begin
+        int first_half = (r.addr % 64) >= 32;
+        int last_half = 0;
+        for (int b = 0; b < 64; b++) if (r.covered[b]) last_half = b >= 32;
+        check(op == `YNK_OP_RDATA, $sformatf("read answered with op %0d", op));
+        check(payload[21:20] == r.expect_resp, $sformatf("RDATA resp %0d for %h", payload[21:20],
+                                                         r.addr));
+        check(rx_packet.size() == 2 + last_half - first_half, $sformatf(
+              "RDATA flits %0d for %h size %0d len %0d", rx_packet.size(), r.addr, r.size, r.len));
+        if (r.expect_resp == `YNK_RESP_OKAY && rx_packet.size() == 2 + last_half - first_half) begin
+          for (int half = first_half; half <= last_half; half++) begin
+            flit_t flit = rx_packet[1+half-first_half];
+            for (int b = 0; b < 32; b++) begin
+              if (r.covered[half*32+b]) begin
+                check(flit[PL+8*b+:8] == r.expect_data[half*32+b], $sformatf(
+                      "read byte %0d of %h: got %02h want %02h", half * 32 + b, r.addr,
+                      flit[PL+8*b+:8], r.expect_data[half*32+b]));
+              end
+            end
+          end
+        end
+      end
+      reqs[id].done = 1;
+      req_by_key.delete(tile * 64 + tag);
+      outstanding--;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AXI slave with random latency and out-of-order completion
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int id;
+    bit write;
+    longint addr;
+    int size;
+    int len;
+    int beats_in;
+    logic [7:0] data[64];
+    logic [63:0] wmask;
+    bit executed;
+    int ready_at;
+    int beat;
+    logic [1:0] resp;
+  } job_t;
+
+  job_t jobs[int];  // by AXI ID
+  int aw_order[$];
+  int slv_busy_lines[longint];
+  int slave_latency = 20;
+  int slave_ready_pct = 70;
+  bit slave_hold = 0;
+  int axi_issued = 0;
+  longint issued_addr[$];
+  int rbeat_owner = -1;
+
+  function automatic void accept_addr(bit write, int id, longint addr, int size, int len,
+                                      int burst);
+    job_t j;
+    longint line = addr & ~64'd63;
+    longint last_byte;
+    check(!jobs.exists(id), $sformatf("AXI ID %0d reused while outstanding", id));
+    check(burst == `YNK_BURST_INCR, "burst type is INCR");
+    check(size <= 5, "size fits the bus");
+    last_byte = (addr & ~((64'd1 << size) - 1)) + ((len + 1) << size) - 1;
+    check(last_byte < line + 64, $sformatf("burst %h size %0d len %0d leaves the line", addr, size,
+                                           len));
+    check(!slv_busy_lines.exists(line), $sformatf("line %h issued while an earlier one is open",
+                                                  line));
+    slv_busy_lines[line] = 1;
+    j.id = id;
+    j.write = write;
+    j.addr = addr;
+    j.size = size;
+    j.len = len;
+    j.beats_in = 0;
+    j.wmask = '0;
+    j.executed = 0;
+    j.ready_at = cycle + 1 + ($urandom % (slave_latency + 1));
+    j.beat = 0;
+    j.resp = region_resp(addr);
+    jobs[id] = j;
+    axi_issued++;
+    issued_addr.push_back(addr);
+  endfunction
+
+  // Beat address of beat n
+  function automatic longint beat_addr(longint addr, int size, int n);
+    longint aligned = addr & ~((64'd1 << size) - 1);
+    return (n == 0) ? addr : aligned + (longint'(n) << size);
+  endfunction
+
+  // W beats may arrive ahead of their AW, so they wait here
+  typedef struct {
+    logic [DATA_WIDTH-1:0] data;
+    logic [DATA_WIDTH/8-1:0] strb;
+    bit last;
+  } wbeat_t;
+  wbeat_t w_beats[$];
+
+  function automatic void apply_wbeats();
+    int id;
+    longint addr, line, aligned, byte_addr;
+    bit in_beat;
+    wbeat_t beat;
+    while (aw_order.size() > 0 && w_beats.size() > 0) begin
+      beat = w_beats.pop_front();
+      id = aw_order[0];
+      addr = beat_addr(jobs[id].addr, jobs[id].size, jobs[id].beats_in);
+      aligned = addr & ~((64'd1 << jobs[id].size) - 1);
+      line = jobs[id].addr & ~64'd63;
+      for (int lane = 0; lane < 32; lane++) begin
+        byte_addr = (addr & ~64'd31) + lane;
+        in_beat = byte_addr >= addr && byte_addr < aligned + (64'd1 << jobs[id].size);
+        if (beat.strb[lane]) begin
+          check(in_beat, $sformatf("WSTRB lane %0d outside beat at %h", lane, addr));
+          jobs[id].data[byte_addr-line] = beat.data[8*lane+:8];
+          jobs[id].wmask[byte_addr-line] = 1'b1;
+        end
+      end
+      check(beat.last == (jobs[id].beats_in == jobs[id].len), "WLAST on the last beat");
+      jobs[id].beats_in++;
+      if (jobs[id].beats_in > jobs[id].len) void'(aw_order.pop_front());
+    end
+  endfunction
+
+  // Execute ready jobs in random order so same-line requests issued together would race
+  function automatic void execute_jobs();
+    foreach (jobs[id]) begin
+      if (!jobs[id].executed && cycle >= jobs[id].ready_at &&
+          (!jobs[id].write || jobs[id].beats_in > jobs[id].len) && ($urandom % 3 == 0)) begin
+        longint line = jobs[id].addr & ~64'd63;
+        jobs[id].executed = 1;
+        if (jobs[id].write && jobs[id].resp == `YNK_RESP_OKAY) begin
+          for (int b = 0; b < 64; b++) if (jobs[id].wmask[b]) slv_mem[line+b] = jobs[id].data[b];
+        end else if (!jobs[id].write) begin
+          for (int b = 0; b < 64; b++) jobs[id].data[b] = slv_read(line + b);
+        end
+        jobs[id].ready_at = cycle + ($urandom % (slave_latency + 1));
+      end
+    end
+  endfunction
+
+  // Pick a random executed job for the B or R channel
+  function automatic int pick_job(bit write);
+    int candidates[$];
+    foreach (jobs[id]) begin
+      if (jobs[id].executed && jobs[id].write == write && cycle >= jobs[id].ready_at) begin
+        candidates.push_back(id);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  function automatic void close_job(int id);
+    slv_busy_lines.delete(jobs[id].addr & ~64'd63);
+    jobs.delete(id);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle process, driven at the falling edge
+  // ---------------------------------------------------------------------------
+  int tx_credit = VC_DEPTH;
+  int b_job = -1;
+  int r_job = -1;
+  int tx_gap_pct = 10;
+  bit in_packet = 0;
+  int bogus_credits = 0;
+  bit ni_reset_prev = 0;
+  longint r_addr;
+  longint r_line;
+
+  always @(negedge clk) begin
+    // Ejected M_RSP flits and credits
+    if (m_rtr_valid) begin
+      if (m_rtr_flit[`YNK_RF_HEAD]) rsp_heads++;
+      check(router_credit_used < VC_DEPTH, "M_RSP flit without a credit");
+      router_credit_used++;
+      credit_pending.push_back(cycle + 1 + ($urandom % 6));
+      rx_packet.push_back(m_rtr_flit);
+      check(rx_packet[0][`YNK_RF_HEAD] && (rx_packet.size() == 1 || !m_rtr_flit[`YNK_RF_HEAD]),
+            "M_RSP packet framing");
+      if (m_rtr_flit[`YNK_RF_TAIL]) begin
+        handle_response();
+        rx_packet.delete();
+      end
+    end
+    s_rtr_credit = '0;
+    if (credit_pending.size() > 0 && credit_pending[0] <= cycle) begin
+      void'(credit_pending.pop_front());
+      router_credit_used--;
+      s_rtr_credit[`YNK_CLS_M_RSP] = 1'b1;
+    end
+    if (bogus_credits > 0) begin
+      bogus_credits--;
+      s_rtr_credit[`YNK_CLS_M_RSP] = 1'b1;
+    end
+    if (m_rtr_credit[`YNK_CLS_M_REQ]) tx_credit++;
+    check(tx_credit <= VC_DEPTH, "M_REQ credits above the buffer depth");
+    check((m_rtr_credit & ~(5'd1 << `YNK_CLS_M_REQ)) == 0, "credit for an unused class");
+    if (evt_valid && evt_code == `YNK_EVT_GRANT_RECLAIM) begin
+      reclaim_events++;
+      reclaim_tiles.push_back(int'(evt_data[`YNK_ED_DST]));
+      check(evt_data[`YNK_ED_SRC] == 0 && evt_data[`YNK_ED_DETAIL] == 0 &&
+            evt_data[5:0] == 0, "GRANT_RECLAIM names only the tile");
+    end
+    if (evt_valid && evt_code == `YNK_EVT_TRUNCATED) trunc_events++;
+
+    // Request flits toward the NI, on credits
+    s_rtr_valid = 1'b0;
+    if (!ni_reset && tx_queue.size() > 0 && tx_credit > 0 &&
+        (in_packet || ($urandom % 100 >= tx_gap_pct))) begin
+      s_rtr_valid = 1'b1;
+      s_rtr_flit = tx_queue.pop_front();
+      in_packet = !s_rtr_flit[`YNK_RF_TAIL];
+      tx_credit--;
+    end
+
+    // Slave address and data, taken when they fire at the next edge
+    execute_jobs();
+    awready = $urandom % 100 < slave_ready_pct;
+    arready = $urandom % 100 < slave_ready_pct;
+    wready = $urandom % 100 < slave_ready_pct;
+    if (awvalid && awready) begin
+      accept_addr(1'b1, awid, awaddr, awsize, awlen, awburst);
+      aw_order.push_back(awid);
+    end
+    if (arvalid && arready) accept_addr(1'b0, arid, araddr, arsize, arlen, arburst);
+    if (wvalid && wready) begin
+      wbeat_t beat;
+      beat.data = wdata;
+      beat.strb = wstrb;
+      beat.last = wlast;
+      w_beats.push_back(beat);
+    end
+    apply_wbeats();
+
+    // Write responses
+    if (b_job < 0 && !slave_hold) b_job = pick_job(1'b1);
+    bvalid = b_job >= 0;
+    if (bvalid) begin
+      bid = XID'(b_job);
+      bresp = jobs[b_job].resp;
+      if (bready) begin
+        close_job(b_job);
+        b_job = -1;
+      end
+    end
+
+    // Read data, switching bursts between beats at random
+    if (r_job >= 0 && $urandom % 4 == 0) r_job = -1;
+    if (r_job < 0 && !slave_hold) r_job = pick_job(1'b0);
+    rvalid = r_job >= 0;
+    if (rvalid) begin
+      r_addr = beat_addr(jobs[r_job].addr, jobs[r_job].size, jobs[r_job].beat);
+      r_line = jobs[r_job].addr & ~64'd63;
+      rid = XID'(r_job);
+      rresp = jobs[r_job].resp;
+      rlast = jobs[r_job].beat == jobs[r_job].len;
+      for (int lane = 0; lane < 32; lane++) begin
+        rdata[8*lane+:8] = jobs[r_job].data[(r_addr&~64'd31)+lane-r_line];
+      end
+      if (rready) begin
+        if (rlast) begin
+          close_job(r_job);
+          r_job = -1;
+        end else begin
+          jobs[r_job].beat++;
+        end
+      end
+    end
+
+    // Nothing moves while the NI is in reset
+    if (ni_reset && ni_reset_prev) begin
+      check(!awvalid && !arvalid && !wvalid && !m_rtr_valid && !rready && !bready &&
+            m_rtr_credit == 0, "activity while in reset");
+    end
+    ni_reset_prev = ni_reset;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test helpers
+  // ---------------------------------------------------------------------------
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_drain(int limit, string what);
+    int start = cycle;
+    while (outstanding > 0 && cycle - start < limit) @(negedge clk);
+    check(outstanding == 0, $sformatf("%s: %0d requests unanswered", what, outstanding));
+    wait_cycles(20);
+  endtask
+
+  function automatic void set_quota(int part, int quota, int reservation);
+    cfg_quota[part*16+:16] = {1'b0, 7'(reservation), 1'b0, 7'(quota)};
+  endfunction
+
+  function automatic logic [14:0] xy_route(int x, int y);
+    logic [3:0] conn = {x > 0, y > 0, x < MESH_X - 1, y < MESH_Y - 1};
+    return {3'd7, 8'b1100_1100, conn};
+  endfunction
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    wait_cycles(5);
+    rst_n = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic test_sizes();
+    $display("test sizes: every size and offset inside a line, reads after writes");
+    for (int size = 0; size <= 5; size++) begin
+      for (int offset = 0; offset < 64; offset += (1 << size) + (size == 0 ? 6 : 0)) begin
+        int beats = (64 - offset) >> size;
+        int len = (size + offset) % beats;
+        longint line = 64'h1000_0000 + longint'(size * 64 + offset) * 64;
+        void'(new_request(1 + size, 1'b1, line + offset, size, len));
+        send_request(next_req_id - 1, 1'b0);
+        void'(new_request(1 + size, 1'b0, line + offset, size, len));
+        send_request(next_req_id - 1, 1'b0);
+        void'(new_request(9, 1'b0, line, 5, 1));
+        send_request(next_req_id - 1, 1'b0);
+        while (outstanding >= MAX_OUT) @(negedge clk);
+      end
+    end
+    wait_drain(20000, "sizes");
+    check(retry_seen == 0, "no RETRY at full quota");
+    finish_test("sizes");
+  endtask
+
+  task automatic test_same_line();
+    int lines = 4;
+    $display("test same_line: mixed traffic on four lines, controller out of order");
+    slave_latency = 40;
+    for (int n = 0; n < 600; n++) begin
+      int tile = 10 + ($urandom % 6);
+      longint line = 64'h2000_0000 + longint'($urandom % lines) * 64;
+      if (free_tag(tile) < 0) begin
+        wait_cycles(10);
+        continue;
+      end
+      void'(random_request(tile, $urandom % 2, line));
+      send_request(next_req_id - 1, 1'b0);
+      while (outstanding >= MAX_OUT) @(negedge clk);
+    end
+    wait_drain(50000, "same_line");
+    slave_latency = 20;
+    finish_test("same_line");
+  endtask
+
+  task automatic test_errors();
+    int id;
+    $display("test errors: controller SLVERR and DECERR passed back");
+    for (int n = 0; n < 20; n++) begin
+      longint base = (n % 2) ? 64'h10_0000 : 64'h20_0000;
+      void'(random_request(20, n % 4 < 2, base + 64'h4000 + n * 64));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_drain(20000, "errors");
+    finish_test("errors");
+  endtask
+
+  task automatic test_truncated();
+    int issued_before;
+    int start_trunc = trunc_events;
+    $display("test truncated: error tail gets SLVERR and is never issued");
+    issued_before = axi_issued;
+    issued_addr.delete();
+    for (int n = 0; n < 4; n++) begin
+      int id = new_request(21, 1'b1, 64'h3000_0000 + n * 64, 5, 1);
+      reqs[id].truncate = 1;
+      // The reference must not see a write that never lands
+      for (int b = 0; b < 64; b++) ref_mem.delete(64'h3000_0000 + n * 64 + b);
+      send_request(id, 1'b0);
+    end
+    void'(new_request(21, 1'b0, 64'h3000_0000, 5, 1));
+    send_request(next_req_id - 1, 1'b0);
+    wait_drain(5000, "truncated");
+    check(axi_issued - issued_before == 1, $sformatf("%0d bursts issued, only the read expected",
+                                              axi_issued - issued_before));
+    check(trunc_events - start_trunc == 4, "truncation logged");
+    finish_test("truncated");
+  endtask
+
+  task automatic test_quota();
+    int quota1 = FULL_SIZE ? 6 : 2;
+    int quota2 = FULL_SIZE ? 16 : 4;
+    $display("test quota: two partitions at one controller, RETRY then GRANT");
+    // Partition 1 gets 6 entries with 2 reserved, partition 2 gets 16 with 8 reserved
+    cfg_quota = {16{16'h0040}};
+    set_quota(1, quota1, quota1 / 3);
+    set_quota(2, quota2, quota2 / 2);
+    for (int t = 0; t < 64; t++) tile_part[t] = 0;
+    for (int t = 30; t < 34; t++) tile_part[t] = 1;
+    for (int t = 40; t < 44; t++) tile_part[t] = 2;
+    retry_seen = 0;
+    grant_seen = 0;
+    grant_seen_part.delete();
+    slave_hold = 1;
+    for (int n = 0; n < 40; n++) begin
+      int tile = (n % 2) ? 30 + (n / 2) % 4 : 40 + (n / 2) % 4;
+      void'(random_request(tile, n % 3 == 0, 64'h4000_0000 + n * 64));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(400);
+    check(jobs.size() == quota1 + quota2, $sformatf("%0d bursts held at the controller, want %0d",
+                                                    jobs.size(), quota1 + quota2));
+    check(retry_seen == 40 - quota1 - quota2, $sformatf("%0d RETRY, want %0d", retry_seen,
+                                                        40 - quota1 - quota2));
+    slave_hold = 0;
+    wait_drain(40000, "quota");
+    check(grant_seen >= 40 - quota1 - quota2, $sformatf("%0d GRANT for %0d refused", grant_seen,
+                                                        40 - quota1 - quota2));
+    check(grant_seen_part.exists(1) && grant_seen_part.exists(2), "grants to both partitions");
+    finish_test("quota");
+  endtask
+
+  task automatic test_reservation();
+    int reserved3 = FULL_SIZE ? 4 : 2;
+    $display("test reservation: shared pool exhausted, reservation still admits");
+    // Partition 1 may fill the shared pool, partition 3 keeps its reserved entries
+    cfg_quota = {16{16'h0040}};
+    set_quota(1, 64, 0);
+    set_quota(3, 2 * reserved3, reserved3);
+    set_quota(0, 64, 0);
+    for (int t = 50; t < 52; t++) tile_part[t] = 3;
+    retry_seen = 0;
+    slave_hold = 1;
+    for (int n = 0; n < XNI_ENTRIES; n++) begin
+      void'(random_request(30 + n % 4, 1'b0, 64'h5000_0000 + n * 64));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(600);
+    check(jobs.size() == XNI_ENTRIES - reserved3, $sformatf(
+          "%0d bursts from partition 1, want %0d", jobs.size(), XNI_ENTRIES - reserved3));
+    for (int n = 0; n < reserved3 + 2; n++) begin
+      void'(random_request(50 + n % 2, 1'b0, 64'h5100_0000 + n * 64));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(200);
+    check(jobs.size() == XNI_ENTRIES, $sformatf("%0d bursts with the reservation, want %0d",
+                                                jobs.size(), XNI_ENTRIES));
+    slave_hold = 0;
+    wait_drain(40000, "reservation");
+    finish_test("reservation");
+  endtask
+
+  task automatic test_reclaim();
+    int start_reclaim = reclaim_events;
+    $display("test reclaim: an unused grant is reclaimed and logged");
+    cfg_quota = {16{16'h0040}};
+    set_quota(1, 1, 0);
+    cfg_grant_timeout = 16'd30;
+    ignore_grants = 1;
+    retry_seen = 0;
+    grant_seen = 0;
+    slave_hold = 1;
+    for (int n = 0; n < 3; n++) begin
+      void'(random_request(30 + n, 1'b1, 64'h6000_0000 + n * 64));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(200);
+    check(retry_seen == 2, "two refused");
+    slave_hold = 0;
+    wait_cycles(600);
+    check(grant_seen >= 2, "grants sent to the refused tiles");
+    check(reclaim_events - start_reclaim >= 2, $sformatf("%0d reclaims logged",
+                                                         reclaim_events - start_reclaim));
+    foreach (reclaim_tiles[n]) begin
+      check(reclaim_tiles[n] == 31 || reclaim_tiles[n] == 32, $sformatf(
+            "reclaim logged for tile %0d", reclaim_tiles[n]));
+    end
+
+    // The tiles now answer their grants
+    ignore_grants = 0;
+    for (int t = 30; t < 33; t++) begin
+      while (held.exists(t) && held[t].size() > 0) begin
+        int id = held[t].pop_front();
+        send_request(id, 1'b0);
+      end
+    end
+    wait_drain(20000, "reclaim");
+    cfg_grant_timeout = 16'd256;
+    finish_test("reclaim");
+  endtask
+
+  task automatic test_ctrl_reset();
+    int dropped;
+    $display("test ctrl_reset: controller reset in mid traffic, access in the first cycle after");
+    cfg_quota = {16{16'h0040}};
+    for (int n = 0; n < 80; n++) begin
+      void'(random_request(12 + n % 4, n % 2, 64'h7000_0000 + (n % 16) * 64));
+      send_request(next_req_id - 1, 1'b0);
+      while (outstanding >= MAX_OUT) @(negedge clk);
+    end
+    wait_cycles(20);
+
+    // Reset the NI and the controller model, drop what was lost
+    ctrl_rst_n = 1'b0;
+    rtr_rx_empty = 1'b0;
+    wait_cycles(1);
+    tx_queue.delete();
+    in_packet = 0;
+    tx_credit = VC_DEPTH;
+    jobs.delete();
+    aw_order.delete();
+    w_beats.delete();
+    slv_busy_lines.delete();
+    b_job = -1;
+    r_job = -1;
+    rx_packet.delete();
+    credit_pending.delete();
+    router_credit_used = 0;
+    dropped = outstanding;
+    foreach (reqs[id]) begin
+      if (!reqs[id].done) begin
+        req_by_key.delete(reqs[id].tile * 64 + reqs[id].tag);
+        reqs[id].done = 1;
+      end
+    end
+    held.delete();
+    outstanding = 0;
+    ref_mem = slv_mem;
+    wait_cycles(10);
+    for (int t = 12; t < 16; t++) tile_epoch[t] = 1;
+
+    // First cycle after reset: a request is already at the port
+    void'(new_request(12, 1'b0, 64'h7000_0000, 5, 1));
+    send_request(next_req_id - 1, 1'b0);
+    @(posedge clk);
+    ctrl_rst_n <= 1'b1;
+    bogus_credits = 3;
+    wait_cycles(6);
+    rtr_rx_empty = 1'b1;
+    wait_drain(5000, "first access after reset");
+    for (int n = 0; n < 60; n++) begin
+      void'(random_request(12 + n % 4, n % 2, 64'h7000_0000 + (n % 16) * 64));
+      send_request(next_req_id - 1, 1'b0);
+      while (outstanding >= MAX_OUT) @(negedge clk);
+    end
+    wait_drain(20000, "ctrl_reset traffic");
+    check(dropped > 0, "reset hit requests in flight");
+    check(idle == 5'b11111, "idle after traffic");
+    finish_test("ctrl_reset");
+  endtask
+
+  task automatic test_stop();
+    int heads_at_stop;
+    $display("test stop: M_RSP stop holds responses at a packet boundary");
+    for (int n = 0; n < 40; n++) begin
+      void'(random_request(16 + n % 4, n % 2, 64'h8000_0000 + n * 64));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(60);
+    cfg_stop[`YNK_CLS_M_RSP] = 1'b1;
+    wait_cycles(2);
+    heads_at_stop = rsp_heads;
+    wait_cycles(300);
+    check(rsp_heads == heads_at_stop, $sformatf("%0d packets started while stopped",
+                                                rsp_heads - heads_at_stop));
+    check(rx_packet.size() == 0, "stopped inside a packet");
+    check(idle[`YNK_CLS_M_RSP], "M_RSP idle while stopped");
+    check(outstanding > 0, "responses held by the stop");
+    cfg_stop[`YNK_CLS_M_RSP] = 1'b0;
+    wait_drain(20000, "stop");
+    finish_test("stop");
+  endtask
+
+  initial begin
+    void'($urandom(32'h5eed_0001));
+    $display("target NI with %0d entries and %0d-flit buffers", XNI_ENTRIES, VC_DEPTH);
+    cfg_quota = {16{16'h0040}};
+    cfg_route = {4'b0000, 1'b1, 4'd0, xy_route(OWN_X, OWN_Y), xy_route(OWN_X, OWN_Y)};
+    do_reset();
+    init_done = 1'b1;
+    test_sizes();
+    test_same_line();
+    test_errors();
+    test_truncated();
+    test_quota();
+    test_reservation();
+    test_reclaim();
+    test_stop();
+    test_ctrl_reset();
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("FAIL watchdog at cycle %0d", cycle);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,319 @@
+// Target NI waiting list and grants
+`include "ynk_defs.vh"
+
+module ynk_xni_grant #(
+    parameter MESH_X      = 8,
+    parameter MESH_Y      = 8,
+    parameter GRANT_SLOTS = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [15:0] cfg_grant_timeout,
+
+    // Refused request joins the waiting list
+    input wire                   refuse_valid,
+    input wire [`YNK_TILE_W-1:0] refuse_tile,
+    input wire [            3:0] refuse_part,
+
+    // Grant offer, taken by the allocator
+    input  wire [15:0] eligible,
+    output wire        offer_valid,
+    output wire [ 3:0] offer_part,
+    input  wire        offer_take,
+
+    // Grant message to the packer
+    output reg        msg_valid,
+    input  wire       msg_ready,
+    output reg  [9:0] msg_route,
+
+    // Resend that uses a grant
+    input  wire [`YNK_TILE_W-1:0] use_tile,
+    output wire                   use_hit,
+    output wire [            3:0] use_part,
+    input  wire                   use_take,
+
+    // Unused grant reclaimed
+    output reg                   reclaim_valid,
+    output reg [            3:0] reclaim_part,
+    output reg [`YNK_TILE_W-1:0] reclaim_tile,
+
+    output wire [`YNK_TILE_W:0] slots_used,
+    output wire [         15:0] waiting
+);
+
+  localparam TILES = MESH_X * MESH_Y;
+  localparam NUM_PARTS = 16;
+  localparam COUNT_WIDTH = 7;
+  localparam SLOT_WIDTH = $clog2(GRANT_SLOTS);
+  localparam [COUNT_WIDTH-1:0] COUNT_MAX = {COUNT_WIDTH{1'b1}};
+  localparam X_BITS = $clog2(MESH_X);
+  localparam integer X_MASK_I = MESH_X - 1;
+  localparam [`YNK_COORD_W-1:0] X_MASK = X_MASK_I[`YNK_COORD_W-1:0];
+
+  // Waiting tiles
+  reg [COUNT_WIDTH-1:0] wait_count_reg[0:TILES-1];
+  reg [3:0] wait_part_reg[0:TILES-1];
+  reg [NUM_PARTS-1:0] has_waiters_reg;
+  reg [NUM_PARTS-1:0] has_waiters;
+  integer i;
+  reg [TILES-1:0] part_tiles[0:NUM_PARTS-1];
+  integer part_index;
+  always @(*) begin
+    for (part_index = 0; part_index < NUM_PARTS; part_index = part_index + 1) begin
+      for (i = 0; i < TILES; i = i + 1) begin
+        part_tiles[part_index][i] = (wait_count_reg[i] != {COUNT_WIDTH{1'b0}}) &&
+            (wait_part_reg[i] == part_index[3:0]);
+      end
+      has_waiters[part_index] = |part_tiles[part_index];
+    end
+  end
+
+  // Grant slots
+  reg [GRANT_SLOTS-1:0] slot_valid_reg;
+  reg [`YNK_TILE_W-1:0] slot_tile_reg[0:GRANT_SLOTS-1];
+  reg [3:0] slot_part_reg[0:GRANT_SLOTS-1];
+  reg [15:0] slot_timer_reg[0:GRANT_SLOTS-1];
+
+  // Partition pick, round robin, on registered eligibility
+  reg [3:0] part_last_reg;
+  reg [NUM_PARTS-1:0] eligible_reg;
+  reg [3:0] part_pick_reg;
+  reg part_found_reg;
+  wire [3:0] part_pick;
+  wire part_found;
+  wire [NUM_PARTS-1:0] part_candidates = has_waiters_reg & eligible_reg;
+
+  ynk_rr_pick #(
+      .WIDTH(NUM_PARTS),
+      .INDEX_WIDTH(4)
+  ) u_part_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (part_candidates),
+      .last (part_last_reg),
+      .found(part_found),
+      .index(part_pick)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eligible_reg   <= {NUM_PARTS{1'b0}};
+      part_pick_reg  <= 4'd0;
+      part_found_reg <= 1'b0;
+    end else begin
+      eligible_reg   <= eligible;
+      part_pick_reg  <= part_pick;
+      part_found_reg <= part_found;
+    end
+  end
+
+  // Tile pick inside the partition, round robin
+  reg [`YNK_TILE_W-1:0] tile_last_reg[0:NUM_PARTS-1];
+  wire [`YNK_TILE_W-1:0] tile_pick;
+  wire tile_found;
+  reg [TILES-1:0] tile_candidates;
+  integer j;
+  always @(*) begin
+    for (j = 0; j < TILES; j = j + 1) begin
+      tile_candidates[j] = (wait_count_reg[j] != {COUNT_WIDTH{1'b0}}) &&
+          (wait_part_reg[j] == part_pick_reg);
+    end
+  end
+
+  ynk_rr_pick #(
+      .WIDTH(TILES),
+      .INDEX_WIDTH(`YNK_TILE_W)
+  ) u_tile_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (tile_candidates),
+      .last (tile_last_reg[part_pick_reg]),
+      .found(tile_found),
+      .index(tile_pick)
+  );
+
+  // Tile number is {y, x} with MESH_X a power of two
+  wire [`YNK_TILE_W-1:0] tile_row = tile_pick >> X_BITS;
+  wire [`YNK_COORD_W-1:0] tile_pick_x = tile_pick[`YNK_COORD_W-1:0] & X_MASK;
+  wire [`YNK_COORD_W-1:0] tile_pick_y = tile_row[`YNK_COORD_W-1:0];
+  wire unused_row_bits = ^tile_row;
+
+  // Free slot
+  reg [SLOT_WIDTH-1:0] free_slot;
+  reg slot_free;
+  integer k;
+  always @(*) begin
+    free_slot = {SLOT_WIDTH{1'b0}};
+    slot_free = 1'b0;
+    for (k = GRANT_SLOTS - 1; k >= 0; k = k - 1) begin
+      if (!slot_valid_reg[k]) begin
+        free_slot = k[SLOT_WIDTH-1:0];
+        slot_free = 1'b1;
+      end
+    end
+  end
+
+  // Register the offer, and drop it for a cycle once taken since the pick saw old state
+  reg offer_valid_reg;
+  reg [3:0] offer_part_reg;
+  reg [`YNK_TILE_W-1:0] offer_tile_reg;
+  reg [`YNK_COORD_W-1:0] offer_x_reg;
+  reg [`YNK_COORD_W-1:0] offer_y_reg;
+  wire grant_fire;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_reg <= 1'b0;
+      offer_part_reg <= 4'd0;
+      offer_tile_reg <= {`YNK_TILE_W{1'b0}};
+      offer_x_reg <= {`YNK_COORD_W{1'b0}};
+      offer_y_reg <= {`YNK_COORD_W{1'b0}};
+    end else begin
+      offer_valid_reg <= part_found_reg && tile_found && !grant_fire;
+      offer_part_reg <= part_pick_reg;
+      offer_tile_reg <= tile_pick;
+      offer_x_reg <= tile_pick_x;
+      offer_y_reg <= tile_pick_y;
+    end
+  end
+
+  // Offered tile still waiting in the offered partition
+  reg [TILES-1:0] offer_match;
+  integer t;
+  always @(*) begin
+    for (t = 0; t < TILES; t = t + 1) begin
+      offer_match[t] = (offer_tile_reg == t[`YNK_TILE_W-1:0]) &&
+          (wait_count_reg[t] != {COUNT_WIDTH{1'b0}}) && (wait_part_reg[t] == offer_part_reg);
+    end
+  end
+  wire offer_waiting = |offer_match;
+
+  assign offer_valid = offer_valid_reg && slot_free && !msg_valid && offer_waiting;
+  assign offer_part  = offer_part_reg;
+  assign grant_fire  = offer_valid && offer_take;
+
+  // Grant lookup for a resend
+  reg [SLOT_WIDTH-1:0] use_slot;
+  reg use_found;
+  integer m;
+  always @(*) begin
+    use_slot  = {SLOT_WIDTH{1'b0}};
+    use_found = 1'b0;
+    for (m = GRANT_SLOTS - 1; m >= 0; m = m - 1) begin
+      if (slot_valid_reg[m] && (slot_tile_reg[m] == use_tile)) begin
+        use_slot  = m[SLOT_WIDTH-1:0];
+        use_found = 1'b1;
+      end
+    end
+  end
+  assign use_hit  = use_found;
+  assign use_part = slot_part_reg[use_slot];
+  wire use_fire = use_found && use_take;
+
+  // Expired slot
+  reg [SLOT_WIDTH-1:0] expired_slot;
+  reg expired_found;
+  integer n;
+  always @(*) begin
+    expired_slot  = {SLOT_WIDTH{1'b0}};
+    expired_found = 1'b0;
+    for (n = GRANT_SLOTS - 1; n >= 0; n = n - 1) begin
+      if (slot_valid_reg[n] && (slot_timer_reg[n] == 16'd0) &&
+          !(use_fire && (use_slot == n[SLOT_WIDTH-1:0]))) begin
+        expired_slot  = n[SLOT_WIDTH-1:0];
+        expired_found = 1'b1;
+      end
+    end
+  end
+
+  // Waiting list updates
+  integer p;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (p = 0; p < TILES; p = p + 1) begin
+        wait_count_reg[p] <= {COUNT_WIDTH{1'b0}};
+        wait_part_reg[p]  <= 4'd0;
+      end
+      has_waiters_reg <= {NUM_PARTS{1'b0}};
+    end else begin
+      has_waiters_reg <= has_waiters;
+      for (p = 0; p < TILES; p = p + 1) begin
+        if (refuse_valid && (refuse_tile == p[`YNK_TILE_W-1:0])) begin
+          wait_part_reg[p] <= refuse_part;
+          if (!(grant_fire && offer_tile_reg == p[`YNK_TILE_W-1:0]) &&
+              wait_count_reg[p] != COUNT_MAX) begin
+            wait_count_reg[p] <= wait_count_reg[p] + 1'b1;
+          end
+        end else if (grant_fire && offer_tile_reg == p[`YNK_TILE_W-1:0]) begin
+          wait_count_reg[p] <= wait_count_reg[p] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pointers, slots and messages
+  integer q;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      part_last_reg <= 4'hf;
+      for (q = 0; q < NUM_PARTS; q = q + 1) begin
+        tile_last_reg[q] <= {`YNK_TILE_W{1'b1}};
+      end
+      slot_valid_reg <= {GRANT_SLOTS{1'b0}};
+      msg_valid <= 1'b0;
+      msg_route <= 10'd0;
+      reclaim_valid <= 1'b0;
+      reclaim_part <= 4'd0;
+      reclaim_tile <= {`YNK_TILE_W{1'b0}};
+    end else begin
+      if (msg_ready) msg_valid <= 1'b0;
+
+      // Count down live grants
+      for (q = 0; q < GRANT_SLOTS; q = q + 1) begin
+        if (slot_valid_reg[q] && slot_timer_reg[q] != 16'd0) begin
+          slot_timer_reg[q] <= slot_timer_reg[q] - 16'd1;
+        end
+      end
+
+      // Release a used or expired grant
+      if (use_fire) slot_valid_reg[use_slot] <= 1'b0;
+      reclaim_valid <= expired_found;
+      if (expired_found) begin
+        slot_valid_reg[expired_slot] <= 1'b0;
+        reclaim_part <= slot_part_reg[expired_slot];
+        reclaim_tile <= slot_tile_reg[expired_slot];
+      end
+
+      // Issue a grant
+      if (grant_fire) begin
+        part_last_reg <= offer_part_reg;
+        tile_last_reg[offer_part_reg] <= offer_tile_reg;
+        slot_valid_reg[free_slot] <= 1'b1;
+        slot_tile_reg[free_slot] <= offer_tile_reg;
+        slot_part_reg[free_slot] <= offer_part_reg;
+        slot_timer_reg[free_slot] <= cfg_grant_timeout;
+        msg_valid <= 1'b1;
+        msg_route <= {offer_part_reg, offer_y_reg, offer_x_reg};
+      end
+    end
+  end
+
+  // Live grant count, a cycle late, which only delays an admission
+  reg [`YNK_TILE_W:0] used_count;
+  reg [`YNK_TILE_W:0] used_count_reg;
+  integer r;
+  always @(*) begin
+    used_count = {(`YNK_TILE_W + 1) {1'b0}};
+    for (r = 0; r < GRANT_SLOTS; r = r + 1) begin
+      used_count = used_count + {{`YNK_TILE_W{1'b0}}, slot_valid_reg[r]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) used_count_reg <= {(`YNK_TILE_W + 1) {1'b0}};
+    else used_count_reg <= used_count;
+  end
+  assign slots_used = used_count_reg;
+  assign waiting = has_waiters_reg;
+
+endmodule

@@ -1,0 +1,276 @@
+// Target NI response packer
+`include "ynk_defs.vh"
+
+module ynk_xni_pack #(
+    parameter FLIT_WIDTH  = 256,
+    parameter DATA_WIDTH  = 256,
+    parameter ADDR_WIDTH  = 40,
+    parameter XNI_ENTRIES = 64,
+    parameter ID_WIDTH    = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`YNK_COORD_W-1:0] coord_x,
+    input wire [`YNK_COORD_W-1:0] coord_y,
+    input wire [   `YNK_NR_W-1:0] mem_route,
+    input wire                    send_ok,
+    input wire                    stop,
+
+    // Read data from the AXI R channel
+    input wire                  rw_valid,
+    input wire [    ID_WIDTH:0] rw_row,
+    input wire [          31:0] rw_lanes,
+    input wire [DATA_WIDTH-1:0] rw_data,
+
+    // Completed entries
+    input  wire [XNI_ENTRIES-1:0] done_mask,
+    output wire [   ID_WIDTH-1:0] read_index,
+    input  wire [            5:0] read_offset,
+    input  wire [            2:0] read_size,
+    input  wire [            7:0] read_len,
+    input  wire                   read_write,
+    input  wire [            9:0] read_route,
+    input  wire [           13:0] read_tag,
+    input  wire [            1:0] read_resp,
+    input  wire [ ADDR_WIDTH-1:0] read_addr,
+    output wire                   free_valid,
+    output wire [   ID_WIDTH-1:0] free_index,
+
+    // Retry and grant messages, in one queue
+    input  wire        msg_valid,
+    output wire        msg_ready,
+    input  wire        msg_grant,
+    input  wire [ 9:0] msg_route,
+    input  wire [13:0] msg_tag,
+
+    output wire                             busy,
+    output wire                             send,
+    output reg                              m_valid,
+    output reg  [`YNK_RF_W(FLIT_WIDTH)-1:0] m_flit
+);
+
+  localparam E = XNI_ENTRIES;
+
+  // Route word fields, {part, src_y, src_x}
+  localparam ROUTE_X_LSB = 0;
+  localparam ROUTE_Y_LSB = 3;
+  localparam ROUTE_PART_LSB = 6;
+
+  // Tag word fields, {epoch, gen, tag}
+  localparam TAG_GEN_LSB = 6;
+  localparam TAG_EPOCH_LSB = 10;
+
+
+  // Entry pick, one cycle ahead of the header
+  reg pick_valid_reg;
+  reg [ID_WIDTH-1:0] pick_index_reg;
+  reg pk_busy_reg;
+  reg [ID_WIDTH-1:0] pk_index_reg;
+  reg pk_half_reg;
+  reg pk_last_half_reg;
+  reg [`YNK_RF_CTRL_W-1:0] pk_ctrl_reg;
+
+  reg [ID_WIDTH-1:0] pick_last_reg;
+  wire [ID_WIDTH-1:0] pick_index;
+  wire pick_found;
+  reg [E-1:0] pick_candidates;
+  always @(*) begin
+    pick_candidates = done_mask;
+    if (pk_busy_reg) pick_candidates[pk_index_reg] = 1'b0;
+    if (pick_valid_reg) pick_candidates[pick_index_reg] = 1'b0;
+  end
+
+  ynk_rr_pick #(
+      .WIDTH(E),
+      .INDEX_WIDTH(ID_WIDTH)
+  ) u_done_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (pick_candidates),
+      .last (pick_last_reg),
+      .found(pick_found),
+      .index(pick_index)
+  );
+
+  // Source choice at a packet boundary, alternating when both wait
+  reg  turn_reg;
+  wire start_ok = !pk_busy_reg && send_ok && !stop;
+  wire src_msg = msg_valid && (turn_reg || !pick_valid_reg);
+  wire start = start_ok && (msg_valid || pick_valid_reg);
+  wire start_entry = start && !src_msg;
+  assign msg_ready = start && src_msg;
+
+  // Halves that the entry's beats touch
+  wire [5:0] size_bytes = 6'd1 << read_size;
+  wire [5:0] aligned = read_offset & ~(size_bytes - 6'd1);
+  wire [14:0] span = ({7'd0, read_len} + 15'd1) << read_size;
+  wire [14:0] end_byte = {9'd0, aligned} + span - 15'd1;
+  wire first_half = read_offset[5];
+  wire last_half = (end_byte > 15'd63) ? 1'b1 : end_byte[5];
+  wire entry_rdata = !read_write;
+
+  // Header fields by source
+  reg [9:0] hdr_route;
+  reg [13:0] hdr_tag;
+  reg [3:0] hdr_op;
+  reg hdr_tail;
+  always @(*) begin
+    if (src_msg) begin
+      hdr_route = msg_route;
+      hdr_tag = msg_tag;
+      hdr_op = msg_grant ? `YNK_OP_GRANT : `YNK_OP_RETRY;
+      hdr_tail = 1'b1;
+    end else begin
+      hdr_route = read_route;
+      hdr_tag = read_tag;
+      hdr_op = read_write ? `YNK_OP_WACK : `YNK_OP_RDATA;
+      hdr_tail = read_write;
+    end
+  end
+
+  // First hop on the memory network
+  wire [`YNK_PORT_WIDTH-1:0] first_port;
+  wire first_port_valid;
+
+  ynk_lbdr u_lbdr (
+      .cur_x(coord_x),
+      .cur_y(coord_y),
+      .dst_x(hdr_route[ROUTE_X_LSB+:3]),
+      .dst_y(hdr_route[ROUTE_Y_LSB+:3]),
+      .dst_m(1'b0),
+      .route(mem_route),
+      .port(first_port),
+      .port_valid(first_port_valid)
+  );
+
+  // Route fields shared by every flit of the packet
+  reg [`YNK_RF_CTRL_W-1:0] hdr_ctrl;
+  always @(*) begin
+    hdr_ctrl = {`YNK_RF_CTRL_W{1'b0}};
+    hdr_ctrl[`YNK_RF_CLS] = `YNK_CLS_M_RSP;
+    hdr_ctrl[`YNK_RF_HEAD] = 1'b1;
+    hdr_ctrl[`YNK_RF_TAIL] = hdr_tail;
+    hdr_ctrl[`YNK_RF_DST_X] = hdr_route[ROUTE_X_LSB+:3];
+    hdr_ctrl[`YNK_RF_DST_Y] = hdr_route[ROUTE_Y_LSB+:3];
+    hdr_ctrl[`YNK_RF_DST_M] = 1'b0;
+    hdr_ctrl[`YNK_RF_SRC_X] = coord_x;
+    hdr_ctrl[`YNK_RF_SRC_Y] = coord_y;
+    hdr_ctrl[`YNK_RF_PART] = hdr_route[ROUTE_PART_LSB+:4];
+    hdr_ctrl[`YNK_RF_LA_PORT] = first_port_valid ? first_port : `YNK_PORT_NONE;
+  end
+
+  // Header payload
+  reg [FLIT_WIDTH-1:0] hdr_payload;
+  always @(*) begin
+    hdr_payload = {FLIT_WIDTH{1'b0}};
+    hdr_payload[`YNK_HM_OP] = hdr_op;
+    hdr_payload[`YNK_HM_TAG] = hdr_tag[TAG_GEN_LSB-1:0];
+    hdr_payload[`YNK_HM_GEN] = hdr_tag[TAG_GEN_LSB+:4];
+    hdr_payload[`YNK_HM_EPOCH] = hdr_tag[TAG_EPOCH_LSB+:4];
+    if (!src_msg) begin
+      hdr_payload[`YNK_HM_WRITE] = read_write;
+      hdr_payload[`YNK_HM_RESP]  = read_resp;
+      hdr_payload[`YNK_HM_SIZE]  = read_size;
+      hdr_payload[`YNK_HM_BURST] = `YNK_BURST_INCR;
+      hdr_payload[`YNK_HM_LEN]   = read_len;
+      hdr_payload[`YNK_HM_ADDR]  = {{(64 - ADDR_WIDTH) {1'b0}}, read_addr};
+    end
+  end
+
+  // Data flit from the read data RAM
+  wire [DATA_WIDTH-1:0] ram_data;
+  reg  [FLIT_WIDTH-1:0] data_payload;
+  always @(*) begin
+    data_payload = {FLIT_WIDTH{1'b0}};
+    data_payload[DATA_WIDTH-1:0] = ram_data;
+  end
+  reg [`YNK_RF_CTRL_W-1:0] data_ctrl;
+  always @(*) begin
+    data_ctrl = pk_ctrl_reg;
+    data_ctrl[`YNK_RF_HEAD] = 1'b0;
+    data_ctrl[`YNK_RF_TAIL] = pk_half_reg == pk_last_half_reg;
+  end
+
+  wire send_data = pk_busy_reg && send_ok;
+  wire data_last = pk_half_reg == pk_last_half_reg;
+  wire rd_en = (start_entry && entry_rdata) || (send_data && !data_last);
+  wire [ID_WIDTH:0] rd_row = start_entry ? {pick_index_reg, first_half} : {pk_index_reg, 1'b1};
+
+  assign read_index = pick_index_reg;
+  assign free_valid = (start_entry && !entry_rdata) || (send_data && data_last);
+  assign free_index = pk_busy_reg ? pk_index_reg : pick_index_reg;
+  assign busy = pk_busy_reg;
+  assign send = start || send_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+      pick_index_reg <= {ID_WIDTH{1'b0}};
+      pick_last_reg <= {ID_WIDTH{1'b1}};
+      pk_busy_reg <= 1'b0;
+      pk_index_reg <= {ID_WIDTH{1'b0}};
+      pk_half_reg <= 1'b0;
+      pk_last_half_reg <= 1'b0;
+      pk_ctrl_reg <= {`YNK_RF_CTRL_W{1'b0}};
+      turn_reg <= 1'b0;
+      m_valid <= 1'b0;
+    end else begin
+      m_valid <= 1'b0;
+
+      // Pick the next completed entry
+      if (start_entry) pick_valid_reg <= 1'b0;
+      if ((!pick_valid_reg || start_entry) && pick_found) begin
+        pick_valid_reg <= 1'b1;
+        pick_index_reg <= pick_index;
+        pick_last_reg  <= pick_index;
+      end
+
+      // Header flit
+      if (start) begin
+        m_valid  <= 1'b1;
+        turn_reg <= !src_msg;
+        if (start_entry && entry_rdata) begin
+          pk_busy_reg <= 1'b1;
+          pk_index_reg <= pick_index_reg;
+          pk_half_reg <= first_half;
+          pk_last_half_reg <= last_half;
+          pk_ctrl_reg <= hdr_ctrl;
+        end
+      end
+
+      // Data flits
+      if (send_data) begin
+        m_valid <= 1'b1;
+        pk_half_reg <= 1'b1;
+        if (data_last) pk_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) m_flit <= {hdr_payload, hdr_ctrl};
+    else if (send_data) m_flit <= {data_payload, data_ctrl};
+  end
+
+  // Read data RAM, one bank per byte lane so narrow beats merge
+  genvar lane;
+  generate
+    for (lane = 0; lane < 32; lane = lane + 1) begin : g_lane
+      ynk_ram_1r1w #(
+          .WIDTH (8),
+          .DEPTH (2 * XNI_ENTRIES),
+          .ADDR_W(ID_WIDTH + 1)
+      ) u_ram (
+          .clk(clk),
+          .wr_en(rw_valid && rw_lanes[lane]),
+          .wr_addr(rw_row),
+          .wr_data(rw_data[lane*8+:8]),
+          .rd_en(rd_en),
+          .rd_addr(rd_row),
+          .rd_data(ram_data[lane*8+:8])
+      );
+    end
+  endgenerate
+
+endmodule
