@@ -258,6 +258,12 @@
 `define YNK_R_EVENT         6'd16
 `define YNK_R_EVENT_LOST    6'd17
 
+// Fields of the PART register
+`define YNK_PART_ID         3:0
+`define YNK_PART_MEMBER     4
+`define YNK_PART_TREE       8:5
+`define YNK_PART_TRANSIT    9
+
 // Target NI node registers, word index
 `define YNK_X_QUOTA0        6'd0
 `define YNK_X_GRANT_TIMEOUT 6'd16

@@ -1,0 +1,224 @@
+Routing configurator
+====================
+
+The routing configurator computes the routing registers of every router for
+both networks, writes them as APB write sequences for the testbench, and
+checks any such sequence before a test loads it. It lives in ``dv/config``
+and needs Python 3.11 with NumPy and networkx.
+
+==========================  ===================================================
+File                        Contents
+==========================  ===================================================
+``ynk_config.py``           register model, mesh geometry, macros read from
+                            ``rtl/include/ynk_defs.vh``
+``ynk_configurator.py``     bit computation for the domain and memory networks
+``ynk_cfgcheck.py``         checker (connectivity and channel dependency graphs)
+``ynk_cfggen.py``           writes the test configurations to
+                            ``dv/tests/cases``
+``ynk_shapes.py``           named and random partitionings
+``ynk_sweep.py``            single-fault and partition-shape sweep
+``test_config.py``          self-tests
+==========================  ===================================================
+
+Using it
+--------
+
+You run every command from the repository root:
+
+=================================================  ==================================
+Command                                            Effect
+=================================================  ==================================
+``python3 dv/config/ynk_cfggen.py [NAME ...]``     writes and checks the test cases
+``python3 dv/config/ynk_cfgcheck.py FILE ...``     checks APB sequences, exits
+                                                   non-zero on any error
+``python3 dv/config/ynk_sweep.py``                 runs the sweep below
+``python3 dv/config/test_config.py``               runs the self-tests
+=================================================  ==================================
+
+The test flow must run ``ynk_cfgcheck.py`` on a case file before any test
+loads it, and must not start the test when the check fails or cannot run.
+Every command prints its progress and ends with ``N passed, N failed``.
+
+Test cases
+----------
+
+The generator writes these sequences to ``dv/tests/cases``:
+
+=========================  ====================================================
+Case                       Configuration
+=========================  ====================================================
+``default``                one partition, XY on both networks (the reset state)
+``two_part``               the top-right 4x4 and the rest
+``four_quadrants``         four 4x4 partitions
+``lshape``                 columns 0-1 with rows 0-1, and the 6x6 rest
+``sixteen``                sixteen partitions of 2x2
+``bypass_router_3_3``      router (3,3) failed, memory bypass; the domain
+                           network is split into rows 0-3 and rows 4-7
+``bypass_link_3_3_4_3``    link (3,3)-(4,3) failed, memory bypass, one partition
+=========================  ====================================================
+
+A sequence is a text file with one APB write per line, ``W <address>
+<data>`` in hexadecimal. Lines that begin with ``#`` are comments. The first
+line names the generator. Two kinds of comment carry information the test
+needs: ``# fault router <tile>`` and ``# fault link <tile> <tile>`` name the
+router or link that the test must fail before it loads the sequence, and the
+checker reads them too. For every working router, the sequence writes these
+node registers, at ``YNK_NODE_BASE + tile * YNK_NODE_STRIDE + 4 * index``:
+MEM_ROUTE, DOM_ROUTE, PART, WIN_BASE_LO/HI, WIN_LIMIT_LO/HI, CTRL_EN and
+MEMBER_LO/HI. It ends with a write of 1 to RECONF_CMD. The register offsets
+are read from the ``define`` lines of ``ynk_defs.vh``. The PART field
+positions (ID [3:0], member [4], tree [8:5], transit-only [9]) have no macro
+there and are typed into ``ynk_config.py``.
+
+With more than one partition, partition *p* owns the address window
+``[p * 2^36, (p + 1) * 2^36 - 1]`` of the 40-bit space, so the windows are
+disjoint and each one spans every controller. A single partition keeps the
+reset window, the whole space. Every tile of a partition gets the member mask
+of its partition. A controller whose router has failed is cleared from
+CTRL_EN of every tile.
+
+Domain network
+--------------
+
+Each partition is routed on its own, with the links inside it only. The
+configurator takes a BFS tree of the partition from a root, and a channel is
+up when it goes to a router nearer the root. Because the mesh is bipartite,
+two neighbours never share a level, so no tie rule is needed. The Up*/Down*
+rule forbids a down channel followed by an up channel.
+
+The root is the router of least eccentricity inside the partition, and the
+lower tile number breaks ties. If that root does not route, the next two
+routers in the same order are tried. The initial bits are:
+
+* C: the links to neighbours of the same partition.
+* Rxy: set when the turn from x to y at the next router is allowed by
+  Up*/Down* and the link it turns into exists.
+* DRT: the port towards the BFS parent (none at the root).
+
+The configurator then walks every ordered pair of members with the LBDR
+function of the contract. If a pair fails or a dependency graph has a cycle,
+a local search repairs the bits. It tries each single change near the
+failures (one turn bit, the deroute port, or a deroute together with steering
+the next routers off the way back) and keeps the change that most lowers the
+number of failing pairs plus eight for every router on a cycle. Ties go to the
+change that carries the failing packets further, so the search can cross a
+run of equal scores. It stops after 40 changes. A turn bit that Up*/Down*
+forbids is never set.
+
+The spanning-tree bits are the edges of the same BFS tree, so a broadcast
+follows legal Up*/Down* paths. The member bit is set for every tile that is
+neither fused nor on a failed router, and transit-only is set for a fused
+tile. The ``default`` case keeps XY on the domain network and the reset tree
+(row 0 and every column), exactly as after reset.
+
+Memory network
+--------------
+
+A healthy mesh routes XY. For a failed router or link, every working router
+that faces the fault has a blocked port. For each blocked port the
+configurator can leave it alone or add a detour, which does three things:
+
+#. The diagonal quadrants of the blocked port leave through their other port.
+#. DRT is set to one of the two perpendicular ports.
+#. Optionally, the router reached by the deroute is steered so that the
+   detoured packets do not turn back, and so is the next one along the
+   blocked direction if it also faces the fault.
+
+The configurator searches these options by coordinate descent (three passes
+over the blocked ports), first on XY and then on YX turn bits, and keeps the
+first set whose routes all arrive and whose M_REQ and M_RSP dependency graphs
+are acyclic.
+
+Checker
+-------
+
+The checker is a separate implementation. It applies the writes to the reset
+state of the registers and then walks every route of the contract's routing
+function one hop at a time: lookahead at the next router with that router's
+bits, the X port first, the deroute only when no minimal port is permitted,
+never a U-turn, never a port whose connectivity bit is clear, and for domain
+classes never a router of another partition.
+
+=========  ================================================================
+Class      Routes walked
+=========  ================================================================
+C_REQ      every ordered pair of members of each partition
+C_RSP      the same pairs
+C_SNP      a broadcast from every member along the tree bits, which must
+           reach every member of its partition exactly once and stay inside
+           it, with each tree edge set at both ends
+M_REQ      every working, non-fused tile to every controller its CTRL_EN
+           enables (the M port of the controller's router)
+M_RSP      every such controller back to the tile
+=========  ================================================================
+
+For each class it builds the channel dependency graph from the routes (an
+edge from each channel to the next one that the same packet needs) and
+reports any cycle with its channels. It also checks that each member's
+MEMBER mask equals its partition, that all routers of a partition share one
+window, and that windows of different partitions do not overlap. An unknown
+register, a malformed line or a missing RECONF_CMD is an error. Any error
+makes it exit non-zero.
+
+Sweep results
+-------------
+
+These results come from ``python3 dv/config/ynk_sweep.py`` (200 random
+partitionings, seed 2026, two processes):
+
+=====================================  =====  ======  ==========
+Sweep                                  Cases  Routed  Not routed
+=====================================  =====  ======  ==========
+Single failed link, memory network     112    112     0
+Single failed router, memory network   64     40      24
+Named partition shapes                 8      6       2
+Random partitionings                   200    185     15
+=====================================  =====  ======  ==========
+
+Every link fault is bypassed. The router faults that are not bypassed are
+the routers away from the mesh edges in rows 2, 4 and 6 (x from 1 to 6) and
+the routers (1,1), (6,1), (1,3), (6,3), (1,5) and (6,5). In each case a few
+memory responses (two to six pairs) make a U-turn, and the detour sets that
+the configurator tries either keep such a U-turn or close a dependency cycle. A failed router that hosts a controller is
+bypassed with that controller disabled.
+
+The named shapes that route are the top-right 4x4 with its complement, the
+four quadrants, sixteen 2x2 blocks, the L, the U and the T (three partitions,
+because the stem splits the rest in two). The snake (four rows joined at
+alternate ends) fails, because a router needs a deroute to the east for some
+destinations and to the west for others. The 13-tile path partition fails as
+stated under `Limits`_, and so does its 51-tile complement.
+
+The 15 random partitionings that fail each have one partition (10 to 46
+routers) where the search leaves between 4 and 66 pairs with a U-turn, or in
+one case a dependency cycle. The sweep prints each of them with a sample of
+the failing pairs. The whole sweep takes about ten minutes with two
+processes.
+
+Limits
+------
+
+The routing function has one deroute port per router, and it never looks at
+the input port. Some shapes are therefore out of reach. Note that the search
+is a heuristic, so a shape it reports as unroutable may still have bits that
+route it, but a shape is never passed without the checker's walk.
+
+* A partition where two destinations in one quadrant need different first
+  moves cannot be routed. For example, in the 13-tile path partition from
+  (1,0) with the west arm (0,0), (0,1), (0,2), (1,2) and the east arm (2,0),
+  (3,0), (3,1), (3,2), (3,3), (3,4), (2,4), (1,4), the tiles (1,2) and (1,4)
+  are both due north of (1,0) but can be reached only through W and E. The
+  sweep reports this shape.
+* A partition that needs a deroute in two directions at one router, as in
+  the snake of single rows joined at alternate ends, cannot be routed.
+* On the memory network, 24 single router faults are not bypassed (see the
+  sweep results). For the cases examined in full, the detours that avoid
+  every U-turn all go round the failed router in one rotation and close a
+  ring of dependencies in M_RSP, while a detour in the other rotation sends
+  some responses back the way they came, because a router cannot tell a
+  detoured packet from one that passes by. The failing pairs are listed by
+  the sweep and by ``test_config.py``, whose test
+  ``every_router_fault_bypassed`` fails for this reason.
+* One domain partition of 63 tiles around a failed interior router is not
+  routed within the search limit, so the ``bypass_router_3_3`` case splits
+  the domain network at row 4.

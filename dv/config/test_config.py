@@ -1,0 +1,252 @@
+#!/usr/bin/env python3
+# Configurator and checker self-tests
+
+import os
+import random
+import sys
+import tempfile
+import traceback
+
+import numpy as np
+
+import ynk_cfgcheck
+import ynk_cfggen
+import ynk_shapes
+from ynk_config import (DEFS, PORT_E, PORT_N, PORT_S, PORT_W, Mesh, make_route, reset_config,
+                        xy_route)
+from ynk_configurator import Problem, Unroutable, build, ctrl_mask, route_memory, route_partition
+
+TESTS = []
+
+
+def test(function):
+    TESTS.append(function)
+    return function
+
+
+def check_clean(mesh, config):
+    errors = ynk_cfgcheck.check(mesh, config, log=lambda text: None)
+    assert not errors, "checker: %s" % errors[:3]
+
+
+@test
+def register_map_from_include():
+    # Offsets typed from the register table: node base 0x10000, stride 0x100, PART is index 2
+    assert ynk_cfggen.node_address(27, "PART") == 0x11B08
+    assert ynk_cfggen.node_address(0, "MEMBER_HI") == 0x10028
+    assert DEFS["YNK_G_RECONF_CMD"] == 0x8
+    assert DEFS["YNK_NR_DRT"] == (14, 12)
+
+
+@test
+def port_tables_agree():
+    # The search's vector LBDR against the checker's scalar one, on random bundles
+    mesh = Mesh()
+    rng = random.Random(7)
+    problem = Problem(mesh, range(mesh.tiles), [(0, 1, 0, 0)])
+    for _ in range(20):
+        routes = [make_route(rng.randrange(16), rng.randrange(256), rng.choice([0, 1, 2, 3, 7]))
+                  for _ in range(mesh.tiles)]
+        table = problem.ports(routes)
+        for router in range(mesh.tiles):
+            for dest in range(mesh.tiles):
+                x, y = mesh.coord(router)
+                dx, dy = mesh.coord(dest)
+                expected = ynk_cfgcheck.lbdr(x, y, dx, dy, 0, routes[router])
+                assert table[router, dest] == expected, (router, dest)
+
+
+@test
+def default_routes_all_pairs():
+    mesh = Mesh()
+    config = ynk_cfggen.make_case("default")
+    checker = ynk_cfgcheck.Checker(mesh, config)
+    assert checker.run(), checker.errors[:3]
+    # 64 * 63 ordered pairs per domain class, 64 tiles * 8 controllers per memory class
+    assert checker.counts[0] == [4032, 0] and checker.counts[2] == [4032, 0]
+    assert checker.counts[3] == [512, 0] and checker.counts[4] == [512, 0]
+
+
+@test
+def xy_graph_acyclic():
+    mesh = Mesh()
+    config = reset_config(mesh)
+    checker = ynk_cfgcheck.Checker(mesh, config)
+    checker.check_memory()
+    checker.check_cycles()
+    assert not checker.errors, checker.errors[:3]
+    # XY has exactly the four X-to-Y turns, so no dependency goes from a Y channel to an X one
+    for (tile, first), (_, second) in checker.graphs[3].edges():
+        assert not (first in (0, 2) and second in (1, 3)), (tile, first, second)
+
+
+@test
+def planted_cycle_detected():
+    # A 2x2 partition whose routers only send clockwise, so every route follows the ring
+    mesh = Mesh()
+    config = build(mesh, ynk_shapes.blocks(mesh))
+    ring = {mesh.tile(0, 0): PORT_N, mesh.tile(0, 1): PORT_E, mesh.tile(1, 1): PORT_S,
+            mesh.tile(1, 0): PORT_W}
+    for tile, port in ring.items():
+        config.dom_route[tile] = make_route(1 << port, 0xFF, port)
+    errors = ynk_cfgcheck.check(mesh, config, log=lambda text: None)
+    assert any("C_REQ dependency cycle" in error for error in errors), errors[:3]
+    assert not any("C_REQ (" in error and "no permitted" in error for error in errors)
+
+
+@test
+def partition_crossing_detected():
+    # Open the east port of (3,4) towards the top-right partition and let SE traffic use it
+    mesh = Mesh()
+    config = build(mesh, ynk_shapes.top_right(mesh))
+    tile = mesh.tile(3, 4)
+    config.dom_route[tile] = xy_route(mesh, tile)
+    errors = ynk_cfgcheck.check(mesh, config, log=lambda text: None)
+    assert any("leaves partition 0" in error for error in errors), errors[:3]
+
+
+@test
+def broken_tree_detected():
+    mesh = Mesh()
+    config = build(mesh, ynk_shapes.quadrants(mesh))
+    config.tree[mesh.tile(1, 1)] = 0
+    errors = ynk_cfgcheck.check(mesh, config, log=lambda text: None)
+    assert any(error.startswith("C_SNP") for error in errors), errors[:3]
+
+
+@test
+def every_link_fault_bypassed():
+    plain = Mesh()
+    failed = []
+    for link in plain.all_links():
+        mesh = Mesh(dead_links=[link])
+        try:
+            config = reset_config(mesh)
+            config.mem_route = route_memory(mesh)
+        except Unroutable as error:
+            failed.append("%s: %s" % (link, error))
+            continue
+        checker = ynk_cfgcheck.Checker(mesh, config)
+        checker.check_memory()
+        checker.check_cycles()
+        if checker.errors:
+            failed.append("%s: %s" % (link, checker.errors[0]))
+    print("  %d of 112 link faults bypassed" % (112 - len(failed)))
+    assert not failed, failed[:5]
+
+
+@test
+def every_router_fault_bypassed():
+    plain = Mesh()
+    failed = []
+    for tile in range(plain.tiles):
+        mesh = Mesh(dead_routers=[tile])
+        try:
+            config = reset_config(mesh)
+            config.mem_route = route_memory(mesh)
+            config.ctrl_en = [ctrl_mask(mesh)] * mesh.tiles
+        except Unroutable as error:
+            failed.append("%s: %s" % (plain.coord(tile), error))
+            continue
+        checker = ynk_cfgcheck.Checker(mesh, config)
+        checker.check_memory()
+        checker.check_cycles()
+        if checker.errors:
+            failed.append("%s: %s" % (plain.coord(tile), checker.errors[0]))
+    print("  %d of 64 router faults bypassed" % (64 - len(failed)))
+    for line in failed:
+        print("  not bypassed: %s" % line)
+    assert not failed, "%d router faults not bypassed" % len(failed)
+
+
+@test
+def path_shape_unroutable():
+    mesh = Mesh()
+    region = [mesh.tile(x, y) for x, y in ynk_shapes.PATH13]
+    try:
+        route_partition(mesh, region, region, max_roots=3)
+    except Unroutable as error:
+        print("  reported: %s" % error)
+        return
+    raise AssertionError("the 13-tile path partition was routed")
+
+
+@test
+def named_partitions_route():
+    mesh = Mesh()
+    for name in ("top_right", "quadrants", "blocks", "l_shape", "u_shape", "t_shape"):
+        config = build(mesh, ynk_shapes.NAMED[name](mesh))
+        errors = ynk_cfgcheck.check(mesh, config, log=lambda text: None)
+        assert not errors, "%s: %s" % (name, errors[:3])
+
+
+@test
+def apb_round_trip():
+    mesh = Mesh()
+    config = ynk_cfggen.make_case("bypass_link_3_3_4_3")
+    lines = ynk_cfggen.apb_lines("round_trip", config)
+    with tempfile.NamedTemporaryFile("w", suffix=".apb", delete=False) as handle:
+        handle.write("\n".join(lines) + "\n")
+    try:
+        loaded_mesh, loaded = ynk_cfgcheck.load_apb(handle.name)
+    finally:
+        os.unlink(handle.name)
+    assert loaded_mesh.dead_links == config.mesh.dead_links
+    for tile in range(mesh.tiles):
+        assert loaded.mem_route[tile] == config.mem_route[tile]
+        assert loaded.dom_route[tile] == config.dom_route[tile]
+        assert loaded.part_reg(tile) == config.part_reg(tile)
+        assert loaded.member_mask[tile] == config.member_mask[tile]
+        assert loaded.win_base[tile] == config.win_base[tile]
+        assert loaded.win_limit[tile] == config.win_limit[tile]
+
+
+@test
+def bad_sequences_rejected():
+    for text in ("W 10000 00000000\n", "W 10000\nW 00008 00000001\n",
+                 "W 10ffc 00000000\nW 00008 00000001\n"):
+        with tempfile.NamedTemporaryFile("w", suffix=".apb", delete=False) as handle:
+            handle.write(text)
+        try:
+            ynk_cfgcheck.load_apb(handle.name)
+        except ynk_cfgcheck.CheckError:
+            continue
+        finally:
+            os.unlink(handle.name)
+        raise AssertionError("accepted %r" % text)
+
+
+@test
+def committed_cases_current():
+    for name in ynk_cfggen.CASES:
+        path = os.path.join(ynk_cfggen.CASE_DIR, name + ".apb")
+        with open(path) as handle:
+            committed = handle.read().splitlines()
+        assert committed == ynk_cfggen.apb_lines(name, ynk_cfggen.make_case(name)), name
+
+
+def main():
+    np.seterr(all="raise")
+    names = sys.argv[1:]
+    passed = failed = 0
+    for function in TESTS:
+        if names and function.__name__ not in names:
+            continue
+        print("test %s" % function.__name__)
+        sys.stdout.flush()
+        try:
+            function()
+        except Exception:
+            failed += 1
+            print("FAIL %s" % function.__name__)
+            traceback.print_exc(limit=2, file=sys.stdout)
+        else:
+            passed += 1
+            print("PASS %s" % function.__name__)
+        sys.stdout.flush()
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

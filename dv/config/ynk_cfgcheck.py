@@ -1,0 +1,354 @@
+#!/usr/bin/env python3
+# Channel dependency and connectivity check of a routing configuration
+
+import argparse
+import sys
+
+import networkx as nx
+
+from ynk_config import (CLASS_NAME, CLS_C_REQ, CLS_C_RSP, CLS_C_SNP, CLS_M_REQ, CLS_M_RSP,
+                        NODE_ALL, NODE_BASE, NODE_STRIDE, RECONF_CMD, REG, Mesh, reset_config)
+
+# Port codes as the contract numbers them, kept apart from the configurator's tables
+N, E, S, W, L, M, NONE = 0, 1, 2, 3, 4, 5, 7
+MESH = (N, E, S, W)
+REVERSE = {N: S, E: W, S: N, W: E}
+NAME = {N: "N", E: "E", S: "S", W: "W", L: "L", M: "M", NONE: "none"}
+
+# Route bundle: C[3:0], R[11:4] in order NE,NW,EN,ES,SE,SW,WN,WS, DRT[14:12]
+R_NE, R_NW, R_EN, R_ES, R_SE, R_SW, R_WN, R_WS = range(4, 12)
+
+
+def lbdr(cur_x, cur_y, dst_x, dst_y, dst_m, bundle):
+    """Output port at (cur_x, cur_y) for a destination, written from the contract text."""
+    def bit(index):
+        return (bundle >> index) & 1 == 1
+
+    north, south = dst_y > cur_y, dst_y < cur_y
+    east, west = dst_x > cur_x, dst_x < cur_x
+    if not (north or south or east or west):
+        return M if dst_m else L
+    go_n = bit(N) and ((north and not east and not west) or (north and east and bit(R_NE)) or
+                       (north and west and bit(R_NW)))
+    go_e = bit(E) and ((east and not north and not south) or (east and north and bit(R_EN)) or
+                       (east and south and bit(R_ES)))
+    go_s = bit(S) and ((south and not east and not west) or (south and east and bit(R_SE)) or
+                       (south and west and bit(R_SW)))
+    go_w = bit(W) and ((west and not north and not south) or (west and north and bit(R_WN)) or
+                       (west and south and bit(R_WS)))
+    if go_e:
+        return E
+    if go_w:
+        return W
+    if go_n:
+        return N
+    if go_s:
+        return S
+    deroute = (bundle >> 12) & 7
+    if deroute < 4 and bit(deroute):
+        return deroute
+    return NONE
+
+
+class CheckError(Exception):
+    pass
+
+
+def load_apb(path, mesh_x=None, mesh_y=None):
+    """Apply an APB write sequence to the reset state; return the state and declared faults."""
+    dead_routers = set()
+    dead_links = set()
+    writes = []
+    reconf = False
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text:
+                continue
+            if text.startswith("#"):
+                words = text[1:].split()
+                if words[:2] == ["fault", "router"]:
+                    dead_routers.add(int(words[2]))
+                elif words[:2] == ["fault", "link"]:
+                    dead_links.add((int(words[2]), int(words[3])))
+                continue
+            words = text.split()
+            if len(words) != 3 or words[0] != "W":
+                raise CheckError("%s:%d: cannot parse '%s'" % (path, number, text))
+            address, data = int(words[1], 16), int(words[2], 16)
+            if reconf:
+                raise CheckError("%s:%d: write after RECONF_CMD" % (path, number))
+            if address == RECONF_CMD:
+                reconf = data & 1 == 1
+                continue
+            writes.append((number, address, data))
+    if not reconf:
+        raise CheckError("%s: the sequence does not end with a RECONF_CMD write" % path)
+
+    mesh = Mesh(mesh_x, mesh_y, dead_routers, dead_links)
+    config = reset_config(mesh)
+    index = {value: name for name, value in REG.items()}
+    for number, address, data in writes:
+        offset = address - NODE_BASE
+        if offset < 0 or offset % 4:
+            raise CheckError("%s:%d: address %05x is not a node register" % (path, number, address))
+        node, reg = offset // NODE_STRIDE, (offset % NODE_STRIDE) // 4
+        nodes = range(mesh.tiles) if node == NODE_ALL else [node]
+        if node >= mesh.tiles and node != NODE_ALL:
+            continue
+        name = index.get(reg)
+        if name is None:
+            raise CheckError("%s:%d: register index %d is not mapped" % (path, number, reg))
+        for tile in nodes:
+            apply_write(config, tile, name, data)
+    return mesh, config
+
+
+def apply_write(config, tile, name, data):
+    if name == "MEM_ROUTE":
+        config.mem_route[tile] = data & 0x7FFF
+    elif name == "DOM_ROUTE":
+        config.dom_route[tile] = data & 0x7FFF
+    elif name == "PART":
+        config.set_part_reg(tile, data)
+    elif name == "CTRL_EN":
+        config.ctrl_en[tile] = data
+    elif name == "MEMBER_LO":
+        config.member_mask[tile] = (config.member_mask[tile] & ~0xFFFFFFFF) | data
+    elif name == "MEMBER_HI":
+        config.member_mask[tile] = (config.member_mask[tile] & 0xFFFFFFFF) | (data << 32)
+    elif name == "WIN_BASE_LO":
+        config.win_base[tile] = (config.win_base[tile] & ~0xFFFFFFFF) | data
+    elif name == "WIN_BASE_HI":
+        config.win_base[tile] = (config.win_base[tile] & 0xFFFFFFFF) | (data << 32)
+    elif name == "WIN_LIMIT_LO":
+        config.win_limit[tile] = (config.win_limit[tile] & ~0xFFFFFFFF) | data
+    elif name == "WIN_LIMIT_HI":
+        config.win_limit[tile] = (config.win_limit[tile] & 0xFFFFFFFF) | (data << 32)
+
+
+class Checker:
+    """Walks every route of a configuration and builds its dependency graphs."""
+
+    def __init__(self, mesh, config):
+        self.mesh = mesh
+        self.config = config
+        self.errors = []
+        self.graphs = {cls: nx.DiGraph() for cls in CLASS_NAME}
+        self.counts = {cls: [0, 0] for cls in CLASS_NAME}
+
+    def alive(self, tile):
+        return tile not in self.mesh.dead_routers
+
+    def step(self, tile, port):
+        """Next router through a mesh port, or None if there is no working link."""
+        x, y = self.mesh.coord(tile)
+        x += {E: 1, W: -1}.get(port, 0)
+        y += {N: 1, S: -1}.get(port, 0)
+        if not (0 <= x < self.mesh.size_x and 0 <= y < self.mesh.size_y):
+            return None
+        other = self.mesh.tile(x, y)
+        if not self.alive(other) or frozenset((tile, other)) in self.mesh.dead_links:
+            return None
+        return other
+
+    def route(self, bundles, source, dest, dst_m, part=None):
+        """Hops of one packet as (router, output port); raises CheckError on a drop."""
+        mesh = self.mesh
+        dst_x, dst_y = mesh.coord(dest)
+        here = source
+        in_port = None
+        hops = []
+        for _ in range(4 * mesh.tiles):
+            x, y = mesh.coord(here)
+            port = lbdr(x, y, dst_x, dst_y, dst_m, bundles[here])
+            if port == NONE:
+                raise CheckError("no permitted port at %s" % (mesh.coord(here),))
+            if port == in_port:
+                raise CheckError("U-turn at %s" % (mesh.coord(here),))
+            if port in (L, M):
+                if here != dest or (port == M) != bool(dst_m):
+                    raise CheckError("ejected at %s" % (mesh.coord(here),))
+                return hops
+            if not (bundles[here] >> port) & 1:
+                raise CheckError("port %s at %s has its connectivity bit clear"
+                                 % (NAME[port], mesh.coord(here)))
+            nxt = self.step(here, port)
+            if nxt is None:
+                raise CheckError("port %s at %s leads to no working router"
+                                 % (NAME[port], mesh.coord(here)))
+            if part is not None and self.config.part[nxt] != part:
+                raise CheckError("leaves partition %d into %s" % (part, mesh.coord(nxt)))
+            hops.append((here, port))
+            in_port = REVERSE[port]
+            here = nxt
+        raise CheckError("loops")
+
+    def add_path(self, cls, hops):
+        graph = self.graphs[cls]
+        for first, second in zip(hops, hops[1:]):
+            graph.add_edge(first, second)
+        for hop in hops:
+            graph.add_node(hop)
+
+    def unicast(self, cls, bundles, source, dest, dst_m, part=None):
+        self.counts[cls][0] += 1
+        try:
+            hops = self.route(bundles, source, dest, dst_m, part)
+        except CheckError as error:
+            self.counts[cls][1] += 1
+            self.errors.append("%s %s to %s%s: %s" % (
+                CLASS_NAME[cls], self.mesh.coord(source), self.mesh.coord(dest),
+                " (M)" if dst_m else "", error))
+            return
+        self.add_path(cls, hops)
+
+    def check_domain(self):
+        config = self.config
+        for part, region in sorted(config.partitions().items()):
+            members = config.members(part)
+            mask = sum(1 << tile for tile in members)
+            for tile in members:
+                if config.member_mask[tile] != mask:
+                    self.errors.append("partition %d: member mask at %s is %016x, expected %016x"
+                                       % (part, self.mesh.coord(tile), config.member_mask[tile],
+                                          mask))
+            for source in members:
+                for dest in members:
+                    if source != dest:
+                        for cls in (CLS_C_REQ, CLS_C_RSP):
+                            self.unicast(cls, config.dom_route, source, dest, 0, part)
+                self.broadcast(part, region, source)
+        self.check_windows()
+
+    def broadcast(self, part, region, source):
+        """Replicate a snoop along the tree bits and confirm every member gets one copy."""
+        config = self.config
+        mesh = self.mesh
+        self.counts[CLS_C_SNP][0] += 1
+        received = {}
+        # Each entry is (router, input port, input channel)
+        pending = [(source, None, None)]
+        failure = None
+        while pending and failure is None:
+            here, in_port, in_channel = pending.pop()
+            if here in received:
+                failure = "reaches %s twice" % (mesh.coord(here),)
+                break
+            received[here] = True
+            for port in MESH:
+                if not (config.tree[here] >> port) & 1 or port == in_port:
+                    continue
+                nxt = self.step(here, port)
+                if nxt is None:
+                    failure = "tree bit %s at %s leads to no working router" % (
+                        NAME[port], mesh.coord(here))
+                    break
+                if config.part[nxt] != part:
+                    failure = "tree leaves partition %d into %s" % (part, mesh.coord(nxt))
+                    break
+                if not (config.tree[nxt] >> REVERSE[port]) & 1:
+                    failure = "tree edge %s-%s is one-sided" % (mesh.coord(here), mesh.coord(nxt))
+                    break
+                channel = (here, port)
+                self.graphs[CLS_C_SNP].add_node(channel)
+                if in_channel is not None:
+                    self.graphs[CLS_C_SNP].add_edge(in_channel, channel)
+                pending.append((nxt, REVERSE[port], channel))
+        if failure is None:
+            missing = [tile for tile in config.members(part) if tile not in received]
+            if missing:
+                failure = "misses %d members, e.g. %s" % (len(missing), mesh.coord(missing[0]))
+        if failure is not None:
+            self.counts[CLS_C_SNP][1] += 1
+            self.errors.append("C_SNP from %s: %s" % (mesh.coord(source), failure))
+
+    def check_windows(self):
+        config = self.config
+        windows = {}
+        for tile in range(self.mesh.tiles):
+            if not self.alive(tile):
+                continue
+            window = (config.win_base[tile], config.win_limit[tile])
+            part = config.part[tile]
+            if windows.setdefault(part, window) != window:
+                self.errors.append("partition %d: window at %s differs" % (part, self.mesh.coord(tile)))
+        ranges = sorted(windows.items(), key=lambda item: item[1])
+        for (part_a, (base_a, limit_a)), (part_b, (base_b, _)) in zip(ranges, ranges[1:]):
+            if base_b <= limit_a:
+                self.errors.append("partitions %d and %d have overlapping windows" % (part_a, part_b))
+        for part, (base, limit) in windows.items():
+            if limit < base:
+                self.errors.append("partition %d: empty window" % part)
+
+    def check_memory(self):
+        config = self.config
+        hosts = self.mesh.controllers()
+        for tile in range(self.mesh.tiles):
+            if not self.alive(tile) or config.transit[tile]:
+                continue
+            for index, host in enumerate(hosts):
+                if not (config.ctrl_en[tile] >> index) & 1:
+                    continue
+                if not self.alive(host):
+                    self.errors.append("tile %s enables controller %d on a failed router"
+                                       % (self.mesh.coord(tile), index))
+                    continue
+                self.unicast(CLS_M_REQ, config.mem_route, tile, host, 1)
+                self.unicast(CLS_M_RSP, config.mem_route, host, tile, 0)
+
+    def check_cycles(self):
+        for cls, graph in self.graphs.items():
+            try:
+                cycle = nx.find_cycle(graph)
+            except nx.NetworkXNoCycle:
+                continue
+            text = " -> ".join("%s%s" % (self.mesh.coord(tile), NAME[port]) for (tile, port), _ in cycle)
+            self.errors.append("%s dependency cycle: %s" % (CLASS_NAME[cls], text))
+
+    def run(self):
+        self.check_domain()
+        self.check_memory()
+        self.check_cycles()
+        return not self.errors
+
+
+def check(mesh, config, log=print):
+    checker = Checker(mesh, config)
+    checker.run()
+    for cls, (total, failed) in sorted(checker.counts.items()):
+        log("  %-5s %5d routes, %d failed, %d channels, %d dependencies" % (
+            CLASS_NAME[cls], total, failed, checker.graphs[cls].number_of_nodes(),
+            checker.graphs[cls].number_of_edges()))
+    return checker.errors
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check the routing configuration of APB sequences.")
+    parser.add_argument("files", nargs="+", help="APB write sequences (.apb)")
+    parser.add_argument("--max-errors", type=int, default=20)
+    args = parser.parse_args()
+    passed = failed = 0
+    for path in args.files:
+        print("checking %s" % path)
+        try:
+            mesh, config = load_apb(path)
+            errors = check(mesh, config)
+        except (CheckError, OSError, ValueError) as error:
+            errors = [str(error)]
+        for error in errors[:args.max_errors]:
+            print("  error: %s" % error)
+        if len(errors) > args.max_errors:
+            print("  ... %d more errors" % (len(errors) - args.max_errors))
+        if errors:
+            print("FAIL %s" % path)
+            failed += 1
+        else:
+            print("PASS %s" % path)
+            passed += 1
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
