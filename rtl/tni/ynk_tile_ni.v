@@ -1,0 +1,737 @@
+// Tile network interface
+`include "ynk_defs.vh"
+
+module ynk_tile_ni #(
+    parameter FLIT_WIDTH   = `YNK_FLIT_WIDTH,
+    parameter DATA_WIDTH   = `YNK_DATA_WIDTH,
+    parameter ADDR_WIDTH   = `YNK_ADDR_WIDTH,
+    parameter AXI_ID_WIDTH = `YNK_AXI_ID_WIDTH,
+    parameter TNI_ENTRIES  = `YNK_TNI_ENTRIES,
+    parameter VC_DEPTH     = `YNK_VC_DEPTH,
+    parameter MESH_X       = `YNK_MESH_X,
+    parameter MESH_Y       = `YNK_MESH_Y
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire tile_rst_n,
+    input wire fuse,
+
+    // Position and start-up
+    input wire [`YNK_COORD_W-1:0] coord_x,
+    input wire [`YNK_COORD_W-1:0] coord_y,
+    input wire                    init_done,
+
+    // Active configuration
+    input wire [    `YNK_RX_W-1:0] cfg_route,
+    input wire [              3:0] cfg_part,
+    input wire [   ADDR_WIDTH-1:0] cfg_win_base,
+    input wire [   ADDR_WIDTH-1:0] cfg_win_limit,
+    input wire [       MESH_Y-1:0] cfg_ctrl_en,
+    input wire [MESH_X*MESH_Y-1:0] cfg_member,
+    input wire [             31:0] cfg_token,
+    input wire [             31:0] cfg_timeouts,
+    input wire [              3:0] cfg_epoch,
+    input wire [  `YNK_NUM_VC-1:0] cfg_stop,
+
+    // AXI4 write address
+    input  wire                    s_axi_awvalid,
+    output wire                    s_axi_awready,
+    input  wire [AXI_ID_WIDTH-1:0] s_axi_awid,
+    input  wire [  ADDR_WIDTH-1:0] s_axi_awaddr,
+    input  wire [             7:0] s_axi_awlen,
+    input  wire [             2:0] s_axi_awsize,
+    input  wire [             1:0] s_axi_awburst,
+    input  wire                    s_axi_awlock,
+    input  wire [             3:0] s_axi_awcache,
+    input  wire [             2:0] s_axi_awprot,
+    input  wire [             3:0] s_axi_awqos,
+    input  wire [             3:0] s_axi_awregion,
+
+    // AXI4 write data
+    input  wire                    s_axi_wvalid,
+    output wire                    s_axi_wready,
+    input  wire [  DATA_WIDTH-1:0] s_axi_wdata,
+    input  wire [DATA_WIDTH/8-1:0] s_axi_wstrb,
+    input  wire                    s_axi_wlast,
+
+    // AXI4 write response
+    output wire                    s_axi_bvalid,
+    input  wire                    s_axi_bready,
+    output wire [AXI_ID_WIDTH-1:0] s_axi_bid,
+    output wire [             1:0] s_axi_bresp,
+
+    // AXI4 read address
+    input  wire                    s_axi_arvalid,
+    output wire                    s_axi_arready,
+    input  wire [AXI_ID_WIDTH-1:0] s_axi_arid,
+    input  wire [  ADDR_WIDTH-1:0] s_axi_araddr,
+    input  wire [             7:0] s_axi_arlen,
+    input  wire [             2:0] s_axi_arsize,
+    input  wire [             1:0] s_axi_arburst,
+    input  wire                    s_axi_arlock,
+    input  wire [             3:0] s_axi_arcache,
+    input  wire [             2:0] s_axi_arprot,
+    input  wire [             3:0] s_axi_arqos,
+    input  wire [             3:0] s_axi_arregion,
+
+    // AXI4 read data
+    output wire                    s_axi_rvalid,
+    input  wire                    s_axi_rready,
+    output wire [AXI_ID_WIDTH-1:0] s_axi_rid,
+    output wire [  DATA_WIDTH-1:0] s_axi_rdata,
+    output wire [             1:0] s_axi_rresp,
+    output wire                    s_axi_rlast,
+
+    // C_REQ from the tile
+    input  wire                    s_creq_tvalid,
+    output wire                    s_creq_tready,
+    input  wire [  DATA_WIDTH-1:0] s_creq_tdata,
+    input  wire [DATA_WIDTH/8-1:0] s_creq_tkeep,
+    input  wire                    s_creq_tlast,
+    input  wire [  `YNK_TID_W-1:0] s_creq_tid,
+    input  wire [ `YNK_TILE_W-1:0] s_creq_tdest,
+    input  wire [`YNK_TUSER_W-1:0] s_creq_tuser,
+
+    // C_SNP from the tile
+    input  wire                    s_csnp_tvalid,
+    output wire                    s_csnp_tready,
+    input  wire [  DATA_WIDTH-1:0] s_csnp_tdata,
+    input  wire [DATA_WIDTH/8-1:0] s_csnp_tkeep,
+    input  wire                    s_csnp_tlast,
+    input  wire [  `YNK_TID_W-1:0] s_csnp_tid,
+    input  wire [ `YNK_TILE_W-1:0] s_csnp_tdest,
+    input  wire [`YNK_TUSER_W-1:0] s_csnp_tuser,
+
+    // C_RSP from the tile
+    input  wire                    s_crsp_tvalid,
+    output wire                    s_crsp_tready,
+    input  wire [  DATA_WIDTH-1:0] s_crsp_tdata,
+    input  wire [DATA_WIDTH/8-1:0] s_crsp_tkeep,
+    input  wire                    s_crsp_tlast,
+    input  wire [  `YNK_TID_W-1:0] s_crsp_tid,
+    input  wire [ `YNK_TILE_W-1:0] s_crsp_tdest,
+    input  wire [`YNK_TUSER_W-1:0] s_crsp_tuser,
+
+    // C_REQ to the tile
+    output wire                    m_creq_tvalid,
+    input  wire                    m_creq_tready,
+    output wire [  DATA_WIDTH-1:0] m_creq_tdata,
+    output wire [DATA_WIDTH/8-1:0] m_creq_tkeep,
+    output wire                    m_creq_tlast,
+    output wire [  `YNK_TID_W-1:0] m_creq_tid,
+    output wire [ `YNK_TILE_W-1:0] m_creq_tdest,
+    output wire [`YNK_TUSER_W-1:0] m_creq_tuser,
+
+    // C_SNP to the tile
+    output wire                    m_csnp_tvalid,
+    input  wire                    m_csnp_tready,
+    output wire [  DATA_WIDTH-1:0] m_csnp_tdata,
+    output wire [DATA_WIDTH/8-1:0] m_csnp_tkeep,
+    output wire                    m_csnp_tlast,
+    output wire [  `YNK_TID_W-1:0] m_csnp_tid,
+    output wire [ `YNK_TILE_W-1:0] m_csnp_tdest,
+    output wire [`YNK_TUSER_W-1:0] m_csnp_tuser,
+
+    // C_RSP to the tile
+    output wire                    m_crsp_tvalid,
+    input  wire                    m_crsp_tready,
+    output wire [  DATA_WIDTH-1:0] m_crsp_tdata,
+    output wire [DATA_WIDTH/8-1:0] m_crsp_tkeep,
+    output wire                    m_crsp_tlast,
+    output wire [  `YNK_TID_W-1:0] m_crsp_tid,
+    output wire [ `YNK_TILE_W-1:0] m_crsp_tdest,
+    output wire [`YNK_TUSER_W-1:0] m_crsp_tuser,
+
+    // Router L port, injection
+    output wire                             m_rtr_valid,
+    output wire [`YNK_RF_W(FLIT_WIDTH)-1:0] m_rtr_flit,
+    input  wire [          `YNK_NUM_VC-1:0] s_rtr_credit,
+
+    // Router L port, ejection
+    input  wire                             s_rtr_valid,
+    input  wire [`YNK_RF_W(FLIT_WIDTH)-1:0] s_rtr_flit,
+    output wire [          `YNK_NUM_VC-1:0] m_rtr_credit,
+    output wire                             ni_reset,
+    input  wire                             rtr_rx_empty,
+
+    // Drain and events
+    output wire [    `YNK_NUM_VC-1:0] idle,
+    output wire                       evt_valid,
+    output wire [`YNK_EVT_CODE_W-1:0] evt_code,
+    output wire [`YNK_EVT_DATA_W-1:0] evt_data,
+    output wire                       evt_lost
+);
+
+  localparam RF_W = `YNK_RF_W(FLIT_WIDTH);
+  localparam NUM_VC = `YNK_NUM_VC;
+  localparam X_W = $clog2(MESH_X);
+  localparam Y_W = $clog2(MESH_Y);
+  localparam TILE_IDX_W = X_W + Y_W;
+  localparam NUM_EVT = 8;
+  localparam NUM_LOCAL = 4;
+  localparam [NUM_VC-1:0] EJECT_BUFFERED = 5'b10111;
+
+  // Hold the NI in reset while fused
+  wire ni_rst_n;
+  wire accept_en;
+
+  assign ni_rst_n  = rst_n && tile_rst_n && !fuse;
+  assign ni_reset  = !ni_rst_n;
+  assign accept_en = ni_rst_n && init_done;
+
+  // Form the own tile number
+  wire [TILE_IDX_W-1:0] own_tile;
+  wire [`YNK_TILE_W+TILE_IDX_W-1:0] own_tile_wide;
+  wire [`YNK_TILE_W-1:0] own_tdest;
+
+  assign own_tile = {coord_y[Y_W-1:0], coord_x[X_W-1:0]};
+  assign own_tile_wide = {{`YNK_TILE_W{1'b0}}, own_tile};
+  assign own_tdest = own_tile_wide[`YNK_TILE_W-1:0];
+
+  wire unused_tile_bits = ^own_tile_wide[`YNK_TILE_W+TILE_IDX_W-1:`YNK_TILE_W];
+
+  // Per-class flit streams between the sides and the router port
+  wire [NUM_VC-1:0] side_valid;
+  wire [NUM_VC-1:0] side_ready;
+  wire [NUM_VC*RF_W-1:0] side_flit;
+  wire [NUM_VC-1:0] eject_valid;
+  wire [NUM_VC-1:0] eject_ready;
+  wire [NUM_VC*RF_W-1:0] eject_flit;
+  wire [NUM_VC-1:0] inject_busy;
+
+  // Local responses: three rejections and the snoop completion
+  wire [NUM_LOCAL-1:0] local_valid;
+  wire [NUM_LOCAL-1:0] local_ready;
+  wire [NUM_LOCAL*`YNK_TID_W-1:0] local_tid;
+  wire [NUM_LOCAL*`YNK_TILE_W-1:0] local_tdest;
+  wire [NUM_LOCAL*`YNK_TUSER_W-1:0] local_tuser;
+  wire merged_valid;
+  wire merged_ready;
+  wire [`YNK_TID_W-1:0] merged_tid;
+  wire [`YNK_TILE_W-1:0] merged_tdest;
+  wire [`YNK_TUSER_W-1:0] merged_tuser;
+
+  // Snoop tags and acks
+  wire tag_valid;
+  wire [`YNK_STAG_W-1:0] tag;
+  wire tag_none;
+  wire tag_take;
+  wire [`YNK_TID_W-1:0] tag_tid;
+  wire ack_valid;
+  wire [`YNK_TID_W-1:0] ack_tag;
+  wire [`YNK_TILE_W-1:0] ack_src;
+  wire cpl_timeout;
+  wire bcast_busy;
+
+  wire creq_busy;
+  wire csnp_busy;
+  wire crsp_busy;
+  wire axi_idle_mreq;
+  wire axi_idle_mrsp;
+
+  // Events of every part
+  wire [NUM_EVT-1:0] part_evt_valid;
+  wire [NUM_EVT*`YNK_EVT_CODE_W-1:0] part_evt_code;
+  wire [NUM_EVT*`YNK_EVT_DATA_W-1:0] part_evt_data;
+
+  wire creq_unused_tag_take;
+  wire [`YNK_TID_W-1:0] creq_unused_tag_tid;
+  wire crsp_unused_tag_take;
+  wire [`YNK_TID_W-1:0] crsp_unused_tag_tid;
+  wire creq_unused_ack_valid;
+  wire [`YNK_TID_W-1:0] creq_unused_ack_tag;
+  wire [`YNK_TILE_W-1:0] creq_unused_ack_src;
+  wire csnp_unused_ack_valid;
+  wire [`YNK_TID_W-1:0] csnp_unused_ack_tag;
+  wire [`YNK_TILE_W-1:0] csnp_unused_ack_src;
+  wire creq_unused_local_ready;
+  wire csnp_unused_local_ready;
+
+  // Hide AXI handshakes while the NI is in reset
+  wire axi_awready;
+  wire axi_wready;
+  wire axi_bvalid;
+  wire axi_arready;
+  wire axi_rvalid;
+
+  assign s_axi_awready = axi_awready && ni_rst_n;
+  assign s_axi_wready  = axi_wready && ni_rst_n;
+  assign s_axi_bvalid  = axi_bvalid && ni_rst_n;
+  assign s_axi_arready = axi_arready && ni_rst_n;
+  assign s_axi_rvalid  = axi_rvalid && ni_rst_n;
+
+  // AXI side
+  ynk_tni_axi #(
+      .FLIT_WIDTH  (FLIT_WIDTH),
+      .DATA_WIDTH  (DATA_WIDTH),
+      .ADDR_WIDTH  (ADDR_WIDTH),
+      .AXI_ID_WIDTH(AXI_ID_WIDTH),
+      .TNI_ENTRIES (TNI_ENTRIES),
+      .MESH_X      (MESH_X),
+      .MESH_Y      (MESH_Y)
+  ) u_axi (
+      .clk           (clk),
+      .rst_n         (ni_rst_n),
+      .coord_x       (coord_x),
+      .coord_y       (coord_y),
+      .init_done     (accept_en),
+      .cfg_route     (cfg_route),
+      .cfg_part      (cfg_part),
+      .cfg_win_base  (cfg_win_base),
+      .cfg_win_limit (cfg_win_limit),
+      .cfg_ctrl_en   (cfg_ctrl_en),
+      .cfg_token     (cfg_token),
+      .cfg_timeouts  (cfg_timeouts),
+      .cfg_epoch     (cfg_epoch),
+      .cfg_stop_mreq (cfg_stop[`YNK_CLS_M_REQ]),
+      .s_axi_awvalid (s_axi_awvalid),
+      .s_axi_awready (axi_awready),
+      .s_axi_awid    (s_axi_awid),
+      .s_axi_awaddr  (s_axi_awaddr),
+      .s_axi_awlen   (s_axi_awlen),
+      .s_axi_awsize  (s_axi_awsize),
+      .s_axi_awburst (s_axi_awburst),
+      .s_axi_awlock  (s_axi_awlock),
+      .s_axi_awcache (s_axi_awcache),
+      .s_axi_awprot  (s_axi_awprot),
+      .s_axi_awqos   (s_axi_awqos),
+      .s_axi_awregion(s_axi_awregion),
+      .s_axi_wvalid  (s_axi_wvalid),
+      .s_axi_wready  (axi_wready),
+      .s_axi_wdata   (s_axi_wdata),
+      .s_axi_wstrb   (s_axi_wstrb),
+      .s_axi_wlast   (s_axi_wlast),
+      .s_axi_bvalid  (axi_bvalid),
+      .s_axi_bready  (s_axi_bready),
+      .s_axi_bid     (s_axi_bid),
+      .s_axi_bresp   (s_axi_bresp),
+      .s_axi_arvalid (s_axi_arvalid),
+      .s_axi_arready (axi_arready),
+      .s_axi_arid    (s_axi_arid),
+      .s_axi_araddr  (s_axi_araddr),
+      .s_axi_arlen   (s_axi_arlen),
+      .s_axi_arsize  (s_axi_arsize),
+      .s_axi_arburst (s_axi_arburst),
+      .s_axi_arlock  (s_axi_arlock),
+      .s_axi_arcache (s_axi_arcache),
+      .s_axi_arprot  (s_axi_arprot),
+      .s_axi_arqos   (s_axi_arqos),
+      .s_axi_arregion(s_axi_arregion),
+      .s_axi_rvalid  (axi_rvalid),
+      .s_axi_rready  (s_axi_rready),
+      .s_axi_rid     (s_axi_rid),
+      .s_axi_rdata   (s_axi_rdata),
+      .s_axi_rresp   (s_axi_rresp),
+      .s_axi_rlast   (s_axi_rlast),
+      .m_mreq_valid  (side_valid[`YNK_CLS_M_REQ]),
+      .m_mreq_ready  (side_ready[`YNK_CLS_M_REQ]),
+      .m_mreq_flit   (side_flit[`YNK_CLS_M_REQ*RF_W+:RF_W]),
+      .s_mrsp_valid  (eject_valid[`YNK_CLS_M_RSP]),
+      .s_mrsp_ready  (eject_ready[`YNK_CLS_M_RSP]),
+      .s_mrsp_flit   (eject_flit[`YNK_CLS_M_RSP*RF_W+:RF_W]),
+      .idle_mreq     (axi_idle_mreq),
+      .idle_mrsp     (axi_idle_mrsp),
+      .evt_valid     (part_evt_valid[0]),
+      .evt_code      (part_evt_code[0+:`YNK_EVT_CODE_W]),
+      .evt_data      (part_evt_data[0+:`YNK_EVT_DATA_W])
+  );
+
+  // The tile never injects M_RSP and never receives M_REQ
+  assign side_valid[`YNK_CLS_M_RSP] = 1'b0;
+  assign side_flit[`YNK_CLS_M_RSP*RF_W+:RF_W] = {RF_W{1'b0}};
+  assign eject_ready[`YNK_CLS_M_REQ] = 1'b0;
+
+  wire unused_side_ready = side_ready[`YNK_CLS_M_RSP];
+  wire [RF_W:0] unused_mreq_eject = {
+    eject_valid[`YNK_CLS_M_REQ], eject_flit[`YNK_CLS_M_REQ*RF_W+:RF_W]
+  };
+
+  // C_REQ ingress
+  ynk_tni_stream_in #(
+      .FLIT_WIDTH(FLIT_WIDTH),
+      .DATA_WIDTH(DATA_WIDTH),
+      .MESH_X    (MESH_X),
+      .MESH_Y    (MESH_Y),
+      .CLS       (`YNK_CLS_C_REQ),
+      .SNOOP     (0)
+  ) u_creq_in (
+      .clk          (clk),
+      .rst_n        (ni_rst_n),
+      .enable       (accept_en),
+      .coord_x      (coord_x),
+      .coord_y      (coord_y),
+      .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
+      .cfg_part     (cfg_part),
+      .cfg_member   (cfg_member),
+      .cfg_stop     (cfg_stop[`YNK_CLS_C_REQ]),
+      .s_tvalid     (s_creq_tvalid),
+      .s_tready     (s_creq_tready),
+      .s_tdata      (s_creq_tdata),
+      .s_tkeep      (s_creq_tkeep),
+      .s_tlast      (s_creq_tlast),
+      .s_tid        (s_creq_tid),
+      .s_tdest      (s_creq_tdest),
+      .s_tuser      (s_creq_tuser),
+      .m_valid      (side_valid[`YNK_CLS_C_REQ]),
+      .m_ready      (side_ready[`YNK_CLS_C_REQ]),
+      .m_flit       (side_flit[`YNK_CLS_C_REQ*RF_W+:RF_W]),
+      .m_rej_valid  (local_valid[0]),
+      .m_rej_ready  (local_ready[0]),
+      .m_rej_tid    (local_tid[0*`YNK_TID_W+:`YNK_TID_W]),
+      .m_rej_tdest  (local_tdest[0*`YNK_TILE_W+:`YNK_TILE_W]),
+      .s_tag_valid  (1'b0),
+      .s_tag        ({`YNK_STAG_W{1'b0}}),
+      .s_tag_none   (1'b0),
+      .m_tag_take   (creq_unused_tag_take),
+      .m_tag_tid    (creq_unused_tag_tid),
+      .busy         (creq_busy),
+      .evt_valid    (part_evt_valid[1]),
+      .evt_data     (part_evt_data[1*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
+  );
+
+  // C_SNP ingress, tagged by the broadcast unit
+  ynk_tni_stream_in #(
+      .FLIT_WIDTH(FLIT_WIDTH),
+      .DATA_WIDTH(DATA_WIDTH),
+      .MESH_X    (MESH_X),
+      .MESH_Y    (MESH_Y),
+      .CLS       (`YNK_CLS_C_SNP),
+      .SNOOP     (1)
+  ) u_csnp_in (
+      .clk          (clk),
+      .rst_n        (ni_rst_n),
+      .enable       (accept_en),
+      .coord_x      (coord_x),
+      .coord_y      (coord_y),
+      .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
+      .cfg_part     (cfg_part),
+      .cfg_member   (cfg_member),
+      .cfg_stop     (cfg_stop[`YNK_CLS_C_SNP]),
+      .s_tvalid     (s_csnp_tvalid),
+      .s_tready     (s_csnp_tready),
+      .s_tdata      (s_csnp_tdata),
+      .s_tkeep      (s_csnp_tkeep),
+      .s_tlast      (s_csnp_tlast),
+      .s_tid        (s_csnp_tid),
+      .s_tdest      (s_csnp_tdest),
+      .s_tuser      (s_csnp_tuser),
+      .m_valid      (side_valid[`YNK_CLS_C_SNP]),
+      .m_ready      (side_ready[`YNK_CLS_C_SNP]),
+      .m_flit       (side_flit[`YNK_CLS_C_SNP*RF_W+:RF_W]),
+      .m_rej_valid  (local_valid[1]),
+      .m_rej_ready  (local_ready[1]),
+      .m_rej_tid    (local_tid[1*`YNK_TID_W+:`YNK_TID_W]),
+      .m_rej_tdest  (local_tdest[1*`YNK_TILE_W+:`YNK_TILE_W]),
+      .s_tag_valid  (tag_valid),
+      .s_tag        (tag),
+      .s_tag_none   (tag_none),
+      .m_tag_take   (tag_take),
+      .m_tag_tid    (tag_tid),
+      .busy         (csnp_busy),
+      .evt_valid    (part_evt_valid[2]),
+      .evt_data     (part_evt_data[2*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
+  );
+
+  // C_RSP ingress
+  ynk_tni_stream_in #(
+      .FLIT_WIDTH(FLIT_WIDTH),
+      .DATA_WIDTH(DATA_WIDTH),
+      .MESH_X    (MESH_X),
+      .MESH_Y    (MESH_Y),
+      .CLS       (`YNK_CLS_C_RSP),
+      .SNOOP     (0)
+  ) u_crsp_in (
+      .clk          (clk),
+      .rst_n        (ni_rst_n),
+      .enable       (accept_en),
+      .coord_x      (coord_x),
+      .coord_y      (coord_y),
+      .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
+      .cfg_part     (cfg_part),
+      .cfg_member   (cfg_member),
+      .cfg_stop     (cfg_stop[`YNK_CLS_C_RSP]),
+      .s_tvalid     (s_crsp_tvalid),
+      .s_tready     (s_crsp_tready),
+      .s_tdata      (s_crsp_tdata),
+      .s_tkeep      (s_crsp_tkeep),
+      .s_tlast      (s_crsp_tlast),
+      .s_tid        (s_crsp_tid),
+      .s_tdest      (s_crsp_tdest),
+      .s_tuser      (s_crsp_tuser),
+      .m_valid      (side_valid[`YNK_CLS_C_RSP]),
+      .m_ready      (side_ready[`YNK_CLS_C_RSP]),
+      .m_flit       (side_flit[`YNK_CLS_C_RSP*RF_W+:RF_W]),
+      .m_rej_valid  (local_valid[2]),
+      .m_rej_ready  (local_ready[2]),
+      .m_rej_tid    (local_tid[2*`YNK_TID_W+:`YNK_TID_W]),
+      .m_rej_tdest  (local_tdest[2*`YNK_TILE_W+:`YNK_TILE_W]),
+      .s_tag_valid  (1'b0),
+      .s_tag        ({`YNK_STAG_W{1'b0}}),
+      .s_tag_none   (1'b0),
+      .m_tag_take   (crsp_unused_tag_take),
+      .m_tag_tid    (crsp_unused_tag_tid),
+      .busy         (crsp_busy),
+      .evt_valid    (part_evt_valid[3]),
+      .evt_data     (part_evt_data[3*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
+  );
+
+  // Rejections carry the error flag
+  assign local_tuser[0*`YNK_TUSER_W+:`YNK_TUSER_W] = 16'd1 << `YNK_TUSER_ERR;
+  assign local_tuser[1*`YNK_TUSER_W+:`YNK_TUSER_W] = 16'd1 << `YNK_TUSER_ERR;
+  assign local_tuser[2*`YNK_TUSER_W+:`YNK_TUSER_W] = 16'd1 << `YNK_TUSER_ERR;
+
+  // Broadcast and acknowledgement unit
+  ynk_tni_bcast #(
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y)
+  ) u_bcast (
+      .clk              (clk),
+      .rst_n            (ni_rst_n),
+      .coord_x          (coord_x),
+      .coord_y          (coord_y),
+      .cfg_member       (cfg_member),
+      .cfg_epoch        (cfg_epoch),
+      .cfg_snoop_timeout(cfg_timeouts[31:16]),
+      .m_tag_valid      (tag_valid),
+      .m_tag            (tag),
+      .m_tag_none       (tag_none),
+      .s_tag_take       (tag_take),
+      .s_tag_tid        (tag_tid),
+      .s_ack_valid      (ack_valid),
+      .s_ack_tag        (ack_tag),
+      .s_ack_src        (ack_src),
+      .m_cpl_valid      (local_valid[3]),
+      .m_cpl_ready      (local_ready[3]),
+      .m_cpl_tid        (local_tid[3*`YNK_TID_W+:`YNK_TID_W]),
+      .m_cpl_timeout    (cpl_timeout),
+      .busy             (bcast_busy),
+      .evt_valid        (part_evt_valid[4]),
+      .evt_data         (part_evt_data[4*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
+  );
+
+  // Completions go to the snooping tile itself
+  assign local_tdest[3*`YNK_TILE_W+:`YNK_TILE_W] = own_tdest;
+  assign local_tuser[3*`YNK_TUSER_W+:`YNK_TUSER_W] =
+      (16'd1 << `YNK_TUSER_ACK) | ({15'd0, cpl_timeout} << `YNK_TUSER_ERR);
+
+  ynk_tni_stream_local #(
+      .NUM_SRC(NUM_LOCAL)
+  ) u_local (
+      .clk    (clk),
+      .rst_n  (ni_rst_n),
+      .s_valid(local_valid),
+      .s_ready(local_ready),
+      .s_tid  (local_tid),
+      .s_tdest(local_tdest),
+      .s_tuser(local_tuser),
+      .m_valid(merged_valid),
+      .m_ready(merged_ready),
+      .m_tid  (merged_tid),
+      .m_tdest(merged_tdest),
+      .m_tuser(merged_tuser)
+  );
+
+  // C_REQ delivery
+  ynk_tni_stream_out #(
+      .FLIT_WIDTH(FLIT_WIDTH),
+      .DATA_WIDTH(DATA_WIDTH),
+      .MESH_X    (MESH_X),
+      .MESH_Y    (MESH_Y),
+      .ACK_SPLIT (0),
+      .LOCAL     (0)
+  ) u_creq_out (
+      .clk          (clk),
+      .rst_n        (ni_rst_n),
+      .coord_x      (coord_x),
+      .coord_y      (coord_y),
+      .s_valid      (eject_valid[`YNK_CLS_C_REQ]),
+      .s_ready      (eject_ready[`YNK_CLS_C_REQ]),
+      .s_flit       (eject_flit[`YNK_CLS_C_REQ*RF_W+:RF_W]),
+      .s_local_valid(1'b0),
+      .s_local_ready(creq_unused_local_ready),
+      .s_local_tid  ({`YNK_TID_W{1'b0}}),
+      .s_local_tdest({`YNK_TILE_W{1'b0}}),
+      .s_local_tuser({`YNK_TUSER_W{1'b0}}),
+      .m_tvalid     (m_creq_tvalid),
+      .m_tready     (m_creq_tready),
+      .m_tdata      (m_creq_tdata),
+      .m_tkeep      (m_creq_tkeep),
+      .m_tlast      (m_creq_tlast),
+      .m_tid        (m_creq_tid),
+      .m_tdest      (m_creq_tdest),
+      .m_tuser      (m_creq_tuser),
+      .m_ack_valid  (creq_unused_ack_valid),
+      .m_ack_tag    (creq_unused_ack_tag),
+      .m_ack_src    (creq_unused_ack_src),
+      .evt_valid    (part_evt_valid[5]),
+      .evt_data     (part_evt_data[5*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
+  );
+
+  // C_SNP delivery
+  ynk_tni_stream_out #(
+      .FLIT_WIDTH(FLIT_WIDTH),
+      .DATA_WIDTH(DATA_WIDTH),
+      .MESH_X    (MESH_X),
+      .MESH_Y    (MESH_Y),
+      .ACK_SPLIT (0),
+      .LOCAL     (0)
+  ) u_csnp_out (
+      .clk          (clk),
+      .rst_n        (ni_rst_n),
+      .coord_x      (coord_x),
+      .coord_y      (coord_y),
+      .s_valid      (eject_valid[`YNK_CLS_C_SNP]),
+      .s_ready      (eject_ready[`YNK_CLS_C_SNP]),
+      .s_flit       (eject_flit[`YNK_CLS_C_SNP*RF_W+:RF_W]),
+      .s_local_valid(1'b0),
+      .s_local_ready(csnp_unused_local_ready),
+      .s_local_tid  ({`YNK_TID_W{1'b0}}),
+      .s_local_tdest({`YNK_TILE_W{1'b0}}),
+      .s_local_tuser({`YNK_TUSER_W{1'b0}}),
+      .m_tvalid     (m_csnp_tvalid),
+      .m_tready     (m_csnp_tready),
+      .m_tdata      (m_csnp_tdata),
+      .m_tkeep      (m_csnp_tkeep),
+      .m_tlast      (m_csnp_tlast),
+      .m_tid        (m_csnp_tid),
+      .m_tdest      (m_csnp_tdest),
+      .m_tuser      (m_csnp_tuser),
+      .m_ack_valid  (csnp_unused_ack_valid),
+      .m_ack_tag    (csnp_unused_ack_tag),
+      .m_ack_src    (csnp_unused_ack_src),
+      .evt_valid    (part_evt_valid[6]),
+      .evt_data     (part_evt_data[6*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
+  );
+
+  // C_RSP delivery, with snoop acks split off to the broadcast unit
+  ynk_tni_stream_out #(
+      .FLIT_WIDTH(FLIT_WIDTH),
+      .DATA_WIDTH(DATA_WIDTH),
+      .MESH_X    (MESH_X),
+      .MESH_Y    (MESH_Y),
+      .ACK_SPLIT (1),
+      .LOCAL     (1)
+  ) u_crsp_out (
+      .clk          (clk),
+      .rst_n        (ni_rst_n),
+      .coord_x      (coord_x),
+      .coord_y      (coord_y),
+      .s_valid      (eject_valid[`YNK_CLS_C_RSP]),
+      .s_ready      (eject_ready[`YNK_CLS_C_RSP]),
+      .s_flit       (eject_flit[`YNK_CLS_C_RSP*RF_W+:RF_W]),
+      .s_local_valid(merged_valid),
+      .s_local_ready(merged_ready),
+      .s_local_tid  (merged_tid),
+      .s_local_tdest(merged_tdest),
+      .s_local_tuser(merged_tuser),
+      .m_tvalid     (m_crsp_tvalid),
+      .m_tready     (m_crsp_tready),
+      .m_tdata      (m_crsp_tdata),
+      .m_tkeep      (m_crsp_tkeep),
+      .m_tlast      (m_crsp_tlast),
+      .m_tid        (m_crsp_tid),
+      .m_tdest      (m_crsp_tdest),
+      .m_tuser      (m_crsp_tuser),
+      .m_ack_valid  (ack_valid),
+      .m_ack_tag    (ack_tag),
+      .m_ack_src    (ack_src),
+      .evt_valid    (part_evt_valid[7]),
+      .evt_data     (part_evt_data[7*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
+  );
+
+  // Injection arbiter, credits and output register
+  ynk_tni_inject #(
+      .FLIT_WIDTH(FLIT_WIDTH),
+      .VC_DEPTH  (VC_DEPTH)
+  ) u_inject (
+      .clk         (clk),
+      .rst_n       (ni_rst_n),
+      .cfg_stop    (cfg_stop),
+      .rtr_rx_empty(rtr_rx_empty),
+      .s_valid     (side_valid),
+      .s_ready     (side_ready),
+      .s_flit      (side_flit),
+      .m_rtr_valid (m_rtr_valid),
+      .m_rtr_flit  (m_rtr_flit),
+      .s_rtr_credit(s_rtr_credit),
+      .busy        (inject_busy)
+  );
+
+  // Eject buffers
+  ynk_tni_eject #(
+      .FLIT_WIDTH(FLIT_WIDTH),
+      .VC_DEPTH  (VC_DEPTH),
+      .BUFFERED  (EJECT_BUFFERED)
+  ) u_eject (
+      .clk         (clk),
+      .rst_n       (ni_rst_n),
+      .s_rtr_valid (s_rtr_valid),
+      .s_rtr_flit  (s_rtr_flit),
+      .m_rtr_credit(m_rtr_credit),
+      .m_valid     (eject_valid),
+      .m_ready     (eject_ready),
+      .m_flit      (eject_flit)
+  );
+
+  // Report idle per class, counting held messages only while the class runs
+  assign idle[`YNK_CLS_C_REQ] = !inject_busy[`YNK_CLS_C_REQ] &&
+      (cfg_stop[`YNK_CLS_C_REQ] || !creq_busy);
+  assign idle[`YNK_CLS_C_SNP] = !inject_busy[`YNK_CLS_C_SNP] &&
+      (cfg_stop[`YNK_CLS_C_SNP] || !csnp_busy) && !bcast_busy;
+  assign idle[`YNK_CLS_C_RSP] = !inject_busy[`YNK_CLS_C_RSP] &&
+      (cfg_stop[`YNK_CLS_C_RSP] || !crsp_busy);
+  assign idle[`YNK_CLS_M_REQ] = !inject_busy[`YNK_CLS_M_REQ] && axi_idle_mreq;
+  assign idle[`YNK_CLS_M_RSP] = !inject_busy[`YNK_CLS_M_RSP] && axi_idle_mrsp;
+
+  // Tag stream events with their codes
+  assign part_evt_code[1*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W] = `YNK_EVT_MSG_REJECT;
+  assign part_evt_code[2*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W] = `YNK_EVT_MSG_REJECT;
+  assign part_evt_code[3*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W] = `YNK_EVT_MSG_REJECT;
+  assign part_evt_code[4*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W] = `YNK_EVT_STALE_ACK;
+  assign part_evt_code[5*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W] = `YNK_EVT_TRUNCATED;
+  assign part_evt_code[6*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W] = `YNK_EVT_TRUNCATED;
+  assign part_evt_code[7*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W] = `YNK_EVT_TRUNCATED;
+
+  // Merge events, lowest index first
+  reg evt_valid_reg;
+  reg evt_lost_reg;
+  reg [`YNK_EVT_CODE_W-1:0] evt_code_reg;
+  reg [`YNK_EVT_DATA_W-1:0] evt_data_reg;
+  reg [`YNK_EVT_CODE_W-1:0] evt_code_pick;
+  reg [`YNK_EVT_DATA_W-1:0] evt_data_pick;
+  wire evt_several;
+
+  integer e;
+  always @(*) begin
+    evt_code_pick = `YNK_EVT_NONE;
+    evt_data_pick = {`YNK_EVT_DATA_W{1'b0}};
+    for (e = NUM_EVT - 1; e >= 0; e = e - 1) begin
+      if (part_evt_valid[e]) begin
+        evt_code_pick = part_evt_code[e*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W];
+        evt_data_pick = part_evt_data[e*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W];
+      end
+    end
+  end
+
+  assign evt_several = |(part_evt_valid & (part_evt_valid - 1'b1));
+
+  always @(posedge clk) begin
+    if (!ni_rst_n) begin
+      evt_valid_reg <= 1'b0;
+      evt_lost_reg  <= 1'b0;
+      evt_code_reg  <= `YNK_EVT_NONE;
+      evt_data_reg  <= {`YNK_EVT_DATA_W{1'b0}};
+    end else begin
+      evt_valid_reg <= |part_evt_valid;
+      evt_lost_reg  <= evt_several;
+      evt_code_reg  <= evt_code_pick;
+      evt_data_reg  <= evt_data_pick;
+    end
+  end
+
+  assign evt_valid = evt_valid_reg;
+  assign evt_lost  = evt_lost_reg;
+  assign evt_code  = evt_code_reg;
+  assign evt_data  = evt_data_reg;
+
+endmodule

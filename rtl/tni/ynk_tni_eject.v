@@ -1,0 +1,104 @@
+// Tile NI eject buffers
+`include "ynk_defs.vh"
+
+module ynk_tni_eject #(
+    parameter FLIT_WIDTH = `YNK_FLIT_WIDTH,
+    parameter VC_DEPTH = `YNK_VC_DEPTH,
+    parameter [`YNK_NUM_VC-1:0] BUFFERED = {`YNK_NUM_VC{1'b1}}
+) (
+    input  wire                                         clk,
+    input  wire                                         rst_n,
+    input  wire                                         s_rtr_valid,
+    input  wire [            `YNK_RF_W(FLIT_WIDTH)-1:0] s_rtr_flit,
+    output wire [                      `YNK_NUM_VC-1:0] m_rtr_credit,
+    output wire [                      `YNK_NUM_VC-1:0] m_valid,
+    input  wire [                      `YNK_NUM_VC-1:0] m_ready,
+    output wire [`YNK_NUM_VC*`YNK_RF_W(FLIT_WIDTH)-1:0] m_flit
+);
+
+  localparam RF_W = `YNK_RF_W(FLIT_WIDTH);
+  localparam NUM_VC = `YNK_NUM_VC;
+  localparam PTR_W = (VC_DEPTH > 1) ? $clog2(VC_DEPTH) : 1;
+  localparam COUNT_W = $clog2(VC_DEPTH + 1);
+  localparam integer VC_LAST = VC_DEPTH - 1;
+  localparam [PTR_W-1:0] PTR_LAST = VC_LAST[PTR_W-1:0];
+  localparam [COUNT_W-1:0] COUNT_FULL = VC_DEPTH[COUNT_W-1:0];
+
+  wire unused_ready = ^(m_ready & ~BUFFERED);
+
+  genvar vc;
+  generate
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin : g_vc
+      localparam [`YNK_CLS_WIDTH-1:0] CLASS_CODE = vc;
+
+      if (!BUFFERED[vc]) begin : g_sink
+        reg credit_reg;
+
+        // Drop flits of a class this NI never receives and return the credit
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            credit_reg <= 1'b0;
+          end else begin
+            credit_reg <= s_rtr_valid && (s_rtr_flit[`YNK_RF_CLS] == CLASS_CODE);
+          end
+        end
+
+        assign m_valid[vc] = 1'b0;
+        assign m_flit[vc*RF_W+:RF_W] = {RF_W{1'b0}};
+        assign m_rtr_credit[vc] = credit_reg;
+      end else begin : g_fifo
+
+        reg  [   RF_W-1:0] mem_reg    [0:VC_DEPTH-1];
+        reg  [  PTR_W-1:0] wr_ptr_reg;
+        reg  [  PTR_W-1:0] rd_ptr_reg;
+        reg  [COUNT_W-1:0] count_reg;
+        reg                credit_reg;
+
+        wire               push;
+        wire               pop;
+
+        // Push arriving flits of this class
+        assign push = s_rtr_valid && (s_rtr_flit[`YNK_RF_CLS] == CLASS_CODE) &&
+          (count_reg != COUNT_FULL);
+        assign pop = m_valid[vc] && m_ready[vc];
+
+        always @(posedge clk) begin
+          if (push) begin
+            mem_reg[wr_ptr_reg] <= s_rtr_flit;
+          end
+        end
+
+        // Advance pointers and fill level
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            wr_ptr_reg <= {PTR_W{1'b0}};
+            rd_ptr_reg <= {PTR_W{1'b0}};
+            count_reg  <= {COUNT_W{1'b0}};
+          end else begin
+            if (push) begin
+              wr_ptr_reg <= (wr_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
+            end
+            if (pop) begin
+              rd_ptr_reg <= (rd_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+            end
+            count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop};
+          end
+        end
+
+        // Return one credit per flit popped
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            credit_reg <= 1'b0;
+          end else begin
+            credit_reg <= pop;
+          end
+        end
+
+        assign m_valid[vc] = count_reg != {COUNT_W{1'b0}};
+        assign m_flit[vc*RF_W+:RF_W] = mem_reg[rd_ptr_reg];
+        assign m_rtr_credit[vc] = credit_reg;
+      end
+    end
+  endgenerate
+
+endmodule
