@@ -1,0 +1,364 @@
+Tile NI, AXI side
+=================
+
+The AXI side of the tile NI (``ynk_tni_axi``) turns the tile's AXI4 slave
+port into M_REQ packets for the eight memory and I/O controllers and turns the
+M_RSP packets that come back into R beats and B responses. It sits inside
+``ynk_tile_ni``, which owns the output register toward the router, the eject
+buffers, the credit counters and the reset handshake. The AXI side is a
+pipeline, so you can keep many bursts in flight and many packets outstanding.
+
+.. list-table:: Pipeline
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Stage
+     - Work
+   * - intake
+     - AW and AR each enter a two-entry queue, so AWREADY and ARREADY come
+       straight from flops, and the two are picked in turn.
+   * - check
+     - The burst is checked against the AXI rules, the partition window and
+       the enabled controllers. The length of its first packet is worked out
+       at the same time, so that the split stage only steps through lines.
+   * - split
+     - The burst is cut into packets of at most one 64-byte line.
+   * - table
+     - Each packet takes a free transaction table entry, unless an ordering
+       rule holds it. A read goes straight to the output register when the
+       injector is idle.
+   * - inject
+     - Writes, resends and reads that could not go straight out are picked
+       from the table, read from the entry RAM and sent whole.
+
+Responses are written into the entry RAM and returned on R or B in AXI order
+per ID.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - Network clock and the combined synchronous reset of the tile NI.
+   * - ``coord_x``, ``coord_y``
+     - in
+     - Own tile coordinates.
+   * - ``init_done``
+     - in
+     - Start-up broadcast complete. Every ready stays low until one cycle
+       after it is high.
+   * - ``cfg_route``
+     - in
+     - Own router's exported bundle. The memory-network bits give the
+       lookahead port of the first hop.
+   * - ``cfg_part``, ``cfg_win_base``, ``cfg_win_limit``, ``cfg_ctrl_en``
+     - in
+     - Partition ID, inclusive address window and enabled controllers.
+   * - ``cfg_token``
+     - in
+     - TOKEN register (rate, depth, enable).
+   * - ``cfg_timeouts``
+     - in
+     - TIMEOUTS register. Bits 15:0 are the entry timeout in units of 16
+       cycles.
+   * - ``cfg_epoch``
+     - in
+     - Reset epoch of this NI, carried in every tag.
+   * - ``cfg_stop_mreq``
+     - in
+     - Stop starting M_REQ packets, resends included.
+   * - ``s_axi_*``
+     - in/out
+     - AXI4 slave with the signal set of the top level.
+   * - ``m_mreq_valid``, ``m_mreq_ready``, ``m_mreq_flit``
+     - out
+     - M_REQ flits. A packet is presented only when all its flits are in the
+       NI, and its flits follow each other without a gap.
+   * - ``s_mrsp_valid``, ``s_mrsp_ready``, ``s_mrsp_flit``
+     - in
+     - M_RSP flits as received. The AXI side never holds them back once its
+       ports are open.
+   * - ``idle_mreq``
+     - out
+     - No M_REQ flit is presented, and either ``cfg_stop_mreq`` is set or no
+       request is waiting to be injected.
+   * - ``idle_mrsp``
+     - out
+     - No M_RSP packet is partly received.
+   * - ``evt_valid``, ``evt_code``, ``evt_data``
+     - out
+     - One event per cycle (``YNK_EVT_STALE_RSP``, ``YNK_EVT_TNI_TIMEOUT``).
+
+``idle_mrsp`` does not wait for outstanding requests to be answered, because
+the drain stops the target NIs' M_RSP injection first and would otherwise never
+see the tile NI idle.
+
+Burst checks
+------------
+
+Every burst is checked before any packet is made. A rejected burst is never
+forwarded. Its W beats are consumed, and it gets one B or ``len + 1`` R beats
+with the error and zero data, in AXI order with the other responses of its ID.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Condition
+     - Response
+   * - Burst type 3, size above the data width, WRAP with a length other than
+       2, 4, 8 or 16 beats or an unaligned address, FIXED longer than 16
+       beats, INCR crossing a 4 KB boundary
+     - SLVERR
+   * - Any byte of the burst outside ``[cfg_win_base, cfg_win_limit]``, or
+       any line of it on a controller whose ``cfg_ctrl_en`` bit is clear
+     - DECERR
+
+SLVERR wins when both apply. AxLOCK is forwarded and answered like any other
+access, so EXOKAY is never returned.
+
+Splitting
+---------
+
+A legal burst becomes packets that each hold one INCR run of beats inside one
+64-byte line, with the original beat size. INCR bursts are cut at line
+boundaries. WRAP bursts are cut at line boundaries and at the wrap point, in
+beat order, so a wrapping line fill of two 32-byte beats from offset 0x20
+becomes two one-beat packets to the same line. Every FIXED beat is a packet of
+its own. The controller of a packet is ``addr[6 +: log2(NUM_CTRL)]``.
+
+A write packet carries one data flit for each 32-byte half of the line that
+its beats touch, lower half first, with the bytes at their line positions and
+the strobes in the header. Byte lanes outside a beat's address range are
+masked, whatever WSTRB says. Note that WLAST is not used, because the beat
+counts come from AWLEN.
+
+Transaction table
+-----------------
+
+The table has ``TNI_ENTRIES`` entries, one per packet. The tag of a packet is
+its entry index, and the header also carries the entry's generation (advanced
+each time the entry is freed) and ``cfg_epoch``. Every entry owns 64 bytes in
+the entry RAM, which holds write data until the write is acknowledged and read
+data until it has been returned on R.
+
+.. list-table:: Entry states
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Meaning
+   * - FREE
+     - Available.
+   * - WDATA
+     - Write waiting for its W beats (or consuming the beats of a rejected
+       write).
+   * - PEND
+     - Ready to be injected, first time or after a GRANT.
+   * - INJ
+     - Being read out of the RAM for injection.
+   * - SENT
+     - In the network, waiting for its response.
+   * - HELD
+     - Refused with RETRY, waiting for a GRANT from its controller.
+   * - RECV
+     - Read data arriving.
+   * - DONE
+     - Response complete, waiting for its turn on R or B.
+
+A response is accepted only for an entry in SENT whose generation matches and
+only with the current epoch. Anything else is dropped with its data flits and
+logged as ``YNK_EVT_STALE_RSP`` with the tag in the detail field. A response
+packet that ends in an error tail completes its entry with SLVERR.
+
+Ordering
+--------
+
+Entries of one ID and direction are chained in request order, and an entry
+returns its response only after the one before it in the chain has. A burst
+split into several packets therefore returns its R beats in order and one B
+with the worst response of its packets. A write packet hands its response on
+to the next packet of its burst, so it is freed only once that packet has an
+entry. Entries of different IDs return in whatever order their responses
+arrive, and R beats of different IDs can interleave at packet boundaries.
+
+Two rules hold a packet back before it takes an entry. The packet waits at the
+head of the pipeline, so requests behind it wait too.
+
+* A packet whose line has an entry that is not yet DONE waits, so a retry
+  cannot reorder accesses to one address.
+* A Device packet (AxCACHE[1] = 0) waits while an entry with the same ID and
+  direction for the same controller is not yet DONE.
+
+Retry and grant
+---------------
+
+A RETRY moves its entry to HELD and appends it to the held list of its
+controller. The request and its write data stay in the entry. A GRANT from a
+controller (identified by the source coordinates of the M_RSP packet) takes
+the oldest entry of that controller's list back to PEND, and it is sent again
+with GRANTED = 1. A GRANT with an empty list is ignored, and the target NI
+reclaims the entry it reserved.
+
+The window and the controller enable are checked again whenever a packet is
+about to be injected, first time or resend. A packet that now fails completes
+with DECERR without being sent.
+
+Timeout
+-------
+
+An entry in SENT or HELD for ``cfg_timeouts[15:0] x 16`` cycles or more,
+counted from its first injection, completes with SLVERR and logs
+``YNK_EVT_TNI_TIMEOUT`` (entry in the detail field, controller number in the
+destination field). A held entry leaves its held list at that moment. A zero
+timeout disables the check. The send time is kept in units of 16 cycles and
+the entries are scanned one per cycle, so with a setting of T an entry expires
+between ``16T - 15`` and ``16T + TNI_ENTRIES + 1`` cycles after it was first
+sent. A response that arrives later is dropped and logged as stale.
+
+Injection regulator
+-------------------
+
+``ynk_tni_regulator`` is a token bucket in units of 1/256 flit. Each cycle it
+adds ``cfg_token[15:0]`` up to ``cfg_token[30:16]`` flits, and each injected
+request is charged for its request flits and the flits of its response, which
+comes to two plus the number of line halves touched for both reads and writes.
+A request is injected only while the level is above zero. The charge lands
+one cycle after the injection, so the level can go below zero by up to two
+charges. The level is clamped to the depth before each refill, so it can pass
+the depth by one refill for a cycle. Resends are charged again. With
+``cfg_token[31]`` clear the bucket is held full and nothing is throttled.
+
+``cfg_stop_mreq`` stops new packets at packet boundaries. Requests go on
+taking entries while injection is stopped and are sent when it resumes.
+
+Latency
+-------
+
+A read that finds the injector idle reaches the wrapper's output register four
+clock edges after its AR handshake, within the four cycles the specification
+allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Edge
+     - Register loaded
+   * - 0
+     - AR handshake, intake queue
+   * - 1
+     - Checked burst
+   * - 2
+     - First packet of the burst
+   * - 3
+     - Entry allocated and header in the AXI side's output register
+   * - 4
+     - Header in the wrapper's output register toward the router
+
+Writes leave after their last W beat of the packet is in the entry RAM, and
+packets from the RAM take three more edges than the direct path.
+
+Entry RAM
+---------
+
+``ynk_ram_1r1w`` is the RAM wrapper. Read data appears the cycle after the
+read and holds until the next read, and a read of the word being written
+returns the old data. The wrapper holds a flop array unless the synthesis
+define ``YNK_RAM_MACRO`` is set, in which case arrays of more than 4,096 bits
+and 64 words are built from the ASAP7 ``fakeregfile_64x64`` macros. The AXI
+side uses two banks of ``TNI_ENTRIES`` x 288 bits (a line half and its
+strobes) and one descriptor RAM. M_RSP data has priority on the write port
+over W data, and the read port alternates between R and injection.
+
+Parameters
+----------
+
+The AXI side is built and tested with DATA_WIDTH = 256 and FLIT_WIDTH = 256.
+A data flit always holds one 32-byte line half, so FLIT_WIDTH must be at least
+256. TNI_ENTRIES may be any power of two up to 64, and NUM_CTRL (MESH_Y) a
+power of two up to 8.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/tni_axi`` drives the AXI side with an AXI
+master model and answers it with a flit-level controller model. Expected data
+comes from the master's own memory model and expected responses from its own
+burst rules, and the controller model keeps a separate memory that only the
+M_REQ packets change. The controller model checks every packet (format,
+route, lookahead port, epoch, window, strobes) and fails a second request to a
+line that is still in flight. The bound checker ``ynk_tni_axi_chk`` asserts
+the AXI and flit handshakes, contiguous M_REQ packets, closed ports in reset
+and before start-up, and the table occupancy.
+
+Run it from the repository root with ``dv/unit/tni_axi/run.sh``. It builds the
+testbench three times (64 entries, 16 entries, and 64 entries with the RAM
+wrapper on a model of the register-file macro) and runs each on a fixed seed
+(``SEED``, default 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - latency
+     - AR handshake to header, at most four edges
+   * - sizes
+     - single beats of 1 to 32 bytes, written and read back
+   * - bursts
+     - 4 KB INCR bursts, every WRAP length and size, FIXED, unaligned INCR
+   * - errors
+     - every SLVERR and DECERR case, nothing forwarded
+   * - reorder
+     - a slow ID overtaken by fast ones, order within one ID
+   * - retry
+     - RETRY then GRANT for reads and writes
+   * - window resend
+     - a held read outside the new window completes with DECERR unsent
+   * - device order
+     - Device writes with one ID to one controller, the first refused
+   * - same line
+     - a read behind a refused write to its line
+   * - timeout
+     - lost response gives SLVERR and an event, and the late response is
+       dropped while its tag is in use again
+   * - held timeout
+     - refused requests that are never granted in time expire and are not
+       sent on a later GRANT
+   * - truncated
+     - read data closed by an error tail completes with SLVERR
+   * - throughput
+     - single-line reads leave one header per cycle
+   * - same ID stream
+     - 400 short reads and writes on one ID each with fast answers, so
+       entries retire in the cycle their successor links to them
+   * - split error
+     - an error on the first packet of a write reaches its B while the second
+       packet waits behind a read of its line
+   * - stale epoch
+     - a response from another epoch is dropped and logged
+   * - stop
+     - nothing injected while stopped, ``idle_mreq`` high
+   * - regulator
+     - 40 reads at 1/4 flit per cycle take at least the bucket's time
+   * - backpressure
+     - 300 random bursts with gaps and stalls on every channel
+   * - random
+     - 800 random bursts with retries, controller errors, illegal bursts and
+       strobes set outside the beats
+   * - retry storm
+     - 300 random bursts with half of all first requests refused
+   * - reset
+     - reset under traffic, then a read as soon as the ports open
+   * - reset epoch
+     - a response from before a reset, with the tag and generation of a new
+       request, is dropped because of its epoch
