@@ -1,0 +1,72 @@
+# Yankton-NoC build and check targets
+
+SHELL      := /bin/bash
+BUILD      ?= build
+VERILATOR  ?= verilator
+PYTHON     ?= python3
+VJOBS      ?= 2
+INC        := -Irtl/include
+SIM_FLAGS  := --binary --timing --assert -j $(VJOBS) -Wno-fatal -Wno-lint -Wno-style
+SHIPPED    := ynk_router ynk_mesh ynk_noc_top
+SUITE      := $(PYTHON) dv/run_suite.py
+SUITES     := regs config cases cfg xni xni_small tni tni_axi
+
+.PHONY: all lint elab test model clean $(addprefix test-,$(SUITES))
+
+all: lint test elab
+
+# Lint every shipped build with Verilator and slang
+lint:
+	@set -e; for top in $(SHIPPED); do \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR) --lint-only -Wall $(INC) -f rtl/$$top.f --top-module $$top; \
+	  echo "lint: slang $$top"; \
+	  slang --std 1364-2005 -q $(INC) -f rtl/$$top.f --top $$top; \
+	done; echo "lint: clean"
+
+# Read every shipped build in Yosys and reject latches, loops and bad nets
+elab:
+	@set -e; mkdir -p $(BUILD)/elab; for top in $(SHIPPED); do \
+	  echo "elab: $$top"; \
+	  ELAB_TOP=$$top ELAB_FLIST=rtl/$$top.f yosys -q -l $(BUILD)/elab/$$top.log -c syn/elab.tcl; \
+	done; echo "elab: clean"
+
+# Self-checking tests, one suite per unit plus the top level
+test: $(addprefix test-,$(SUITES))
+	@$(PYTHON) dv/test_summary.py $(SUITES)
+
+test-regs:
+	@$(SUITE) regs -- $(PYTHON) dv/tests/check_regs.py
+
+test-config:
+	@$(SUITE) config -- $(PYTHON) dv/config/test_config.py
+
+test-cases:
+	@$(SUITE) cases -- $(PYTHON) dv/config/ynk_cfgcheck.py $(wildcard dv/tests/cases/*.apb)
+
+test-cfg:
+	@$(SUITE) cfg -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/cfg/tb_cfg.f --top-module tb_cfg \
+	  -Mdir $(BUILD)/cfg -o tb_cfg > $(BUILD)/cfg.log 2>&1 && $(BUILD)/cfg/tb_cfg"
+
+test-xni:
+	@$(SUITE) xni -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/xni/tb_xni.f --top-module tb_xni \
+	  -Mdir $(BUILD)/xni -o tb_xni > $(BUILD)/xni.log 2>&1 && $(BUILD)/xni/tb_xni"
+
+test-xni_small:
+	@$(SUITE) xni_small -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/xni/tb_xni.f --top-module tb_xni \
+	  -GXNI_ENTRIES=8 -GVC_DEPTH=2 -Mdir $(BUILD)/xni_small -o tb_xni > $(BUILD)/xni_small.log 2>&1 \
+	  && $(BUILD)/xni_small/tb_xni"
+
+test-tni:
+	@$(SUITE) tni -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/tni/ynk_tile_ni_tb.f --top-module ynk_tile_ni_tb \
+	  -Mdir $(BUILD)/tni -o tni_tb > $(BUILD)/tni.log 2>&1 && $(BUILD)/tni/tni_tb"
+
+test-tni_axi:
+	@$(SUITE) tni_axi -- env BUILD_DIR=$(BUILD)/tni_axi bash dv/unit/tni_axi/run.sh
+
+# Protocol models, outside CI
+model:
+	bash dv/murphi/run.sh
+
+clean:
+	rm -rf $(BUILD)
