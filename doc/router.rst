@@ -1,0 +1,334 @@
+Router
+======
+
+The router (``ynk_router``) moves flits between its four mesh ports (N, E, S,
+W), the tile NI port (L) and, at routers that host a memory or I/O
+controller, the target NI port (M). Each input port has one virtual channel
+(VC) per message class, so a router has five VCs per port. A flit takes three
+cycles per hop at zero load: link traversal (LT), allocation (SA) and switch
+traversal (ST). The router never reads the flit payload.
+
+Parameters
+----------
+
+=============== ========= ============================================================
+Parameter       Product   Meaning
+=============== ========= ============================================================
+``FLIT_WIDTH``  256       payload width of a flit
+``VC_DEPTH``    5         flits per input VC, and credits per downstream VC
+``RETRY_DEPTH`` 8         retry buffer entries per mesh output
+``HAS_M``       0 or 1    adds the M port and makes the crossbar 6x6
+=============== ========= ============================================================
+
+The proofs use ``VC_DEPTH`` = 2. With fewer than five credits a single VC can
+no longer stream at one flit per cycle, because the credit loop is five
+cycles long.
+
+Ports
+-----
+
+Bus port *j* of a flattened 4-port bus sits at ``[j*W +: W]`` in port-code
+order N, E, S, W.
+
+===================== ===== ==================== =====================================================
+Port                  Dir   Width                Description
+===================== ===== ==================== =====================================================
+coord_x, coord_y      in    3 each               router coordinates, tied at the mesh
+cfg_route             in    YNK_RX_W             own active routing bundle, unmasked
+cfg_link              in    YNK_LC_W             link settings, age limit and starvation bound
+cfg_drain_exclude     in    1                    idle forced true, L sinks
+cfg_drain_prio        in    5                    classes that win every arbiter
+rt_export             out   YNK_RX_W             bundle for the neighbours and own NIs
+nbr_export            in    4 x YNK_RX_W         the neighbours' exported bundles
+link_present          in    4                    a neighbour exists on that side
+m_link_flit           out   4 x LF_W             outgoing link flits
+s_link_sb             in    4 x YNK_SB_W         sideband words for the outgoing links
+s_link_flit           in    4 x LF_W             incoming link flits
+m_link_sb             out   4 x YNK_SB_W         sideband words for the incoming links
+s_l_valid, s_l_flit   in    1, RF_W              flit from the tile NI output register
+m_l_credit            out   5                    one pulse per freed L input slot, per VC
+m_l_valid, m_l_flit   out   1, RF_W              flit to the tile NI, from the output register
+s_l_credit            in    5                    one pulse per freed NI eject slot, per VC
+l_ni_reset            in    1                    the tile NI is in reset or fused
+l_ni_rx_empty         out   1                    no flit from the tile NI is held in the L input
+``*_mp_*``            ..    ..                   the same set for the M port
+idle                  out   5                    no flit of the class in the router or unacknowledged
+evt_valid             out   1                    one event record per cycle
+evt_code, evt_data    out   4, 24                event code (YNK_EVT_*) and data (YNK_ED_*)
+evt_lost              out   1                    one pulse per event that could not be kept
+link_failed           out   4                    the link on that side is out
+===================== ===== ==================== =====================================================
+
+When ``HAS_M`` is 0 the M inputs are ignored, ``m_mp_valid`` and
+``m_mp_credit`` are low and ``mp_ni_rx_empty`` is high.
+
+Pipeline
+--------
+
+================ ================================================================================
+Stage            Work and registers
+================ ================================================================================
+LT               The flit crosses the wire. The link receiver checks its sequence number and
+                 shows it as ``lt_valid``. Each mesh input picks one VC for the next cycle,
+                 either a VC head or the arriving flit, from the registered credit, ownership
+                 and retry-buffer state. The flit and the pick are registered.
+SA               The link receiver checks the CRC-16 of the registered flit. In parallel the
+                 input checks its pick again, route compute runs on the picked head, and the
+                 allocator arbitrates every output. A bad CRC or a dropped head cancels the
+                 grant, the FIFO write and every credit and ownership update. The arriving
+                 flit is written into its VC at the end of SA, and the grants are registered.
+ST               The granted flit is read from the VC buffer, passes the crossbar and is
+                 written into the retry buffer (mesh) or the output register (L and M).
+================ ================================================================================
+
+The L and M inputs have no LT stage, because the NI output register feeds SA
+directly. Their VC pick is therefore made in SA from the current state, which
+is a longer path than on the mesh inputs. From the NI output register to a
+router output register takes two cycles (SA and ST).
+
+An arriving flit whose VC is empty can be granted in its own SA cycle. It is
+still written into the VC buffer at the end of SA, and ST reads it from
+there.
+
+Input unit
+----------
+
+``ynk_input_unit`` holds five VC buffers of ``VC_DEPTH`` flits in flops and,
+per VC, a mode, the owned output port and the lookahead port of the packet in
+progress.
+
+================ =====================================================================
+Mode             Meaning
+================ =====================================================================
+IDLE             the next flit must be a head
+UNI              a unicast packet owns an output VC, its flits follow to that port
+BCAST            a broadcast owns the snoop VC of every port in its set
+DROP             the head was dropped, the rest of the packet is consumed
+================ =====================================================================
+
+A flit leaves its VC (and its credit goes back upstream) in the SA cycle in
+which it is granted. The link receiver loads its sideband word at that edge,
+and the L and M inputs return a registered ``m_*_credit`` pulse. Each input
+frees at most one slot per cycle.
+
+Route compute
+-------------
+
+Routing is lookahead. A head arrives with the port that this router must use
+(``LA_PORT``). In SA, ``ynk_route_compute`` evaluates ``ynk_lbdr`` at the
+next router, using that router's exported bundle of the class's network
+(memory bits for M_REQ and M_RSP, domain bits otherwise). The result replaces
+``LA_PORT`` in every flit of the packet as it leaves. When both ports are
+permitted, the X port wins.
+
+A unicast head is dropped with its whole packet when one of the checks below
+fails. Its flits are consumed at one per cycle and their credits are returned.
+The first failing check gives the event.
+
+================================================ ====================== ========
+Check                                            Event                  Reason
+================================================ ====================== ========
+``LA_PORT`` is 6, 7, or M without an M port      YNK_EVT_NOPORT_DROP    1
+``LA_PORT`` is the input mesh port (U-turn)      YNK_EVT_NOPORT_DROP    2
+C bit of ``LA_PORT`` clear (failed links masked) YNK_EVT_CONN_DROP      3
+domain class and next router's PART differs      YNK_EVT_PART_DROP      4
+no permitted port at the next router             YNK_EVT_NOPORT_DROP    5
+next router would send it back (U-turn there)    YNK_EVT_NOPORT_DROP    6
+a body flit arrives without a head               YNK_EVT_NOPORT_DROP    7
+================================================ ====================== ========
+
+The event data holds the class, the input port, the source and destination as
+``{y, x}``, and in ``DETAIL`` the reason (bits 5:3) and the ``LA_PORT``
+(bits 2:0). A tile can address its own tile, and such a flit leaves through L
+again.
+
+Allocation
+----------
+
+``ynk_vc_sw_alloc`` is separable and input first. Each input presents one
+request, for one output (unicast) or for a set of outputs (broadcast). Each
+output then picks one input, so an output grants at most one flit per cycle.
+Because every class has exactly one VC per port, VC allocation reduces to a
+check that the output VC is not owned by another packet.
+
+Both the input pick and the output arbiters rank requests, and a higher rank
+always wins. Among requests of the best rank, the first one after the last
+winner wins (round robin).
+
+================================ =======================================================
+Rank bit, highest first          Set when
+================================ =======================================================
+drain                            the class is set in ``cfg_drain_prio``
+starving domain                  a domain-network VC has waited for the starvation bound
+memory                           the class is M_REQ or M_RSP
+non-speculative                  the flit is not a head (output arbiters only)
+aged                             the VC has waited for the age limit
+================================ =======================================================
+
+A VC waits while it holds a flit that has not been granted. Its wait counter
+is cleared by a grant, so a starving domain request wins once and then falls
+back below memory traffic. The age limit and the starvation bound come from
+ARB_CFG through ``cfg_link``.
+
+Heads request speculatively, in the same cycle as the VC check. A speculative
+grant counts only if the output VC is free, or, for a broadcast, if the
+broadcast acquired its set in that cycle. A request needs a credit for its
+downstream VC and, on a mesh output, a free retry-buffer entry that is not
+already taken by the flit in ST.
+
+Broadcasts
+----------
+
+A snoop (class C_SNP with ``BCAST`` set) is copied to the router's own tree
+ports minus the input port, plus L when the tile is a member and not the
+source. Tree ports whose C bit is clear, or whose neighbour is in another
+partition, are left out of the set, and the head logs one CONN_DROP or
+PART_DROP event. A snoop with an empty set is consumed without an event.
+
+A broadcast head takes the snoop VC of every port in its set in one cycle, or
+none of them. Only one broadcast acquires per router per cycle, in round robin
+over the inputs, and only when every port of the set has a free snoop VC and
+credits for a whole packet (three flits, or ``VC_DEPTH`` if smaller). Each
+copy then leaves when its output grants it, and the flit leaves its VC when
+the last copy has gone.
+
+Output unit and crossbar
+------------------------
+
+``ynk_output_unit`` keeps a credit counter and an owner for each of the five
+downstream VCs. A counter starts at ``VC_DEPTH``, drops at each grant and
+rises with the credits returned by the link transmitter or the NI. A head
+that is not also a tail takes ownership of its VC, and the tail releases it.
+``ynk_crossbar`` is a one-hot AND-OR mux per output.
+
+Events
+------
+
+Each input and output unit, and each mesh link (failure and dead neighbour),
+has one pending event slot. A round-robin arbiter passes one pending event per
+cycle to ``evt_valid``. An event that finds its slot still full is counted,
+and ``evt_lost`` pulses once per lost event in the following cycles, so the
+node's EVENT_LOST count is exact.
+
+================================ ==========================================
+Event                            Raised by
+================================ ==========================================
+YNK_EVT_PART_DROP                route compute, broadcast set trimmed
+YNK_EVT_CONN_DROP                route compute, or a head sunk on a failed link
+YNK_EVT_NOPORT_DROP              route compute
+YNK_EVT_SINK                     a head sunk at L or M
+YNK_EVT_LINK_FAIL                ``link_failed`` rising on a port
+YNK_EVT_NBR_DEAD                 the neighbour heartbeat stopped
+================================ ==========================================
+
+Sink events carry the class and the output port.
+
+Resets and faults
+-----------------
+
+``rst_n`` resets every control register, and no register relies on an
+initial value. Flit storage is not reset.
+
+When ``l_ni_reset`` rises, the router behaves as follows:
+
+* A packet from the NI that is still open in an L input VC is closed with a
+  synthesized tail. The tail has ``ERR`` set, the header fields of its
+  packet and a zero payload, and it follows the packet's last flit. The
+  closing goes on after the reset ends until the tail has left, so a new
+  packet never joins the truncated one.
+* The credit counters toward the NI are held at ``VC_DEPTH``.
+* The L output becomes a sink. Every flit granted to it is dropped without
+  using a credit, and each head logs YNK_EVT_SINK. A packet already under way
+  to L finishes into the sink, which releases its VC owner.
+* ``l_ni_rx_empty`` is high once no flit and no pending tail from the NI is
+  left in the L input. The NI must wait for it before it loads its credits.
+
+The M port behaves in the same way with ``mp_ni_reset``.
+``cfg_drain_exclude`` makes L a sink too, but keeps counting credits, and
+forces ``idle`` high.
+
+A link is failed when its transmitter or its receiver says so, and then both
+directions of the port are failed. The C bits of the port are masked in
+``rt_export`` at once. The output becomes a sink, so packets that own or wait
+for it drain at full rate and their credits return upstream. Heads that reach
+route compute later are dropped by the C bit check. Packets left open in the
+input VCs of that port are closed with synthesized error tails.
+
+Timing
+------
+
+The longest SA path runs from the pick register through the head mux and
+route compute (for a broadcast, the replication set and its credit check)
+into the output arbiters. It has not been synthesized yet. If ``make synth``
+shows it too long, the picked head's request vector can be registered in LT
+like the pick itself.
+
+Differences from the plan
+-------------------------
+
+* The L and M inputs pick their VC in SA, because they have no LT stage.
+* On an NI reset the output VC owners are released by the sink as the owning
+  packets finish, not cleared at once. Clearing an owner while its packet
+  still has flits on the way would let a second packet interleave with it.
+
+Verification
+------------
+
+Bound checkers in ``dv/bind`` (``ynk_router_chk``, ``ynk_router_input_chk``
+and ``ynk_router_output_chk``, bound by ``ynk_router_bind.sv``) check with
+concurrent assertions that:
+
+* no VC buffer overflows or underflows, and packets are written whole;
+* credit counters stay within ``VC_DEPTH``, no flit is granted without a
+  credit, and no flit on a mesh output is granted without a retry entry;
+* each output grants at most one flit per cycle and one broadcast per cycle;
+* a head is granted only onto a free VC, and body flits come from the owner;
+* no head leaves through a mesh port whose C bit is clear;
+* a granted head is in ST, with its head bit, in the next cycle;
+* the L port credit handshakes stay within ``VC_DEPTH`` both ways, and no
+  flit is handed to an NI that has been in reset for a cycle.
+
+``dv/unit/alloc`` drives the allocator alone and compares every grant, every
+acquisition and every wait bit with a model in the testbench, with directed
+tests for fairness, age escalation, speculative cancel, network priority and
+its starvation bound, drain priority and all-or-none acquisition.
+
+``dv/unit/router`` drives every port of an HAS_M router at (3, 3). Real link
+transmitters and receivers stand in for the neighbours' ends of the links.
+The testbench computes the expected port, lookahead port and copies with its
+own LBDR model and checks each flit, the absence of interleaving, credits
+and events.
+
+Run the tests from the repository root:
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -j 2 --top-module tb_alloc \
+       -f dv/unit/alloc/tb_alloc.f -Mdir build/alloc -o tb_alloc
+   build/alloc/tb_alloc
+   verilator --binary --timing --assert -j 2 --top-module tb_router \
+       -f dv/unit/router/tb_router.f -Mdir build/router -o tb_router
+   build/router/tb_router
+
+Add ``-GVC_DEPTH=2 -GFW=64`` to the router build to run the proof size.
+
+=================================== ==================================================================
+Router test                         What it shows
+=================================== ==================================================================
+latency_l_to_output                 two cycles from the L input register to the E and L output registers
+stream_one_vc_from_4, _3            one VC streams a flit per cycle on five credits, from L and from W
+routing_lbdr_both_networks          LBDR ports and lookahead for every input and class, XY and YX
+broadcast_tree, broadcast_trimmed   tree replication, L copy, trimmed edges logged
+drops_logged                        partition, connectivity, no-port and U-turn drops with events
+backpressure_all_ports              random traffic with consumers at 15 percent
+ni_reset_partial_packet_l, _m       error tail, sink with events, empty flag, traffic right after
+drain_exclude_sink                  idle forced, L sinks
+opposing_broadcasts                 three-flit snoops crossing under backpressure
+link_failure_mid_packet             traffic keeps flowing around a link that fails mid-packet
+reset_mid_traffic                   rst_n under traffic, clean state, traffic right after
+random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit errors on all links
+=================================== ==================================================================
+
+Every test passes at the product size and at ``VC_DEPTH`` = 2. The link
+failure test checks the end state (credits, idle, assertions) and the traffic
+that follows, but it does not yet compare the truncated packets flit by flit.

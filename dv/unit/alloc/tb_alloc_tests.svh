@@ -1,0 +1,194 @@
+// Allocator tests
+
+  // Three equal requests share one output in turn
+  task automatic test_fairness();
+    start_test();
+    for (int k = 0; k < 300; k++) begin
+      set_req(0, 2, `YNK_CLS_M_REQ, 1'b0);
+      set_req(3, 2, `YNK_CLS_M_REQ, 1'b0);
+      set_req(5, 2, `YNK_CLS_M_REQ, 1'b0);
+      step();
+    end
+    for (int p = 0; p < NP; p++) begin
+      if ((p == 0 || p == 3 || p == 5) && grant_count[2][p] != 100) begin
+        $display("ERROR: input %0d got %0d of 300 grants", p, grant_count[2][p]);
+        errors++;
+      end
+    end
+    end_test("fairness_round_robin");
+  endtask
+
+  // A request that waited past the age limit goes ahead of younger ones
+  task automatic test_age();
+    int first_win;
+    age_limit = 8'd6;
+    start_test();
+    first_win = -1;
+    for (int k = 0; k < 40; k++) begin
+      set_req(1, 0, `YNK_CLS_M_RSP, 1'b0);
+      set_req(2, 0, `YNK_CLS_M_RSP, 1'b0);
+      vc_busy[4*NV+`YNK_CLS_M_RSP] = 1'b1;
+      if (k >= 10) set_req(4, 0, `YNK_CLS_M_RSP, 1'b0);
+      step();
+      if (k >= 10 && first_win < 0 && m_gnt[0][4]) first_win = k;
+    end
+    if (first_win != 10) begin
+      $display("ERROR: aged request first won at %0d, expected at once (10)", first_win);
+      errors++;
+    end
+    age_limit = 8'd64;
+    end_test("age_escalation");
+  endtask
+
+  // A speculative head counts only when its output VC is free
+  task automatic test_speculation();
+    start_test();
+    for (int k = 0; k < 20; k++) begin
+      clear_inputs();
+      set_req(0, 1, `YNK_CLS_C_REQ, 1'b1);
+      out_vc_free[1*NV+`YNK_CLS_C_REQ] = k[0];
+      if (k[1]) set_req(2, 1, `YNK_CLS_C_REQ, 1'b0);
+      step();
+      if (!k[0] && m_gnt[1][0]) begin
+        $display("ERROR: speculative grant counted without the VC");
+        errors++;
+      end
+      if (k[1] && !m_gnt[1][2]) begin
+        $display("ERROR: non-speculative request lost to a speculative one");
+        errors++;
+      end
+    end
+    // Late cancel removes a won grant
+    for (int k = 0; k < 10; k++) begin
+      clear_inputs();
+      set_req(3, 4, `YNK_CLS_M_REQ, 1'b0);
+      cancel[3] = k[0];
+      step();
+      if (k[0] == m_gnt[4][3]) begin
+        $display("ERROR: cancel not applied");
+        errors++;
+      end
+    end
+    end_test("speculative_cancel");
+  endtask
+
+  // Memory wins over domain until the domain request starves, then the domain wins once
+  task automatic test_network_priority();
+    int last_domain;
+    int longest;
+    starve_limit = 8'd16;
+    start_test();
+    last_domain = 0;
+    longest = 0;
+    for (int k = 0; k < 200; k++) begin
+      set_req(0, 3, `YNK_CLS_C_RSP, 1'b0);
+      set_req(1, 3, `YNK_CLS_M_REQ, 1'b0);
+      set_req(2, 3, `YNK_CLS_M_RSP, 1'b0);
+      step();
+      if (m_gnt[3][0]) begin
+        if (k - last_domain > longest) longest = k - last_domain;
+        last_domain = k;
+      end
+    end
+    if (grant_count[3][0] == 0 || longest > 18 || grant_count[3][0] > 200 / 16) begin
+      $display("ERROR: domain won %0d times, longest wait %0d", grant_count[3][0], longest);
+      errors++;
+    end
+    end_test("network_priority_starvation_bound");
+  endtask
+
+  // A class being drained wins over memory traffic
+  task automatic test_drain_priority();
+    start_test();
+    drain_prio = NV'(1) << `YNK_CLS_C_REQ;
+    for (int k = 0; k < 50; k++) begin
+      set_req(5, 0, `YNK_CLS_C_REQ, k[0]);
+      set_req(1, 0, `YNK_CLS_M_REQ, 1'b0);
+      set_req(2, 0, `YNK_CLS_M_RSP, 1'b0);
+      step();
+      if (!m_gnt[0][5]) begin
+        $display("ERROR: drained class lost at %0d", k);
+        errors++;
+      end
+    end
+    drain_prio = '0;
+    end_test("drain_priority");
+  endtask
+
+  // Broadcast sets are taken whole by one input per cycle
+  task automatic test_broadcast_acquire();
+    start_test();
+    for (int k = 0; k < 60; k++) begin
+      clear_inputs();
+      for (int p = 0; p < 3; p++) begin
+        req_out[p*NP+:NP] = 6'b010111 & ~(NP'(1) << p);
+        req_cls[p*CW+:CW] = `YNK_CLS_C_SNP;
+        req_spec[p] = 1'b1;
+        req_acq[p] = 1'b1;
+        vc_busy[p*NV+`YNK_CLS_C_SNP] = 1'b1;
+      end
+      step();
+      for (int p = 0; p < 3; p++)
+        for (int o = 0; o < NP; o++)
+          if (m_gnt[o][p] && !m_acq[p]) begin
+            $display("ERROR: copy granted without the acquisition");
+            errors++;
+          end
+    end
+    for (int p = 0; p < 3; p++)
+      if (grant_count[4][p] == 0) begin
+        $display("ERROR: input %0d never acquired", p);
+        errors++;
+      end
+    end_test("broadcast_all_or_none");
+  endtask
+
+  // Random requests against the model
+  task automatic test_random(int seed);
+    void'($urandom(seed));
+    age_limit = 8'($urandom_range(2, 40));
+    starve_limit = 8'($urandom_range(2, 40));
+    start_test();
+    for (int k = 0; k < 4000; k++) begin
+      clear_inputs();
+      drain_prio = ($urandom_range(0, 9) == 0) ? NV'($urandom_range(0, 31)) : '0;
+      for (int p = 0; p < NP; p++) begin
+        int c = $urandom_range(0, NV - 1);
+        vc_busy[p*NV+:NV] = NV'($urandom_range(0, 31));
+        if ($urandom_range(0, 3) != 0) begin
+          req_cls[p*CW+:CW] = CW'(c);
+          vc_busy[p*NV+c] = 1'b1;
+          if (c == `YNK_CLS_C_SNP && $urandom_range(0, 1) == 1) begin
+            req_acq[p] = 1'b1;
+            req_spec[p] = 1'b1;
+            req_out[p*NP+:NP] = NP'($urandom_range(1, 63));
+          end else begin
+            req_spec[p] = 1'($urandom_range(0, 1));
+            req_out[p*NP+:NP] = NP'(1) << $urandom_range(0, NP - 1);
+          end
+          cancel[p] = $urandom_range(0, 15) == 0;
+        end
+      end
+      out_vc_free = (NP * NV)'({$urandom, $urandom});
+      step();
+    end
+    age_limit = 8'd64;
+    starve_limit = 8'd16;
+    drain_prio = '0;
+    end_test($sformatf("random_against_model_seed_%0d", seed));
+  endtask
+
+  initial begin
+    #1;
+    test_fairness();
+    test_age();
+    test_speculation();
+    test_network_priority();
+    test_drain_priority();
+    test_broadcast_acquire();
+    test_random(1);
+    test_random(2);
+    test_random(3);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end

@@ -1,0 +1,345 @@
+// Router directed and random tests
+
+  // First-valid monitors for the latency checks
+  int l_in_cycle = -1;
+  int out_first[NP];
+  int out_count[NP];
+  int out_last[NP];
+  int out_gap_max[NP];
+  always @(posedge clk) begin
+    if (s_l_valid && l_in_cycle < 0) l_in_cycle = cycle;
+    for (int d = 0; d < NM; d++) begin
+      if (dut_m_link[d*LF_W+`YNK_LF_VALID]) begin
+        if (out_first[d] < 0) out_first[d] = cycle;
+        else if (cycle - out_last[d] > out_gap_max[d]) out_gap_max[d] = cycle - out_last[d];
+        out_last[d] = cycle;
+        out_count[d]++;
+      end
+    end
+    if (m_l_valid) begin
+      if (out_first[PL] < 0) out_first[PL] = cycle;
+      out_count[PL]++;
+    end
+  end
+
+  task automatic arm_monitors();
+    l_in_cycle = -1;
+    for (int o = 0; o < NP; o++) begin
+      out_first[o] = -1;
+      out_count[o] = 0;
+      out_last[o] = 0;
+      out_gap_max[o] = 0;
+    end
+  endtask
+
+  // Two cycles from the L input register to an output register
+  task automatic test_latency();
+    reset_all();
+    arm_monitors();
+    send_packet(PL, `YNK_CLS_M_REQ, 1, 3'd7, 3'd3, 1'b1, 4'd0, 1'b0, `YNK_PORT_E);
+    repeat (10) @(posedge clk);
+    if (out_first[1] - l_in_cycle != 2) begin
+      $display("ERROR: L to E took %0d cycles, 2 expected", out_first[1] - l_in_cycle);
+      errors++;
+    end
+    arm_monitors();
+    send_packet(PL, `YNK_CLS_C_REQ, 1, 3'd3, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_L);
+    repeat (10) @(posedge clk);
+    if (out_first[PL] - l_in_cycle != 2) begin
+      $display("ERROR: L to L took %0d cycles, 2 expected", out_first[PL] - l_in_cycle);
+      errors++;
+    end
+    finish_test("latency_l_to_output");
+  endtask
+
+  // One VC streams a flit per cycle on five credits
+  task automatic test_stream(input int src);
+    int n = 40;
+    reset_all();
+    arm_monitors();
+    for (int i = 0; i < n; i++)
+      send_packet(src, `YNK_CLS_M_REQ, 1, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+    repeat (3 * n + 40) @(posedge clk);
+    // Five credits cover the credit loop, fewer leave gaps
+    if (out_count[1] != n || (VC_DEPTH >= 5 && out_gap_max[1] > 1)) begin
+      $display("ERROR: stream from %0d: %0d flits, largest gap %0d", src, out_count[1],
+               out_gap_max[1]);
+      errors++;
+    end
+    finish_test($sformatf("stream_one_vc_from_%0d", src));
+  endtask
+
+  // Every input, every unicast class, both networks
+  task automatic test_routing();
+    reset_all();
+    for (int k = 0; k < 30; k++) for (int s = 0; s < NP; s++) random_packet(s);
+    finish_test("routing_lbdr_both_networks");
+  endtask
+
+  // Snoops follow the tree and reach L when the tile is a member
+  task automatic test_broadcast();
+    reset_all();
+    for (int k = 0; k < 6; k++) begin
+      send_packet(PL, `YNK_CLS_C_SNP, 1 + k % 2, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0);
+      send_packet(3, `YNK_CLS_C_SNP, 1 + k % 3, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0, 3'd2, 3'd3);
+      send_packet(1, `YNK_CLS_C_SNP, 2, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0, 3'd4, 3'd3);
+      send_packet(0, `YNK_CLS_C_REQ, 3, 3'd3, 3'd0, 1'b0, 4'd0, 1'b0, `YNK_PORT_S);
+    end
+    finish_test("broadcast_tree");
+
+    // Tree edges into another partition or over a cleared C bit are trimmed
+    reset_all();
+    nbr_export[0*RX_W+30+:4] = 4'd2;
+    cfg_route[15+2] = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      send_packet(3, `YNK_CLS_C_SNP, 2, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0, 3'd2, 3'd3);
+      send_packet(PL, `YNK_CLS_C_SNP, 1, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0);
+    end
+    finish_test("broadcast_trimmed");
+    configure_default();
+  endtask
+
+  // Partition, connectivity, no-port and U-turn drops
+  task automatic test_drops();
+    reset_all();
+    nbr_export[0*RX_W+30+:4] = 4'd1;
+    cfg_route[2] = 1'b0;
+    cfg_route[15+2] = 1'b0;
+    nbr_export[1*RX_W+:4] = 4'b0000;
+    nbr_export[1*RX_W+15+:4] = 4'b0000;
+    for (int k = 0; k < 3; k++) begin
+      send_packet(PL, `YNK_CLS_C_REQ, 3, 3'd3, 3'd7, 1'b0, 4'd0, 1'b0, `YNK_PORT_N);
+      send_packet(PL, `YNK_CLS_M_REQ, 2, 3'd3, 3'd7, 1'b0, 4'd0, 1'b0, `YNK_PORT_N);
+      send_packet(3, `YNK_CLS_C_RSP, 3, 3'd3, 3'd0, 1'b0, 4'd0, 1'b0, `YNK_PORT_S);
+      send_packet(3, `YNK_CLS_M_RSP, 2, 3'd6, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+      send_packet(3, `YNK_CLS_M_RSP, 2, 3'd4, 3'd3, 1'b1, 4'd0, 1'b0, `YNK_PORT_E);
+      send_packet(2, `YNK_CLS_M_REQ, 2, 3'd3, 3'd0, 1'b0, 4'd0, 1'b0, `YNK_PORT_S);
+      send_packet(PM, `YNK_CLS_M_RSP, 1, 3'd3, 3'd3, 1'b0, 4'd0, 1'b0, 3'd6);
+    end
+    finish_test("drops_logged");
+    configure_default();
+  endtask
+
+  // Random traffic with slow consumers on every port
+  task automatic test_backpressure();
+    reset_all();
+    drain_pct = 15;
+    for (int k = 0; k < 40; k++) for (int s = 0; s < NP; s++) random_packet(s);
+    finish_test("backpressure_all_ports", 40000);
+  endtask
+
+  // Random traffic, fixed seed, with bit errors on the links
+  task automatic test_random(input int seed, input bit with_errors);
+    int n;
+    reset_all();
+    void'($urandom(seed));
+    inject_pct = $urandom_range(30, 100);
+    drain_pct = $urandom_range(30, 100);
+    n = 150;
+    for (int k = 0; k < n; k++) begin
+      for (int s = 0; s < NP; s++) begin
+        if ($urandom_range(0, 9) == 0)
+          send_packet(s, `YNK_CLS_C_SNP, $urandom_range(1, 3), 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0,
+                      (s == PL || s == PM) ? OWN_X : 3'd0, (s == PL || s == PM) ? OWN_Y : 3'd0);
+        else random_packet(s);
+      end
+    end
+    fork
+      begin
+        while (with_errors && pending_flits() > 0) begin
+          @(posedge clk);
+          in_error <= '0;
+          out_error <= '0;
+          if ($urandom_range(0, 149) == 0) begin
+            in_error[$urandom_range(0, NM-1)*LF_W+$urandom_range(2, LF_W-1)] <= 1'b1;
+            injected_errors++;
+          end
+          if ($urandom_range(0, 149) == 0) begin
+            out_error[$urandom_range(0, NM-1)*LF_W+$urandom_range(2, LF_W-1)] <= 1'b1;
+            injected_errors++;
+          end
+        end
+        in_error <= '0;
+        out_error <= '0;
+      end
+    join_none
+    finish_test($sformatf("random_seed_%0d%s", seed, with_errors ? "_bit_errors" : ""), 60000);
+    if (link_failed != 0) begin
+      $display("ERROR: link failed during random traffic (%b)", link_failed);
+      errors++;
+      failed++;
+    end
+  endtask
+
+  // NI reset with a partial packet in flight, sink until the reset ends
+  task automatic test_ni_reset(input int port);
+    flit_t head;
+    flit_t body;
+    flit_t tail;
+    logic [3:0] next;
+    logic [2:0] own_port;
+    own_port = (port == PL) ? `YNK_PORT_L : `YNK_PORT_M;
+    reset_all();
+    packet_id++;
+    head = make_flit(port, `YNK_CLS_M_RSP, 1, 0, 3'd7, 3'd3, 1'b1, OWN_X, OWN_Y, 4'd0, 1'b0,
+                     `YNK_PORT_E, 0);
+    body = make_flit(port, `YNK_CLS_M_RSP, 0, 0, 3'd7, 3'd3, 1'b1, OWN_X, OWN_Y, 4'd0, 1'b0,
+                     `YNK_PORT_E, 1);
+    next = ref_lbdr(OWN_X + 1, OWN_Y, 3'd7, 3'd3, 1'b1, nbr_export[1*RX_W+:15]);
+    tail = head;
+    tail[RF_W-1:`YNK_RF_CTRL_W] = '0;
+    tail[`YNK_RF_HEAD] = 1'b0;
+    tail[`YNK_RF_TAIL] = 1'b1;
+    tail[`YNK_RF_ERR] = 1'b1;
+    src_q[port].push_back(head);
+    src_q[port].push_back(body);
+    head[`YNK_RF_LA_PORT] = next[2:0];
+    body[`YNK_RF_LA_PORT] = next[2:0];
+    tail[`YNK_RF_LA_PORT] = next[2:0];
+    exp_q[1][`YNK_CLS_M_RSP][port].push_back(head);
+    exp_q[1][`YNK_CLS_M_RSP][port].push_back(body);
+    exp_q[1][`YNK_CLS_M_RSP][port].push_back(tail);
+
+    // Packets for the NI during its reset go to the sink
+    repeat (8) @(posedge clk);
+    if (port == PL) l_ni_reset <= 1'b1;
+    else mp_ni_reset <= 1'b1;
+    @(posedge clk);
+    for (int k = 0; k < 6; k++) begin
+      send_packet(3, `YNK_CLS_M_REQ, 1 + k % 3, OWN_X, OWN_Y, port == PM, 4'd0, 1'b0, own_port,
+                  3'd0, 3'd3, 1'b0);
+      exp_events[`YNK_EVT_SINK]++;
+    end
+    repeat (80) @(posedge clk);
+    if (!(port == PL ? l_ni_rx_empty : mp_ni_rx_empty)) begin
+      $display("ERROR: input %0d not empty during the NI reset", port);
+      errors++;
+    end
+    for (int v = 0; v < NV; v++) begin
+      credit[port][v] = VC_DEPTH;
+      buffered[port][v] = 0;
+    end
+    l_ni_reset  <= 1'b0;
+    mp_ni_reset <= 1'b0;
+
+    // Traffic both ways from the first cycle after the reset
+    for (int k = 0; k < 5; k++) begin
+      send_packet(3, `YNK_CLS_M_REQ, 2, OWN_X, OWN_Y, port == PM, 4'd0, 1'b0, own_port, 3'd0,
+                  3'd3);
+      send_packet(port, `YNK_CLS_M_RSP, 3, 3'd7, 3'd3, 1'b1, 4'd0, 1'b0, `YNK_PORT_E);
+    end
+    finish_test($sformatf("ni_reset_partial_packet_%s", port == PL ? "l" : "m"));
+  endtask
+
+  // Drain exclude forces idle and makes L sink
+  task automatic test_drain_exclude();
+    reset_all();
+    cfg_drain_exclude = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      send_packet(1, `YNK_CLS_M_RSP, 2, OWN_X, OWN_Y, 1'b0, 4'd0, 1'b0, `YNK_PORT_L, 3'd4, 3'd3,
+                  1'b0);
+      exp_events[`YNK_EVT_SINK]++;
+    end
+    @(posedge clk);
+    if (idle !== {NV{1'b1}}) begin
+      $display("ERROR: idle not forced by drain exclude");
+      errors++;
+    end
+    finish_test("drain_exclude_sink");
+    cfg_drain_exclude = 1'b0;
+  endtask
+
+  // Opposing broadcasts of three flits under backpressure
+  task automatic test_opposing_broadcasts();
+    reset_all();
+    drain_pct = 40;
+    for (int k = 0; k < 20; k++) begin
+      send_packet(3, `YNK_CLS_C_SNP, 3, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0, 3'd0, 3'd3);
+      send_packet(1, `YNK_CLS_C_SNP, 3, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0, 3'd7, 3'd3);
+      send_packet(0, `YNK_CLS_C_SNP, 2, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0, 3'd3, 3'd7);
+    end
+    finish_test("opposing_broadcasts", 20000);
+  endtask
+
+  // A link fails in mid-packet: packets for it are dropped, partial ones closed
+  task automatic test_link_failure();
+    int closed;
+    reset_all();
+    check_on = 1'b0;
+    events_free = 1'b1;
+    failed_port = 1;
+    drain_pct = 60;
+    for (int k = 0; k < 20; k++) begin
+      send_packet(3, `YNK_CLS_M_REQ, 3, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+      send_packet(PL, `YNK_CLS_M_RSP, 3, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+      send_packet(1, `YNK_CLS_M_RSP, 3, 3'd0, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_W);
+    end
+    repeat (25) @(posedge clk);
+    nbr_fail[1] <= 1'b1;
+    repeat (300) @(posedge clk);
+    if (link_failed != 4'b0010 || got_events[`YNK_EVT_LINK_FAIL] != 1) begin
+      $display("ERROR: link failure not seen (%b, %0d events)", link_failed,
+               got_events[`YNK_EVT_LINK_FAIL]);
+      errors++;
+    end
+    for (int o = 0; o < NP; o++)
+      for (int v = 0; v < NV; v++) for (int s = 0; s < NP; s++) exp_q[o][v][s].delete();
+    src_q[1].delete();
+    check_on = 1'b1;
+
+    // Every packet that reached a healthy output was closed, by its own tail or an error tail
+    for (int o = 0; o < NP; o++)
+      for (int v = 0; v < NV; v++)
+        if (o != 1 && owner_src[o][v] >= 0) begin
+          $display("ERROR: packet left open at port %0d class %0d", o, v);
+          errors++;
+        end
+
+    // Traffic that avoids the failed link still flows
+    for (int k = 0; k < 10; k++) begin
+      send_packet(PL, `YNK_CLS_C_REQ, 2, 3'd0, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_W);
+      send_packet(3, `YNK_CLS_M_RSP, 3, OWN_X, OWN_Y, 1'b0, 4'd0, 1'b0, `YNK_PORT_L, 3'd0, 3'd3);
+    end
+    finish_test("link_failure_mid_packet");
+  endtask
+
+  // Global reset in mid-traffic, then traffic from the first cycle after it
+  task automatic test_reset_mid_traffic();
+    reset_all();
+    for (int k = 0; k < 20; k++) for (int s = 0; s < NP; s++) random_packet(s);
+    repeat (60) @(posedge clk);
+    reset_all();
+    if (idle !== {NV{1'b1}} || l_ni_rx_empty !== 1'b1 || m_l_valid !== 1'b0) begin
+      $display("ERROR: router not clean after reset");
+      errors++;
+    end
+    for (int k = 0; k < 20; k++) for (int s = 0; s < NP; s++) random_packet(s);
+    finish_test("reset_mid_traffic");
+  endtask
+
+  initial begin
+    for (int o = 0; o < NP; o++) last_rx_cycle[o] = 0;
+    configure_default();
+    test_latency();
+    test_stream(PL);
+    test_stream(3);
+    test_routing();
+    test_broadcast();
+    test_drops();
+    test_backpressure();
+    test_ni_reset(PL);
+    test_ni_reset(PM);
+    test_drain_exclude();
+    test_opposing_broadcasts();
+    test_link_failure();
+    test_reset_mid_traffic();
+    test_random(1, 1'b0);
+    test_random(2, 1'b0);
+    test_random(3, 1'b1);
+    test_random(4, 1'b1);
+    test_random(5, 1'b0);
+    test_random(6, 1'b1);
+    $display("simulated %0d cycles, %0d bit errors injected", cycle, injected_errors);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end

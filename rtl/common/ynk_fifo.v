@@ -1,0 +1,65 @@
+// Flop FIFO
+module ynk_fifo #(
+    parameter WIDTH = 8,
+    parameter DEPTH = 4
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       s_valid,
+    output wire                       s_ready,
+    input  wire [          WIDTH-1:0] s_data,
+    output wire                       m_valid,
+    input  wire                       m_ready,
+    output wire [          WIDTH-1:0] m_data,
+    output wire [$clog2(DEPTH+1)-1:0] count
+);
+
+  localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam integer DEPTH_INT = DEPTH;
+  localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
+  localparam [COUNT_W-1:0] FULL = DEPTH_INT[COUNT_W-1:0];
+
+  reg [WIDTH-1:0] data_reg[0:DEPTH-1];
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [COUNT_W-1:0] count_reg;
+
+  wire push = s_valid && s_ready;
+  wire pop = m_valid && m_ready;
+
+  assign s_ready = count_reg != FULL;
+  assign m_valid = count_reg != {COUNT_W{1'b0}};
+  assign m_data  = data_reg[rd_ptr_reg];
+  assign count   = count_reg;
+
+  // Advance pointers and occupancy
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ptr_reg <= {PTR_W{1'b0}};
+      wr_ptr_reg <= {PTR_W{1'b0}};
+      count_reg  <= {COUNT_W{1'b0}};
+    end else begin
+      if (push) begin
+        wr_ptr_reg <= (wr_ptr_reg == LAST) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_reg <= (rd_ptr_reg == LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+      end
+      if (push && !pop) begin
+        count_reg <= count_reg + 1'b1;
+      end else if (pop && !push) begin
+        count_reg <= count_reg - 1'b1;
+      end
+    end
+  end
+
+  // Write storage, no reset needed
+  always @(posedge clk) begin
+    if (push) begin
+      data_reg[wr_ptr_reg] <= s_data;
+    end
+  end
+
+endmodule

@@ -1,0 +1,563 @@
+// Router input unit
+`include "ynk_defs.vh"
+
+module ynk_input_unit #(
+    parameter FLIT_WIDTH = `YNK_FLIT_WIDTH,
+    parameter VC_DEPTH   = `YNK_VC_DEPTH,
+    parameter NUM_PORTS  = 5,
+    parameter IN_PORT    = 0,
+    parameter HAS_M      = 0,
+    parameter LT_PICK    = 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Configuration
+    input wire [                 `YNK_COORD_W-1:0] coord_x,
+    input wire [                 `YNK_COORD_W-1:0] coord_y,
+    input wire [                    `YNK_RX_W-1:0] own_export,
+    input wire [`YNK_NUM_MESH_PORTS*`YNK_RX_W-1:0] nbr_export,
+    input wire [                  `YNK_NUM_VC-1:0] cfg_drain_prio,
+
+    // Link traversal view of the next flit
+    /* verilator lint_off UNUSEDSIGNAL */  // read only when LT_PICK is set
+    input wire                      lt_valid,
+    input wire [`YNK_CLS_WIDTH-1:0] lt_cls,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Flit in the allocation stage
+    input wire                             s_valid,
+    input wire [`YNK_RF_W(FLIT_WIDTH)-1:0] s_flit,
+    input wire                             s_accept,
+    input wire                             close,
+
+    // Output state
+    input wire [          `YNK_NUM_VC-1:0] vc_aged,
+    input wire [          `YNK_NUM_VC-1:0] vc_starve,
+    input wire [NUM_PORTS*`YNK_NUM_VC-1:0] out_credit_ok,
+    input wire [NUM_PORTS*`YNK_NUM_VC-1:0] out_pkt_ok,
+    input wire [NUM_PORTS*`YNK_NUM_VC-1:0] out_vc_free,
+    input wire [            NUM_PORTS-1:0] out_tx_ok,
+
+    // Request to the allocator
+    output reg  [     NUM_PORTS-1:0] req_out,
+    output wire [`YNK_CLS_WIDTH-1:0] req_cls,
+    output wire                      req_spec,
+    output wire                      req_acq,
+    output wire [     NUM_PORTS-1:0] acq_set,
+    output wire                      req_head,
+    output wire                      req_tail,
+    output wire                      cancel,
+    output wire [   `YNK_NUM_VC-1:0] vc_busy,
+
+    // Grants from the allocator
+    input wire [NUM_PORTS-1:0] gnt_out,
+    input wire                 acq_win,
+
+    // Switch traversal
+    output reg [`YNK_RF_W(FLIT_WIDTH)-1:0] st_flit,
+
+    // Credit return and status
+    output wire                       credit_valid,
+    output wire [ `YNK_CLS_WIDTH-1:0] credit_vc,
+    output wire                       rx_empty,
+    output wire [    `YNK_NUM_VC-1:0] cls_busy,
+    output reg                        evt_valid,
+    output reg  [`YNK_EVT_CODE_W-1:0] evt_code,
+    output reg  [`YNK_EVT_DATA_W-1:0] evt_data
+);
+
+  localparam NUM_VC = `YNK_NUM_VC;
+  localparam NP = NUM_PORTS;
+  localparam RF_W = `YNK_RF_W(FLIT_WIDTH);
+  localparam CTRL_W = `YNK_RF_CTRL_W;
+  localparam PORT_W = `YNK_PORT_WIDTH;
+  localparam CLS_W = `YNK_CLS_WIDTH;
+  localparam PTR_W = (VC_DEPTH > 1) ? $clog2(VC_DEPTH) : 1;
+  localparam COUNT_W = $clog2(VC_DEPTH + 1);
+  localparam integer LAST_INDEX = VC_DEPTH - 1;
+  localparam [PTR_W-1:0] LAST_SLOT = LAST_INDEX[PTR_W-1:0];
+  localparam integer IN_PORT_INT = IN_PORT;
+  localparam [PORT_W-1:0] IN_PORT_CODE = IN_PORT_INT[PORT_W-1:0];
+  localparam KEY_W = 4;
+
+  // VC modes
+  localparam [1:0] MODE_IDLE = 2'd0;
+  localparam [1:0] MODE_UNI = 2'd1;
+  localparam [1:0] MODE_BCAST = 2'd2;
+  localparam [1:0] MODE_DROP = 2'd3;
+
+  localparam [2:0] REASON_STRAY = 3'd7;
+
+  // Flit storage and per-VC state
+  reg [RF_W-1:0] buf_mem[0:NUM_VC-1][0:VC_DEPTH-1];
+  reg [COUNT_W-1:0] count_reg[0:NUM_VC-1];
+  reg [PTR_W-1:0] rd_ptr_reg[0:NUM_VC-1];
+  reg [PTR_W-1:0] wr_ptr_reg[0:NUM_VC-1];
+  reg [1:0] mode_reg[0:NUM_VC-1];
+  reg [PORT_W-1:0] out_reg[0:NUM_VC-1];
+  reg [PORT_W-1:0] la_reg[0:NUM_VC-1];
+  reg [NUM_VC-1:0] open_reg;
+  reg [NUM_VC-1:0] closing_reg;
+  reg [CTRL_W-1:0] pkt_ctrl_reg[0:NUM_VC-1];
+
+  // Broadcast state of the snoop VC
+  reg [NP-1:0] set_reg;
+  reg [NP-1:0] pend_reg;
+
+  // Switch traversal state
+  reg [CLS_W-1:0] st_vc_reg;
+  reg [PTR_W-1:0] st_slot_reg;
+  reg st_synth_reg;
+  reg [PORT_W-1:0] st_la_reg;
+  reg [CTRL_W-1:0] st_ctrl_reg;
+
+  wire [CLS_W-1:0] s_cls = s_flit[`YNK_RF_CLS];
+  wire arrive_any = s_valid && !close;
+
+  // Find the head of every VC
+  reg [NUM_VC-1:0] has_fifo;
+  reg [NUM_VC-1:0] synth;
+  reg [NUM_VC-1:0] from_arrival;
+  reg [NUM_VC-1:0] arrive;
+  reg [NUM_VC-1:0] has_flit;
+  reg [CTRL_W-1:0] head_ctrl[0:NUM_VC-1];
+  always @(*) begin : find_head
+    integer vc;
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      arrive[vc] = arrive_any && (s_cls == vc[CLS_W-1:0]);
+      has_fifo[vc] = count_reg[vc] != {COUNT_W{1'b0}};
+      synth[vc] = !has_fifo[vc] && open_reg[vc] && (close || closing_reg[vc]);
+      from_arrival[vc] = !has_fifo[vc] && !synth[vc] && arrive[vc];
+      has_flit[vc] = has_fifo[vc] || synth[vc] || arrive[vc];
+      if (has_fifo[vc]) begin
+        head_ctrl[vc] = buf_mem[vc][rd_ptr_reg[vc]][CTRL_W-1:0];
+      end else if (synth[vc]) begin
+        head_ctrl[vc] = pkt_ctrl_reg[vc];
+        head_ctrl[vc][`YNK_RF_HEAD] = 1'b0;
+        head_ctrl[vc][`YNK_RF_TAIL] = 1'b1;
+        head_ctrl[vc][`YNK_RF_ERR] = 1'b1;
+      end else begin
+        head_ctrl[vc] = s_flit[CTRL_W-1:0];
+      end
+    end
+  end
+
+  // Estimate eligibility per VC from registered output state
+  reg [NUM_VC-1:0] elig;
+  reg [PORT_W-1:0] est_port;
+  reg [NP-1:0] col_credit;
+  reg [NP-1:0] col_vc_free;
+  always @(*) begin : estimate_eligibility
+    integer vc;
+    integer port;
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      for (port = 0; port < NP; port = port + 1) begin
+        col_credit[port]  = out_credit_ok[port*NUM_VC+vc] && out_tx_ok[port];
+        col_vc_free[port] = out_vc_free[port*NUM_VC+vc];
+      end
+      est_port = (mode_reg[vc] == MODE_UNI) ? out_reg[vc] : head_ctrl[vc][`YNK_RF_LA_PORT];
+      case (mode_reg[vc])
+        MODE_IDLE: begin
+          if (!head_ctrl[vc][`YNK_RF_HEAD] || head_ctrl[vc][`YNK_RF_BCAST] || (est_port >= NP)) begin
+            elig[vc] = has_flit[vc];
+          end else begin
+            elig[vc] = has_flit[vc] && col_credit[est_port] && col_vc_free[est_port];
+          end
+        end
+        MODE_UNI: elig[vc] = has_flit[vc] && (est_port < NP) && col_credit[est_port];
+        MODE_BCAST: elig[vc] = has_flit[vc] && (|(pend_reg & col_credit));
+        default: elig[vc] = has_flit[vc];
+      endcase
+    end
+  end
+
+  // Rank by drain, starving domain, memory network and age
+  reg [NUM_VC*KEY_W-1:0] pick_key;
+  always @(*) begin : rank_vcs
+    integer vc;
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      pick_key[vc*KEY_W+:KEY_W] = {
+        cfg_drain_prio[vc],
+        vc_starve[vc] && (vc < `YNK_CLS_M_REQ),
+        vc >= `YNK_CLS_M_REQ,
+        vc_aged[vc]
+      };
+    end
+  end
+
+  // Pick one VC per input per cycle
+  wire [NUM_VC-1:0] pick;
+  generate
+    if (LT_PICK != 0) begin : g_lt_pick
+      // Pick in link traversal for the next cycle, then check again here
+      reg  [NUM_VC-1:0] pick_reg;
+      wire [NUM_VC-1:0] lt_arrive;
+      wire [NUM_VC-1:0] candidate;
+      wire [NUM_VC-1:0] pick_next;
+      genvar lane;
+      for (lane = 0; lane < NUM_VC; lane = lane + 1) begin : g_lane
+        assign lt_arrive[lane] = lt_valid && (lt_cls == lane);
+      end
+      assign candidate = elig | (lt_arrive & ~has_flit);
+
+      ynk_prio_rr #(
+          .NUM_REQ(NUM_VC),
+          .KEY_W  (KEY_W)
+      ) u_pick (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .req  (candidate),
+          .key  (pick_key),
+          .gnt  (pick_next)
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pick_reg <= {NUM_VC{1'b0}};
+        end else begin
+          pick_reg <= pick_next;
+        end
+      end
+      assign pick = pick_reg;
+    end else begin : g_sa_pick
+      // No link stage here, so the pick is made in this cycle
+      ynk_prio_rr #(
+          .NUM_REQ(NUM_VC),
+          .KEY_W  (KEY_W)
+      ) u_pick (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .req  (elig),
+          .key  (pick_key),
+          .gnt  (pick)
+      );
+    end
+  endgenerate
+
+  // Select the picked VC
+  reg [CLS_W-1:0] pick_cls;
+  reg [CTRL_W-1:0] sel_ctrl;
+  reg [1:0] sel_mode;
+  reg [PORT_W-1:0] sel_out;
+  reg [PORT_W-1:0] sel_la;
+  reg [PTR_W-1:0] sel_slot;
+  reg sel_synth;
+  reg sel_from_arrival;
+  always @(*) begin : select_picked
+    integer vc;
+    pick_cls = {CLS_W{1'b0}};
+    sel_ctrl = {CTRL_W{1'b0}};
+    sel_mode = MODE_IDLE;
+    sel_out = `YNK_PORT_NONE;
+    sel_la = `YNK_PORT_NONE;
+    sel_slot = {PTR_W{1'b0}};
+    sel_synth = 1'b0;
+    sel_from_arrival = 1'b0;
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      if (pick[vc]) begin
+        pick_cls = vc[CLS_W-1:0];
+        sel_ctrl = head_ctrl[vc];
+        sel_mode = mode_reg[vc];
+        sel_out = out_reg[vc];
+        sel_la = la_reg[vc];
+        sel_slot = rd_ptr_reg[vc];
+        sel_synth = synth[vc];
+        sel_from_arrival = from_arrival[vc];
+      end
+    end
+  end
+
+  wire pick_live = |(pick & has_flit);
+
+  // Route the picked head
+  wire [PORT_W-1:0] rc_out_port;
+  wire [PORT_W-1:0] rc_la_next;
+  wire rc_drop;
+  wire [`YNK_EVT_CODE_W-1:0] rc_drop_code;
+  wire [2:0] rc_drop_reason;
+  wire rc_bcast;
+  wire [NP-1:0] rc_bcast_set;
+  wire rc_bcast_trim;
+  wire [`YNK_EVT_CODE_W-1:0] rc_bcast_trim_code;
+
+  ynk_route_compute #(
+      .NUM_PORTS(NP),
+      .IN_PORT  (IN_PORT),
+      .HAS_M    (HAS_M)
+  ) u_route (
+      .coord_x        (coord_x),
+      .coord_y        (coord_y),
+      .own_export     (own_export),
+      .nbr_export     (nbr_export),
+      .head_ctrl      (sel_ctrl),
+      .out_port       (rc_out_port),
+      .la_next        (rc_la_next),
+      .drop           (rc_drop),
+      .drop_code      (rc_drop_code),
+      .drop_reason    (rc_drop_reason),
+      .bcast          (rc_bcast),
+      .bcast_set      (rc_bcast_set),
+      .bcast_trim     (rc_bcast_trim),
+      .bcast_trim_code(rc_bcast_trim_code)
+  );
+
+  // Classify the picked flit
+  wire sel_idle = sel_mode == MODE_IDLE;
+  wire sel_is_head = sel_ctrl[`YNK_RF_HEAD];
+  wire sel_is_tail = sel_ctrl[`YNK_RF_TAIL];
+  wire kind_stray = sel_idle && !sel_is_head;
+  wire kind_bhead = sel_idle && sel_is_head && rc_bcast;
+  wire kind_uhead = sel_idle && sel_is_head && !rc_bcast;
+  wire kind_body = sel_mode == MODE_UNI;
+  wire kind_bbody = sel_mode == MODE_BCAST;
+  wire kind_drop = sel_mode == MODE_DROP;
+
+  wire route_drop = kind_uhead && rc_drop;
+  wire bcast_empty = kind_bhead && (rc_bcast_set == {NP{1'b0}});
+
+  // Gather output state of the picked class
+  reg [NP-1:0] pick_credit;
+  reg [NP-1:0] pick_pkt;
+  reg [NP-1:0] pick_free;
+  always @(*) begin : gather_output
+    integer port;
+    integer vc;
+    pick_credit = {NP{1'b0}};
+    pick_pkt = {NP{1'b0}};
+    pick_free = {NP{1'b0}};
+    for (port = 0; port < NP; port = port + 1) begin
+      for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+        if (pick[vc]) begin
+          pick_credit[port] = out_credit_ok[port*NUM_VC+vc] && out_tx_ok[port];
+          pick_pkt[port] = out_pkt_ok[port*NUM_VC+vc];
+          pick_free[port] = out_vc_free[port*NUM_VC+vc];
+        end
+      end
+    end
+  end
+
+  wire [NP-1:0] uni_port = (rc_out_port < NP) ? ({{(NP - 1) {1'b0}}, 1'b1} << rc_out_port) : {NP{1'b0}};
+  wire [NP-1:0] body_port = (sel_out < NP) ? ({{(NP - 1) {1'b0}}, 1'b1} << sel_out) : {NP{1'b0}};
+
+  // Check the whole set for free VCs and packet credits
+  wire acq_possible = kind_bhead && !bcast_empty &&
+      ((rc_bcast_set & ~(pick_pkt & pick_free)) == {NP{1'b0}});
+
+  // Form the request
+  always @(*) begin
+    req_out = {NP{1'b0}};
+    if (pick_live) begin
+      if (kind_uhead && !rc_drop) begin
+        req_out = uni_port & pick_credit;
+      end else if (kind_body) begin
+        req_out = body_port & pick_credit;
+      end else if (kind_bhead && acq_possible) begin
+        req_out = rc_bcast_set & pick_credit;
+      end else if (kind_bbody) begin
+        req_out = pend_reg & pick_credit;
+      end
+    end
+  end
+
+  assign req_cls  = pick_cls;
+  assign req_spec = kind_uhead || kind_bhead;
+  assign req_acq  = pick_live && acq_possible;
+  assign acq_set  = rc_bcast_set;
+  assign req_head = sel_is_head;
+  assign req_tail = sel_is_tail;
+
+  // Cancel late for a bad link flit or a dropped head
+  wire crc_cancel = sel_from_arrival && !s_accept;
+  assign cancel = crc_cancel || route_drop || kind_stray;
+
+  // Pop granted, dropped and finished flits
+  wire drop_pop = pick_live && !crc_cancel && (kind_drop || route_drop || kind_stray || bcast_empty);
+  wire granted = |gnt_out;
+  wire uni_pop = (kind_uhead || kind_body) && granted;
+  wire [NP-1:0] pend_now = kind_bhead ? (acq_win ? rc_bcast_set : {NP{1'b0}}) : pend_reg;
+  wire [NP-1:0] pend_left = pend_now & ~gnt_out;
+  wire bcast_held = (kind_bhead && acq_win) || kind_bbody;
+  wire bcast_pop = bcast_held && (pend_left == {NP{1'b0}});
+  wire pop = uni_pop || drop_pop || bcast_pop;
+
+  assign credit_valid = pop && !sel_synth;
+  assign credit_vc = pick_cls;
+
+  // Choose the mode after the pop
+  reg [1:0] mode_after;
+  always @(*) begin
+    if (sel_is_tail) begin
+      mode_after = MODE_IDLE;
+    end else if (drop_pop) begin
+      mode_after = MODE_DROP;
+    end else if (bcast_held) begin
+      mode_after = MODE_BCAST;
+    end else begin
+      mode_after = MODE_UNI;
+    end
+  end
+
+  // Update per-VC state
+  wire [NUM_VC-1:0] write = arrive & {NUM_VC{s_accept}};
+  always @(posedge clk) begin : update_vc
+    integer lane;
+    if (!rst_n) begin
+      for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
+        count_reg[lane] <= {COUNT_W{1'b0}};
+        rd_ptr_reg[lane] <= {PTR_W{1'b0}};
+        wr_ptr_reg[lane] <= {PTR_W{1'b0}};
+        mode_reg[lane] <= MODE_IDLE;
+        out_reg[lane] <= `YNK_PORT_NONE;
+        la_reg[lane] <= `YNK_PORT_NONE;
+      end
+      open_reg <= {NUM_VC{1'b0}};
+      closing_reg <= {NUM_VC{1'b0}};
+      set_reg <= {NP{1'b0}};
+      pend_reg <= {NP{1'b0}};
+    end else begin
+      for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
+        // Write the arriving flit
+        if (write[lane]) begin
+          wr_ptr_reg[lane] <= (wr_ptr_reg[lane] == LAST_SLOT) ? {PTR_W{1'b0}} : wr_ptr_reg[lane] + 1'b1;
+          if (s_flit[`YNK_RF_TAIL]) begin
+            open_reg[lane] <= 1'b0;
+          end else if (s_flit[`YNK_RF_HEAD]) begin
+            open_reg[lane] <= 1'b1;
+          end
+        end
+
+        // Keep closing after the reset ends, else the next head would join the open packet
+        if (close && open_reg[lane]) begin
+          closing_reg[lane] <= 1'b1;
+        end
+
+        // Pop the picked flit
+        if (pop && pick[lane]) begin
+          if (sel_synth) begin
+            open_reg[lane] <= 1'b0;
+            closing_reg[lane] <= 1'b0;
+          end else begin
+            rd_ptr_reg[lane] <= (rd_ptr_reg[lane] == LAST_SLOT) ? {PTR_W{1'b0}} : rd_ptr_reg[lane] + 1'b1;
+          end
+          mode_reg[lane] <= mode_after;
+          if (kind_uhead) begin
+            out_reg[lane] <= rc_out_port;
+            la_reg[lane]  <= rc_la_next;
+          end
+        end else if (bcast_held && pick[lane]) begin
+          mode_reg[lane] <= MODE_BCAST;
+        end
+
+        // Track occupancy
+        if (write[lane] && !(pop && pick[lane] && !sel_synth)) begin
+          count_reg[lane] <= count_reg[lane] + 1'b1;
+        end else if (!write[lane] && pop && pick[lane] && !sel_synth) begin
+          count_reg[lane] <= count_reg[lane] - 1'b1;
+        end
+      end
+
+      // Track broadcast copies still owed
+      if (bcast_held) begin
+        if (kind_bhead) begin
+          set_reg <= rc_bcast_set;
+        end
+        pend_reg <= bcast_pop ? (kind_bhead ? rc_bcast_set : set_reg) : pend_left;
+      end
+    end
+  end
+
+  // Store flits and packet headers, no reset needed
+  always @(posedge clk) begin : store_flits
+    integer lane;
+    for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
+      if (write[lane]) begin
+        buf_mem[lane][wr_ptr_reg[lane]] <= s_flit;
+        if (s_flit[`YNK_RF_HEAD]) begin
+          pkt_ctrl_reg[lane] <= s_flit[CTRL_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Read the granted flit in ST
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_vc_reg <= {CLS_W{1'b0}};
+      st_slot_reg <= {PTR_W{1'b0}};
+      st_synth_reg <= 1'b0;
+      st_la_reg <= `YNK_PORT_NONE;
+      st_ctrl_reg <= {CTRL_W{1'b0}};
+    end else if (granted) begin
+      st_vc_reg <= pick_cls;
+      st_slot_reg <= sel_slot;
+      st_synth_reg <= sel_synth;
+      st_la_reg <= kind_uhead ? rc_la_next : sel_la;
+      st_ctrl_reg <= sel_ctrl;
+    end
+  end
+
+  always @(*) begin
+    if (st_synth_reg) begin
+      st_flit = {{FLIT_WIDTH{1'b0}}, st_ctrl_reg};
+    end else begin
+      st_flit = buf_mem[st_vc_reg][st_slot_reg];
+    end
+    if (!st_flit[`YNK_RF_BCAST]) begin
+      st_flit[`YNK_RF_LA_PORT] = st_la_reg;
+    end
+  end
+
+  // Report status
+  reg [NUM_VC-1:0] busy;
+  reg all_empty;
+  always @(*) begin : report_status
+    integer vc;
+    all_empty = 1'b1;
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      busy[vc] = has_fifo[vc] || synth[vc] || (s_valid && (s_cls == vc[CLS_W-1:0]));
+      if (has_fifo[vc] || synth[vc]) begin
+        all_empty = 1'b0;
+      end
+    end
+  end
+  assign vc_busy  = has_flit;
+  assign cls_busy = busy;
+  assign rx_empty = all_empty;
+
+  // Register drop events
+  wire [`YNK_EVT_DATA_W-1:0] head_evt_data;
+  assign head_evt_data[`YNK_ED_CLS] = pick_cls;
+  assign head_evt_data[`YNK_ED_PORT] = IN_PORT_CODE;
+  assign head_evt_data[`YNK_ED_SRC] = {sel_ctrl[`YNK_RF_SRC_Y], sel_ctrl[`YNK_RF_SRC_X]};
+  assign head_evt_data[`YNK_ED_DST] = {sel_ctrl[`YNK_RF_DST_Y], sel_ctrl[`YNK_RF_DST_X]};
+  assign head_evt_data[`YNK_ED_DETAIL] = {
+    kind_stray ? REASON_STRAY : rc_drop_reason, sel_ctrl[`YNK_RF_LA_PORT]
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evt_valid <= 1'b0;
+      evt_code  <= `YNK_EVT_NONE;
+      evt_data  <= {`YNK_EVT_DATA_W{1'b0}};
+    end else begin
+      evt_valid <= 1'b0;
+      if (pick_live && !crc_cancel) begin
+        if (route_drop) begin
+          evt_valid <= 1'b1;
+          evt_code  <= rc_drop_code;
+          evt_data  <= head_evt_data;
+        end else if (kind_stray) begin
+          evt_valid <= 1'b1;
+          evt_code  <= `YNK_EVT_NOPORT_DROP;
+          evt_data  <= head_evt_data;
+        end else if (kind_bhead && acq_win && rc_bcast_trim) begin
+          evt_valid <= 1'b1;
+          evt_code  <= rc_bcast_trim_code;
+          evt_data  <= head_evt_data;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,583 @@
+// Mesh router
+`include "ynk_defs.vh"
+
+module ynk_router #(
+    parameter FLIT_WIDTH  = `YNK_FLIT_WIDTH,
+    parameter VC_DEPTH    = `YNK_VC_DEPTH,
+    parameter RETRY_DEPTH = `YNK_RETRY_DEPTH,
+    parameter HAS_M       = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Configuration
+    input  wire [                 `YNK_COORD_W-1:0] coord_x,
+    input  wire [                 `YNK_COORD_W-1:0] coord_y,
+    input  wire [                    `YNK_RX_W-1:0] cfg_route,
+    input  wire [                    `YNK_LC_W-1:0] cfg_link,
+    input  wire                                     cfg_drain_exclude,
+    input  wire [                  `YNK_NUM_VC-1:0] cfg_drain_prio,
+    output wire [                    `YNK_RX_W-1:0] rt_export,
+    input  wire [`YNK_NUM_MESH_PORTS*`YNK_RX_W-1:0] nbr_export,
+    input  wire [          `YNK_NUM_MESH_PORTS-1:0] link_present,
+
+    // Mesh links
+    output wire [`YNK_NUM_MESH_PORTS*`YNK_LF_W(FLIT_WIDTH)-1:0] m_link_flit,
+    input  wire [            `YNK_NUM_MESH_PORTS*`YNK_SB_W-1:0] s_link_sb,
+    input  wire [`YNK_NUM_MESH_PORTS*`YNK_LF_W(FLIT_WIDTH)-1:0] s_link_flit,
+    output wire [            `YNK_NUM_MESH_PORTS*`YNK_SB_W-1:0] m_link_sb,
+
+    // Tile NI port
+    input  wire                             s_l_valid,
+    input  wire [`YNK_RF_W(FLIT_WIDTH)-1:0] s_l_flit,
+    output wire [          `YNK_NUM_VC-1:0] m_l_credit,
+    output wire                             m_l_valid,
+    output wire [`YNK_RF_W(FLIT_WIDTH)-1:0] m_l_flit,
+    input  wire [          `YNK_NUM_VC-1:0] s_l_credit,
+    input  wire                             l_ni_reset,
+    output wire                             l_ni_rx_empty,
+
+    // Target NI port
+    /* verilator lint_off UNUSEDSIGNAL */  // inputs are left open when HAS_M is 0
+    input  wire                             s_mp_valid,
+    input  wire [`YNK_RF_W(FLIT_WIDTH)-1:0] s_mp_flit,
+    output wire [          `YNK_NUM_VC-1:0] m_mp_credit,
+    output wire                             m_mp_valid,
+    output wire [`YNK_RF_W(FLIT_WIDTH)-1:0] m_mp_flit,
+    input  wire [          `YNK_NUM_VC-1:0] s_mp_credit,
+    input  wire                             mp_ni_reset,
+    output wire                             mp_ni_rx_empty,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Drain, events and faults
+    output wire [        `YNK_NUM_VC-1:0] idle,
+    output wire                           evt_valid,
+    output wire [    `YNK_EVT_CODE_W-1:0] evt_code,
+    output wire [    `YNK_EVT_DATA_W-1:0] evt_data,
+    output wire                           evt_lost,
+    output wire [`YNK_NUM_MESH_PORTS-1:0] link_failed
+);
+
+  localparam NUM_VC = `YNK_NUM_VC;
+  localparam NUM_MESH = `YNK_NUM_MESH_PORTS;
+  localparam NP = (HAS_M != 0) ? 6 : 5;
+  localparam RF_W = `YNK_RF_W(FLIT_WIDTH);
+  localparam LF_W = `YNK_LF_W(FLIT_WIDTH);
+  localparam SB_W = `YNK_SB_W;
+  localparam RX_W = `YNK_RX_W;
+  localparam NR_W = `YNK_NR_W;
+  localparam CLS_W = `YNK_CLS_WIDTH;
+  localparam CW = `YNK_SB_CREDIT_CW;
+  localparam SEQ_W = `YNK_SEQ_W;
+  localparam PORT_L = 4;
+  localparam PORT_M = 5;
+  localparam HB_HALF_W = $clog2(`YNK_HB_PERIOD / 2);
+  localparam NUM_SRC = 2 * NP + 2 * NUM_MESH;
+  localparam EVT_W = `YNK_EVT_CODE_W + `YNK_EVT_DATA_W;
+  localparam LOST_W = 8;
+
+  // Toggle the router heartbeat
+  reg [HB_HALF_W-1:0] hb_count_reg;
+  reg hb_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hb_count_reg <= {HB_HALF_W{1'b0}};
+      hb_reg <= 1'b0;
+    end else begin
+      hb_count_reg <= hb_count_reg + 1'b1;
+      if (hb_count_reg == {HB_HALF_W{1'b1}}) begin
+        hb_reg <= !hb_reg;
+      end
+    end
+  end
+
+  // Mask the C bits of failed or absent links
+  wire [NUM_MESH-1:0] link_up = link_present & ~link_failed;
+  wire [NR_W-1:0] mem_route = cfg_route[`YNK_RX_MEM];
+  wire [NR_W-1:0] dom_route = cfg_route[`YNK_RX_DOM];
+  reg [RX_W-1:0] own_export;
+  always @(*) begin
+    own_export = cfg_route;
+    own_export[`YNK_RX_MEM] = {mem_route[NR_W-1:4], mem_route[`YNK_NR_C] & link_up};
+    own_export[`YNK_RX_DOM] = {dom_route[NR_W-1:4], dom_route[`YNK_NR_C] & link_up};
+    own_export[`YNK_RX_MEMBER] = cfg_route[`YNK_RX_MEMBER] && !l_ni_reset;
+  end
+  assign rt_export = own_export;
+
+  // Per-port buses
+  wire [NP-1:0] in_lt_valid;
+  wire [NP*CLS_W-1:0] in_lt_cls;
+  wire [NP-1:0] in_valid;
+  wire [NP*RF_W-1:0] in_flit;
+  wire [NP-1:0] in_accept;
+  wire [NP-1:0] in_close;
+
+  wire [NP*NUM_VC-1:0] out_credit_ok;
+  wire [NP*NUM_VC-1:0] out_pkt_ok;
+  wire [NP*NUM_VC-1:0] out_vc_free;
+  wire [NP-1:0] out_tx_ok;
+  wire [NP*NUM_VC*CW-1:0] out_credit_ret;
+  wire [NP*SEQ_W-1:0] out_tx_free;
+  wire [NP-1:0] out_sink;
+  wire [NP-1:0] out_reload;
+
+  wire [NP*NP-1:0] req_out;
+  wire [NP*CLS_W-1:0] req_cls;
+  wire [NP-1:0] req_spec;
+  wire [NP-1:0] req_acq;
+  wire [NP*NP-1:0] acq_set;
+  wire [NP-1:0] req_head;
+  wire [NP-1:0] req_tail;
+  wire [NP-1:0] cancel;
+  wire [NP*NUM_VC-1:0] vc_busy;
+  wire [NP*NUM_VC-1:0] vc_aged;
+  wire [NP*NUM_VC-1:0] vc_starve;
+  wire [NP*NP-1:0] out_gnt;
+  wire [NP*NP-1:0] in_gnt;
+  wire [NP-1:0] acq_win;
+
+  wire [NP*RF_W-1:0] st_flit;
+  wire [NP*RF_W-1:0] xbar_flit;
+  wire [NP-1:0] st_valid;
+  wire [NP*NP-1:0] st_sel;
+  wire [NP-1:0] st_sink;
+
+  wire [NP-1:0] credit_valid;
+  wire [NP*CLS_W-1:0] credit_vc;
+  wire [NP-1:0] rx_empty;
+  wire [NP*NUM_VC-1:0] in_cls_busy;
+  wire [NP*NUM_VC-1:0] out_cls_busy;
+
+  wire [NUM_SRC-1:0] src_valid;
+  wire [NUM_SRC*EVT_W-1:0] src_event;
+
+  wire [NUM_MESH-1:0] tx_failed;
+  wire [NUM_MESH-1:0] rx_failed;
+  wire [NUM_MESH-1:0] nbr_dead;
+  wire [NUM_MESH*NUM_VC-1:0] tx_idle;
+  wire [NUM_MESH*NUM_VC-1:0] rx_idle;
+
+  assign link_failed = tx_failed | rx_failed;
+
+  // Attach a link transmitter and receiver per mesh port
+  genvar dir;
+  generate
+    for (dir = 0; dir < NUM_MESH; dir = dir + 1) begin : g_link
+      wire lt_valid;
+      /* verilator lint_off UNUSEDSIGNAL */  // only the class is read in LT
+      wire [RF_W-1:0] lt_flit;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg sa_valid_reg;
+
+      ynk_link_rx #(
+          .FLIT_WIDTH(FLIT_WIDTH)
+      ) u_rx (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .link_present(link_present[dir]),
+          .cfg_link    (cfg_link),
+          .fail_in     (tx_failed[dir]),
+          .hbeat       (hb_reg),
+          .s_link      (s_link_flit[dir*LF_W+:LF_W]),
+          .m_sb        (m_link_sb[dir*SB_W+:SB_W]),
+          .lt_valid    (lt_valid),
+          .lt_flit     (lt_flit),
+          .sa_flit     (in_flit[dir*RF_W+:RF_W]),
+          .sa_accept   (in_accept[dir]),
+          .credit_valid(credit_valid[dir]),
+          .credit_vc   (credit_vc[dir*CLS_W+:CLS_W]),
+          .idle        (rx_idle[dir*NUM_VC+:NUM_VC]),
+          .link_failed (rx_failed[dir])
+      );
+
+      // Mark a flit in the receive register before its CRC check
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          sa_valid_reg <= 1'b0;
+        end else begin
+          sa_valid_reg <= lt_valid;
+        end
+      end
+
+      assign in_lt_valid[dir] = lt_valid;
+      assign in_lt_cls[dir*CLS_W+:CLS_W] = lt_flit[`YNK_RF_CLS];
+      assign in_valid[dir] = sa_valid_reg;
+      assign in_close[dir] = link_failed[dir];
+
+      ynk_link_tx #(
+          .FLIT_WIDTH (FLIT_WIDTH),
+          .RETRY_DEPTH(RETRY_DEPTH)
+      ) u_tx (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .link_present(link_present[dir]),
+          .cfg_link    (cfg_link),
+          .fail_in     (rx_failed[dir]),
+          .s_valid     (st_valid[dir] && !st_sink[dir]),
+          .s_flit      (xbar_flit[dir*RF_W+:RF_W]),
+          .tx_free     (out_tx_free[dir*SEQ_W+:SEQ_W]),
+          .m_link      (m_link_flit[dir*LF_W+:LF_W]),
+          .s_sb        (s_link_sb[dir*SB_W+:SB_W]),
+          .credit_ret  (out_credit_ret[dir*NUM_VC*CW+:NUM_VC*CW]),
+          .idle        (tx_idle[dir*NUM_VC+:NUM_VC]),
+          .link_failed (tx_failed[dir]),
+          .nbr_dead    (nbr_dead[dir])
+      );
+
+      assign out_sink[dir]   = link_failed[dir];
+      assign out_reload[dir] = 1'b0;
+    end
+  endgenerate
+
+  // Connect the tile NI port
+  assign in_lt_valid[PORT_L] = 1'b0;
+  assign in_lt_cls[PORT_L*CLS_W+:CLS_W] = {CLS_W{1'b0}};
+  assign in_valid[PORT_L] = s_l_valid && !l_ni_reset;
+  assign in_flit[PORT_L*RF_W+:RF_W] = s_l_flit;
+  assign in_accept[PORT_L] = 1'b1;
+  assign in_close[PORT_L] = l_ni_reset;
+
+  wire [NUM_VC*CW-1:0] l_credit_ret;
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_VC; lane = lane + 1) begin : g_l_credit
+      assign l_credit_ret[lane*CW+:CW] = {{(CW - 1) {1'b0}}, s_l_credit[lane] && !l_ni_reset};
+    end
+  endgenerate
+  assign out_credit_ret[PORT_L*NUM_VC*CW+:NUM_VC*CW] = l_credit_ret;
+  assign out_tx_free[PORT_L*SEQ_W+:SEQ_W] = {SEQ_W{1'b1}};
+  assign out_sink[PORT_L] = l_ni_reset || cfg_drain_exclude;
+  assign out_reload[PORT_L] = l_ni_reset;
+
+  reg l_valid_reg;
+  reg [RF_W-1:0] l_flit_reg;
+  reg [NUM_VC-1:0] l_credit_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l_valid_reg  <= 1'b0;
+      l_credit_reg <= {NUM_VC{1'b0}};
+    end else begin
+      l_valid_reg <= st_valid[PORT_L] && !st_sink[PORT_L] && !l_ni_reset;
+      l_credit_reg <= credit_valid[PORT_L] ? ({{(NUM_VC - 1) {1'b0}}, 1'b1} << credit_vc[PORT_L*CLS_W+:CLS_W]) :
+          {NUM_VC{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    l_flit_reg <= xbar_flit[PORT_L*RF_W+:RF_W];
+  end
+
+  assign m_l_valid = l_valid_reg;
+  assign m_l_flit = l_flit_reg;
+  assign m_l_credit = l_credit_reg;
+  assign l_ni_rx_empty = rx_empty[PORT_L];
+
+  // Connect the target NI port
+  generate
+    if (HAS_M != 0) begin : g_m
+      assign in_lt_valid[PORT_M] = 1'b0;
+      assign in_lt_cls[PORT_M*CLS_W+:CLS_W] = {CLS_W{1'b0}};
+      assign in_valid[PORT_M] = s_mp_valid && !mp_ni_reset;
+      assign in_flit[PORT_M*RF_W+:RF_W] = s_mp_flit;
+      assign in_accept[PORT_M] = 1'b1;
+      assign in_close[PORT_M] = mp_ni_reset;
+
+      wire [NUM_VC*CW-1:0] m_credit_ret;
+      for (lane = 0; lane < NUM_VC; lane = lane + 1) begin : g_m_credit
+        assign m_credit_ret[lane*CW+:CW] = {{(CW - 1) {1'b0}}, s_mp_credit[lane] && !mp_ni_reset};
+      end
+      assign out_credit_ret[PORT_M*NUM_VC*CW+:NUM_VC*CW] = m_credit_ret;
+      assign out_tx_free[PORT_M*SEQ_W+:SEQ_W] = {SEQ_W{1'b1}};
+      assign out_sink[PORT_M] = mp_ni_reset;
+      assign out_reload[PORT_M] = mp_ni_reset;
+
+      reg mp_valid_reg;
+      reg [RF_W-1:0] mp_flit_reg;
+      reg [NUM_VC-1:0] mp_credit_reg;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          mp_valid_reg  <= 1'b0;
+          mp_credit_reg <= {NUM_VC{1'b0}};
+        end else begin
+          mp_valid_reg <= st_valid[PORT_M] && !st_sink[PORT_M] && !mp_ni_reset;
+          mp_credit_reg <= credit_valid[PORT_M] ?
+              ({{(NUM_VC - 1) {1'b0}}, 1'b1} << credit_vc[PORT_M*CLS_W+:CLS_W]) : {NUM_VC{1'b0}};
+        end
+      end
+
+      always @(posedge clk) begin
+        mp_flit_reg <= xbar_flit[PORT_M*RF_W+:RF_W];
+      end
+
+      assign m_mp_valid = mp_valid_reg;
+      assign m_mp_flit = mp_flit_reg;
+      assign m_mp_credit = mp_credit_reg;
+      assign mp_ni_rx_empty = rx_empty[PORT_M];
+    end else begin : g_no_m
+      assign m_mp_valid = 1'b0;
+      assign m_mp_flit = {RF_W{1'b0}};
+      assign m_mp_credit = {NUM_VC{1'b0}};
+      assign mp_ni_rx_empty = 1'b1;
+    end
+  endgenerate
+
+  // Input units
+  genvar port;
+  generate
+    for (port = 0; port < NP; port = port + 1) begin : g_in
+      ynk_input_unit #(
+          .FLIT_WIDTH(FLIT_WIDTH),
+          .VC_DEPTH  (VC_DEPTH),
+          .NUM_PORTS (NP),
+          .IN_PORT   (port),
+          .HAS_M     (HAS_M),
+          .LT_PICK   ((port < NUM_MESH) ? 1 : 0)
+      ) u_input (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .coord_x       (coord_x),
+          .coord_y       (coord_y),
+          .own_export    (own_export),
+          .nbr_export    (nbr_export),
+          .cfg_drain_prio(cfg_drain_prio),
+          .lt_valid      (in_lt_valid[port]),
+          .lt_cls        (in_lt_cls[port*CLS_W+:CLS_W]),
+          .s_valid       (in_valid[port]),
+          .s_flit        (in_flit[port*RF_W+:RF_W]),
+          .s_accept      (in_accept[port]),
+          .close         (in_close[port]),
+          .vc_aged       (vc_aged[port*NUM_VC+:NUM_VC]),
+          .vc_starve     (vc_starve[port*NUM_VC+:NUM_VC]),
+          .out_credit_ok (out_credit_ok),
+          .out_pkt_ok    (out_pkt_ok),
+          .out_vc_free   (out_vc_free),
+          .out_tx_ok     (out_tx_ok),
+          .req_out       (req_out[port*NP+:NP]),
+          .req_cls       (req_cls[port*CLS_W+:CLS_W]),
+          .req_spec      (req_spec[port]),
+          .req_acq       (req_acq[port]),
+          .acq_set       (acq_set[port*NP+:NP]),
+          .req_head      (req_head[port]),
+          .req_tail      (req_tail[port]),
+          .cancel        (cancel[port]),
+          .vc_busy       (vc_busy[port*NUM_VC+:NUM_VC]),
+          .gnt_out       (in_gnt[port*NP+:NP]),
+          .acq_win       (acq_win[port]),
+          .st_flit       (st_flit[port*RF_W+:RF_W]),
+          .credit_valid  (credit_valid[port]),
+          .credit_vc     (credit_vc[port*CLS_W+:CLS_W]),
+          .rx_empty      (rx_empty[port]),
+          .cls_busy      (in_cls_busy[port*NUM_VC+:NUM_VC]),
+          .evt_valid     (src_valid[port]),
+          .evt_code      (src_event[port*EVT_W+`YNK_EVT_DATA_W+:`YNK_EVT_CODE_W]),
+          .evt_data      (src_event[port*EVT_W+:`YNK_EVT_DATA_W])
+      );
+    end
+  endgenerate
+
+  // Allocator
+  ynk_vc_sw_alloc #(
+      .NUM_PORTS(NP)
+  ) u_alloc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_age_limit   (cfg_link[`YNK_LC_AGE_LIMIT]),
+      .cfg_starve_limit(cfg_link[`YNK_LC_STARVE_LIMIT]),
+      .cfg_drain_prio  (cfg_drain_prio),
+      .req_out         (req_out),
+      .req_cls         (req_cls),
+      .req_spec        (req_spec),
+      .req_acq         (req_acq),
+      .cancel          (cancel),
+      .vc_busy         (vc_busy),
+      .out_vc_free     (out_vc_free),
+      .out_gnt         (out_gnt),
+      .in_gnt          (in_gnt),
+      .acq_win         (acq_win),
+      .vc_aged         (vc_aged),
+      .vc_starve       (vc_starve)
+  );
+
+  // Output units
+  generate
+    for (port = 0; port < NP; port = port + 1) begin : g_out
+      wire [NP-1:0] acq_here;
+      genvar source;
+      for (source = 0; source < NP; source = source + 1) begin : g_acq
+        assign acq_here[source] = acq_win[source] && acq_set[source*NP+port];
+      end
+
+      ynk_output_unit #(
+          .VC_DEPTH (VC_DEPTH),
+          .NUM_PORTS(NP),
+          .OUT_PORT (port)
+      ) u_output (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .gnt       (out_gnt[port*NP+:NP]),
+          .in_cls    (req_cls),
+          .in_head   (req_head),
+          .in_tail   (req_tail),
+          .acq_here  (acq_here),
+          .credit_ret(out_credit_ret[port*NUM_VC*CW+:NUM_VC*CW]),
+          .tx_free   (out_tx_free[port*SEQ_W+:SEQ_W]),
+          .sink      (out_sink[port]),
+          .reload    (out_reload[port]),
+          .credit_ok (out_credit_ok[port*NUM_VC+:NUM_VC]),
+          .pkt_ok    (out_pkt_ok[port*NUM_VC+:NUM_VC]),
+          .vc_free   (out_vc_free[port*NUM_VC+:NUM_VC]),
+          .tx_ok     (out_tx_ok[port]),
+          .st_valid  (st_valid[port]),
+          .st_sel    (st_sel[port*NP+:NP]),
+          .st_sink   (st_sink[port]),
+          .cls_busy  (out_cls_busy[port*NUM_VC+:NUM_VC]),
+          .evt_valid (src_valid[NP+port]),
+          .evt_code  (src_event[(NP+port)*EVT_W+`YNK_EVT_DATA_W+:`YNK_EVT_CODE_W]),
+          .evt_data  (src_event[(NP+port)*EVT_W+:`YNK_EVT_DATA_W])
+      );
+    end
+  endgenerate
+
+  // Crossbar
+  ynk_crossbar #(
+      .NUM_PORTS(NP),
+      .WIDTH    (RF_W)
+  ) u_xbar (
+      .in_flit (st_flit),
+      .sel     (st_sel),
+      .out_flit(xbar_flit)
+  );
+
+  // Log link failure and dead neighbour on the rising edge
+  reg [NUM_MESH-1:0] failed_seen_reg;
+  reg [NUM_MESH-1:0] dead_seen_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      failed_seen_reg <= {NUM_MESH{1'b0}};
+      dead_seen_reg   <= {NUM_MESH{1'b0}};
+    end else begin
+      failed_seen_reg <= link_failed;
+      dead_seen_reg   <= nbr_dead;
+    end
+  end
+
+  generate
+    for (dir = 0; dir < NUM_MESH; dir = dir + 1) begin : g_fail_evt
+      localparam [`YNK_PORT_WIDTH-1:0] DIR_CODE = dir;
+      assign src_valid[2*NP+dir] = link_failed[dir] && !failed_seen_reg[dir];
+      assign src_event[(2*NP+dir)*EVT_W+:EVT_W] = {
+        `YNK_EVT_LINK_FAIL, {(`YNK_EVT_DATA_W - 6) {1'b0}}, DIR_CODE, {CLS_W{1'b0}}
+      };
+      assign src_valid[2*NP+NUM_MESH+dir] = nbr_dead[dir] && !dead_seen_reg[dir];
+      assign src_event[(2*NP+NUM_MESH+dir)*EVT_W+:EVT_W] = {
+        `YNK_EVT_NBR_DEAD, {(`YNK_EVT_DATA_W - 6) {1'b0}}, DIR_CODE, {CLS_W{1'b0}}
+      };
+    end
+  endgenerate
+
+  // Queue events, one slot per source
+  reg  [NUM_SRC-1:0] pend_valid_reg;
+  reg  [  EVT_W-1:0] pend_event_reg [0:NUM_SRC-1];
+  wire [NUM_SRC-1:0] take;
+
+  ynk_rr_arb #(
+      .NUM_REQ(NUM_SRC)
+  ) u_evt_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (pend_valid_reg),
+      .advance(1'b1),
+      .gnt    (take)
+  );
+
+  reg [EVT_W-1:0] taken_event;
+  always @(*) begin : taken_select
+    integer source_index;
+    taken_event = {EVT_W{1'b0}};
+    for (source_index = 0; source_index < NUM_SRC; source_index = source_index + 1) begin
+      if (take[source_index]) begin
+        taken_event = pend_event_reg[source_index];
+      end
+    end
+  end
+
+  // Count every lost event, then pay them out one pulse per cycle
+  wire [NUM_SRC-1:0] lost = src_valid & pend_valid_reg & ~take;
+  reg  [ LOST_W-1:0] lost_count;
+  always @(*) begin : lost_sum
+    integer source_index;
+    lost_count = {LOST_W{1'b0}};
+    for (source_index = 0; source_index < NUM_SRC; source_index = source_index + 1) begin
+      lost_count = lost_count + {{(LOST_W - 1) {1'b0}}, lost[source_index]};
+    end
+  end
+
+  reg evt_valid_reg;
+  reg [EVT_W-1:0] evt_reg;
+  reg [LOST_W-1:0] lost_debt_reg;
+  reg [LOST_W-1:0] lost_debt_sum;
+  always @(*) begin
+    lost_debt_sum = lost_debt_reg + lost_count;
+    if (lost_debt_sum < lost_count) begin
+      lost_debt_sum = {LOST_W{1'b1}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid_reg <= {NUM_SRC{1'b0}};
+      evt_valid_reg <= 1'b0;
+      evt_reg <= {EVT_W{1'b0}};
+      lost_debt_reg <= {LOST_W{1'b0}};
+    end else begin
+      pend_valid_reg <= (pend_valid_reg & ~take) | src_valid;
+      evt_valid_reg <= |take;
+      evt_reg <= taken_event;
+      lost_debt_reg <= lost_debt_sum - {{(LOST_W - 1) {1'b0}}, lost_debt_reg != {LOST_W{1'b0}}};
+    end
+  end
+
+  always @(posedge clk) begin : pending_store
+    integer source_index;
+    for (source_index = 0; source_index < NUM_SRC; source_index = source_index + 1) begin
+      if (src_valid[source_index] && !(pend_valid_reg[source_index] && !take[source_index])) begin
+        pend_event_reg[source_index] <= src_event[source_index*EVT_W+:EVT_W];
+      end
+    end
+  end
+
+  assign evt_valid = evt_valid_reg;
+  assign evt_code  = evt_reg[`YNK_EVT_DATA_W+:`YNK_EVT_CODE_W];
+  assign evt_data  = evt_reg[`YNK_EVT_DATA_W-1:0];
+  assign evt_lost  = lost_debt_reg != {LOST_W{1'b0}};
+
+  // Register idle per class
+  reg [NUM_VC-1:0] busy;
+  reg [NUM_VC-1:0] idle_reg;
+  always @(*) begin : register_idle
+    integer class_index;
+    integer unit;
+    for (class_index = 0; class_index < NUM_VC; class_index = class_index + 1) begin
+      busy[class_index] = (m_l_valid && (m_l_flit[`YNK_RF_CLS] == class_index[CLS_W-1:0])) ||
+          (m_mp_valid && (m_mp_flit[`YNK_RF_CLS] == class_index[CLS_W-1:0]));
+      for (unit = 0; unit < NP; unit = unit + 1) begin
+        busy[class_index] = busy[class_index] || in_cls_busy[unit*NUM_VC+class_index] ||
+            out_cls_busy[unit*NUM_VC+class_index];
+      end
+      for (unit = 0; unit < NUM_MESH; unit = unit + 1) begin
+        busy[class_index] = busy[class_index] || !tx_idle[unit*NUM_VC+class_index] ||
+            !rx_idle[unit*NUM_VC+class_index];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reg <= {NUM_VC{1'b1}};
+    end else begin
+      idle_reg <= cfg_drain_exclude ? {NUM_VC{1'b1}} : ~busy;
+    end
+  end
+  assign idle = idle_reg;
+
+endmodule

@@ -1,0 +1,166 @@
+// VC and switch allocator
+`include "ynk_defs.vh"
+
+module ynk_vc_sw_alloc #(
+    parameter NUM_PORTS = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Arbitration settings
+    input wire [            7:0] cfg_age_limit,
+    input wire [            7:0] cfg_starve_limit,
+    input wire [`YNK_NUM_VC-1:0] cfg_drain_prio,
+
+    // One request per input
+    input wire [     NUM_PORTS*NUM_PORTS-1:0] req_out,
+    input wire [NUM_PORTS*`YNK_CLS_WIDTH-1:0] req_cls,
+    input wire [               NUM_PORTS-1:0] req_spec,
+    input wire [               NUM_PORTS-1:0] req_acq,
+    input wire [               NUM_PORTS-1:0] cancel,
+    input wire [   NUM_PORTS*`YNK_NUM_VC-1:0] vc_busy,
+    input wire [   NUM_PORTS*`YNK_NUM_VC-1:0] out_vc_free,
+
+    // Grants that count, by output and by input
+    output reg  [NUM_PORTS*NUM_PORTS-1:0] out_gnt,
+    output reg  [NUM_PORTS*NUM_PORTS-1:0] in_gnt,
+    output wire [          NUM_PORTS-1:0] acq_win,
+
+    // Wait state per input VC
+    output reg [NUM_PORTS*`YNK_NUM_VC-1:0] vc_aged,
+    output reg [NUM_PORTS*`YNK_NUM_VC-1:0] vc_starve
+);
+
+  localparam NP = NUM_PORTS;
+  localparam NUM_VC = `YNK_NUM_VC;
+  localparam CLS_W = `YNK_CLS_WIDTH;
+  localparam KEY_W = 5;
+  localparam WAIT_W = 8;
+
+  // Decode the class of each request
+  reg [NUM_VC-1:0] cls_hot[0:NP-1];
+  always @(*) begin : decode_class
+    integer input_port;
+    integer vc;
+    for (input_port = 0; input_port < NP; input_port = input_port + 1) begin
+      for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+        cls_hot[input_port][vc] = req_cls[input_port*CLS_W+:CLS_W] == vc[CLS_W-1:0];
+      end
+    end
+  end
+
+  // Rank by drain, starving domain, memory network, non-speculative and age
+  reg [NP*KEY_W-1:0] key;
+  reg drain_bit;
+  reg starve_bit;
+  reg aged_bit;
+  reg memory_bit;
+  always @(*) begin : rank_requests
+    integer input_port;
+    for (input_port = 0; input_port < NP; input_port = input_port + 1) begin
+      drain_bit = |(cls_hot[input_port] & cfg_drain_prio);
+      starve_bit = |(cls_hot[input_port] & vc_starve[input_port*NUM_VC+:NUM_VC]);
+      aged_bit = |(cls_hot[input_port] & vc_aged[input_port*NUM_VC+:NUM_VC]);
+      memory_bit = cls_hot[input_port][`YNK_CLS_M_REQ] || cls_hot[input_port][`YNK_CLS_M_RSP];
+      key[input_port*KEY_W+:KEY_W] = {
+        drain_bit, starve_bit && !memory_bit, memory_bit, !req_spec[input_port], aged_bit
+      };
+    end
+  end
+
+  // Grant one broadcast acquisition per cycle
+  wire [NP-1:0] acq_pick;
+  ynk_rr_arb #(
+      .NUM_REQ(NP)
+  ) u_acq_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (req_acq),
+      .advance(1'b1),
+      .gnt    (acq_pick)
+  );
+  assign acq_win = acq_pick & ~cancel;
+
+  // Arbitrate each output
+  wire [NP*NP-1:0] out_win;
+  genvar out_index;
+  genvar in_index;
+  generate
+    for (out_index = 0; out_index < NP; out_index = out_index + 1) begin : g_out
+      wire [NP-1:0] column;
+      for (in_index = 0; in_index < NP; in_index = in_index + 1) begin : g_in
+        assign column[in_index] = req_out[in_index*NP+out_index];
+      end
+
+      ynk_prio_rr #(
+          .NUM_REQ(NP),
+          .KEY_W  (KEY_W)
+      ) u_arb (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .req  (column),
+          .key  (key),
+          .gnt  (out_win[out_index*NP+:NP])
+      );
+    end
+  endgenerate
+
+  // Count a speculative win only with its VC
+  reg vc_won;
+  reg counted;
+  always @(*) begin : count_grants
+    integer output_port;
+    integer input_port;
+    for (output_port = 0; output_port < NP; output_port = output_port + 1) begin
+      for (input_port = 0; input_port < NP; input_port = input_port + 1) begin
+        if (req_acq[input_port]) begin
+          vc_won = acq_win[input_port];
+        end else begin
+          vc_won = |(cls_hot[input_port] & out_vc_free[output_port*NUM_VC+:NUM_VC]);
+        end
+        counted = out_win[output_port*NP+input_port] && !cancel[input_port] &&
+            (!req_spec[input_port] || vc_won);
+        out_gnt[output_port*NP+input_port] = counted;
+        in_gnt[input_port*NP+output_port] = counted;
+      end
+    end
+  end
+
+  // Count waiting cycles per input VC
+  reg [WAIT_W-1:0] wait_reg [0:NP*NUM_VC-1];
+  reg [WAIT_W-1:0] wait_next[0:NP*NUM_VC-1];
+  always @(*) begin : wait_next_calc
+    integer input_port;
+    integer vc;
+    for (input_port = 0; input_port < NP; input_port = input_port + 1) begin
+      for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+        if (!vc_busy[input_port*NUM_VC+vc] ||
+            (cls_hot[input_port][vc] && (|in_gnt[input_port*NP+:NP]))) begin
+          wait_next[input_port*NUM_VC+vc] = {WAIT_W{1'b0}};
+        end else if (wait_reg[input_port*NUM_VC+vc] != {WAIT_W{1'b1}}) begin
+          wait_next[input_port*NUM_VC+vc] = wait_reg[input_port*NUM_VC+vc] + 1'b1;
+        end else begin
+          wait_next[input_port*NUM_VC+vc] = wait_reg[input_port*NUM_VC+vc];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : wait_update
+    integer lane;
+    if (!rst_n) begin
+      for (lane = 0; lane < NP * NUM_VC; lane = lane + 1) begin
+        wait_reg[lane] <= {WAIT_W{1'b0}};
+      end
+      vc_aged   <= {NP * NUM_VC{1'b0}};
+      vc_starve <= {NP * NUM_VC{1'b0}};
+    end else begin
+      for (lane = 0; lane < NP * NUM_VC; lane = lane + 1) begin
+        wait_reg[lane]  <= wait_next[lane];
+        vc_aged[lane]   <= wait_next[lane] >= cfg_age_limit;
+        vc_starve[lane] <= wait_next[lane] >= cfg_starve_limit;
+      end
+    end
+  end
+
+endmodule
