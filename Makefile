@@ -1,7 +1,7 @@
 # Yankton-NoC build and check targets
 
 SHELL      := /bin/bash
-BUILD      ?= build
+BUILD      ?= build/make
 VERILATOR  ?= verilator
 PYTHON     ?= python3
 VJOBS      ?= 2
@@ -9,7 +9,7 @@ INC        := -Irtl/include
 SIM_FLAGS  := --binary --timing --assert -j $(VJOBS) -Wno-fatal -Wno-lint -Wno-style
 SHIPPED    := ynk_router ynk_mesh ynk_noc_top
 SUITE      := $(PYTHON) dv/run_suite.py
-SUITES     := regs config cases cfg xni xni_small tni tni_axi
+SUITES     := regs config cases alloc router router_small cfg xni xni_small tni tni_axi
 
 .PHONY: all lint elab test model clean $(addprefix test-,$(SUITES))
 
@@ -43,6 +43,19 @@ test-config:
 
 test-cases:
 	@$(SUITE) cases -- $(PYTHON) dv/config/ynk_cfgcheck.py $(wildcard dv/tests/cases/*.apb)
+
+test-alloc:
+	@$(SUITE) alloc -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/alloc/tb_alloc.f --top-module tb_alloc \
+	  -Mdir $(BUILD)/alloc -o tb_alloc > $(BUILD)/alloc.log 2>&1 && $(BUILD)/alloc/tb_alloc"
+
+test-router:
+	@$(SUITE) router -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/router/tb_router.f --top-module tb_router \
+	  -Mdir $(BUILD)/router -o tb_router > $(BUILD)/router.log 2>&1 && $(BUILD)/router/tb_router"
+
+test-router_small:
+	@$(SUITE) router_small -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/router/tb_router.f --top-module tb_router \
+	  -GVC_DEPTH=2 -GFW=64 -Mdir $(BUILD)/router_small -o tb_router > $(BUILD)/router_small.log 2>&1 \
+	  && $(BUILD)/router_small/tb_router"
 
 test-cfg:
 	@$(SUITE) cfg -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/cfg/tb_cfg.f --top-module tb_cfg \

@@ -222,3 +222,67 @@ route it, but a shape is never passed without the checker's walk.
 * One domain partition of 63 tiles around a failed interior router is not
   routed within the search limit, so the ``bypass_router_3_3`` case splits
   the domain network at row 4.
+
+Bypass of a failed router
+-------------------------
+
+When the detour search finds no bits for a failed router away from the mesh
+edges, ``route_memory`` tries the fixed ring detours of ``ynk_bypass.py``.
+The memory network keeps XY everywhere except in the eight routers round the
+failed one. Packets that meet the failed router in its row step one row up
+or down at the router before it. Packets that meet it in its column are
+derouted into a side column, one side below the failed row and the other
+side above it. A single side column cannot serve both rows, because the far
+side of the failed row is then reached from above and from below and would
+need two deroute ports. The first ring whose walk routes every pair with no
+dependency cycle is returned, and the checker confirms it as before.
+
+The ring adds only the routers (1,1) and (6,1) to the faults that the
+shared memory bundle bypasses. In the other 22 cases the two rings close a
+ring of dependencies in M_RSP round the failed router.
+
+One bundle per memory class
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every remaining fault is bypassed when M_REQ and M_RSP have their own
+routing bundles. Requests then run XY and responses YX. Because every
+controller sits in an edge column, both classes then cross the failed router
+only in its own row, and the detour round it uses the rows above and below.
+Next to an edge column, the responses for the edge router in the failed row
+leave that row two columns early and pass two rows below the climb that the
+west or east controllers use. This option is computed by ``class_routes`` in
+``ynk_bypass.py`` and is checked with the same checker, class by class.
+
+The RTL needs these changes for it:
+
+==========================  ==================================================
+Item                        Change
+==========================  ==================================================
+``MEM_ROUTE`` register      holds the M_REQ bundle (format unchanged)
+new ``MRSP_ROUTE``          shadow register, ``[14:0]`` NR bundle for M_RSP,
+register                    reset to XY like ``MEM_ROUTE``
+exported bundle             gains the M_RSP bundle (``YNK_RX_W`` grows by 15
+                            bits), with its C bits masked by failed links
+lookahead                   the router and the tile and target NIs select the
+                            bundle by class before ``ynk_lbdr``, which is
+                            unchanged
+==========================  ==================================================
+
+Results
+~~~~~~~
+
+You run the single-fault sweep from the repository root with ``python3
+dv/config/ynk_bypass.py``, and add ``--class-bundles`` to try the class
+bundles for each fault that the shared bundle leaves. Each run takes about
+a minute and a half.
+
+==================================  ==============  ===========
+Bit set                             Router faults   Link faults
+==================================  ==============  ===========
+shared memory bundle                42 of 64        112 of 112
+one bundle per memory class         64 of 64        112 of 112
+==================================  ==============  ===========
+
+The shared bundle was not searched exhaustively, so the 22 router faults
+(x from 1 to 6 in rows 2, 4 and 6, and x of 1 or 6 in rows 3 and 5) are not
+proved to be out of its reach.

@@ -5,6 +5,7 @@ import random
 
 import numpy as np
 
+import ynk_bypass
 from ynk_config import (ADDR_WIDTH, MESH_PORTS, OPPOSITE, PORT_E, PORT_L, PORT_N, PORT_NONE,
                         PORT_S, PORT_W, TURN, WINDOW_SHIFT, Config, default_tree, make_route,
                         split_route, xy_route)
@@ -504,7 +505,14 @@ def route_memory(mesh, fused=()):
     live_tiles = [tile for tile in alive if tile not in fused]
     controllers = [host for host in mesh.controllers() if host not in mesh.dead_routers]
     problem = Problem(mesh, alive, memory_pairs(mesh, live_tiles, controllers))
-    return route_bypass(mesh, problem)
+    try:
+        return route_bypass(mesh, problem)
+    except Unroutable:
+        # Fall back to the fixed detours round a dead router
+        routes = ynk_bypass.search(mesh, problem)
+        if routes is None:
+            raise
+        return routes
 
 
 def route_bypass(mesh, problem):
