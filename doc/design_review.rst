@@ -1,0 +1,183 @@
+Design review
+=============
+
+The plan was reviewed against the requirements by reviewers who had no part in
+it. They worked concrete cases through it and reported only faults they could
+show. Findings 1 to 16 come from the review of the plan and 17 to 22 from the
+review of its fixes. Every fix is in the specification, and each row names the
+test or run that shows it works. A test marked "not yet run" has not landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 34 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Two-flit snoops from (0,0) and (7,0) meet at (3,0) on the default tree.
+       N grants one and L the other in the same cycle, and each waits for the
+       port the other holds.
+     - serious
+     - A broadcast head takes every output VC of its set in one cycle or none,
+       one broadcast per router per cycle, round robin.
+     - top ``bcast_cross`` (not yet run), mesh ``broadcast_cross``,
+       allocator ``broadcast_all_or_none``
+   * - 2
+     - A Device descriptor write gets RETRY at the quota, and the doorbell
+       write with the same AWID is accepted and issued first.
+     - serious
+     - A Device request waits while an earlier request with the same ID and
+       direction to the same controller is outstanding.
+     - top ``device_order``, tile NI AXI ``device order``
+   * - 3
+     - A header beat plus a 64-byte line is three stream beats, and with the
+       NI's own fields the packet needs four flits.
+     - serious
+     - A message is one or two data beats, and the NI builds the header from
+       TDEST, TID and TUSER. Longer messages are rejected with an error
+       message.
+     - tile NI ``t_reject``, top ``coherence``
+   * - 4
+     - Tile (2,0) resets after injecting two flits of a write. The packet owns
+       the M_REQ VC on its whole path until the NI leaves reset, which may be
+       never. ``ctrl_rst_n`` does the same to M_RSP.
+     - serious
+     - The router closes the partial packet with an error tail when the reset
+       is asserted.
+     - top ``partial_pkt``, router ``ni_reset_partial_packet``
+   * - 5
+     - After a tile NI reset the first new read gets the tag and generation of
+       a lost read, whose late data completes it with OKAY. Snoop acks have
+       the same hazard.
+     - serious
+     - A reset epoch per NI, kept in the router's node and reset only by
+       ``rst_n``, is carried in every tag. Responses and acks of another epoch
+       are sunk and logged.
+     - top ``stale_rsp``, tile NI ``t_stale_ack``
+   * - 6
+     - The NI leaves reset with 5 credits while the router's L VC still holds
+       3 flits, and overflows it. In the other direction credits leak at each
+       reset.
+     - serious
+     - At the reset the router reloads its credits toward the NI, clears the
+       output VC owners and sinks to the packet's end. The NI ignores credit
+       returns until the router reports its input empty, then loads full
+       counts.
+     - tile NI ``t_credit_reload``, top ``reset_tile``
+   * - 7
+     - Router (3,3) dies with flits in its buffers, so its idle bits never rise
+       and the bypass can never be committed. A tile that holds TREADY low does
+       the same.
+     - serious
+     - A drain exclude bit per node, set on isolation and over APB, forces the
+       node's idle bits true and makes its L port sink.
+     - top ``reconf_exclude`` (not yet run), router ``drain_exclude_sink``
+   * - 8
+     - A legal AR in the first cycle after reset finds no configuration, and
+       an early APB write is overwritten by the defaults.
+     - serious
+     - Nodes reset to the defaults directly. Only the member masks are
+       broadcast, and every port and PREADY wait until that is done.
+     - top ``reset_top``, configuration ``first_access``
+   * - 9
+     - The SA stage needs about 26 gate levels against 19.
+     - serious
+     - Input arbitration moves to LT against registered state. The CRC check
+       runs in SA beside output arbitration and cancels the grant.
+     - ``make synth`` router timing (not yet run)
+   * - 10
+     - Building the sideband word and its CRC after the grant makes the credit
+       loop six cycles, or its wire cycle too long.
+     - serious
+     - The sideband register loads at the grant edge from six precomputed
+       words, and upstream applies the count alongside the CRC check.
+     - router ``stream_one_vc_from_N``
+   * - 11
+     - Controllers 6 and 7 lie in the top-right 4x4. Round robin gives a hot
+       spot at (7,5) a third of link (7,4) to (7,5), and the other
+       partition's memory throughput drops by about a third.
+     - serious
+     - Memory VCs win both arbiters over domain VCs, with a starvation bound
+       for domain requests. Token buckets bound memory traffic.
+     - top ``isolation`` (not yet run), allocator
+       ``network_priority_starvation_bound``
+   * - 12
+     - Fixed-size tables and 5-flit VCs put the 2x2 mesh with its NIs near
+       100,000 cells, too large for ``make pnr``.
+     - serious
+     - Buffer depths, entry counts and widths are parameters, and
+       ``make pnr`` runs a reduced configuration under about 60,000 cells.
+     - ``make pnr`` cell count (not yet run)
+   * - 13
+     - One bit error drops the bad flit and the ones behind it, each counted,
+       so a healthy link at one error per 10,000 flits can be declared failed.
+     - minor
+     - Count once per error episode.
+     - link ``noise``, ``leak``
+   * - 14
+     - After a lost episode and an ack timeout, the first good sideband word
+       shows an old nack that rewinds to acknowledged flits.
+     - minor
+     - A nack whose sequence number is already acknowledged is ignored.
+     - link ``stale_nack``
+   * - 15
+     - VC and retry buffers come to about 48,000 flops for a 5-port router,
+       not 40,000.
+     - minor
+     - Budget corrected.
+     - ``make synth`` flop count (not yet run)
+   * - 16
+     - Two tiles write one line. The plan did not say which wins.
+     - minor
+     - The interface states that the order is free and that each packet is
+       applied whole.
+     - top ``two_writers``
+   * - 17
+     - Two opposing snoops at adjacent routers each take the other's L port
+       with buffers nearly full, and neither can finish.
+     - serious
+     - A broadcast head acquires its ports only when every port of its set has
+       credits for a whole packet.
+     - top ``bcast_opposing`` (not yet run)
+   * - 18
+     - A memory request held after RETRY, or waiting for tokens or a line,
+       survives a repartition and reaches another tenant's memory.
+     - serious
+     - The window and controller enables are checked again at every
+       injection and resend, and a request that fails completes with DECERR
+       without being sent.
+     - top ``retry_repartition`` (not yet run), tile NI AXI
+       ``window resend``
+   * - 19
+     - A 13-tile path from (1,0) has (1,2) and (1,4) due north, reachable only
+       through W and E, and one deroute port cannot serve both.
+     - serious
+     - None yet. The configurator reports such shapes as unroutable, and the
+       limit is a known issue.
+     - configurator ``path_shape_unroutable``
+   * - 20
+     - One corrupted heartbeat starts a replay, and each replayed copy behind
+       the expected sequence starts a new episode, for ever.
+     - serious
+     - A good-CRC flit behind the expected sequence is discarded silently.
+       Only a bad CRC or a gap starts an episode.
+     - link ``dup_behind`` (not yet run)
+   * - 21
+     - After a tile reset clears the NI's same-line check, two requests to one
+       line with different IDs reach the controller, which completes them out
+       of order.
+     - serious
+     - The target NI holds a request until every earlier request to its line
+       has its B or last R.
+     - top ``same_line_reset`` (not yet run), target NI ``same_line``
+   * - 22
+     - Draining C_REQ behind memory traffic moves 630 flits at 0.3 flit per
+       cycle through one L port, beyond 2,000 cycles.
+     - serious
+     - The classes being drained win every arbiter from the command to the
+       commit. The drain budget of the reconfiguration chapter bounds every
+       step and keeps the total within 2,000 cycles.
+     - top ``reconf_load`` (not yet run), allocator ``drain_priority``

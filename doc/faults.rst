@@ -1,0 +1,114 @@
+Faults
+======
+
+The network keeps every flit intact across bit errors, takes a failing link or
+a dead router out of service without stopping the rest of the chip, and keeps a
+fused tile's router in service for transit. Every fault is recorded in a fault
+log that firmware reads over APB, with an interrupt.
+
+Link errors
+-----------
+
+Every inter-router link direction carries a CRC-16 and a sequence number on
+each flit, and the receiver returns a sideband word every cycle with its last
+accepted sequence number, a nack toggle and sequence, its credit counts, its
+router heartbeat bit and a failure bit, protected by a CRC-8. The transmitter
+keeps every flit in its retry buffer until it is acknowledged and replays from
+the nacked flit (go-back-N). The link chapter gives the formats and timing.
+
+The receiver accepts a flit only with a good CRC and the expected sequence
+number. A bad CRC or a sequence gap (a flit ahead of the expected one) starts
+an error episode. The receiver nacks once and drops every flit until the
+expected one arrives intact. A flit with a good CRC whose sequence number is
+behind the expected one is a copy of a flit already accepted and is discarded
+silently, so a replay that overlaps what was already received never starts a
+new episode. The transmitter ignores a nack whose sequence number is already
+acknowledged, and it replays from the oldest unacknowledged flit when no
+acknowledgement advances for the ack timeout of LINK_CFG.
+
+Link failure
+------------
+
+Each receiver keeps a leaky error count. It adds one per error episode and
+subtracts one for every LINK_CFG leak period × 16 good flits. The link is
+declared failed when the count reaches the LINK_CFG error threshold, or when no
+word with a good CRC arrives within the LINK_CFG heartbeat timeout × 4 cycles.
+An idle transmitter sends a heartbeat flit every 64 cycles (``YNK_HB_PERIOD``),
+so a healthy idle link never times out.
+
+A failed link is taken out at both ends at once, because the receiver sets the
+failure bit of its sideband word:
+
+* The upstream output drops every packet that owns or waits for it, empties
+  its retry buffer and returns the credits of what it dropped.
+* The downstream input closes every partial packet from the link with a
+  synthesized tail flit marked ERR, so every VC along the rest of the path is
+  released and the destination NI completes the transaction with an error.
+* Both routers clear the C bit of that port in the bundles they export, and
+  STATUS of both nodes shows the failed link.
+
+Each end logs ``YNK_EVT_LINK_FAIL``. Until a bypass is committed, a head whose
+route uses the failed link is dropped at the router before it
+(``YNK_EVT_CONN_DROP``) and its memory transaction times out with SLVERR.
+Firmware then computes a bypass with the configurator and applies it with the
+reconfiguration sequence. The memory network goes around the link with deroute
+and turn bits. Partitions whose domain routes used the link are given new
+Up*/Down* bits, or reported unroutable.
+
+Router isolation
+----------------
+
+A router toggles the heartbeat bit of every sideband word it sends every 32
+cycles while it is alive. A neighbour that sees no toggle for the heartbeat
+timeout, or whose link to it has failed, treats the link as failed as above.
+When a router's heartbeat stops, each neighbour logs ``YNK_EVT_NBR_DEAD`` with
+the port that faces it, and the fault manager sets the drain exclude bit of the
+dead router's node, so its idle bits no longer hold up a reconfiguration. A
+router whose every link has failed is isolated the same way, and its own node
+sets its drain exclude bit. Each report sets the bit once, so a bit that you
+clear over APB stays clear until the next report. The flits
+buffered in an isolated router are lost, and their transactions end with a
+truncation or a timeout at their NIs.
+
+The rest of the chip stays in service. The memory network is rerouted around
+the router, and the partition that held its tile is reconfigured without it.
+
+Fused tiles
+-----------
+
+A tile whose ``fuse_disable`` strap is set at reset, or whose PART transit-only
+bit becomes active at a commit, is out of service:
+
+* Its NI is held in reset and its ports accept nothing.
+* Its router forwards transit traffic as before.
+* Its exported member bit is clear, so snoops are not replicated to it.
+* Its router's L port sinks every flit routed to it and logs
+  ``YNK_EVT_SINK``, which covers responses still outstanding to the tile.
+
+A fused tile is left out of the member masks written after reset, and FUSE_LO
+and FUSE_HI show the straps. The same sink applies to an L or M port whose NI
+is in reset and to a node with drain exclude set.
+
+Fault log
+---------
+
+Every router, tile NI and target NI reports events to its configuration node,
+which holds one record and raises a pending bit. The fault manager reads the
+pending records over the configuration trees, round robin over the nodes, and
+writes each into a 32-entry log with its node number and a 24-bit timestamp.
+The event codes and data fields are listed in the interface chapter. A node
+counts the events that find its record full in EVENT_LOST, and the log counts
+the records that find it full in LOG_OVERFLOW.
+
+You read the oldest entry from LOG_INFO and LOG_DATA and remove it by writing
+LOG_POP. Read LOG_INFO first, because bit 31 tells you whether the entry is
+valid.
+
+Interrupt
+---------
+
+``irq`` is high while any IRQ_STATUS bit is set whose IRQ_MASK bit is clear.
+Bit 0 follows the log (set while LOG_COUNT is not zero), so popping the last
+entry clears it. Bits 1 (the log overflowed) and 2 (a reconfiguration ended)
+stay set until you write 1 to them. A typical handler reads and pops entries
+until LOG_INFO bit 31 reads 0, then clears the sticky bits it has handled.

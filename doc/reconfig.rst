@@ -1,0 +1,212 @@
+Reconfiguration
+===============
+
+Partitions, routes, windows, quotas and token rates can be changed under load.
+You write the new values into the shadow registers of the nodes and then start
+the reconfiguration sequence. The sequence empties the network class by class
+in the order of the class dependencies, copies every shadow register to its
+active copy in one broadcast, and lets traffic resume. No flit is lost and no
+route ever mixes the old and the new configuration.
+
+Using it
+--------
+
+1. Compute the new bits with the configurator and check them there.
+2. Write the shadow registers of every node that changes. A write to node 127
+   reaches every router and tile NI node at once.
+3. Set DRAIN_TIMEOUT (see the budget below) and unmask IRQ_STATUS bit 2 if you
+   want the interrupt.
+4. Write 1 to RECONF_CMD.
+5. Wait for IRQ_STATUS bit 2, or until STATUS bit 1 clears. STATUS bit 2 tells
+   you whether the sequence committed or aborted, and RECONF_CYCLES how long
+   it took.
+6. Clear IRQ_STATUS bit 2.
+
+Do not write shadow registers while STATUS bit 1 is set, because a write that
+lands before the commit is committed and one that lands after it is not.
+Immediate registers (NODE_CTRL, LINK_CFG, ARB_CFG, GRANT_TIMEOUT) can be written
+at any time.
+
+Sequence
+--------
+
+A request can cause a snoop, a memory request or a response, never the
+reverse, so the classes are stopped from the top of that order down. When a
+class is drained, every endpoint can still consume it, because what it might
+have to send in return is still flowing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 26 38
+
+   * - Step
+     - Stopped from this step
+     - Drain priority
+     - Waits until idle
+   * - 1
+     - C_REQ
+     - C_REQ
+     - C_REQ
+   * - 2
+     - C_SNP
+     - C_SNP
+     - C_SNP, with no snoop outstanding in any broadcast unit
+   * - 3
+     - M_REQ
+     - M_REQ
+     - M_REQ
+   * - 4
+     - C_RSP, M_RSP
+     - C_RSP, M_RSP
+     - every class
+   * - commit
+     - all
+     - none
+     - 
+
+A stopped NI finishes any packet of that class that it has started and then
+starts none. Whole packets that it holds stay in the NI and are injected after
+the commit with the new configuration. Each injection checks the window,
+controller enables and member mask again, so a request that the new
+configuration forbids completes with DECERR, or is rejected, without being
+sent. Requests held after RETRY, waiting for tokens, or waiting behind an
+earlier request to the same line are held packets too.
+
+During each step, the classes it drains win every arbiter of every router and
+NI over the other classes. The drained class therefore competes only with
+itself, and a hot spot drains at the one
+flit per cycle of its ejection port instead of the share that memory traffic
+leaves it.
+
+Each step starts with 8 cycles for the stop to reach every NI. The class is
+then counted as drained once the AND of the idle bits of every node has been
+true for 8 consecutive cycles. A router is idle for a class when no flit of
+that class is in its input VCs or output registers and none is unacknowledged
+in its retry buffers, so a flit on a wire is never missed. A tile NI is idle
+for a class when it has no packet of that class partly injected, and for C_SNP
+also no snoop waiting for acks. A target NI is idle when it has no packet partly
+received or injected.
+
+At the commit the controller broadcasts one commit word, every node copies its
+shadow registers to the active copies, and the configuration epoch in STATUS
+advances. Eight cycles later, when every node holds the new bits, every stop
+is released in the same cycle.
+
+Timeouts and aborts
+-------------------
+
+A step that is not drained within DRAIN_TIMEOUT cycles aborts the sequence.
+The stops and priorities are released, nothing is committed, and traffic
+resumes on the old configuration. STATUS bit 2 is set, and the log gets
+``YNK_EVT_RECONF_ABORT`` from node 127 with the step number minus one in the
+detail field. The shadow registers keep the new values, so you can start the
+sequence again.
+
+Drain exclude
+-------------
+
+A dead router, a target NI whose controller hangs, or a tile that never takes a
+message would keep its idle bits low and make every reconfiguration abort,
+including the one that bypasses it. Setting NODE_CTRL bit 0 of its node forces
+the node's idle bits true at once and makes the router's L port, or the target
+NI's M port, sink every flit routed to it (``YNK_EVT_SINK``). The fault
+manager sets the bit of a router that it isolates, and you can set or clear it
+over APB at any time.
+
+Drain budget
+------------
+
+The requirements allow 2,000 cycles from the command to the resume under
+load. The budget below is a worst case under these assumptions:
+
+* Every endpoint consumes at one flit per cycle (tiles keep TREADY, RREADY
+  and BREADY high, controllers take one beat per cycle), and a tile acks a
+  snoop within 32 cycles of its delivery.
+* At most one class is saturated toward one ejection port, which is the
+  hot-spot load of the requirements. On every route of the other classes each
+  VC holds at most one packet (3 flits) ahead of their last flit.
+* Links see bit errors at the rate of the requirements (one per 10,000
+  flits).
+
+The figures use D = 44 cycles, the zero-load time from the farthest source to
+a destination port (15 routers at 2 cycles and 14 links at 1), and an overhead
+of 24 cycles per step (8 for the stop, up to 8 through the idle tree, 8 of
+hold). A class that is not saturated has at most 15 × 3 = 45 flits ahead of its
+last flit, so it drains in 45 + D + 24 = 113 cycles.
+
+A saturated class fills every VC that can hold a flit for the hot port. Routes
+are deterministic per destination, so they form a tree into that port with at
+most 63 links and 63 tile inputs. With 5 flits per VC and up to 2 flits of a
+started packet still in each NI, that is 126 × 5 + 63 × 2 = 756 domain flits
+into a tile's L port, 127 × 5 + 64 × 2 = 763 M_REQ flits into a controller's M
+port (every tile sends to it), and 71 × 5 + 8 × 2 = 371 M_RSP flits into a
+tile's L port (eight target NIs). A snoop drains at 3 flits every 5 cycles,
+because a broadcast head waits for credits for a whole packet on every port and
+the credit loop is 5 cycles, so 756 snoop flits take 1,260 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 26 42
+
+   * - Step
+     - Drains
+     - Not saturated (cycles)
+     - Saturated (cycles)
+   * - 1
+     - C_REQ
+     - 113
+     - 756 + 44 + 24 = 824
+   * - 2
+     - C_SNP and its acks
+     - 113 + 32 ack + 89 return = 234
+     - 1,260 + 44 + 24 + 32 + 89 = 1,449
+   * - 3
+     - M_REQ
+     - 113
+     - 763 + 44 + 24 = 831
+   * - 4
+     - C_RSP and M_RSP into one port
+     - 45 + 45 + 44 + 24 = 158
+     - C_RSP 756 + 45 + 44 + 24 = 869, M_RSP 371 + 45 + 44 + 24 = 484
+   * - commit
+     - 
+     - 8 broadcast + 8 settle = 16
+     - 
+   * - replays
+     - 
+     - 2 replays of 13 cycles = 26
+     - 
+
+With no class saturated the sequence takes at most 660 cycles. Replacing the
+one saturated step gives the totals below, all within the 2,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Saturated class
+     - Total (cycles)
+   * - C_REQ
+     - 1,371
+   * - C_SNP
+     - 1,875
+   * - M_REQ
+     - 1,378
+   * - C_RSP
+     - 1,371
+   * - M_RSP
+     - 986
+
+Set DRAIN_TIMEOUT to at least 1,536 before you reconfigure under load. Its
+reset value of 1,024 covers every step except a saturated snoop step, which
+would abort.
+
+The budget does not hold when several classes are saturated toward one tile at
+once. The buffers toward one tile then hold up to 3 × 756 + 371 = 2,639 flits,
+more than its L port can pass in 2,000 cycles, so no drain order can meet the
+figure. A step then times out, the sequence aborts and is logged, and you
+start it again once the load has eased. The same happens when an endpoint
+stops consuming, until you set its drain exclude bit.
+
+These figures are a budget that the reconfiguration-under-load test must
+confirm by reading RECONF_CYCLES. That test is not yet run.
