@@ -1,0 +1,525 @@
+// Mesh testbench with flit-level endpoints
+`include "ynk_defs.vh"
+
+module tb_mesh #(
+    parameter int MESH_X = 8,
+    parameter int MESH_Y = 8
+);
+
+  localparam int FLIT_WIDTH = 256;
+  localparam int VC_DEPTH = 5;
+  localparam int RETRY_DEPTH = 8;
+  localparam int T = MESH_X * MESH_Y;
+  localparam int K = MESH_Y;
+  localparam int E = T + K;
+  localparam int RF_W = `YNK_RF_W(FLIT_WIDTH);
+  localparam int RX_W = `YNK_RX_W;
+  localparam int LC_W = `YNK_LC_W;
+  localparam int NUM_VC = `YNK_NUM_VC;
+  localparam int PAYLOAD_LSB = `YNK_RF_CTRL_W;
+
+  typedef logic [RF_W-1:0] rf_t;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Mesh ports
+  logic [T*RX_W-1:0] cfg_route;
+  logic [T*LC_W-1:0] cfg_link;
+  logic [T-1:0] cfg_drain_exclude = '0;
+  logic [T*NUM_VC-1:0] cfg_drain_prio = '0;
+  wire [T*RX_W-1:0] rt_export;
+  logic [T-1:0] s_l_valid = '0;
+  logic [T*RF_W-1:0] s_l_flit = '0;
+  wire [T*NUM_VC-1:0] m_l_credit;
+  wire [T-1:0] m_l_valid;
+  wire [T*RF_W-1:0] m_l_flit;
+  logic [T*NUM_VC-1:0] s_l_credit = '0;
+  logic [T-1:0] l_ni_reset = '0;
+  wire [T-1:0] l_ni_rx_empty;
+  logic [K-1:0] s_mp_valid = '0;
+  logic [K*RF_W-1:0] s_mp_flit = '0;
+  wire [K*NUM_VC-1:0] m_mp_credit;
+  wire [K-1:0] m_mp_valid;
+  wire [K*RF_W-1:0] m_mp_flit;
+  logic [K*NUM_VC-1:0] s_mp_credit = '0;
+  logic [K-1:0] mp_ni_reset = '0;
+  wire [K-1:0] mp_ni_rx_empty;
+  wire [T*NUM_VC-1:0] idle;
+  wire [T-1:0] evt_valid;
+  wire [T*`YNK_EVT_CODE_W-1:0] evt_code;
+  wire [T*`YNK_EVT_DATA_W-1:0] evt_data;
+  wire [T-1:0] evt_lost;
+  wire [T*4-1:0] link_failed;
+
+  ynk_mesh #(
+      .MESH_X     (MESH_X),
+      .MESH_Y     (MESH_Y),
+      .FLIT_WIDTH (FLIT_WIDTH),
+      .VC_DEPTH   (VC_DEPTH),
+      .RETRY_DEPTH(RETRY_DEPTH)
+  ) u_mesh (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_route        (cfg_route),
+      .cfg_link         (cfg_link),
+      .cfg_drain_exclude(cfg_drain_exclude),
+      .cfg_drain_prio   (cfg_drain_prio),
+      .rt_export        (rt_export),
+      .s_l_valid        (s_l_valid),
+      .s_l_flit         (s_l_flit),
+      .m_l_credit       (m_l_credit),
+      .m_l_valid        (m_l_valid),
+      .m_l_flit         (m_l_flit),
+      .s_l_credit       (s_l_credit),
+      .l_ni_reset       (l_ni_reset),
+      .l_ni_rx_empty    (l_ni_rx_empty),
+      .s_mp_valid       (s_mp_valid),
+      .s_mp_flit        (s_mp_flit),
+      .m_mp_credit      (m_mp_credit),
+      .m_mp_valid       (m_mp_valid),
+      .m_mp_flit        (m_mp_flit),
+      .s_mp_credit      (s_mp_credit),
+      .mp_ni_reset      (mp_ni_reset),
+      .mp_ni_rx_empty   (mp_ni_rx_empty),
+      .idle             (idle),
+      .evt_valid        (evt_valid),
+      .evt_code         (evt_code),
+      .evt_data         (evt_data),
+      .evt_lost         (evt_lost),
+      .link_failed      (link_failed)
+  );
+
+  // Endpoint positions, tiles first, then controllers
+  function automatic int endpoint_x(int e);
+    if (e < T) return e % MESH_X;
+    return (e - T < K / 2) ? 0 : MESH_X - 1;
+  endfunction
+
+  function automatic int endpoint_y(int e);
+    if (e < T) return e / MESH_X;
+    return 2 * ((e - T) % (K / 2)) + 1;
+  endfunction
+
+  function automatic int tile_endpoint(int x, int y, bit m);
+    if (!m) return y * MESH_X + x;
+    return T + ((x == 0) ? (y - 1) / 2 : K / 2 + (y - 1) / 2);
+  endfunction
+
+  // Default configuration, written from the routing rules
+  function automatic logic [`YNK_NR_W-1:0] xy_bundle(int x, int y);
+    logic [`YNK_NR_W-1:0] bundle = '0;
+    bundle[`YNK_DIR_N] = y < MESH_Y - 1;
+    bundle[`YNK_DIR_E] = x < MESH_X - 1;
+    bundle[`YNK_DIR_S] = y > 0;
+    bundle[`YNK_DIR_W] = x > 0;
+    bundle[4+`YNK_TURN_EN] = 1'b1;
+    bundle[4+`YNK_TURN_ES] = 1'b1;
+    bundle[4+`YNK_TURN_WN] = 1'b1;
+    bundle[4+`YNK_TURN_WS] = 1'b1;
+    bundle[`YNK_NR_DRT] = `YNK_PORT_NONE;
+    return bundle;
+  endfunction
+
+  function automatic logic [RX_W-1:0] default_route(int x, int y);
+    logic [RX_W-1:0] route = '0;
+    route[`YNK_RX_MEM] = xy_bundle(x, y);
+    route[`YNK_RX_DOM] = xy_bundle(x, y);
+    route[`YNK_RX_PART] = 4'd0;
+    route[`YNK_RX_MEMBER] = 1'b1;
+    route[`YNK_RX_TREE] = {y == 0 && x > 0, y > 0, y == 0 && x < MESH_X - 1, y < MESH_Y - 1};
+    return route;
+  endfunction
+
+  // XY first hop, independent of the RTL routing function
+  function automatic logic [2:0] xy_port(int x, int y, int dx, int dy, bit m);
+    if (dx > x) return `YNK_PORT_E;
+    if (dx < x) return `YNK_PORT_W;
+    if (dy > y) return `YNK_PORT_N;
+    if (dy < y) return `YNK_PORT_S;
+    return m ? `YNK_PORT_M : `YNK_PORT_L;
+  endfunction
+
+  function automatic int hops(int src, int dst);
+    int dx = endpoint_x(src) - endpoint_x(dst);
+    int dy = endpoint_y(src) - endpoint_y(dst);
+    return (dx < 0 ? -dx : dx) + (dy < 0 ? -dy : dy);
+  endfunction
+
+  // Scoreboard, one ordered queue per destination, source and class
+  int errors = 0;
+  longint unsigned injected = 0;
+  longint unsigned ejected = 0;
+  longint unsigned expected_total = 0;
+  rf_t expect_q[int][$];
+  longint unsigned inject_cycle[longint unsigned];
+  int latency_sum[int];
+  int latency_count[int];
+  int latency_max[int];
+
+  task automatic error(string text);
+    errors++;
+    if (errors < 20) $display("  ERROR at cycle %0d: %s", cycle, text);
+  endtask
+
+  function automatic int stream_key(int dst, int src, int cls);
+    return (dst * 256 + src) * 8 + cls;
+  endfunction
+
+  function automatic rf_t compare_mask();
+    rf_t mask = '1;
+    mask[`YNK_RF_LA_PORT] = '0;
+    return mask;
+  endfunction
+
+  // Endpoint state
+  int credit[E][NUM_VC];
+  rf_t packet_q[E][$];
+  int free_pending[E][NUM_VC];
+  longint unsigned flit_id = 0;
+  int inject_percent = 0;
+  bit bcast_enable = 1'b0;
+  int eject_stall_percent = 0;
+
+  function automatic rf_t make_flit(int src, int dst, int cls, bit head, bit tail, bit bcast);
+    rf_t flit = '0;
+    int  sx = endpoint_x(src);
+    int  sy = endpoint_y(src);
+    int  dx = endpoint_x(dst);
+    int  dy = endpoint_y(dst);
+    bit  m = dst >= T;
+    flit[`YNK_RF_CLS] = cls[2:0];
+    flit[`YNK_RF_HEAD] = head;
+    flit[`YNK_RF_TAIL] = tail;
+    flit[`YNK_RF_DST_X] = dx[2:0];
+    flit[`YNK_RF_DST_Y] = dy[2:0];
+    flit[`YNK_RF_DST_M] = m;
+    flit[`YNK_RF_SRC_X] = sx[2:0];
+    flit[`YNK_RF_SRC_Y] = sy[2:0];
+    flit[`YNK_RF_BCAST] = bcast;
+    flit[`YNK_RF_LA_PORT] = bcast ? `YNK_PORT_NONE : xy_port(sx, sy, dx, dy, m);
+    flit[PAYLOAD_LSB+:64] = flit_id;
+    flit[PAYLOAD_LSB+64+:16] = 16'(src);
+    flit[PAYLOAD_LSB+80+:16] = 16'(dst);
+    flit[PAYLOAD_LSB+128+:32] = $urandom;
+    flit[PAYLOAD_LSB+224+:32] = $urandom;
+    flit_id++;
+    return flit;
+  endfunction
+
+  // Queue a packet and register what every receiver expects
+  task automatic queue_packet(int src, int dst, int cls, int length, bit bcast);
+    for (int i = 0; i < length; i++) begin
+      rf_t flit = make_flit(src, dst, cls, i == 0, i == length - 1, bcast);
+      packet_q[src].push_back(flit);
+      inject_cycle[flit[PAYLOAD_LSB+:64]] = 0;
+      if (bcast) begin
+        for (int t = 0; t < T; t++) begin
+          if (t != src) begin
+            expect_q[stream_key(t, src, cls)].push_back(flit);
+            expected_total++;
+          end
+        end
+      end else begin
+        expect_q[stream_key(dst, src, cls)].push_back(flit);
+        expected_total++;
+      end
+    end
+  endtask
+
+  // Random packet for one endpoint
+  task automatic random_packet(int src);
+    int cls;
+    int dst;
+    int length;
+    bit bcast = 1'b0;
+    if (src >= T) begin
+      cls = `YNK_CLS_M_RSP;
+      dst = int'($urandom % T);
+    end else begin
+      case ($urandom % 4)
+        0: cls = `YNK_CLS_C_REQ;
+        1: cls = `YNK_CLS_C_RSP;
+        2: cls = bcast_enable && ($urandom % 20 == 0) ? `YNK_CLS_C_SNP : `YNK_CLS_C_REQ;
+        default: cls = `YNK_CLS_M_REQ;
+      endcase
+      if (cls == `YNK_CLS_M_REQ) dst = T + int'($urandom % K);
+      else dst = int'($urandom % T);
+      bcast = cls == `YNK_CLS_C_SNP;
+    end
+    length = 1 + int'($urandom % `YNK_MAX_PKT_FLITS);
+    queue_packet(src, dst, cls, length, bcast);
+  endtask
+
+  // Injection, one flit per endpoint per cycle on consecutive credits
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_l_valid  <= '0;
+      s_mp_valid <= '0;
+      for (int e = 0; e < E; e++) for (int v = 0; v < NUM_VC; v++) credit[e][v] = VC_DEPTH;
+    end else begin
+      for (int e = 0; e < E; e++) begin
+        for (int v = 0; v < NUM_VC; v++) begin
+          if (e < T ? m_l_credit[e*NUM_VC+v] : m_mp_credit[(e-T)*NUM_VC+v]) credit[e][v]++;
+          if (credit[e][v] > VC_DEPTH)
+            error($sformatf("endpoint %0d VC %0d credit overflow", e, v));
+        end
+        if (packet_q[e].size() == 0 && inject_percent > 0 && ($urandom % 1000) < inject_percent)
+          random_packet(e);
+        if (e < T) s_l_valid[e] <= 1'b0;
+        else s_mp_valid[e-T] <= 1'b0;
+        if (packet_q[e].size() > 0) begin
+          int v;
+          v = int'(packet_q[e][0][`YNK_RF_CLS]);
+          if (credit[e][v] > 0) begin
+            rf_t flit;
+            flit = packet_q[e].pop_front();
+            credit[e][v]--;
+            inject_cycle[flit[PAYLOAD_LSB+:64]] = cycle + 1;
+            injected++;
+            if (e < T) begin
+              s_l_valid[e] <= 1'b1;
+              s_l_flit[e*RF_W+:RF_W] <= flit;
+            end else begin
+              s_mp_valid[e-T] <= 1'b1;
+              s_mp_flit[(e-T)*RF_W+:RF_W] <= flit;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Ejection, checked against the scoreboard, credits freed after a random stall
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_l_credit  <= '0;
+      s_mp_credit <= '0;
+      for (int e = 0; e < E; e++) for (int v = 0; v < NUM_VC; v++) free_pending[e][v] = 0;
+    end else begin
+      for (int e = 0; e < E; e++) begin
+        bit  valid;
+        rf_t flit;
+        valid = (e < T) ? m_l_valid[e] : m_mp_valid[e-T];
+        flit  = (e < T) ? m_l_flit[e*RF_W+:RF_W] : m_mp_flit[(e-T)*RF_W+:RF_W];
+        if (valid) begin
+          int src;
+          int cls;
+          int key;
+          longint unsigned id;
+          src = int'(flit[PAYLOAD_LSB+64+:16]);
+          cls = int'(flit[`YNK_RF_CLS]);
+          key = stream_key(e, src, cls);
+          id  = flit[PAYLOAD_LSB+:64];
+          ejected++;
+          if (cls < NUM_VC) free_pending[e][cls]++;
+          if (!expect_q.exists(key) || expect_q[key].size() == 0)
+            error($sformatf(
+                  "endpoint %0d got unexpected flit %0d from %0d class %0d", e, id, src, cls));
+          else if ((expect_q[key][0] & compare_mask()) !== (flit & compare_mask()))
+            error($sformatf(
+                  "endpoint %0d got flit %0d from %0d class %0d, expected %0d",
+                  e,
+                  id,
+                  src,
+                  cls,
+                  expect_q[key][0][PAYLOAD_LSB+:64]
+                  ));
+          else begin
+            int distance;
+            int latency;
+            void'(expect_q[key].pop_front());
+            distance = hops(src, e);
+            latency  = int'(cycle - inject_cycle[id]);
+            if (!latency_sum.exists(distance)) begin
+              latency_sum[distance]   = 0;
+              latency_count[distance] = 0;
+              latency_max[distance]   = 0;
+            end
+            latency_sum[distance] += latency;
+            latency_count[distance]++;
+            if (latency > latency_max[distance]) latency_max[distance] = latency;
+          end
+        end
+        for (int v = 0; v < NUM_VC; v++) begin
+          bit pulse;
+          pulse = free_pending[e][v] > 0 && ($urandom % 100) >= eject_stall_percent;
+          if (pulse) free_pending[e][v]--;
+          if (e < T) s_l_credit[e*NUM_VC+v] <= pulse;
+          else s_mp_credit[(e-T)*NUM_VC+v] <= pulse;
+        end
+      end
+    end
+  end
+
+  // Faults and events are errors in a healthy mesh
+  always @(posedge clk) begin
+    if (rst_n && link_failed != '0) error("a link failed");
+    for (int t = 0; t < T; t++)
+    if (rst_n && evt_valid[t])
+      error($sformatf("router %0d logged event %0d", t, evt_code[t*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W]
+            ));
+  end
+
+  // Helpers
+  function automatic int outstanding();
+    int count = 0;
+    foreach (expect_q[key]) count += expect_q[key].size();
+    for (int e = 0; e < E; e++) count += packet_q[e].size();
+    return count;
+  endfunction
+
+  task automatic restart();
+    rst_n = 1'b0;
+    inject_percent = 0;
+    bcast_enable = 1'b0;
+    eject_stall_percent = 0;
+    expect_q.delete();
+    for (int e = 0; e < E; e++) packet_q[e].delete();
+    latency_sum.delete();
+    latency_count.delete();
+    latency_max.delete();
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic wait_delivered(int limit);
+    int waited = 0;
+    while (outstanding() > 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (outstanding() > 0) error($sformatf("%0d flits not delivered", outstanding()));
+  endtask
+
+  int passed = 0;
+  int failed = 0;
+
+  task automatic finish_test(string name, int errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors - errors_before);
+    end
+  endtask
+
+  // Zero-load latency, one head flit at a time along every distance
+  task automatic test_zero_load();
+    int start = errors;
+    $display("test zero_load: single flits, latency from NI output register to NI input register");
+    restart();
+    for (int h = 1; h <= (MESH_X - 1) + (MESH_Y - 1); h++) begin
+      int dx = (h < MESH_X) ? h : MESH_X - 1;
+      int dy = h - dx;
+      queue_packet(0, tile_endpoint(dx, dy, 0), `YNK_CLS_C_REQ, 1, 0);
+      wait_delivered(500);
+      repeat (5) @(posedge clk);
+    end
+    for (int h = 1; h <= (MESH_X - 1) + (MESH_Y - 1); h++) begin
+      if (!latency_count.exists(h)) error($sformatf("no flit measured at %0d hops", h));
+      else begin
+        $display("  %0d hops: %0d cycles", h, latency_sum[h]);
+        if (latency_sum[h] != 3 * h + 2)
+          error($sformatf("%0d hops took %0d cycles, %0d expected", h, latency_sum[h], 3 * h + 2));
+      end
+    end
+    if (latency_count.exists(MESH_X + MESH_Y - 2) && latency_count.exists(1))
+      $display(
+          "  zero-load latency %0d cycles per hop, corner to corner %0d cycles",
+          (latency_sum[MESH_X+MESH_Y-2] - latency_sum[1]) / (MESH_X + MESH_Y - 3),
+          latency_sum[MESH_X+MESH_Y-2]
+      );
+    finish_test("zero_load", start);
+  endtask
+
+  // One VC streaming over one hop
+  task automatic test_stream();
+    int start = errors;
+    longint unsigned first;
+    longint unsigned last;
+    int count = 400;
+    $display("test stream: one VC, %0d flits over one hop, five credits", count);
+    restart();
+    for (int i = 0; i < count; i++) queue_packet(0, 1, `YNK_CLS_M_RSP, 1, 0);
+    first = cycle;
+    wait_delivered(5000);
+    last = cycle;
+    $display("  %0d flits in %0d cycles", count, last - first);
+    if (last - first > count + 10) error("stream slower than one flit per cycle");
+    finish_test("stream", start);
+  endtask
+
+  // Two two-flit snoops crossing on the default tree
+  task automatic test_broadcast_cross();
+    int start = errors;
+    $display("test broadcast_cross: two-flit snoops from (0,0) and (%0d,0) at once", MESH_X - 1);
+    restart();
+    queue_packet(0, 0, `YNK_CLS_C_SNP, 2, 1);
+    queue_packet(MESH_X - 1, MESH_X - 1, `YNK_CLS_C_SNP, 2, 1);
+    wait_delivered(2000);
+    repeat (4) begin
+      queue_packet(0, 0, `YNK_CLS_C_SNP, 2, 1);
+      queue_packet(MESH_X - 1, MESH_X - 1, `YNK_CLS_C_SNP, 2, 1);
+      queue_packet(tile_endpoint(MESH_X / 2, 0, 0), 0, `YNK_CLS_C_SNP, 2, 1);
+    end
+    wait_delivered(4000);
+    finish_test("broadcast_cross", start);
+  endtask
+
+  // Uniform random traffic, with link noise when the plusargs set it
+  task automatic test_random(string name, int rate_per_mille, int cycles, bit with_bcast,
+                             bit need_noise);
+    int start = errors;
+    $display("test %s: %0d.%0d flits per node per cycle offered for %0d cycles, snoops %0d", name,
+             rate_per_mille / 1000, rate_per_mille % 1000, cycles, with_bcast);
+    restart();
+    eject_stall_percent = 10;
+    bcast_enable = with_bcast;
+    // Packets average two flits, so a packet starts at half the flit rate
+    inject_percent = rate_per_mille / 2;
+    repeat (cycles) @(posedge clk);
+    inject_percent = 0;
+    wait_delivered(20000);
+    $display("  %0d flits injected, %0d delivered, %0d expected", injected, ejected,
+             expected_total);
+    $display("  %0d of %0d flits and %0d of %0d sideband words damaged",
+             ynk_channel_stats_pkg::flit_flips, ynk_channel_stats_pkg::flit_words,
+             ynk_channel_stats_pkg::sb_flips, ynk_channel_stats_pkg::sb_words);
+    if (need_noise && (ynk_channel_stats_pkg::flit_flips == 0 ||
+                       ynk_channel_stats_pkg::sb_flips == 0))
+      error("no bit errors were injected, set +ynk_flit_err and +ynk_sb_err");
+    finish_test(name, start);
+  endtask
+
+  initial begin
+    string name;
+    for (int y = 0; y < MESH_Y; y++)
+    for (int x = 0; x < MESH_X; x++) begin
+      cfg_route[(y*MESH_X+x)*RX_W+:RX_W] = default_route(x, y);
+      cfg_link[(y*MESH_X+x)*LC_W+:LC_W]  = {8'd16, 8'd64, 8'd32, 8'd64, 8'd64, 8'd8};
+    end
+    if (!$value$plusargs("test=%s", name)) name = "all";
+    if (name == "all" || name == "zero_load") test_zero_load();
+    if (name == "all" || name == "stream") test_stream();
+    if (name == "all" || name == "broadcast_cross") test_broadcast_cross();
+    if (name == "all" || name == "random") test_random("random", 300, 3000, 1'b1, 1'b0);
+    if (name == "noise") test_random("noise", 300, 10000, 1'b1, 1'b1);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #10000000;
+    $display("ERROR: simulation time-out");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+rtl/common/ynk_lbdr.v
+rtl/common/ynk_rr_arb.v
+rtl/common/ynk_fifo.v
+rtl/link/ynk_link_crc.v
+rtl/link/ynk_link_tx.v
+rtl/link/ynk_link_rx.v
+rtl/router/ynk_prio_rr.v
+rtl/router/ynk_route_compute.v
+rtl/router/ynk_input_unit.v
+rtl/router/ynk_vc_sw_alloc.v
+rtl/router/ynk_crossbar.v
+rtl/router/ynk_output_unit.v
+rtl/router/ynk_router.v
+rtl/mesh/ynk_channel.v
+rtl/mesh/ynk_mesh.v
