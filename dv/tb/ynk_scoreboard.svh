@@ -1,0 +1,360 @@
+// Scoreboard against the reference model
+
+class snoop_record;
+  axis_msg msg;
+  int receivers[$];
+  int delivered;
+  int tag = -1;
+  bit expect_timeout;
+endclass
+
+class scoreboard;
+  ref_model model;
+  int errors;
+  int report_limit = 30;
+
+  // Byte ranges of rejected bursts
+  longint unsigned poison_first[$];
+  longint unsigned poison_last[$];
+
+  // Expected deliveries
+  axis_msg expect_unicast[int][$];
+  snoop_record expect_snoop[int][$];
+  snoop_record expect_done[int][$];
+  axis_msg expect_reject[int][$];
+  axis_msg maybe_lost[$];
+
+  // Tiles whose traffic a reset may cut, and tiles that hold back snoop acks
+  bit lossy[64];
+  bit mute[64];
+  axis_master ack_port[64];
+
+  // Statistics
+  int serial;
+  int bursts_checked;
+  int msgs_sent;
+  int msgs_checked;
+  longint flits_delivered;
+  longint flits_sent;
+
+  function new(ref_model model_in);
+    model = model_in;
+  endfunction
+
+  function void error(string text);
+    errors++;
+    if (errors <= report_limit) $display("[%0d] ERROR: %s", ynk_tb_cycle, text);
+    if (errors == report_limit) $display("[%0d] further errors are counted only", ynk_tb_cycle);
+  endfunction
+
+  // Rejected bursts must never reach a controller
+  function void poison(axi_burst req);
+    longint unsigned first;
+    longint unsigned last;
+    model.burst_span(req, first, last);
+    poison_first.push_back(first);
+    poison_last.push_back(last);
+  endfunction
+
+  function bit poisoned(longint unsigned first, longint unsigned last);
+    foreach (poison_first[index]) begin
+      if (first <= poison_last[index] && poison_first[index] <= last) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A reset cut this burst, so its bytes are no longer known
+  function void cut_burst(axi_burst req);
+    if (req.write) model.forget_write(req);
+  endfunction
+
+  function void check_burst(axi_burst req);
+    bit [1:0] expected;
+    string detail;
+    bursts_checked++;
+    if (req.write) begin
+      expected = model.expect_resp(req, -1);
+      if (req.may_fail) begin
+        if (req.bresp == `YNK_RESP_OKAY) model.apply_write(req);
+        else if (req.bresp == `YNK_RESP_SLVERR) model.forget_write(req);
+        else error($sformatf("BRESP %0d on a cut write, %s", req.bresp, req.show()));
+        return;
+      end
+      if (req.bresp != expected)
+        error($sformatf("BRESP %0d expected %0d, %s", req.bresp, expected, req.show()));
+      if (req.no_model) model.forget_write(req);
+      else model.apply_write(req);
+      return;
+    end
+    if (req.rdata.size() != req.len + 1)
+      error($sformatf("%0d R beats for %s", req.rdata.size(), req.show()));
+    if (model.check_burst(req) != `YNK_RESP_OKAY)
+      foreach (req.rdata[beat]) begin
+        if (req.rdata[beat] != '0) error($sformatf("rejected read returned data, %s", req.show()));
+      end
+    foreach (req.rdata[beat]) begin
+      expected = model.expect_resp(req, beat);
+      if (req.may_fail && req.rresp[beat] inside {`YNK_RESP_OKAY, `YNK_RESP_SLVERR}) begin
+        if (req.rresp[beat] != `YNK_RESP_OKAY) continue;
+      end else if (req.rresp[beat] != expected) begin
+        error($sformatf(
+              "RRESP %0d expected %0d on beat %0d, %s", req.rresp[beat], expected, beat, req.show()
+              ));
+        continue;
+      end
+      if (req.rresp[beat] == `YNK_RESP_OKAY && !req.no_model && model.check_read_beat(
+              req, beat, req.rdata[beat], detail
+          ) != 0)
+        error($sformatf("read data %s, %s", detail, req.show()));
+    end
+  endfunction
+
+  // Coherence expectations
+  function int pair_key(int src, int dst, int cls);
+    return (src * 64 + dst) * 8 + cls;
+  endfunction
+
+  function void msg_sent(axis_msg msg);
+    int receivers[$];
+    msg_kind_e kind = model.route_msg(msg, receivers);
+    msg.serial = serial++;
+    msgs_sent++;
+    flits_sent += msg.flits();
+    case (kind)
+      MSG_ACK: ;
+      MSG_REJECT: expect_reject[msg.src].push_back(msg);
+      MSG_DELIVER: begin
+        if (lossy[msg.src] || lossy[receivers[0]]) maybe_lost.push_back(msg);
+        else expect_unicast[pair_key(msg.src, receivers[0], msg.cls)].push_back(msg);
+      end
+      MSG_SNOOP: begin
+        snoop_record record = new();
+        record.msg = msg;
+        record.receivers = receivers;
+        foreach (receivers[index]) begin
+          if (mute[receivers[index]]) record.expect_timeout = 1;
+          expect_snoop[pair_key(msg.src, receivers[index], msg.cls)].push_back(record);
+        end
+        expect_done[msg.src].push_back(record);
+      end
+    endcase
+  endfunction
+
+  // Same TID, TUSER and kept bytes
+  function bit same_msg(axis_msg sent, axis_msg seen, bit check_tid);
+    if (check_tid && sent.tid != seen.tid) return 0;
+    if (sent.tuser != seen.tuser) return 0;
+    if (sent.data.size() != seen.data.size()) return 0;
+    foreach (sent.data[beat]) begin
+      if (sent.keep[beat] != seen.keep[beat]) return 0;
+      for (int lane = 0; lane < DataBytes; lane++) begin
+        if (sent.keep[beat][lane] && sent.data[beat][8*lane+:8] != seen.data[beat][8*lane+:8])
+          return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function void msg_recv(int tile, int cls, axis_msg msg);
+    msgs_checked++;
+    flits_delivered += msg.flits();
+    if (msg.header_only() && (msg.data.size() != 1 || msg.data[0] != '0))
+      error($sformatf("tile %0d got a header-only message with data, %s", tile, msg.show()));
+    if (msg.data.size() > 2) begin
+      error($sformatf("tile %0d got a message of %0d beats, %s", tile, msg.data.size(), msg.show()
+            ));
+      return;
+    end
+    if (cls == `YNK_CLS_C_SNP) begin
+      snoop_arrived(tile, msg);
+      return;
+    end
+    if (cls == `YNK_CLS_C_RSP && msg.tuser[`YNK_TUSER_ACK]) begin
+      snoop_done(tile, msg);
+      return;
+    end
+    if (cls == `YNK_CLS_C_RSP && msg.tuser[`YNK_TUSER_ERR]) begin
+      reject_seen(tile, msg);
+      return;
+    end
+    unicast_arrived(tile, cls, msg);
+  endfunction
+
+  function void unicast_arrived(int tile, int cls, axis_msg msg);
+    int key = pair_key(msg.src, tile, cls);
+    if (expect_unicast.exists(key) && expect_unicast[key].size() != 0) begin
+      if (same_msg(expect_unicast[key][0], msg, 1)) begin
+        msg.send_cycle = expect_unicast[key][0].send_cycle;
+        void'(expect_unicast[key].pop_front());
+        return;
+      end
+    end
+    foreach (maybe_lost[index]) begin
+      if (maybe_lost[index].src == msg.src && maybe_lost[index].tdest == tile &&
+          maybe_lost[index].cls == cls && same_msg(
+              maybe_lost[index], msg, 1
+          )) begin
+        maybe_lost.delete(index);
+        return;
+      end
+    end
+    if (expect_unicast.exists(key) && expect_unicast[key].size() != 0) begin
+      foreach (expect_unicast[key][index]) begin
+        if (!same_msg(expect_unicast[key][index], msg, 1)) continue;
+
+        // Report the skipped messages once, then resynchronize
+        error($sformatf(
+              "tile %0d got %s after %0d earlier messages of its stream were lost or passed",
+              tile,
+              msg.show(),
+              index
+              ));
+        for (int skip = 0; skip <= index; skip++) void'(expect_unicast[key].pop_front());
+        return;
+      end
+      error($sformatf(
+            "tile %0d got %s, expected %s next", tile, msg.show(), expect_unicast[key][0].show()));
+    end else begin
+      error($sformatf("tile %0d got %s, none expected", tile, msg.show()));
+    end
+  endfunction
+
+  function void snoop_arrived(int tile, axis_msg msg);
+    int key = pair_key(msg.src, tile, `YNK_CLS_C_SNP);
+    snoop_record record;
+    int tag = int'(msg.tid);
+    axis_msg ack;
+    if (!expect_snoop.exists(key) || expect_snoop[key].size() == 0) begin
+      error($sformatf("tile %0d got snoop %s, none expected", tile, msg.show()));
+      return;
+    end
+    record = expect_snoop[key].pop_front();
+    if (!same_msg(record.msg, msg, 0))
+      error($sformatf("tile %0d got snoop %s, expected %s", tile, msg.show(), record.msg.show()));
+    if (tag >= (1 << `YNK_STAG_W)) error($sformatf("snoop tag %0h wider than 12 bits", tag));
+    if (record.tag < 0) record.tag = tag;
+    else if (record.tag != tag)
+      error($sformatf(
+            "snoop from %0d reached tile %0d with tag %0h, others saw %0h",
+            msg.src,
+            tile,
+            tag,
+            record.tag
+            ));
+    if (((tag >> 8) & 15) != model.ni_epoch[msg.src] % 16)
+      error($sformatf(
+            "snoop tag %0h does not carry epoch %0d of tile %0d",
+            tag,
+            model.ni_epoch[msg.src],
+            msg.src
+            ));
+    record.delivered++;
+    if (mute[tile] || ack_port[tile] == null) return;
+    ack = new();
+    ack.src = tile;
+    ack.cls = `YNK_CLS_C_RSP;
+    ack.tdest = msg.tdest;
+    ack.tid = msg.tid;
+    ack.tuser = 16'h8000;
+    ack.data.push_back('0);
+    ack.keep.push_back('0);
+    ack_port[tile].queue.push_back(ack);
+  endfunction
+
+  function void snoop_done(int tile, axis_msg msg);
+    foreach (expect_done[tile][index]) begin
+      snoop_record record = expect_done[tile][index];
+      if (record.msg.tid != msg.tid) continue;
+      if (msg.tdest != tile)
+        error($sformatf("completion at tile %0d carries TDEST %0d", tile, msg.tdest));
+      if (msg.keep[0] != '0 || msg.data.size() != 1)
+        error($sformatf("completion at tile %0d is not header only", tile));
+      if (msg.tuser[`YNK_TUSER_ERR] != record.expect_timeout)
+        error($sformatf(
+              "completion of snoop TID %0h at tile %0d has timeout flag %0d, expected %0d",
+              msg.tid,
+              tile,
+              msg.tuser[`YNK_TUSER_ERR],
+              record.expect_timeout
+              ));
+      if (!record.expect_timeout && record.delivered != record.receivers.size())
+        error($sformatf(
+              "snoop TID %0h of tile %0d completed after %0d of %0d deliveries",
+              msg.tid,
+              tile,
+              record.delivered,
+              record.receivers.size()
+              ));
+      expect_done[tile].delete(index);
+      return;
+    end
+    error($sformatf("tile %0d got a completion for TID %0h, none expected", tile, msg.tid));
+  endfunction
+
+  function void reject_seen(int tile, axis_msg msg);
+    foreach (expect_reject[tile][index]) begin
+      axis_msg sent = expect_reject[tile][index];
+      if (sent.tid != msg.tid || sent.tdest != msg.tdest) continue;
+      if (msg.keep[0] != '0 || msg.data.size() != 1 || msg.tuser != 16'h4000 || msg.data[0] != '0)
+        error($sformatf("error message at tile %0d is malformed, %s", tile, msg.show()));
+      expect_reject[tile].delete(index);
+      return;
+    end
+    error($sformatf("tile %0d got an error message, none expected, %s", tile, msg.show()));
+  endfunction
+
+  // Messages to or from a reset tile may be sunk
+  function void cut_tile(int tile);
+    int keys[$];
+    foreach (expect_unicast[key]) keys.push_back(key);
+    foreach (keys[index]) begin
+      int key = keys[index];
+      if (key / 512 == tile || (key / 8) % 64 == tile) begin
+        axis_msg list[$] = expect_unicast[key];
+        foreach (list[entry]) maybe_lost.push_back(list[entry]);
+        expect_unicast.delete(key);
+      end
+    end
+  endfunction
+
+  // Expectations still open, lost messages excluded
+  function int open_count();
+    int count = 0;
+    foreach (expect_unicast[key]) count += expect_unicast[key].size();
+    foreach (expect_snoop[key]) count += expect_snoop[key].size();
+    foreach (expect_done[key]) count += expect_done[key].size();
+    foreach (expect_reject[key]) count += expect_reject[key].size();
+    return count;
+  endfunction
+
+  function void report_open();
+    int shown = 0;
+    foreach (expect_unicast[key]) begin
+      foreach (expect_unicast[key][index]) begin
+        if (shown++ < 5) error($sformatf("never delivered: %s", expect_unicast[key][index].show()));
+      end
+    end
+    foreach (expect_snoop[key]) begin
+      foreach (expect_snoop[key][index]) begin
+        if (shown++ < 10)
+          error($sformatf(
+                "snoop never delivered to tile %0d: %s",
+                (key / 8) % 64,
+                expect_snoop[key][index].msg.show()
+                ));
+      end
+    end
+    foreach (expect_done[key]) begin
+      foreach (expect_done[key][index]) begin
+        if (shown++ < 15)
+          error($sformatf("snoop never completed: %s", expect_done[key][index].msg.show()));
+      end
+    end
+    foreach (expect_reject[key]) begin
+      foreach (expect_reject[key][index]) begin
+        if (shown++ < 20)
+          error($sformatf("message never rejected: %s", expect_reject[key][index].show()));
+      end
+    end
+  endfunction
+endclass
