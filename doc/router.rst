@@ -82,9 +82,10 @@ ST               The granted flit is read from the VC buffer, passes the crossba
 ================ ================================================================================
 
 The L and M inputs have no LT stage, because the NI output register feeds SA
-directly. Their VC pick is therefore made in SA from the current state, which
-is a longer path than on the mesh inputs. From the NI output register to a
-router output register takes two cycles (SA and ST).
+directly. Their VC pick is made a cycle early among the flits they already
+hold and registered, as on the mesh inputs. When the picked VC is empty in SA,
+the input takes the class of the flit arriving from the NI instead. From the
+NI output register to a router output register takes two cycles (SA and ST).
 
 An arriving flit whose VC is empty can be granted in its own SA cycle. It is
 still written into the VC buffer at the end of SA, and ST reads it from
@@ -257,16 +258,20 @@ input VCs of that port are closed with synthesized error tails.
 Timing
 ------
 
-The longest SA path runs from the pick register through the head mux and
-route compute (for a broadcast, the replication set and its credit check)
-into the output arbiters. It has not been synthesized yet. If ``make synth``
-shows it too long, the picked head's request vector can be registered in LT
-like the pick itself.
+The longest SA path runs from the pick register through the head mux, the
+request vector and the output arbiters to the counted grant, and from there
+to the credit event that loads the sideband register. Route compute is kept
+off this path. A dropped head still requests its lookahead port, and its
+cancel removes the grant at the end of SA, in parallel with the CRC-16 check.
+The next step, if ``make synth`` still shows SA too long, is to register the
+picked head's request vector in LT like the pick itself.
 
 Differences from the plan
 -------------------------
 
-* The L and M inputs pick their VC in SA, because they have no LT stage.
+* The L and M inputs register their pick a cycle early like the mesh inputs,
+  but they fall back to the arriving flit's class in SA, because they have no
+  LT stage.
 * On an NI reset the output VC owners are released by the sink as the owning
   packets finish, not cleared at once. Clearing an owner while its packet
   still has flits on the way would let a second packet interleave with it.

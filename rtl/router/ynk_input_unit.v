@@ -221,7 +221,12 @@ module ynk_input_unit #(
       end
       assign pick = pick_reg;
     end else begin : g_sa_pick
-      // No link stage here, so the pick is made in this cycle
+      // Pick among held flits a cycle early and fall back to the arriving
+      // class when the picked VC is empty. The NI shows the class only in SA,
+      // and arbitrating there does not fit the cycle.
+      reg  [NUM_VC-1:0] pick_reg;
+      wire [NUM_VC-1:0] pick_next;
+
       ynk_prio_rr #(
           .NUM_REQ(NUM_VC),
           .KEY_W  (KEY_W)
@@ -230,8 +235,17 @@ module ynk_input_unit #(
           .rst_n(rst_n),
           .req  (elig),
           .key  (pick_key),
-          .gnt  (pick)
+          .gnt  (pick_next)
       );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pick_reg <= {NUM_VC{1'b0}};
+        end else begin
+          pick_reg <= pick_next;
+        end
+      end
+      assign pick = (|(pick_reg & has_flit)) ? pick_reg : arrive;
     end
   endgenerate
 
@@ -345,10 +359,12 @@ module ynk_input_unit #(
       ((rc_bcast_set & ~(pick_pkt & pick_free)) == {NP{1'b0}});
 
   // Form the request
+  // A dropped head still requests and its cancel kills the grant, which keeps
+  // route compute off the path into the output arbiters.
   always @(*) begin
     req_out = {NP{1'b0}};
     if (pick_live) begin
-      if (kind_uhead && !rc_drop) begin
+      if (kind_uhead) begin
         req_out = uni_port & pick_credit;
       end else if (kind_body) begin
         req_out = body_port & pick_credit;
