@@ -121,6 +121,18 @@ module ynk_tni_axi #(
     end
   end
 
+  // Close every port while in reset, since the readies come from registers that
+  // hold their old value in the first reset cycle
+  wire aw_ready_core;
+  wire ar_ready_core;
+  wire w_ready_core;
+  wire mrsp_ready_core;
+
+  assign s_axi_awready = aw_ready_core & rst_n;
+  assign s_axi_arready = ar_ready_core & rst_n;
+  assign s_axi_wready  = w_ready_core & rst_n;
+  assign s_mrsp_ready  = mrsp_ready_core & rst_n;
+
   // Address intake and checks
   wire                    burst_valid;
   wire                    burst_ready;
@@ -157,7 +169,7 @@ module ynk_tni_axi #(
       .cfg_win_limit      (cfg_win_limit),
       .cfg_ctrl_en        (cfg_ctrl_en),
       .s_aw_valid         (s_axi_awvalid),
-      .s_aw_ready         (s_axi_awready),
+      .s_aw_ready         (aw_ready_core),
       .s_aw_id            (s_axi_awid),
       .s_aw_addr          (s_axi_awaddr),
       .s_aw_len           (s_axi_awlen),
@@ -169,7 +181,7 @@ module ynk_tni_axi #(
       .s_aw_qos           (s_axi_awqos),
       .s_aw_region        (s_axi_awregion),
       .s_ar_valid         (s_axi_arvalid),
-      .s_ar_ready         (s_axi_arready),
+      .s_ar_ready         (ar_ready_core),
       .s_ar_id            (s_axi_arid),
       .s_ar_addr          (s_axi_araddr),
       .s_ar_len           (s_axi_arlen),
@@ -490,7 +502,7 @@ module ynk_tni_axi #(
       .s_item_len    (item_len),
       .s_item_discard(item_discard),
       .s_w_valid     (s_axi_wvalid),
-      .s_w_ready     (s_axi_wready),
+      .s_w_ready     (w_ready_core),
       .s_w_data      (s_axi_wdata),
       .s_w_strb      (s_axi_wstrb),
       .wport_busy    (rsp_wr_en),
@@ -590,7 +602,7 @@ module ynk_tni_axi #(
       .coord_y      (coord_y),
       .cfg_epoch    (cfg_epoch),
       .s_mrsp_valid (s_mrsp_valid),
-      .s_mrsp_ready (s_mrsp_ready),
+      .s_mrsp_ready (mrsp_ready_core),
       .s_mrsp_flit  (s_mrsp_flit),
       .lookup_entry (lookup_entry),
       .lookup_gen   (lookup_gen),
