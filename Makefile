@@ -9,9 +9,9 @@ INC        := -Irtl/include
 SIM_FLAGS  := --binary --timing --assert -j $(VJOBS) -Wno-fatal -Wno-lint -Wno-style
 SHIPPED    := ynk_router ynk_mesh ynk_noc_top
 SUITE      := $(PYTHON) dv/run_suite.py
-SUITES     := regs config cases alloc router router_small cfg xni xni_small tni tni_axi
+SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small tni tni_axi top
 
-.PHONY: all lint elab test model clean $(addprefix test-,$(SUITES))
+.PHONY: all lint elab test test-full model formal mutants clean $(addprefix test-,$(SUITES))
 
 all: lint test elab
 
@@ -49,13 +49,26 @@ test-alloc:
 	  -Mdir $(BUILD)/alloc -o tb_alloc > $(BUILD)/alloc.log 2>&1 && $(BUILD)/alloc/tb_alloc"
 
 test-router:
-	@$(SUITE) router -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/router/tb_router.f --top-module tb_router \
+	@$(SUITE) router -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/router/tb_router.f dv/bind/ynk_formal_router_chk.sv dv/bind/ynk_formal_bind.sv --top-module tb_router \
 	  -Mdir $(BUILD)/router -o tb_router > $(BUILD)/router.log 2>&1 && $(BUILD)/router/tb_router"
 
 test-router_small:
-	@$(SUITE) router_small -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/router/tb_router.f --top-module tb_router \
+	@$(SUITE) router_small -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/router/tb_router.f dv/bind/ynk_formal_router_chk.sv dv/bind/ynk_formal_bind.sv --top-module tb_router \
 	  -GVC_DEPTH=2 -GFW=64 -Mdir $(BUILD)/router_small -o tb_router > $(BUILD)/router_small.log 2>&1 \
 	  && $(BUILD)/router_small/tb_router"
+
+test-link:
+	@$(SUITE) link -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/link/tb_link.f \
+	  dv/bind/ynk_formal_link_chk.sv dv/bind/ynk_formal_link_bind.sv --top-module tb_link \
+	  -Mdir $(BUILD)/link -o tb_link > $(BUILD)/link.log 2>&1 && $(BUILD)/link/tb_link +verilator+seed+1"
+
+# The mesh runs at 4x4 here; the 8x8 mesh is in test-full because of its build time
+MESH_RUN = $(VERILATOR) $(SIM_FLAGS) -fno-inline -f dv/unit/mesh/tb_mesh.f --top-module tb_mesh
+
+test-mesh:
+	@$(SUITE) mesh -- bash -c "$(MESH_RUN) -GMESH_X=4 -GMESH_Y=4 -Mdir $(BUILD)/mesh4 -o tb_mesh \
+	  > $(BUILD)/mesh4.log 2>&1 && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 \
+	  && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000"
 
 test-cfg:
 	@$(SUITE) cfg -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/cfg/tb_cfg.f --top-module tb_cfg \
@@ -77,9 +90,30 @@ test-tni:
 test-tni_axi:
 	@$(SUITE) tni_axi -- env BUILD_DIR=$(BUILD)/tni_axi bash dv/unit/tni_axi/run.sh
 
+# Top-level testbench on the 2x2 mesh; test-full runs it on the 8x8 mesh
+test-top:
+	@$(SUITE) top -- env MESH_X=2 MESH_Y=2 JOBS=$(VJOBS) BUILD=$(BUILD)/tb_2x2 bash dv/tb/run.sh
+
+# Full-size runs, outside CI because the 8x8 builds take tens of minutes
+test-full:
+	@$(SUITE) mesh8 -- bash -c "$(MESH_RUN) -Mdir $(BUILD)/mesh8 -o tb_mesh > $(BUILD)/mesh8.log 2>&1 \
+	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 \
+	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000"
+	@$(SUITE) top8 -- env MESH_X=8 MESH_Y=8 JOBS=$(VJOBS) BUILD=$(BUILD)/tb_8x8 bash dv/tb/run.sh
+	@$(PYTHON) dv/test_summary.py mesh8 top8
+
+# Bounded proofs and planted faults, outside CI for now
+formal:
+	bash dv/formal/run.sh
+
+mutants:
+	$(PYTHON) dv/mutants/run.py
+
 # Protocol models, outside CI
 model:
 	bash dv/murphi/run.sh
 
 clean:
 	rm -rf $(BUILD)
+
+include syn/Makefile.inc

@@ -94,8 +94,8 @@ Every test runs with assertions on, with the bound checkers of ``dv/bind``
 compiled in, and from a random initial state (``+verilator+rand+reset+2``). A
 test also fails when it runs past its cycle limit (``+max_cycles``).
 
-A test that is known to fail can be listed in ``dv/tb/known_fail.txt`` as its
-name followed by a one-line reason. It is then reported as known failing and
+A test that is known to fail can be listed in ``dv/known_failures.txt`` as
+``top:`` and its name, followed by a one-line reason. It is then reported as known failing and
 does not fail the run. A listed test that passes is reported as passing.
 
 Before a test loads a configuration case from ``dv/tests/cases``, the script

@@ -17,16 +17,17 @@ if {[llength $resets]} {
 puts "cells [sta::network_leaf_instance_count]"
 puts "flops [llength [all_registers -edge_triggered]]"
 
-# Report register to register, then port paths
-puts "== register to register"
-report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] -group_path_count 10 -format end
-report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] -fields {fanout} -digits 1
-puts "== input ports"
-report_checks -path_delay max -from [all_inputs] -group_path_count 5 -format end
-report_checks -path_delay max -from [all_inputs] -digits 1
-puts "== output ports"
-report_checks -path_delay max -to [all_outputs] -group_path_count 5 -format end
-report_checks -path_delay max -to [all_outputs] -digits 1
+# Split paths into register and port groups
+group_path -name reg2reg -from [all_registers] -to [all_registers]
+group_path -name in2reg -from [all_inputs] -to [all_registers]
+group_path -name reg2out -from [all_registers] -to [all_outputs]
+group_path -name in2out -from [all_inputs] -to [all_outputs]
+
+# Report the worst endpoints of each group, then the worst path in full
+puts "== endpoints"
+report_checks -path_delay max -group_path_count 8 -format end
+puts "== paths"
+report_checks -path_delay max -fields {fanout} -digits 1
 puts "== summary"
 report_worst_slack -max
 report_tns

@@ -11,7 +11,7 @@ JOBS=${JOBS:-2}
 TEST_TIMEOUT=${TEST_TIMEOUT:-1800}
 RTL_LIST=${RTL_LIST:-rtl/ynk_noc_top.f}
 BUILD=${BUILD:-build/tb_${MESH_X}x${MESH_Y}}
-KNOWN=dv/tb/known_fail.txt
+KNOWN=dv/known_failures.txt
 ALL_TESTS="smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line
 quota_two_part reconf_bcast reset_top reset_tile reset_ctrl stale_rsp partial_pkt lat_hop lat_corner uniform"
 
@@ -61,7 +61,7 @@ failed=0
 known=0
 for name in "${tests[@]}"; do
   log="$BUILD/$name.log"
-  reason=$(grep -E "^$name " "$KNOWN" 2>/dev/null | cut -d' ' -f2-)
+  reason=$(grep -E "^top:$name " "$KNOWN" 2>/dev/null | cut -d' ' -f2-)
   args=(+test="$name" +seed="$SEED" +verilator+seed+"$SEED" +verilator+rand+reset+2)
   ok=1
   echo "running $name"

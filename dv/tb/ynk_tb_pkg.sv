@@ -5,6 +5,8 @@ package ynk_tb_pkg;
   import ynk_model_pkg::*;
 
   longint ynk_tb_cycle;
+  longint ynk_tb_ar0_cycle;
+  longint ynk_tb_head_cycle[8];
 
   // Bus handles, filled by the harness
   virtual ynk_axi_if ynk_tile_axi_vif[64];

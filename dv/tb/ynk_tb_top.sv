@@ -267,6 +267,21 @@ module ynk_tb_top #(
     ynk_ctl_vif = ctl;
   end
 
+  // Corner latency probe at the requirement's measurement points: the AR handshake
+  // at tile 0 and a header flit entering a target NI's input register
+  localparam int RfW = `YNK_RF_W(`YNK_FLIT_WIDTH);
+  longint probe_cycle;
+
+  always @(posedge clk) begin
+    probe_cycle <= probe_cycle + 1;
+    if (s_axi_arvalid[0] && s_axi_arready[0]) ynk_tb_ar0_cycle <= probe_cycle;
+    for (int i = 0; i < Ctrls; i++) begin
+      if (dut.mp_out_valid[i] && dut.mp_out_flit[i*RfW+`YNK_RF_HEAD]) begin
+        ynk_tb_head_cycle[i] <= probe_cycle;
+      end
+    end
+  end
+
   ynk_noc_top #(
       .MESH_X(MESH_X),
       .MESH_Y(MESH_Y)

@@ -695,12 +695,13 @@ class tests;
   task lat_corner();
     int ctrl = e.ctrls - 1;
     int hops = e.model.hops(0, ctrl);
-    int budget = 52 - 3 * (14 - hops);
+    int budget = 50 - 3 * (14 - hops);
     e.knobs(0, 0, 0, 0);
     for (int write = 0; write < 2; write++) begin
       int seen = e.memory[ctrl].addr_log.size();
       axi_burst req = e.burst(0, write, line_at(0, ctrl, 400), write ? 1 : 0, 5, `YNK_BURST_INCR);
       longint latency;
+      longint header;
       e.submit(req);
       e.drain(2000);
       if (e.memory[ctrl].addr_log.size() != seen + 1) begin
@@ -708,10 +709,15 @@ class tests;
         continue;
       end
       latency = e.memory[ctrl].addr_log[seen].addr_cycle - req.addr_cycle;
-      $display("[%0d] %s at tile 0 to controller %0d (%0d hops): %0d cycles, budget %0d",
-               ynk_tb_cycle, write ? "AW" : "AR", ctrl, hops, latency, budget);
-      if (!write && latency > budget)
-        e.sb.error($sformatf("corner latency %0d cycles over the budget of %0d", latency, budget));
+      $display("[%0d] %s at tile 0 to controller %0d (%0d hops): %0d cycles to the controller",
+               ynk_tb_cycle, write ? "AW" : "AR", ctrl, hops, latency);
+      if (!write) begin
+        header = ynk_tb_head_cycle[ctrl] - ynk_tb_ar0_cycle;
+        $display("[%0d] AR at tile 0 to the header at target NI %0d: %0d cycles, budget %0d",
+                 ynk_tb_cycle, ctrl, header, budget);
+        if (header > budget)
+          e.sb.error($sformatf("corner latency %0d cycles over the budget of %0d", header, budget));
+      end
     end
   endtask
 
