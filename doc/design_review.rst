@@ -4,7 +4,7 @@ Design review
 The plan was reviewed against the requirements by reviewers who had no part in
 it. They worked concrete cases through it and reported only faults they could
 show. Findings 1 to 16 come from the review of the plan and 17 to 22 from the
-review of its fixes. Every fix is in the specification, and each row names the
+review of its fixes. Finding 23 was found by the target NI testbench. Every fix is in the specification, and each row names the
 test or run that shows it works. A test marked "not yet run" has not landed.
 
 .. list-table::
@@ -87,7 +87,8 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - Input arbitration moves to LT against registered state. The CRC check
        runs in SA beside output arbitration and cancels the grant.
-     - ``make synth`` router timing (not yet run)
+     - ``make synth-router-m1`` ran and does not meet 2.083 ns yet (known
+       issue)
    * - 10
      - Building the sideband word and its CRC after the grant makes the credit
        loop six cycles, or its wire cycle too long.
@@ -110,7 +111,8 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - Buffer depths, entry counts and widths are parameters, and
        ``make pnr`` runs a reduced configuration under about 60,000 cells.
-     - ``make pnr`` cell count (not yet run)
+     - ``make synth-pnr-router`` gives 59,349 cells for the reduced router.
+       The 2x2 mesh with its NIs does not fit yet (known issue)
    * - 13
      - One bit error drops the bad flit and the ones behind it, each counted,
        so a healthy link at one error per 10,000 flits can be declared failed.
@@ -128,7 +130,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        not 40,000.
      - minor
      - Budget corrected.
-     - ``make synth`` flop count (not yet run)
+     - ``make synth-router-m1`` counts 58,444 flops with the M port
    * - 16
      - Two tiles write one line. The plan did not say which wins.
      - minor
@@ -164,7 +166,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - A good-CRC flit behind the expected sequence is discarded silently.
        Only a bad CRC or a gap starts an episode.
-     - link ``dup_behind`` (not yet run)
+     - link ``heartbeat_then_stream``
    * - 21
      - After a tile reset clears the NI's same-line check, two requests to one
        line with different IDs reach the controller, which completes them out
@@ -181,3 +183,11 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        commit. The drain budget of the reconfiguration chapter bounds every
        step and keeps the total within 2,000 cycles.
      - top ``reconf_load`` (not yet run), allocator ``drain_priority``
+   * - 23
+     - With eight target NI entries, a GRANT can leave before the RETRY it
+       answers. The tile ignores the GRANT because it holds nothing yet, and
+       the refused request waits for ever.
+     - serious
+     - RETRY and GRANT messages leave the target NI through one queue in the
+       order they were decided.
+     - target NI tests at 8 entries (``make test-xni_small``)

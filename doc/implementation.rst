@@ -75,12 +75,15 @@ or ends at a port.
 Unit                         Cells     Flops   Register   Port       Target
                                                slack (ns) slack (ns)
 ============================ ========= ======= ========== ========== =====================
-ynk_router, HAS_M 1          350,636   58,444  -1.08      -1.51      ``synth-router-m1``
+ynk_router, HAS_M 1          350,952   58,454  -0.57      -1.16      ``synth-router-m1``
 ynk_tile_ni                  134,454   23,019  +0.56      +0.33      ``synth-tile-ni``
 ynk_target_ni, CTRL_INDEX 0  267,899   44,362  +0.19      +0.02      ``synth-target-ni``
 ============================ ========= ======= ========== ========== =====================
 
-The router without the M port (``synth-router-m0``) and the configuration
+The router row is from the RTL with the L and M picks registered. Before
+that change the same target gave -1.08 ns and -1.51 ns, on the path described
+below, which still shows the remaining structure. The router without the M
+port (``synth-router-m0``) and the configuration
 fabric (``synth-cfg-fabric``) have not yet been run on this RTL, so their
 rows are missing.
 

@@ -28,6 +28,8 @@ Units
 * `Configuration <config.rst>`__
 * `Configurator <configurator.rst>`__
 * `Implementation <implementation.rst>`__
+* `Formal proofs <formal.rst>`__
+* `Mutants <mutants.rst>`__
 
 Verification
 ------------
@@ -37,6 +39,7 @@ Verification
 * `Formal proofs <formal.rst>`__
 * `Mutants <mutants.rst>`__
 * `Design review <design_review.rst>`__
+* `Known issues <known_issues.rst>`__
 
 The register header for software is ``sw/ynk_regs.h``, and
 ``python3 dv/tests/check_regs.py`` checks it against

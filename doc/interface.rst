@@ -340,9 +340,11 @@ address, not a per-controller offset.
 Latency
 -------
 
-A flit takes three cycles per hop at zero load. With the network empty and a
-free entry in the target NI, ``m_axi_arvalid`` of controller 7 rises no more
-than 52 cycles after an AR handshake at tile (0,0).
+A flit takes three cycles per hop at zero load. With the network empty, the
+header flit of a read from tile (0,0) enters the input register of target NI 7
+no more than 50 cycles after the AR handshake. The figure is 7 cycles plus 3 per hop,
+which gives 49 cycles at 14 hops. With a free entry in the target NI, ``m_axi_arvalid`` of the controller
+rises 5 cycles after the header enters the target NI.
 
 Tile AXI4 slave
 ---------------

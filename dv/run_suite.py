@@ -7,6 +7,7 @@ import sys
 
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 FAIL = re.compile(r"^\s*(?:\[\S+\]\s*)?FAIL(?:ED)?[:\s]+([A-Za-z0-9_.\-/]+)")
+LISTED = re.compile(r"^\s*KNOWN FAIL:\s*([A-Za-z0-9_.\-/]+)")
 
 
 def known_failures(path, suite):
@@ -43,6 +44,7 @@ def main():
                                text=True, errors="replace")
     passed = failed = None
     failures = []
+    listed = 0
     for line in process.stdout:
         sys.stdout.write("  " + line)
         match = SUMMARY.match(line)
@@ -52,6 +54,8 @@ def main():
         match = FAIL.match(line)
         if match:
             failures.append(match.group(1))
+        if LISTED.match(line):
+            listed += 1
     code = process.wait()
 
     # Decide, counting only listed failures as known
@@ -68,7 +72,7 @@ def main():
         verdict, reason = "PASS", ""
     with open(os.path.join(results, suite + ".txt"), "w") as handle:
         handle.write("%s %d %d %d %s\n" % (verdict, passed or 0, len(unknown) if passed is not None else 1,
-                                             len(failures) - len(unknown), reason))
+                                             len(failures) - len(unknown) + listed, reason))
     print("test: %s: %s %s" % (suite, verdict, reason), flush=True)
     return 0 if verdict in ("PASS", "KNOWN") else 1
 

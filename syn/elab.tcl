@@ -4,7 +4,7 @@ set top $::env(ELAB_TOP)
 set flist $::env(ELAB_FLIST)
 
 # Read and elaborate
-yosys read_slang --std 1364-2005 -I rtl/include -f $flist --top $top
+yosys read_slang --std 1364-2005 --keep-hierarchy -I rtl/include -f $flist --top $top
 yosys hierarchy -check -top $top
 yosys proc
 

@@ -46,7 +46,7 @@ fi
 mkdir -p "$BUILD"
 bind_files=${BIND_FILES-$(ls dv/bind/*.sv 2>/dev/null)}
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -Wno-TIMESCALEMOD -Wno-lint -Wno-style \
-  -Irtl/include -Idv/tb -Idv/bind -j "$JOBS" -GMESH_X="$MESH_X" -GMESH_Y="$MESH_Y" \
+  -fno-inline -Irtl/include -Idv/tb -Idv/bind -j "$JOBS" -GMESH_X="$MESH_X" -GMESH_Y="$MESH_Y" \
   --top-module ynk_tb_top -Mdir "$BUILD" -o ynk_tb \
   -f "$RTL_LIST" dv/model/ynk_model_pkg.sv dv/tb/ynk_tb_if.sv dv/tb/ynk_tb_pkg.sv $bind_files \
   dv/tb/ynk_tb_top.sv >"$BUILD/build.log" 2>&1; then
