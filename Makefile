@@ -24,11 +24,17 @@ lint:
 	  slang --std 1364-2005 -q $(INC) -f rtl/$$top.f --top $$top; \
 	done; echo "lint: clean"
 
-# Read every shipped build in Yosys and reject latches, loops and bad nets
+# Read the router and the 2x2 top level in Yosys and reject latches, loops and bad nets.
+# Yosys elaborates every instance separately, so the 8x8 top does not fit here; the
+# 2x2 top holds every module kind and the same generate loops.
+ELAB_RUNS := ynk_router:HAS_M=0 ynk_router:HAS_M=1 ynk_noc_top:MESH_X=2,MESH_Y=2
+
 elab:
-	@set -e; mkdir -p $(BUILD)/elab; for top in $(SHIPPED); do \
-	  echo "elab: $$top"; \
-	  ELAB_TOP=$$top ELAB_FLIST=rtl/$$top.f yosys -q -l $(BUILD)/elab/$$top.log -c syn/elab.tcl; \
+	@set -e; mkdir -p $(BUILD)/elab; for run in $(ELAB_RUNS); do \
+	  top=$${run%%:*}; params=$${run#*:}; \
+	  echo "elab: $$top $$params"; \
+	  ELAB_TOP=$$top ELAB_FLIST=rtl/$$top.f ELAB_PARAMS="$${params//,/ }" \
+	    yosys -q -l $(BUILD)/elab/$$top.$$params.log -c syn/elab.tcl; \
 	done; echo "elab: clean"
 
 # Self-checking tests, one suite per unit plus the top level

@@ -78,6 +78,10 @@ Not built or not run
   a test, as the mutants chapter describes. ``make mutants`` is not part of
   CI until they are killed.
 * Coverage measurement (``make coverage``) is not built.
+* ``make elab`` reads the router and the top level at 2x2, not at 8x8.
+  Yosys elaborates every instance as its own module, and the 8x8 mesh alone
+  ran for over ten minutes without finishing. The 2x2 top holds every module
+  kind and the same generate loops. ``make lint`` checks the 8x8 top.
 * The fault log and isolation are tested in the configuration unit test only.
 * The target NI node's STATUS bit 4 (NI in reset) always reads 0, because the
   fabric has no input for the target NI reset.

@@ -75,14 +75,17 @@ module ynk_tni_bcast #(
   // Add the group counts as a balanced tree
   reg     [COUNT_W-1:0] partial[0:GROUPS-1];
   integer               step;
+  integer               node;
 
   always @(*) begin
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      partial[g] = {{(COUNT_W - GROUP_CNT_W) {1'b0}}, group_count_reg[g*GROUP_CNT_W+:GROUP_CNT_W]};
+    for (node = 0; node < GROUPS; node = node + 1) begin
+      partial[node] = {
+        {(COUNT_W - GROUP_CNT_W) {1'b0}}, group_count_reg[node*GROUP_CNT_W+:GROUP_CNT_W]
+      };
     end
     for (step = 1; step < GROUPS; step = step * 2) begin
-      for (g = 0; g + step < GROUPS; g = g + 2 * step) begin
-        partial[g] = partial[g] + partial[g+step];
+      for (node = 0; node + step < GROUPS; node = node + 2 * step) begin
+        partial[node] = partial[node] + partial[node+step];
       end
     end
     expect_sum = partial[0];
@@ -111,6 +114,7 @@ module ynk_tni_bcast #(
   reg     [    SLOT_W-1:0] free_slot;
   reg     [    SLOT_W-1:0] cpl_slot;
   integer                  s;
+  integer                  done_slot;
 
   always @(*) begin
     free_slot = {SLOT_W{1'b0}};
@@ -123,9 +127,9 @@ module ynk_tni_bcast #(
 
   always @(*) begin
     cpl_slot = {SLOT_W{1'b0}};
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (done_reg[s]) begin
-        cpl_slot = s[SLOT_W-1:0];
+    for (done_slot = SLOTS - 1; done_slot >= 0; done_slot = done_slot - 1) begin
+      if (done_reg[done_slot]) begin
+        cpl_slot = done_slot[SLOT_W-1:0];
       end
     end
   end
