@@ -34,6 +34,13 @@ Missed targets
 
    * - Target
      - Status
+   * - Uniform random traffic at 0.3 flits per node per cycle accepted in
+       full
+     - The top-level ``uniform`` test on the 8x8 top level (``make
+       test-full``) accepts 0.204 of the 0.300 flits per node per cycle it
+       offers (19,575 of 28,847 flits in its window). The same test passes on
+       the 2x2 top level, and the 8x8 mesh without NIs delivers the full
+       load, so the limit lies in the NIs. The cause has not been found.
    * - 480 MHz at the slow corner
      - ``make synth-router-m1`` shows the router about 0.57 ns short after the
        first fix (L and M picks registered). The worst paths end in the link
