@@ -66,12 +66,15 @@ def main():
         verdict, reason = "FAIL", "exit code %d" % code
     elif unknown:
         verdict, reason = "FAIL", "failed: " + " ".join(unknown)
+    elif len(failures) < failed:
+        verdict, reason = "FAIL", "%d failures without a FAIL line" % (failed - len(failures))
     elif failed:
         verdict, reason = "KNOWN", "known failures: " + " ".join(failures)
     else:
         verdict, reason = "PASS", ""
     with open(os.path.join(results, suite + ".txt"), "w") as handle:
-        handle.write("%s %d %d %d %s\n" % (verdict, passed or 0, len(unknown) if passed is not None else 1,
+        failed_count = max(len(unknown), 1) if verdict == "FAIL" else 0
+        handle.write("%s %d %d %d %s\n" % (verdict, passed or 0, failed_count,
                                              len(failures) - len(unknown) + listed, reason))
     print("test: %s: %s %s" % (suite, verdict, reason), flush=True)
     return 0 if verdict in ("PASS", "KNOWN") else 1
