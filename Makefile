@@ -11,6 +11,9 @@ SHIPPED    := ynk_router ynk_mesh ynk_noc_top
 SUITE      := $(PYTHON) dv/run_suite.py
 SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small tni tni_axi top
 
+# A clean clone has no build folder; the suites write their logs into it
+$(shell mkdir -p $(BUILD))
+
 .PHONY: all lint elab test test-full model formal mutants clean $(addprefix test-,$(SUITES))
 
 all: lint test elab
