@@ -14,18 +14,19 @@ SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_
 # A clean clone has no build folder; the suites write their logs into it
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all lint elab test test-full model formal mutants clean $(addprefix test-,$(SUITES))
+.PHONY: all lint $(addprefix lint-,$(SHIPPED)) elab test test-full model formal mutants clean $(addprefix test-,$(SUITES))
 
 all: lint test elab
 
-# Lint every shipped build with Verilator and slang
-lint:
-	@set -e; for top in $(SHIPPED); do \
-	  echo "lint: verilator $$top"; \
-	  $(VERILATOR) --lint-only -Wall $(INC) -f rtl/$$top.f --top-module $$top; \
-	  echo "lint: slang $$top"; \
-	  slang --std 1364-2005 -q $(INC) -f rtl/$$top.f --top $$top; \
-	done; echo "lint: clean"
+# Lint every shipped build with Verilator and slang, one target per build so they run side by side
+lint: $(addprefix lint-,$(SHIPPED))
+	@echo "lint: clean"
+
+$(addprefix lint-,$(SHIPPED)): lint-%:
+	@echo "lint: verilator $*"
+	@$(VERILATOR) --lint-only -Wall $(INC) -f rtl/$*.f --top-module $*
+	@echo "lint: slang $*"
+	@slang --std 1364-2005 -q $(INC) -f rtl/$*.f --top $*
 
 # Read the router and the 2x2 top level in Yosys and reject latches, loops and bad nets.
 # Yosys elaborates every instance separately, so the 8x8 top does not fit here; the
