@@ -81,8 +81,8 @@ T is MESH_X × MESH_Y and K is MESH_Y. Node i of a flattened bus is at
      - 1
      - interrupt, and the end of the start-up broadcast
    * - ``rt_cfg_route``
-     - T × 39
-     - active MEM, DOM, PART, MEMBER and TREE bundle (``YNK_RX_*``)
+     - T × 54
+     - active MEM, DOM, PART, MEMBER, TREE and MRSP bundle (``YNK_RX_*``)
    * - ``rt_cfg_link``
      - T × 48
      - LINK_CFG in bits 31:0 and ARB_CFG in bits 47:32 (``YNK_LC_*``)
@@ -246,6 +246,13 @@ accumulate during a sequence, and the log bound.
      - pass
    * - isolate
      - drain exclude set by failed links and by a dead-neighbour report
+     - pass
+   * - event_overrun
+     - a second router event while the record is full is counted in
+       EVENT_LOST, and the log keeps the first
+     - pass
+   * - limit_words
+     - WIN_LIMIT_HI and WIN_LIMIT_LO written one at a time keep each other
      - pass
 
 The target NI node does not see its target NI's reset, so STATUS bit 4 of a

@@ -62,10 +62,12 @@ A sequence is a text file with one APB write per line, ``W <address>
 line names the generator. Two kinds of comment carry information the test
 needs: ``# fault router <tile>`` and ``# fault link <tile> <tile>`` name the
 router or link that the test must fail before it loads the sequence, and the
-checker reads them too. For every working router, the sequence writes these
+checker reads them too. A sequence for a mesh other than 8x8 declares its
+size with ``# mesh <x> <y>``, which the checker uses unless it is given a
+size. For every working router, the sequence writes these
 node registers, at ``YNK_NODE_BASE + tile * YNK_NODE_STRIDE + 4 * index``:
-MEM_ROUTE, DOM_ROUTE, PART, WIN_BASE_LO/HI, WIN_LIMIT_LO/HI, CTRL_EN and
-MEMBER_LO/HI. It ends with a write of 1 to RECONF_CMD. The register offsets
+MEM_ROUTE, MRSP_ROUTE, DOM_ROUTE, PART, WIN_BASE_LO/HI, WIN_LIMIT_LO/HI,
+CTRL_EN and MEMBER_LO/HI. It ends with a write of 1 to RECONF_CMD. The register offsets
 are read from the ``define`` lines of ``ynk_defs.vh``. The PART field
 positions (ID [3:0], member [4], tree [8:5], transit-only [9]) have no macro
 there and are typed into ``ynk_config.py``.
@@ -211,14 +213,13 @@ route it, but a shape is never passed without the checker's walk.
   sweep reports this shape.
 * A partition that needs a deroute in two directions at one router, as in
   the snake of single rows joined at alternate ends, cannot be routed.
-* On the memory network, 24 single router faults are not bypassed (see the
-  sweep results). For the cases examined in full, the detours that avoid
-  every U-turn all go round the failed router in one rotation and close a
-  ring of dependencies in M_RSP, while a detour in the other rotation sends
-  some responses back the way they came, because a router cannot tell a
-  detoured packet from one that passes by. The failing pairs are listed by
-  the sweep and by ``test_config.py``, whose test
-  ``every_router_fault_bypassed`` fails for this reason.
+* On the memory network, one bundle shared by M_REQ and M_RSP does not
+  bypass 22 single router faults. For the cases examined in full, the
+  detours that avoid every U-turn all go round the failed router in one
+  rotation and close a ring of dependencies in M_RSP, while a detour in the
+  other rotation sends some responses back the way they came, because a
+  router cannot tell a detoured packet from one that passes by. These faults
+  are bypassed with one bundle per memory class, as described below.
 * One domain partition of 63 tiles around a failed interior router is not
   routed within the search limit, so the ``bypass_router_3_3`` case splits
   the domain network at row 4.
@@ -245,36 +246,28 @@ One bundle per memory class
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every remaining fault is bypassed when M_REQ and M_RSP have their own
-routing bundles. Requests then run XY and responses YX. Because every
+routing bundles, in MEM_ROUTE and MRSP_ROUTE. Requests then run XY and responses YX. Because every
 controller sits in an edge column, both classes then cross the failed router
 only in its own row, and the detour round it uses the rows above and below.
 Next to an edge column, the responses for the edge router in the failed row
 leave that row two columns early and pass two rows below the climb that the
-west or east controllers use. This option is computed by ``class_routes`` in
-``ynk_bypass.py`` and is checked with the same checker, class by class.
+west or east controllers use. The bundles are computed by ``class_routes`` in ``ynk_bypass.py``.
 
-The RTL needs these changes for it:
-
-==========================  ==================================================
-Item                        Change
-==========================  ==================================================
-``MEM_ROUTE`` register      holds the M_REQ bundle (format unchanged)
-new ``MRSP_ROUTE``          shadow register, ``[14:0]`` NR bundle for M_RSP,
-register                    reset to XY like ``MEM_ROUTE``
-exported bundle             gains the M_RSP bundle (``YNK_RX_W`` grows by 15
-                            bits), with its C bits masked by failed links
-lookahead                   the router and the tile and target NIs select the
-                            bundle by class before ``ynk_lbdr``, which is
-                            unchanged
-==========================  ==================================================
+``route_memory_classes`` in ``ynk_configurator.py`` returns both bundles. It
+tries the shared bundle first and writes it to both registers when it routes
+every pair. Otherwise it takes the class bundles, scores each class on its own
+bundle and raises ``Unroutable`` if either fails. The checker walks M_REQ on
+MEM_ROUTE and M_RSP on MRSP_ROUTE and keeps a dependency graph per class.
+The case ``bypass_router_1_3`` in ``dv/tests/cases`` uses two different
+bundles.
 
 Results
 ~~~~~~~
 
 You run the single-fault sweep from the repository root with ``python3
-dv/config/ynk_bypass.py``, and add ``--class-bundles`` to try the class
-bundles for each fault that the shared bundle leaves. Each run takes about
-a minute and a half.
+dv/config/ynk_bypass.py``. It tries the class bundles for each fault that the
+shared bundle leaves, and ``--shared-bundle`` turns that off. Each run takes
+about a minute and a half.
 
 ==================================  ==============  ===========
 Bit set                             Router faults   Link faults

@@ -72,6 +72,10 @@ truncation or a timeout at their NIs.
 
 The rest of the chip stays in service. The memory network is rerouted around
 the router, and the partition that held its tile is reconfigured without it.
+For 22 of the 64 router positions one memory bundle cannot route both
+classes around the hole, so the configurator gives M_REQ and M_RSP their own
+bundles in MEM_ROUTE and MRSP_ROUTE (see the routing chapter). With the two
+bundles every single failed router of the 8x8 mesh can be bypassed.
 
 Fused tiles
 -----------

@@ -1002,6 +1002,11 @@ Router and tile NI node registers
      - RO, read clears
      - [15:0] events lost while one was pending, saturating
      - 0
+   * - MRSP_ROUTE
+     - 18
+     - shadow
+     - as MEM_ROUTE, used by M_RSP packets only
+     - as MEM_ROUTE
 
 A node holds one event record. The fault manager reads pending records into
 the fault log, so EVENT normally reads 0. A record that you read over APB is

@@ -5,15 +5,16 @@ Both virtual networks use logic-based distributed routing (LBDR). Instead of a
 table, each router holds a few configuration bits per network, and one
 combinational function (``rtl/common/ynk_lbdr.v``, mirrored by the configurator
 in ``dv/config/``) turns them and the destination into an output port. The
-memory network carries M_REQ and M_RSP with the MEM_ROUTE bits. The domain
-network carries C_REQ and C_RSP with the DOM_ROUTE bits, and C_SNP along the
-partition's spanning tree.
+memory network carries M_REQ with the MEM_ROUTE bits and M_RSP with the
+MRSP_ROUTE bits. The domain network carries C_REQ and C_RSP with the DOM_ROUTE
+bits, and C_SNP along the partition's spanning tree.
 
 Routing bits
 ------------
 
-A routing bundle (``YNK_NR_*``, 15 bits) is held per network in every router
-node.
+A routing bundle (``YNK_NR_*``, 15 bits) is held in every router node for
+M_REQ (MEM_ROUTE), for M_RSP (MRSP_ROUTE) and for the domain network
+(DOM_ROUTE).
 
 .. list-table::
    :header-rows: 1
@@ -58,9 +59,35 @@ The domain network adds, from the PART register:
      - The tile is out of service and its router only forwards traffic. Its
        NI is held in reset and its L port sinks.
 
-Every router exports its active bits (``YNK_RX_*``) to its four neighbours
-and its own NIs as quasi-static wires. The export holds both bundles with
-failed links masked, the partition ID, the member bit and the tree bits.
+Every router exports its active bits (``YNK_RX_*``, 54 bits) to its four
+neighbours and its own NIs as quasi-static wires. The C bits of all three
+bundles are masked by failed links.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Source
+   * - MEM
+     - 14:0
+     - MEM_ROUTE
+   * - DOM
+     - 29:15
+     - DOM_ROUTE
+   * - PART
+     - 33:30
+     - PART partition ID
+   * - MEMBER
+     - 34
+     - PART member bit, cleared as described above
+   * - TREE
+     - 38:35
+     - PART tree bits
+   * - MRSP
+     - 53:39
+     - MRSP_ROUTE
 
 Port selection
 --------------
@@ -86,19 +113,21 @@ The choice depends only on the router and the destination, so routes are
 deterministic and every stream of one class from one source to one destination
 is delivered in order.
 
-XY routing, the reset configuration of both networks, is C = the links that
-exist, R = 0xCC (EN, ES, WN and WS set) and DRT = 7.
+XY routing, the reset configuration of all three bundles, is C = the links
+that exist, R = 0xCC (EN, ES, WN and WS set) and DRT = 7. With MRSP_ROUTE
+equal to MEM_ROUTE, M_RSP is routed exactly as M_REQ.
 
 Lookahead
 ---------
 
 A head flit arrives with LA_PORT, the port it takes at the receiving router
 B. In its SA stage B evaluates the function above for the next router
-C = neighbour(B, LA_PORT), at C's coordinates and with the bundle that C
-exports (MEM for M_REQ and M_RSP, DOM for C_REQ and C_RSP), and writes the
-result into LA_PORT of the departing flit. An NI computes LA_PORT for its own
-router from that router's exported bundle. When C is the destination, the
-result is L or M.
+C = neighbour(B, LA_PORT), at C's coordinates and with the bundle of the
+flit's class that C exports (MEM for M_REQ, MRSP for M_RSP, DOM for C_REQ and
+C_RSP), and writes the result into LA_PORT of the departing flit. An NI
+computes LA_PORT for its own router from that router's exported bundle of the
+same class, so the tile NI uses MEM for its requests and the target NI uses
+MRSP for its responses. When C is the destination, the result is L or M.
 
 B drops the whole packet, returns its credits and logs the event in these
 cases. The first that applies gives the reason, which the event data carries
@@ -118,7 +147,8 @@ with LA_PORT in its detail field (reason × 8 + LA_PORT).
      - LA_PORT is the port the flit arrived by (a U-turn)
      - ``YNK_EVT_NOPORT_DROP``
    * - 3
-     - LA_PORT is a mesh port whose C bit at B is clear
+     - LA_PORT is a mesh port whose C bit at B is clear in the bundle of the
+       flit's class
      - ``YNK_EVT_CONN_DROP``
    * - 4
      - a domain-class head would enter a router C whose partition ID
@@ -173,6 +203,14 @@ configurator builds the channel dependency graph of each VC and confirms that
 every pair of tiles that must talk has a route and that the graph has no cycle.
 It must cover every single failed link and every single failed router of the
 8x8 mesh on the memory network.
+
+The configurator first looks for one memory bundle that routes both classes
+and writes it to MEM_ROUTE and MRSP_ROUTE. This covers every failed link and
+42 of the 64 failed routers. For the other 22 routers it routes requests XY
+and responses YX, each with its own detours round the dead router. Because
+every controller sits in an edge column, both classes then meet the dead
+router only in its own row, and each class has its own VC, so the two
+bundles are checked as separate dependency graphs.
 
 One deroute port per router cannot route every partition shape. Take the
 13-tile path that starts at (1,0), runs west and north through (0,0), (0,1) and

@@ -75,7 +75,7 @@ Parameters and ports
      - no response is injected before it is high
    * - ``cfg_route``
      - in
-     - exported bundle of the host router (MEM bits give the first hop)
+     - exported bundle of the host router (MRSP bits give the first hop)
    * - ``cfg_quota``
      - in
      - 16 × {reservation[14:8], quota[6:0]}, partition p at ``[16p +: 16]``
@@ -135,7 +135,7 @@ header-only WACK, and a read gets RDATA with the data flits of the halves that
 its beats touch, lower half first. Both copy TAG, GEN and EPOCH from the
 request and carry RESP. A response is started only when a credit is available
 and every flit of it is in the NI, and each following flit waits for a credit
-of its own. The first hop (LA_PORT) comes from ``ynk_lbdr`` with the MEM bits
+of its own. The first hop (LA_PORT) comes from ``ynk_lbdr`` with the MRSP bits
 of the host router. RETRY and GRANT messages wait in one queue of their own,
 and the NI alternates between that queue and the completed entries at packet
 boundaries.
@@ -255,6 +255,10 @@ entries plus the live grants.
      - pass
    * - reclaim
      - ignored grants reclaimed and logged, then served
+     - pass
+   * - full_table
+     - every entry held and a new reservation for another partition, no
+       GRANT while the table is full, one GRANT per freed entry
      - pass
    * - stop
      - no response packet starts while the M_RSP stop is set, and the held

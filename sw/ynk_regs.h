@@ -138,6 +138,7 @@
 #define YNK_R_STATUS 15u
 #define YNK_R_EVENT 16u
 #define YNK_R_EVENT_LOST 17u
+#define YNK_R_MRSP_ROUTE 18u
 
 /* Router and tile NI node registers, byte offsets */
 #define YNK_R_MEM_ROUTE_OFFSET 0x00u
@@ -158,8 +159,9 @@
 #define YNK_R_STATUS_OFFSET 0x3cu
 #define YNK_R_EVENT_OFFSET 0x40u
 #define YNK_R_EVENT_LOST_OFFSET 0x44u
+#define YNK_R_MRSP_ROUTE_OFFSET 0x48u
 
-/* MEM_ROUTE and DOM_ROUTE fields */
+/* MEM_ROUTE, DOM_ROUTE and MRSP_ROUTE fields */
 #define YNK_NR_C_SHIFT 0u
 #define YNK_NR_C_MASK 0x0000000fu
 #define YNK_NR_R_SHIFT 4u

@@ -33,8 +33,9 @@ module ynk_router_chk #(
   for (genvar d = 0; d < NUM_MESH; d++) begin : g_mesh
     wire [RF_W-1:0] flit = xbar_flit[d*RF_W+:RF_W];
     wire [2:0] cls = flit[`YNK_RF_CLS];
-    wire memory = (cls == `YNK_CLS_M_REQ) || (cls == `YNK_CLS_M_RSP);
-    wire conn = memory ? own_export[d] : own_export[15+d];
+    wire [`YNK_NR_W-1:0] net = (cls == `YNK_CLS_M_RSP) ? own_export[`YNK_RX_MRSP] :
+        (cls == `YNK_CLS_M_REQ) ? own_export[`YNK_RX_MEM] : own_export[`YNK_RX_DOM];
+    wire conn = net[d];
 
     a_conn_set :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -14,7 +14,8 @@ import ynk_cfggen
 import ynk_shapes
 from ynk_config import (DEFS, PORT_E, PORT_N, PORT_S, PORT_W, Mesh, make_route, reset_config,
                         xy_route)
-from ynk_configurator import Problem, Unroutable, build, ctrl_mask, route_memory, route_partition
+from ynk_configurator import (Problem, Unroutable, build, ctrl_mask,
+                              route_memory_classes, route_partition)
 
 TESTS = []
 
@@ -122,7 +123,7 @@ def every_link_fault_bypassed():
         mesh = Mesh(dead_links=[link])
         try:
             config = reset_config(mesh)
-            config.mem_route = route_memory(mesh)
+            config.mem_route, config.mrsp_route = route_memory_classes(mesh)
         except Unroutable as error:
             failed.append("%s: %s" % (link, error))
             continue
@@ -143,7 +144,7 @@ def every_router_fault_bypassed():
         mesh = Mesh(dead_routers=[tile])
         try:
             config = reset_config(mesh)
-            config.mem_route = route_memory(mesh)
+            config.mem_route, config.mrsp_route = route_memory_classes(mesh)
             config.ctrl_en = [ctrl_mask(mesh)] * mesh.tiles
         except Unroutable as error:
             failed.append("%s: %s" % (plain.coord(tile), error))
@@ -157,6 +158,35 @@ def every_router_fault_bypassed():
     for line in failed:
         print("  not bypassed: %s" % line)
     assert not failed, "%d router faults not bypassed" % len(failed)
+
+
+@test
+def mrsp_walks_own_bundle():
+    # Clear every M_RSP bundle and keep XY for M_REQ. A response to the controller's own
+    # tile ejects at once, and each of the other 8 * 63 stops at its first router.
+    mesh = Mesh()
+    config = reset_config(mesh)
+    config.mrsp_route = [make_route(0, 0)] * mesh.tiles
+    checker = ynk_cfgcheck.Checker(mesh, config)
+    checker.check_memory()
+    assert checker.counts[3] == [512, 0], checker.counts[3]
+    assert checker.counts[4] == [512, 504], checker.counts[4]
+    assert all(error.startswith("M_RSP") for error in checker.errors), checker.errors[:3]
+
+
+@test
+def class_bundles_differ_round_dead_router():
+    # (2,2) is one of the router faults that a shared memory bundle cannot bypass
+    mesh = Mesh(dead_routers=[Mesh().tile(2, 2)])
+    request, response = route_memory_classes(mesh)
+    assert request != response
+    config = reset_config(mesh)
+    config.mem_route, config.mrsp_route = request, response
+    config.ctrl_en = [ctrl_mask(mesh)] * mesh.tiles
+    checker = ynk_cfgcheck.Checker(mesh, config)
+    checker.check_memory()
+    checker.check_cycles()
+    assert not checker.errors, checker.errors[:3]
 
 
 @test
@@ -194,6 +224,7 @@ def apb_round_trip():
     assert loaded_mesh.dead_links == config.mesh.dead_links
     for tile in range(mesh.tiles):
         assert loaded.mem_route[tile] == config.mem_route[tile]
+        assert loaded.mrsp_route[tile] == config.mrsp_route[tile]
         assert loaded.dom_route[tile] == config.dom_route[tile]
         assert loaded.part_reg(tile) == config.part_reg(tile)
         assert loaded.member_mask[tile] == config.member_mask[tile]

@@ -71,7 +71,7 @@ def search(mesh, problem):
     return None
 
 
-# Extension: one bundle per memory class
+# One bundle per memory class
 
 def yx_bundle(mesh, tile):
     conn, _, deroute = split_route(xy_route(mesh, tile))
@@ -183,16 +183,14 @@ def check_classes(mesh, request, response):
     from ynk_cfgcheck import Checker
     from ynk_config import reset_config
     from ynk_configurator import ctrl_mask
-    errors = []
-    for routes, name in ((request, "M_REQ"), (response, "M_RSP")):
-        config = reset_config(mesh)
-        config.mem_route = routes
-        config.ctrl_en = [ctrl_mask(mesh)] * mesh.tiles
-        checker = Checker(mesh, config)
-        checker.check_memory()
-        checker.check_cycles()
-        errors += [error for error in checker.errors if error.startswith(name)]
-    return errors
+    config = reset_config(mesh)
+    config.mem_route = request
+    config.mrsp_route = response
+    config.ctrl_en = [ctrl_mask(mesh)] * mesh.tiles
+    checker = Checker(mesh, config)
+    checker.check_memory()
+    checker.check_cycles()
+    return checker.errors
 
 
 def sweep(class_bundles):
@@ -232,4 +230,4 @@ def sweep(class_bundles):
 
 
 if __name__ == "__main__":
-    sys.exit(sweep("--class-bundles" in sys.argv[1:]))
+    sys.exit(sweep("--shared-bundle" not in sys.argv[1:]))

@@ -67,7 +67,9 @@ def load_apb(path, mesh_x=None, mesh_y=None):
                 continue
             if text.startswith("#"):
                 words = text[1:].split()
-                if words[:2] == ["fault", "router"]:
+                if words[:1] == ["mesh"] and len(words) == 3 and mesh_x is None:
+                    mesh_x, mesh_y = int(words[1]), int(words[2])
+                elif words[:2] == ["fault", "router"]:
                     dead_routers.add(int(words[2]))
                 elif words[:2] == ["fault", "link"]:
                     dead_links.add((int(words[2]), int(words[3])))
@@ -107,6 +109,8 @@ def load_apb(path, mesh_x=None, mesh_y=None):
 def apply_write(config, tile, name, data):
     if name == "MEM_ROUTE":
         config.mem_route[tile] = data & 0x7FFF
+    elif name == "MRSP_ROUTE":
+        config.mrsp_route[tile] = data & 0x7FFF
     elif name == "DOM_ROUTE":
         config.dom_route[tile] = data & 0x7FFF
     elif name == "PART":
@@ -295,7 +299,7 @@ class Checker:
                                        % (self.mesh.coord(tile), index))
                     continue
                 self.unicast(CLS_M_REQ, config.mem_route, tile, host, 1)
-                self.unicast(CLS_M_RSP, config.mem_route, host, tile, 0)
+                self.unicast(CLS_M_RSP, config.mrsp_route, host, tile, 0)
 
     def check_cycles(self):
         for cls, graph in self.graphs.items():

@@ -22,10 +22,12 @@ CASES = {
     # The domain network is split at the failed router's row, so each partition
     # meets the hole at its edge; one partition of 63 tiles does not route
     "bypass_router_3_3": (ynk_shapes.row_halves, ((3, 3),), (), False),
+    # Needs one memory bundle per class
+    "bypass_router_1_3": (ynk_shapes.row_halves, ((1, 3),), (), False),
     "bypass_link_3_3_4_3": (ynk_shapes.single, (), (((3, 3), (4, 3)),), False),
 }
 
-NODE_REGS = ("MEM_ROUTE", "DOM_ROUTE", "PART", "WIN_BASE_LO", "WIN_BASE_HI", "WIN_LIMIT_LO",
+NODE_REGS = ("MEM_ROUTE", "MRSP_ROUTE", "DOM_ROUTE", "PART", "WIN_BASE_LO", "WIN_BASE_HI", "WIN_LIMIT_LO",
              "WIN_LIMIT_HI", "CTRL_EN", "MEMBER_LO", "MEMBER_HI")
 
 
@@ -36,6 +38,7 @@ def node_address(node, name):
 def register_values(config, tile):
     return {
         "MEM_ROUTE": config.mem_route[tile],
+        "MRSP_ROUTE": config.mrsp_route[tile],
         "DOM_ROUTE": config.dom_route[tile],
         "PART": config.part_reg(tile),
         "WIN_BASE_LO": config.win_base[tile] & 0xFFFFFFFF,

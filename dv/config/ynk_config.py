@@ -175,6 +175,7 @@ class Config:
         self.mesh = mesh
         tiles = mesh.tiles
         self.mem_route = [0] * tiles
+        self.mrsp_route = [0] * tiles
         self.dom_route = [0] * tiles
         self.part = [0] * tiles
         self.member = [True] * tiles
@@ -245,6 +246,7 @@ def reset_config(mesh, fused=()):
     plain = Mesh(mesh.size_x, mesh.size_y)
     for tile in range(mesh.tiles):
         config.mem_route[tile] = xy_route(plain, tile)
+        config.mrsp_route[tile] = xy_route(plain, tile)
         config.dom_route[tile] = xy_route(plain, tile)
         config.tree[tile] = default_tree(plain, tile)
         config.member[tile] = tile not in fused

@@ -515,6 +515,34 @@ def route_memory(mesh, fused=()):
         return routes
 
 
+def route_memory_classes(mesh, fused=()):
+    """M_REQ and M_RSP bundles: one shared bundle where it routes both classes, else one each.
+
+    The fixed class bundles are checked against both classes' pairs before use, so a
+    mesh that neither method routes raises Unroutable.
+    """
+    try:
+        routes = route_memory(mesh, fused)
+        return routes, list(routes)
+    except Unroutable:
+        pair = ynk_bypass.class_routes(mesh)
+        if pair is None:
+            raise
+
+    # Score each class on its own bundle
+    alive = [tile for tile in range(mesh.tiles) if tile not in mesh.dead_routers]
+    live_tiles = [tile for tile in alive if tile not in fused]
+    controllers = [host for host in mesh.controllers() if host not in mesh.dead_routers]
+    pairs = memory_pairs(mesh, live_tiles, controllers)
+    for group, routes in enumerate(pair):
+        chosen = [item for item in pairs if item[3] == group]
+        value, failing, cyclic, _, status = Problem(mesh, alive, chosen).score(routes)
+        if value[0]:
+            raise Unroutable("class bundles: %d pairs fail, %d routers in cycles"
+                             % (len(failing), len(cyclic)))
+    return pair
+
+
 def route_bypass(mesh, problem):
     """XY or YX with detours at the blocked ports, for the pairs of a problem."""
 
@@ -572,7 +600,7 @@ def build(mesh, part_of=None, fused=(), xy_domain=False):
         part_of = [0] * mesh.tiles
     fused = set(fused) | set(mesh.dead_routers)
     config = Config(mesh)
-    config.mem_route = route_memory(mesh, fused)
+    config.mem_route, config.mrsp_route = route_memory_classes(mesh, fused)
     controllers = mesh.controllers()
     partitioned = len(set(part_of[tile] for tile in range(mesh.tiles)
                           if tile not in mesh.dead_routers)) > 1

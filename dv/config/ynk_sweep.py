@@ -9,7 +9,7 @@ import time
 import ynk_cfgcheck
 import ynk_shapes
 from ynk_config import Mesh, reset_config
-from ynk_configurator import Unroutable, build, ctrl_mask, route_memory
+from ynk_configurator import Unroutable, build, ctrl_mask, route_memory_classes
 
 NAMED_SHAPES = ("top_right", "quadrants", "blocks", "l_shape", "u_shape", "t_shape", "snake",
                 "path13")
@@ -38,7 +38,7 @@ def memory_case(item):
         name = "router %s" % (plain.coord(element),)
     try:
         config = reset_config(mesh)
-        config.mem_route = route_memory(mesh)
+        config.mem_route, config.mrsp_route = route_memory_classes(mesh)
         config.ctrl_en = [ctrl_mask(mesh)] * mesh.tiles
     except Unroutable as error:
         return name, "configurator: %s" % error

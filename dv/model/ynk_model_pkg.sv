@@ -268,6 +268,7 @@ package ynk_model_pkg;
       for (int node = 0; node < tiles; node++) begin
         shadow[node][`YNK_R_MEM_ROUTE] = xy_route(node);
         shadow[node][`YNK_R_DOM_ROUTE] = xy_route(node);
+        shadow[node][`YNK_R_MRSP_ROUTE] = xy_route(node);
         shadow[node][`YNK_R_PART] = part_reset(node);
         shadow[node][`YNK_R_NODE_CTRL] = 0;
         shadow[node][`YNK_R_WIN_BASE_LO] = 0;
@@ -315,7 +316,7 @@ package ynk_model_pkg;
         return 32'hffff_ffff;
       end
       case (index)
-        `YNK_R_MEM_ROUTE, `YNK_R_DOM_ROUTE: return 32'h7fff;
+        `YNK_R_MEM_ROUTE, `YNK_R_DOM_ROUTE, `YNK_R_MRSP_ROUTE: return 32'h7fff;
         `YNK_R_PART: return 32'h3ff;
         `YNK_R_NODE_CTRL: return 32'h1;
         `YNK_R_WIN_BASE_HI, `YNK_R_WIN_LIMIT_HI: return (32'd1 << (addr_width - 32)) - 1;
@@ -332,7 +333,7 @@ package ynk_model_pkg;
       return index inside {`YNK_R_MEM_ROUTE, `YNK_R_DOM_ROUTE, `YNK_R_PART, `YNK_R_WIN_BASE_LO,
                            `YNK_R_WIN_BASE_HI, `YNK_R_WIN_LIMIT_LO, `YNK_R_WIN_LIMIT_HI,
                            `YNK_R_CTRL_EN, `YNK_R_MEMBER_LO, `YNK_R_MEMBER_HI, `YNK_R_TOKEN,
-                           `YNK_R_TIMEOUTS};
+                           `YNK_R_TIMEOUTS, `YNK_R_MRSP_ROUTE};
     endfunction
 
     function bit is_writable(int node, int index);
@@ -367,7 +368,7 @@ package ynk_model_pkg;
       if (!node_exists(node) && node != 127) return;
       if (node >= `YNK_NODE_XNI_BASE && node != 127)
         mapped = (index <= `YNK_X_NODE_CTRL) && (!use_active || index < 16);
-      else mapped = (index <= `YNK_R_EVENT_LOST) && (!use_active || is_shadowed(0, index));
+      else mapped = (index <= `YNK_R_MRSP_ROUTE) && (!use_active || is_shadowed(0, index));
     endfunction
 
     // Expected read value over APB, with the error flag

@@ -94,6 +94,7 @@ module ynk_cfg_node #(
   // Shadow and active copies
   reg [`YNK_NR_W-1:0] mem_shadow_reg, mem_active_reg;
   reg [`YNK_NR_W-1:0] dom_shadow_reg, dom_active_reg;
+  reg [`YNK_NR_W-1:0] mrsp_shadow_reg, mrsp_active_reg;
   reg [PART_WIDTH-1:0] part_shadow_reg, part_active_reg;
   reg [ADDR_WIDTH-1:0] base_shadow_reg, base_active_reg;
   reg [ADDR_WIDTH-1:0] limit_shadow_reg, limit_active_reg;
@@ -141,6 +142,8 @@ module ynk_cfg_node #(
       mem_active_reg <= xy_route;
       dom_shadow_reg <= xy_route;
       dom_active_reg <= xy_route;
+      mrsp_shadow_reg <= xy_route;
+      mrsp_active_reg <= xy_route;
       part_shadow_reg <= default_part;
       part_active_reg <= default_part;
       base_shadow_reg <= {ADDR_WIDTH{1'b0}};
@@ -163,6 +166,7 @@ module ynk_cfg_node #(
       if (commit) begin
         mem_active_reg <= mem_shadow_reg;
         dom_active_reg <= dom_shadow_reg;
+        mrsp_active_reg <= mrsp_shadow_reg;
         part_active_reg <= part_shadow_reg;
         base_active_reg <= base_shadow_reg;
         limit_active_reg <= limit_shadow_reg;
@@ -182,6 +186,10 @@ module ynk_cfg_node #(
           `YNK_R_DOM_ROUTE: begin
             dom_shadow_reg <= ct_wdata[`YNK_NR_W-1:0];
             if (ct_both) dom_active_reg <= ct_wdata[`YNK_NR_W-1:0];
+          end
+          `YNK_R_MRSP_ROUTE: begin
+            mrsp_shadow_reg <= ct_wdata[`YNK_NR_W-1:0];
+            if (ct_both) mrsp_active_reg <= ct_wdata[`YNK_NR_W-1:0];
           end
           `YNK_R_PART: begin
             part_shadow_reg <= ct_wdata[PART_WIDTH-1:0];
@@ -318,6 +326,7 @@ module ynk_cfg_node #(
       `YNK_R_STATUS: rd_word = status_word;
       `YNK_R_EVENT: rd_word = event_word;
       `YNK_R_EVENT_LOST: rd_word[LOST_WIDTH-1:0] = evt_lost_reg;
+      `YNK_R_MRSP_ROUTE: rd_word[`YNK_NR_W-1:0] = ct_both ? mrsp_active_reg : mrsp_shadow_reg;
       default: rd_word = 32'd0;
     endcase
   end
@@ -338,6 +347,7 @@ module ynk_cfg_node #(
   // Exported configuration
   wire member_out = part_active_reg[PART_MEMBER_BIT] && !part_active_reg[PART_TRANSIT_BIT] && !fuse;
   assign rt_cfg_route = {
+    mrsp_active_reg,
     part_active_reg[PART_TREE_LSB+:4],
     member_out,
     part_active_reg[PART_ID_LSB+:4],

@@ -103,9 +103,9 @@ module ynk_part_ctrl #(
   localparam [3:0] G_TIMESTAMP = GW_TIMESTAMP[3:0];
 
   // Register index sets of the two node kinds
-  localparam [31:0] RT_READABLE = 32'h0003ffff;
-  localparam [31:0] RT_WRITABLE = 32'h00007fff;
-  localparam [31:0] RT_SHADOWED = 32'h00004ff7;
+  localparam [31:0] RT_READABLE = 32'h0007ffff;
+  localparam [31:0] RT_WRITABLE = 32'h00047fff;
+  localparam [31:0] RT_SHADOWED = 32'h00044ff7;
   localparam [31:0] XNI_READABLE = 32'h001fffff;
   localparam [31:0] XNI_WRITABLE = 32'h0011ffff;
   localparam [31:0] XNI_SHADOWED = 32'h0000ffff;

@@ -112,7 +112,8 @@
 `define YNK_RX_PART         33:30
 `define YNK_RX_MEMBER       34
 `define YNK_RX_TREE         38:35
-`define YNK_RX_W            39
+`define YNK_RX_MRSP         53:39
+`define YNK_RX_W            54
 
 // Link and arbitration parameters, from the global registers
 `define YNK_LC_ERR_THRESH   7:0
@@ -257,6 +258,7 @@
 `define YNK_R_STATUS        6'd15
 `define YNK_R_EVENT         6'd16
 `define YNK_R_EVENT_LOST    6'd17
+`define YNK_R_MRSP_ROUTE    6'd18
 
 // Fields of the PART register
 `define YNK_PART_ID         3:0

@@ -51,12 +51,14 @@ module ynk_route_compute #(
   wire [`YNK_PORT_WIDTH-1:0] la_port = head_ctrl[`YNK_RF_LA_PORT];
 
   wire                       memory_net = (cls == `YNK_CLS_M_REQ) || (cls == `YNK_CLS_M_RSP);
+  wire                       rsp_net = cls == `YNK_CLS_M_RSP;
 
   assign bcast = head_ctrl[`YNK_RF_BCAST] && (cls == `YNK_CLS_C_SNP);
   assign out_port = la_port;
 
   // Pick the own bundle, C already masked by failed links
-  wire [        NR_W-1:0] own_net = memory_net ? own_export[`YNK_RX_MEM] : own_export[`YNK_RX_DOM];
+  wire [        NR_W-1:0] own_mem = rsp_net ? own_export[`YNK_RX_MRSP] : own_export[`YNK_RX_MEM];
+  wire [        NR_W-1:0] own_net = memory_net ? own_mem : own_export[`YNK_RX_DOM];
   wire [             3:0] own_conn = own_net[`YNK_NR_C];
   wire [        NR_W-1:0] dom_net = own_export[`YNK_RX_DOM];
   wire [             3:0] dom_conn = dom_net[`YNK_NR_C];
@@ -67,7 +69,11 @@ module ynk_route_compute #(
   wire                    la_mesh = la_port < NUM_MESH;
   wire [             1:0] la_dir = la_port[1:0];
   wire [        RX_W-1:0] nbr = nbr_export[la_dir*RX_W+:RX_W];
-  wire [        NR_W-1:0] nbr_net = memory_net ? nbr[`YNK_RX_MEM] : nbr[`YNK_RX_DOM];
+
+  // Split the memory network by class before the network select. The class
+  // decode runs beside the lookahead-port decode, so only one 2:1 level is added.
+  wire [        NR_W-1:0] nbr_mem = rsp_net ? nbr[`YNK_RX_MRSP] : nbr[`YNK_RX_MEM];
+  wire [        NR_W-1:0] nbr_net = memory_net ? nbr_mem : nbr[`YNK_RX_DOM];
 
   reg  [`YNK_COORD_W-1:0] nbr_x;
   reg  [`YNK_COORD_W-1:0] nbr_y;

@@ -612,7 +612,7 @@ module ynk_target_ni #(
       .rst_n(rst_int_n),
       .coord_x(coord_x),
       .coord_y(coord_y),
-      .mem_route(cfg_route[`YNK_RX_MEM]),
+      .rsp_route(cfg_route[`YNK_RX_MRSP]),
       .send_ok(send_ok),
       .stop(cfg_stop[`YNK_CLS_M_RSP]),
       .rw_valid(rw_valid),

@@ -13,7 +13,7 @@ module ynk_xni_pack #(
 
     input wire [`YNK_COORD_W-1:0] coord_x,
     input wire [`YNK_COORD_W-1:0] coord_y,
-    input wire [   `YNK_NR_W-1:0] mem_route,
+    input wire [   `YNK_NR_W-1:0] rsp_route,
     input wire                    send_ok,
     input wire                    stop,
 
@@ -129,7 +129,7 @@ module ynk_xni_pack #(
     end
   end
 
-  // First hop on the memory network
+  // First hop on the M_RSP bundle
   wire [`YNK_PORT_WIDTH-1:0] first_port;
   wire first_port_valid;
 
@@ -139,7 +139,7 @@ module ynk_xni_pack #(
       .dst_x(hdr_route[ROUTE_X_LSB+:3]),
       .dst_y(hdr_route[ROUTE_Y_LSB+:3]),
       .dst_m(1'b0),
-      .route(mem_route),
+      .route(rsp_route),
       .port(first_port),
       .port_valid(first_port_valid)
   );
