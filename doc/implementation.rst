@@ -75,33 +75,72 @@ or ends at a port.
 Unit                         Cells     Flops   Register   Port       Target
                                                slack (ns) slack (ns)
 ============================ ========= ======= ========== ========== =====================
-ynk_router, HAS_M 1          350,952   58,454  -0.57      -1.16      ``synth-router-m1``
+ynk_router, HAS_M 1          353,749   58,610  +0.06      -0.40      ``synth-router-m1``
 ynk_tile_ni                  134,454   23,019  +0.56      +0.33      ``synth-tile-ni``
 ynk_target_ni, CTRL_INDEX 0  267,899   44,362  +0.19      +0.02      ``synth-target-ni``
 ============================ ========= ======= ========== ========== =====================
 
-The router row is from the RTL with the L and M picks registered. Before
-that change the same target gave -1.08 ns and -1.51 ns, on the path described
-below, which still shows the remaining structure. The router without the M
-port (``synth-router-m0``) and the configuration
-fabric (``synth-cfg-fabric``) have not yet been run on this RTL, so their
-rows are missing.
+The router without the M port (``synth-router-m0``) and the configuration
+fabric (``synth-cfg-fabric``) have not been timed on this RTL, so their rows
+are missing.
+
+The router is timed in four path groups. The table gives the worst slack of
+each group from ``make synth-router-m1``, before and after the allocation
+stage was restructured (see below). Total negative slack went from
+-958 ns to -258 ns, all of it on paths that start at a port. The "After"
+run also registered ``l_ni_reset`` and ``mp_ni_reset`` ahead of the L and M
+sink and reload. That register was taken out again, because a packet whose
+head the late sink dropped reached the NI without it, so the port figure
+of the RTL as it stands has not been measured.
+
+================================= ========== ==========
+Path group                        Before     After
+                                  (ns)       (ns)
+================================= ========== ==========
+Register to register              -0.57      +0.06
+Input port to register            -1.16      -0.40
+Register to output port           +0.95      +0.96
+Input port to output port         +0.44      +0.68
+================================= ========== ==========
 
 Critical paths
 ~~~~~~~~~~~~~~
 
 Router
-   The worst register path starts at a link transmitter's ``link_failed``
-   flop (W port). The failure turns into the output's sink and ``tx_ok``
-   terms without a register, reaches the M input unit at 0.40 ns, and goes
-   through that unit's VC pick, eligibility and request logic (1.33 ns).
-   The M output arbiter then takes 0.52 ns, the S input unit turns the grant
-   into a pop and a credit return (0.41 ns), and the S receiver selects its
-   sideband word (0.45 ns) before ``m_sb`` at 3.11 ns. The worst port path
-   is the same path started at ``mp_ni_reset`` (625 ps input delay). Every
-   one of the worst endpoints is a sideband register of a link receiver.
-   The input units hold 42,600 cells each (six of them make 73% of the
-   router), and each link transmitter holds 14,600.
+   The allocation stage is arranged so that each late signal meets the
+   logic near its end:
+
+   * Link failure reaches the output unit's sink through a register, and a
+     closing input synthesizes its error tail from ``closing_reg``. Both
+     start one cycle after the event.
+   * Every input unit forms a request per VC from its registered state and
+     selects the picked one in the last AND-OR. On the L and M ports the
+     choice between the held pick and the flit arriving from the NI is made
+     from registers, so the NI flit enters only the final mux. The snoop VC
+     has its own broadcast set for this, beside the route of the picked head.
+   * The allocator compares the request keys once and shares the result
+     among the output arbiters.
+   * The output unit forms each credit count with and without the grant
+     from registers and the returned credits, and the grant picks one.
+   * The credit return has the grant as its only late term. The link
+     receiver selects the precomputed sideband word by the credit class,
+     which comes from the registered pick, and the credit valid drives only
+     the final 2:1 mux. Each CRC-8 instance carries ``keep_hierarchy``,
+     because otherwise synthesis shares one XOR tree behind the select and
+     puts the CRC-8 back on the grant path.
+
+   The worst register path starts at the L input's VC count and forms the
+   request (0.68 ns), crosses an output arbiter (0.70 ns), turns into
+   another input's pop and credit return (0.38 ns) and ends in the
+   sideband register of that input's link receiver (0.20 ns), with 0.06 ns
+   to spare. The worst port path is the same path started at
+   ``l_ni_reset`` (625 ps input delay), which gates the L input's valid
+   beside ``s_l_valid`` and so reaches the request 0.45 ns later than the
+   registered state does. With the L sink taken straight from
+   ``l_ni_reset`` again, the reset also reaches every request through the
+   L output's credit state. Synthesis buffers the high-fanout pick signals
+   as chains of ``BUFx2`` cells, which cost about 0.2 ns on these paths
+   before placement.
 
 Tile NI
    The worst register path runs from the splitter's packet address register

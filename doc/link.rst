@@ -346,6 +346,7 @@ link ack_timeout            the last flit of a burst vanishes, recovery by ack t
 link error_threshold        four episodes with a threshold of four fail both ends
 link leak                   15 episodes 200 flits apart with a threshold of three never fail
 link heartbeat_timeout      cut forward wires, cut sideband, stuck router heartbeat
+link dead_from_reset        HBEAT low from reset, nbr_dead after exactly 4H good words
 link nack_names_tail        damaged duplicate of flit 0 gives a nack that names the tail
 link back_to_back           20 back-to-back flits, no episode and no flit sent twice
 link reset_mid_traffic      reset of both ends in a noisy stream, a flit in the first cycle after

@@ -117,8 +117,10 @@ Route compute
 
 Routing is lookahead. A head arrives with the port that this router must use
 (``LA_PORT``). In SA, ``ynk_route_compute`` evaluates ``ynk_lbdr`` at the
-next router, using that router's exported bundle of the class's network
-(memory bits for M_REQ and M_RSP, domain bits otherwise). The result replaces
+next router, using that router's exported bundle of the flit's class (MEM
+bits for M_REQ, MRSP bits for M_RSP, DOM bits otherwise). The class selects
+between MEM and MRSP with one 2:1 multiplexer ahead of the network select, so
+the path from LA_PORT to ``ynk_lbdr`` grows by one mux level. The result replaces
 ``LA_PORT`` in every flit of the packet as it leaves. When both ports are
 permitted, the X port wins.
 
@@ -325,6 +327,7 @@ stream_one_vc_from_4, _3            one VC streams a flit per cycle on five cred
 routing_lbdr_both_networks          LBDR ports and lookahead for every input and class, XY and YX
 broadcast_tree, broadcast_trimmed   tree replication, L copy, trimmed edges logged
 drops_logged                        partition, connectivity, no-port and U-turn drops with events
+drops_north_conn_clear              C[N] clear in every bundle, heads for N from every input dropped
 backpressure_all_ports              random traffic with consumers at 15 percent
 ni_reset_partial_packet_l, _m       error tail, sink with events, empty flag, traffic right after
 drain_exclude_sink                  idle forced, L sinks

@@ -197,6 +197,9 @@ module ynk_link_rx #(
         end
       end
 
+      // Keep each CRC-8 as its own block, else synthesis shares one XOR tree
+      // behind the word select and puts the CRC-8 back on the grant path.
+      (* keep_hierarchy *)
       ynk_link_crc #(
           .CRC_WIDTH(CRC8_W),
           .MSG_WIDTH(SB_BODY_W),
@@ -211,16 +214,32 @@ module ynk_link_rx #(
   endgenerate
 
   // Select at the grant edge
-  integer vc;
-  reg [NUM_VC*CREDIT_W-1:0] credit_count_next;
-  always @(*) begin
-    sb_next = words[`YNK_SB_W-1:0];
-    credit_count_next = credit_count_reg;
+  // The credit class comes from the registered pick and chooses the word
+  // early. The late credit_valid only drives the last 2:1 mux.
+  reg [`YNK_SB_W-1:0] credit_word;
+  reg [NUM_VC-1:0] credit_hot;
+  always @(*) begin : select_credit_word
+    integer vc;
+    credit_word = words[`YNK_SB_W+:`YNK_SB_W];
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-      if (credit_valid && (credit_vc == vc[`YNK_CLS_WIDTH-1:0])) begin
-        sb_next = words[`YNK_SB_W*(vc+1)+:`YNK_SB_W];
-        credit_count_next[CREDIT_W*vc+:CREDIT_W] = credit_count_reg[CREDIT_W*vc+:CREDIT_W] + 1'b1;
+      credit_hot[vc] = credit_vc == vc[`YNK_CLS_WIDTH-1:0];
+      if (credit_hot[vc]) begin
+        credit_word = words[`YNK_SB_W*(vc+1)+:`YNK_SB_W];
       end
+    end
+  end
+
+  always @(*) begin
+    sb_next = credit_valid ? credit_word : words[`YNK_SB_W-1:0];
+  end
+
+  // Count credits per VC
+  reg [NUM_VC*CREDIT_W-1:0] credit_count_next;
+  always @(*) begin : count_credits
+    integer vc;
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      credit_count_next[CREDIT_W*vc+:CREDIT_W] = (credit_valid && credit_hot[vc]) ?
+          credit_count_reg[CREDIT_W*vc+:CREDIT_W] + 1'b1 : credit_count_reg[CREDIT_W*vc+:CREDIT_W];
     end
   end
 

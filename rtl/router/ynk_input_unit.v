@@ -127,7 +127,7 @@ module ynk_input_unit #(
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
       arrive[vc] = arrive_any && (s_cls == vc[CLS_W-1:0]);
       has_fifo[vc] = count_reg[vc] != {COUNT_W{1'b0}};
-      synth[vc] = !has_fifo[vc] && open_reg[vc] && (close || closing_reg[vc]);
+      synth[vc] = !has_fifo[vc] && open_reg[vc] && closing_reg[vc];
       from_arrival[vc] = !has_fifo[vc] && !synth[vc] && arrive[vc];
       has_flit[vc] = has_fifo[vc] || synth[vc] || arrive[vc];
       if (has_fifo[vc]) begin
@@ -188,6 +188,8 @@ module ynk_input_unit #(
 
   // Pick one VC per input per cycle
   wire [NUM_VC-1:0] pick;
+  wire [NUM_VC-1:0] pick_held;
+  wire use_arrival;
   generate
     if (LT_PICK != 0) begin : g_lt_pick
       // Pick in link traversal for the next cycle, then check again here
@@ -220,6 +222,8 @@ module ynk_input_unit #(
         end
       end
       assign pick = pick_reg;
+      assign pick_held = pick_reg;
+      assign use_arrival = 1'b0;
     end else begin : g_sa_pick
       // Pick among held flits a cycle early and fall back to the arriving
       // class when the picked VC is empty. The NI shows the class only in SA,
@@ -245,42 +249,56 @@ module ynk_input_unit #(
           pick_reg <= pick_next;
         end
       end
-      assign pick = (|(pick_reg & has_flit)) ? pick_reg : arrive;
+      // Decide between the held pick and the arrival from registers only,
+      // so the late NI flit meets the pick in the last mux of each select
+      assign use_arrival = !(|(pick_reg & (has_fifo | synth)));
+      assign pick = use_arrival ? arrive : pick_reg;
+      assign pick_held = pick_reg;
     end
   endgenerate
 
   // Select the picked VC
-  reg [CLS_W-1:0] pick_cls;
-  reg [CTRL_W-1:0] sel_ctrl;
-  reg [1:0] sel_mode;
-  reg [PORT_W-1:0] sel_out;
-  reg [PORT_W-1:0] sel_la;
-  reg [PTR_W-1:0] sel_slot;
-  reg sel_synth;
-  reg sel_from_arrival;
-  always @(*) begin : select_picked
+  localparam SEL_W = CTRL_W + 2 + PORT_W + CLS_W + PTR_W + 2;
+  reg [NUM_VC*SEL_W-1:0] vc_word;
+  always @(*) begin : pack_vcs
     integer vc;
-    pick_cls = {CLS_W{1'b0}};
-    sel_ctrl = {CTRL_W{1'b0}};
-    sel_mode = MODE_IDLE;
-    sel_out = `YNK_PORT_NONE;
-    sel_la = `YNK_PORT_NONE;
-    sel_slot = {PTR_W{1'b0}};
-    sel_synth = 1'b0;
-    sel_from_arrival = 1'b0;
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-      if (pick[vc]) begin
-        pick_cls = vc[CLS_W-1:0];
-        sel_ctrl = head_ctrl[vc];
-        sel_mode = mode_reg[vc];
-        sel_out = out_reg[vc];
-        sel_la = la_reg[vc];
-        sel_slot = rd_ptr_reg[vc];
-        sel_synth = synth[vc];
-        sel_from_arrival = from_arrival[vc];
-      end
+      vc_word[vc*SEL_W+:SEL_W] = {
+        from_arrival[vc],
+        synth[vc],
+        rd_ptr_reg[vc],
+        vc[CLS_W-1:0],
+        la_reg[vc],
+        mode_reg[vc],
+        head_ctrl[vc]
+      };
     end
   end
+
+  function [SEL_W-1:0] select_vc;
+    input [NUM_VC-1:0] onehot;
+    input [NUM_VC*SEL_W-1:0] words;
+    integer vc;
+    begin
+      select_vc = {SEL_W{1'b0}};
+      for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+        select_vc = select_vc | ({SEL_W{onehot[vc]}} & words[vc*SEL_W+:SEL_W]);
+      end
+    end
+  endfunction
+
+  wire [SEL_W-1:0] held_word = select_vc(pick_held, vc_word);
+  wire [SEL_W-1:0] arrival_word = select_vc(arrive, vc_word);
+  wire [SEL_W-1:0] sel_word = use_arrival ? arrival_word : held_word;
+
+  wire [CLS_W-1:0] pick_cls;
+  wire [CTRL_W-1:0] sel_ctrl;
+  wire [1:0] sel_mode;
+  wire [PORT_W-1:0] sel_la;
+  wire [PTR_W-1:0] sel_slot;
+  wire sel_synth;
+  wire sel_from_arrival;
+  assign {sel_from_arrival, sel_synth, sel_slot, pick_cls, sel_la, sel_mode, sel_ctrl} = sel_word;
 
   wire pick_live = |(pick & has_flit);
 
@@ -330,55 +348,99 @@ module ynk_input_unit #(
   wire route_drop = kind_uhead && rc_drop;
   wire bcast_empty = kind_bhead && (rc_bcast_set == {NP{1'b0}});
 
-  // Gather output state of the picked class
-  reg [NP-1:0] pick_credit;
-  reg [NP-1:0] pick_pkt;
-  reg [NP-1:0] pick_free;
-  always @(*) begin : gather_output
-    integer port;
+  // Build the snoop VC's broadcast set beside the picked route
+  /* verilator lint_off UNUSEDSIGNAL */  // only the broadcast set is read
+  wire [PORT_W-1:0] snoop_out_port;
+  wire [PORT_W-1:0] snoop_la_next;
+  wire snoop_drop;
+  wire [`YNK_EVT_CODE_W-1:0] snoop_drop_code;
+  wire [2:0] snoop_drop_reason;
+  wire snoop_bcast;
+  wire [NP-1:0] snoop_set;
+  wire snoop_trim;
+  wire [`YNK_EVT_CODE_W-1:0] snoop_trim_code;
+
+  ynk_route_compute #(
+      .NUM_PORTS(NP),
+      .IN_PORT  (IN_PORT),
+      .HAS_M    (HAS_M)
+  ) u_snoop_route (
+      .coord_x        (coord_x),
+      .coord_y        (coord_y),
+      .own_export     (own_export),
+      .nbr_export     (nbr_export),
+      .head_ctrl      (head_ctrl[`YNK_CLS_C_SNP]),
+      .out_port       (snoop_out_port),
+      .la_next        (snoop_la_next),
+      .drop           (snoop_drop),
+      .drop_code      (snoop_drop_code),
+      .drop_reason    (snoop_drop_reason),
+      .bcast          (snoop_bcast),
+      .bcast_set      (snoop_set),
+      .bcast_trim     (snoop_trim),
+      .bcast_trim_code(snoop_trim_code)
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Form the request of every VC, then select the picked one
+  // The whole set needs free VCs and packet credits before a broadcast head
+  // requests. A dropped head still requests and its cancel kills the grant,
+  // which keeps route compute off the path into the output arbiters.
+  reg [NUM_VC*NP-1:0] vc_req;
+  reg [NUM_VC-1:0] vc_spec;
+  reg snoop_acq;
+  reg [NP-1:0] vc_credit;
+  reg [NP-1:0] vc_ports;
+  reg [NP-1:0] snoop_room;
+  always @(*) begin : form_requests
     integer vc;
-    pick_credit = {NP{1'b0}};
-    pick_pkt = {NP{1'b0}};
-    pick_free = {NP{1'b0}};
-    for (port = 0; port < NP; port = port + 1) begin
-      for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-        if (pick[vc]) begin
-          pick_credit[port] = out_credit_ok[port*NUM_VC+vc] && out_tx_ok[port];
-          pick_pkt[port] = out_pkt_ok[port*NUM_VC+vc];
-          pick_free[port] = out_vc_free[port*NUM_VC+vc];
+    integer port;
+    snoop_acq = 1'b0;
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      for (port = 0; port < NP; port = port + 1) begin
+        vc_credit[port]  = out_credit_ok[port*NUM_VC+vc] && out_tx_ok[port];
+        snoop_room[port] = out_pkt_ok[port*NUM_VC+vc] && out_vc_free[port*NUM_VC+vc];
+      end
+      vc_spec[vc] = (mode_reg[vc] == MODE_IDLE) && head_ctrl[vc][`YNK_RF_HEAD];
+      vc_ports = {NP{1'b0}};
+      if (vc_spec[vc] && head_ctrl[vc][`YNK_RF_BCAST] && (vc[CLS_W-1:0] == `YNK_CLS_C_SNP)) begin
+        snoop_acq = (snoop_set != {NP{1'b0}}) && ((snoop_set & ~snoop_room) == {NP{1'b0}});
+        if (snoop_acq) begin
+          vc_ports = snoop_set;
         end
+      end else if (vc_spec[vc]) begin
+        if (head_ctrl[vc][`YNK_RF_LA_PORT] < NP) begin
+          vc_ports[head_ctrl[vc][`YNK_RF_LA_PORT]] = 1'b1;
+        end
+      end else if (mode_reg[vc] == MODE_UNI) begin
+        if (out_reg[vc] < NP) begin
+          vc_ports[out_reg[vc]] = 1'b1;
+        end
+      end else if (mode_reg[vc] == MODE_BCAST) begin
+        vc_ports = pend_reg;
       end
+      vc_req[vc*NP+:NP] = has_flit[vc] ? (vc_ports & vc_credit) : {NP{1'b0}};
     end
   end
 
-  wire [NP-1:0] uni_port = (rc_out_port < NP) ? ({{(NP - 1) {1'b0}}, 1'b1} << rc_out_port) : {NP{1'b0}};
-  wire [NP-1:0] body_port = (sel_out < NP) ? ({{(NP - 1) {1'b0}}, 1'b1} << sel_out) : {NP{1'b0}};
-
-  // Check the whole set for free VCs and packet credits
-  wire acq_possible = kind_bhead && !bcast_empty &&
-      ((rc_bcast_set & ~(pick_pkt & pick_free)) == {NP{1'b0}});
-
-  // Form the request
-  // A dropped head still requests and its cancel kills the grant, which keeps
-  // route compute off the path into the output arbiters.
-  always @(*) begin
-    req_out = {NP{1'b0}};
-    if (pick_live) begin
-      if (kind_uhead) begin
-        req_out = uni_port & pick_credit;
-      end else if (kind_body) begin
-        req_out = body_port & pick_credit;
-      end else if (kind_bhead && acq_possible) begin
-        req_out = rc_bcast_set & pick_credit;
-      end else if (kind_bbody) begin
-        req_out = pend_reg & pick_credit;
-      end
+  reg [NP-1:0] held_req;
+  reg [NP-1:0] arrival_req;
+  always @(*) begin : select_request
+    integer vc;
+    held_req = {NP{1'b0}};
+    arrival_req = {NP{1'b0}};
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      held_req = held_req | ({NP{pick_held[vc]}} & vc_req[vc*NP+:NP]);
+      arrival_req = arrival_req | ({NP{arrive[vc]}} & vc_req[vc*NP+:NP]);
     end
+    req_out = use_arrival ? arrival_req : held_req;
   end
+
+  wire pick_snoop = use_arrival ? arrive[`YNK_CLS_C_SNP] : pick_held[`YNK_CLS_C_SNP];
 
   assign req_cls  = pick_cls;
-  assign req_spec = kind_uhead || kind_bhead;
-  assign req_acq  = pick_live && acq_possible;
+  assign req_spec = use_arrival ? |(arrive & vc_spec) : |(pick_held & vc_spec);
+  assign req_acq  = pick_snoop && has_flit[`YNK_CLS_C_SNP] && snoop_acq;
   assign acq_set  = rc_bcast_set;
   assign req_head = sel_is_head;
   assign req_tail = sel_is_tail;
@@ -397,7 +459,12 @@ module ynk_input_unit #(
   wire bcast_pop = bcast_held && (pend_left == {NP{1'b0}});
   wire pop = uni_pop || drop_pop || bcast_pop;
 
-  assign credit_valid = pop && !sel_synth;
+  // Return the credit with the grant as the only late term
+  wire credit_uni = (kind_uhead || kind_body) && !sel_synth;
+  wire credit_drop = drop_pop && !sel_synth;
+  wire credit_bhead = kind_bhead && !sel_synth && acq_win && ((rc_bcast_set & ~gnt_out) == {NP{1'b0}});
+  wire credit_bbody = kind_bbody && !sel_synth && ((pend_reg & ~gnt_out) == {NP{1'b0}});
+  assign credit_valid = (credit_uni && granted) || credit_drop || credit_bhead || credit_bbody;
   assign credit_vc = pick_cls;
 
   // Choose the mode after the pop
@@ -443,7 +510,9 @@ module ynk_input_unit #(
           end
         end
 
-        // Keep closing after the reset ends, else the next head would join the open packet
+        // Close from the cycle after the event and keep closing after it ends,
+        // else the next head would join the open packet. Arrivals are masked
+        // while close is high, so no packet opens in that cycle.
         if (close && open_reg[lane]) begin
           closing_reg[lane] <= 1'b1;
         end

@@ -99,19 +99,41 @@ module ynk_output_unit #(
     end
   end
 
-  // Add returned credits and subtract the grant
+  // Add returned credits, then subtract the grant
+  // Both sums are formed ahead of the grant, which only picks one of them.
   // The carry is dropped because a count never passes VC_DEPTH.
-  /* verilator lint_off UNUSEDSIGNAL */  // carry bit, see above
-  reg [  SUM_W-1:0] credit_sum;
+  reg [NUM_VC-1:0] take;
+  always @(*) begin : decode_taken
+    integer vc;
+    integer input_port;
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      take[vc] = 1'b0;
+      for (input_port = 0; input_port < NP; input_port = input_port + 1) begin
+        if (gnt[input_port] && (in_cls[input_port*CLS_W+:CLS_W] == vc[CLS_W-1:0])) begin
+          take[vc] = 1'b1;
+        end
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // carry bits, see above
+  reg [  SUM_W-1:0] credit_keep;
+  reg [  SUM_W-1:0] credit_less;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [COUNT_W-1:0] credit_next[0:NUM_VC-1];
+  reg [COUNT_W-1:0] credit_next [0:NUM_VC-1];
   always @(*) begin : credit_next_calc
     integer vc;
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-      credit_sum = {{(SUM_W - COUNT_W) {1'b0}}, credit_reg[vc]} +
-          {{(SUM_W - CW) {1'b0}}, credit_ret[vc*CW+:CW]} -
-          {{(SUM_W - 1) {1'b0}}, granted && !sink && (gnt_cls == vc[CLS_W-1:0])};
-      credit_next[vc] = reload ? FULL : credit_sum[COUNT_W-1:0];
+      credit_keep = {{(SUM_W - COUNT_W) {1'b0}}, credit_reg[vc]} +
+          {{(SUM_W - CW) {1'b0}}, credit_ret[vc*CW+:CW]};
+      credit_less = credit_keep - 1'b1;
+      if (reload) begin
+        credit_next[vc] = FULL;
+      end else if (take[vc] && !sink) begin
+        credit_next[vc] = credit_less[COUNT_W-1:0];
+      end else begin
+        credit_next[vc] = credit_keep[COUNT_W-1:0];
+      end
     end
   end
 

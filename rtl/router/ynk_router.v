@@ -95,11 +95,13 @@ module ynk_router #(
   wire [NUM_MESH-1:0] link_up = link_present & ~link_failed;
   wire [NR_W-1:0] mem_route = cfg_route[`YNK_RX_MEM];
   wire [NR_W-1:0] dom_route = cfg_route[`YNK_RX_DOM];
+  wire [NR_W-1:0] mrsp_route = cfg_route[`YNK_RX_MRSP];
   reg [RX_W-1:0] own_export;
   always @(*) begin
     own_export = cfg_route;
     own_export[`YNK_RX_MEM] = {mem_route[NR_W-1:4], mem_route[`YNK_NR_C] & link_up};
     own_export[`YNK_RX_DOM] = {dom_route[NR_W-1:4], dom_route[`YNK_NR_C] & link_up};
+    own_export[`YNK_RX_MRSP] = {mrsp_route[NR_W-1:4], mrsp_route[`YNK_NR_C] & link_up};
     own_export[`YNK_RX_MEMBER] = cfg_route[`YNK_RX_MEMBER] && !l_ni_reset;
   end
   assign rt_export = own_export;
@@ -224,7 +226,17 @@ module ynk_router #(
           .nbr_dead    (nbr_dead[dir])
       );
 
-      assign out_sink[dir]   = link_failed[dir];
+      // Sink from the cycle after the failure, off the allocation path
+      reg sink_reg;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          sink_reg <= 1'b0;
+        end else begin
+          sink_reg <= link_failed[dir];
+        end
+      end
+
+      assign out_sink[dir]   = sink_reg;
       assign out_reload[dir] = 1'b0;
     end
   endgenerate

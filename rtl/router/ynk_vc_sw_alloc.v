@@ -81,26 +81,41 @@ module ynk_vc_sw_alloc #(
   );
   assign acq_win = acq_pick & ~cancel;
 
-  // Arbitrate each output
+  // Compare the keys once for every output
+  reg [NP*NP-1:0] outranks;
+  always @(*) begin : compare_keys
+    integer mine;
+    integer other;
+    for (mine = 0; mine < NP; mine = mine + 1) begin
+      for (other = 0; other < NP; other = other + 1) begin
+        outranks[mine*NP+other] = key[other*KEY_W+:KEY_W] > key[mine*KEY_W+:KEY_W];
+      end
+    end
+  end
+
+  // Arbitrate each output among its highest-ranked requests
   wire [NP*NP-1:0] out_win;
   genvar out_index;
   genvar in_index;
   generate
     for (out_index = 0; out_index < NP; out_index = out_index + 1) begin : g_out
       wire [NP-1:0] column;
+      wire [NP-1:0] top;
       for (in_index = 0; in_index < NP; in_index = in_index + 1) begin : g_in
         assign column[in_index] = req_out[in_index*NP+out_index];
       end
+      for (in_index = 0; in_index < NP; in_index = in_index + 1) begin : g_top
+        assign top[in_index] = column[in_index] && !(|(column & outranks[in_index*NP+:NP]));
+      end
 
-      ynk_prio_rr #(
-          .NUM_REQ(NP),
-          .KEY_W  (KEY_W)
+      ynk_rr_arb #(
+          .NUM_REQ(NP)
       ) u_arb (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .req  (column),
-          .key  (key),
-          .gnt  (out_win[out_index*NP+:NP])
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .req    (top),
+          .advance(1'b1),
+          .gnt    (out_win[out_index*NP+:NP])
       );
     end
   endgenerate
