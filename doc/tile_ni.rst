@@ -82,7 +82,7 @@ Every stream port set ``s_<c>_*`` and ``m_<c>_*`` exists for ``c`` in
      - Member masks broadcast after ``rst_n``, readies stay low until set
    * - ``cfg_route``
      - in
-     - 39
+     - 54
      - Exported bundle of the own router, the DOM part routes the first hop
    * - ``cfg_part``
      - in
@@ -250,7 +250,9 @@ dropped.
 The C_RSP master also carries messages made inside the NI (snoop completions
 and rejections). They are single beats with TKEEP zero and TLAST set, and
 they are inserted only between network messages, alternating with them when
-both wait.
+both wait. The local message goes first only when the message delivered last
+to the tile came from the network, and after a reset the network message goes
+first.
 
 Snoops and acknowledgements
 ---------------------------
@@ -390,9 +392,10 @@ The NI is in reset while ``rst_n`` or ``tile_rst_n`` is low or ``fuse`` is
 high, and ``ni_reset`` tells the router. In reset every ready is low,
 ``m_rtr_valid``, every ``m_<c>_tvalid`` and the AXI BVALID and RVALID are held
 low in the same cycle, and all slots, buffers and counters are cleared. The
-wrapper masks the AXI side's AWREADY, WREADY, ARREADY, BVALID and RVALID with
-the reset, because that side registers its start-up enable. The first cycle after the
-reset ends accepts a beat if ``init_done`` is set.
+AXI side masks its own AWREADY, WREADY, ARREADY, BVALID and RVALID with the
+reset, because they come from registers that keep their value in the first
+reset cycle. The first cycle after the reset ends accepts a beat if
+``init_done`` is set.
 
 The credit counters start at zero. After the reset ends they ignore credit
 returns until ``rtr_rx_empty`` is high, because those returns belong to flits
@@ -475,6 +478,9 @@ The same tests pass when every flop starts from a random value. Build with
 
    * - Test
      - What it checks
+   * - local order
+     - The first network and local C_RSP messages after reset meet at a
+       message boundary, and the network message goes first
    * - unicast
      - One-beat, two-beat and header-only C_REQ and C_RSP messages become the
        expected packets

@@ -16,7 +16,8 @@ pipeline, so you can keep many bursts in flight and many packets outstanding.
      - Work
    * - intake
      - AW and AR each enter a two-entry queue, so AWREADY and ARREADY come
-       straight from flops, and the two are picked in turn.
+       straight from flops. Addresses leave in the order they were accepted,
+       and a write accepted in the same cycle as a read goes first.
    * - check
      - The burst is checked against the AXI rules, the partition window and
        the enabled controllers. The length of its first packet is worked out
@@ -297,7 +298,7 @@ M_REQ packets change. The controller model checks every packet (format,
 route, lookahead port, epoch, window, strobes) and fails a second request to a
 line that is still in flight. The bound checker ``ynk_tni_axi_chk`` asserts
 the AXI and flit handshakes, contiguous M_REQ packets, closed ports in reset
-and before start-up, and the table occupancy.
+and before start-up, the intake order and the table occupancy.
 
 Run it from the repository root with ``dv/unit/tni_axi/run.sh``. It builds the
 testbench three times (64 entries, 16 entries, and 64 entries with the RAM
@@ -328,6 +329,9 @@ wrapper on a model of the register-file macro) and runs each on a fixed seed
      - Device writes with one ID to one controller, the first refused
    * - same line
      - a read behind a refused write to its line
+   * - same cycle
+     - a write and a read of one line accepted in one cycle, after a write
+       and after a read, where the read must return the new data
    * - timeout
      - lost response gives SLVERR and an event, and the late response is
        dropped while its tag is in use again

@@ -46,5 +46,9 @@ bind ynk_tni_axi ynk_tni_axi_chk #(
     .r_retire_entry(r_retire_entry),
     .w_retire_valid(u_table.w_retire_valid),
     .w_retire_entry(u_table.w_retire_entry),
-    .live_vec      (u_table.live_vec)
+    .live_vec      (u_table.live_vec),
+    .intake_queued (u_intake.order_count_reg),
+    .intake_head_write(u_intake.order_reg[0]),
+    .intake_aw_count(u_intake.aw_count),
+    .intake_ar_count(u_intake.ar_count)
 );

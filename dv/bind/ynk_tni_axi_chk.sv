@@ -54,7 +54,13 @@ module ynk_tni_axi_chk #(
     input logic [    ENTRY_W-1:0] r_retire_entry,
     input logic                   w_retire_valid,
     input logic [    ENTRY_W-1:0] w_retire_entry,
-    input logic [TNI_ENTRIES-1:0] live_vec
+    input logic [TNI_ENTRIES-1:0] live_vec,
+
+    // Intake queues
+    input logic [2:0] intake_queued,
+    input logic       intake_head_write,
+    input logic [1:0] intake_aw_count,
+    input logic [1:0] intake_ar_count
 );
 
   localparam logic [1:0] ACT_GRANT = 2'd3;
@@ -92,7 +98,16 @@ module ynk_tni_axi_chk #(
       !init_done |-> !awready && !wready && !arready && !mrsp_ready);
 
   a_closed_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !mrsp_ready);
+  assert property (@(posedge clk)
+      !rst_n |-> !awready && !wready && !arready && !mrsp_ready && !bvalid && !rvalid);
+
+  // Intake order covers every queued address, and its head names a waiting one
+  a_intake_order_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_queued == 3'(intake_aw_count) + 3'(intake_ar_count));
+  a_intake_order_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_queued != 0 |-> (intake_head_write ? intake_aw_count != 0 : intake_ar_count != 0));
 
   // Entries are allocated free and retired live
   a_alloc_free :

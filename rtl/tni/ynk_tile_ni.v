@@ -247,19 +247,6 @@ module ynk_tile_ni #(
   wire creq_unused_local_ready;
   wire csnp_unused_local_ready;
 
-  // Hide AXI handshakes while the NI is in reset
-  wire axi_awready;
-  wire axi_wready;
-  wire axi_bvalid;
-  wire axi_arready;
-  wire axi_rvalid;
-
-  assign s_axi_awready = axi_awready && ni_rst_n;
-  assign s_axi_wready  = axi_wready && ni_rst_n;
-  assign s_axi_bvalid  = axi_bvalid && ni_rst_n;
-  assign s_axi_arready = axi_arready && ni_rst_n;
-  assign s_axi_rvalid  = axi_rvalid && ni_rst_n;
-
   // AXI side
   ynk_tni_axi #(
       .FLIT_WIDTH  (FLIT_WIDTH),
@@ -285,7 +272,7 @@ module ynk_tile_ni #(
       .cfg_epoch     (cfg_epoch),
       .cfg_stop_mreq (cfg_stop[`YNK_CLS_M_REQ]),
       .s_axi_awvalid (s_axi_awvalid),
-      .s_axi_awready (axi_awready),
+      .s_axi_awready (s_axi_awready),
       .s_axi_awid    (s_axi_awid),
       .s_axi_awaddr  (s_axi_awaddr),
       .s_axi_awlen   (s_axi_awlen),
@@ -297,16 +284,16 @@ module ynk_tile_ni #(
       .s_axi_awqos   (s_axi_awqos),
       .s_axi_awregion(s_axi_awregion),
       .s_axi_wvalid  (s_axi_wvalid),
-      .s_axi_wready  (axi_wready),
+      .s_axi_wready  (s_axi_wready),
       .s_axi_wdata   (s_axi_wdata),
       .s_axi_wstrb   (s_axi_wstrb),
       .s_axi_wlast   (s_axi_wlast),
-      .s_axi_bvalid  (axi_bvalid),
+      .s_axi_bvalid  (s_axi_bvalid),
       .s_axi_bready  (s_axi_bready),
       .s_axi_bid     (s_axi_bid),
       .s_axi_bresp   (s_axi_bresp),
       .s_axi_arvalid (s_axi_arvalid),
-      .s_axi_arready (axi_arready),
+      .s_axi_arready (s_axi_arready),
       .s_axi_arid    (s_axi_arid),
       .s_axi_araddr  (s_axi_araddr),
       .s_axi_arlen   (s_axi_arlen),
@@ -317,7 +304,7 @@ module ynk_tile_ni #(
       .s_axi_arprot  (s_axi_arprot),
       .s_axi_arqos   (s_axi_arqos),
       .s_axi_arregion(s_axi_arregion),
-      .s_axi_rvalid  (axi_rvalid),
+      .s_axi_rvalid  (s_axi_rvalid),
       .s_axi_rready  (s_axi_rready),
       .s_axi_rid     (s_axi_rid),
       .s_axi_rdata   (s_axi_rdata),

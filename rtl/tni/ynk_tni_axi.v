@@ -121,17 +121,21 @@ module ynk_tni_axi #(
     end
   end
 
-  // Close every port while in reset, since the readies come from registers that
-  // hold their old value in the first reset cycle
+  // Close every port while in reset, since the readies and valids come from
+  // registers that hold their old value in the first reset cycle
   wire aw_ready_core;
   wire ar_ready_core;
   wire w_ready_core;
   wire mrsp_ready_core;
+  wire b_valid_core;
+  wire r_valid_core;
 
   assign s_axi_awready = aw_ready_core & rst_n;
   assign s_axi_arready = ar_ready_core & rst_n;
   assign s_axi_wready  = w_ready_core & rst_n;
   assign s_mrsp_ready  = mrsp_ready_core & rst_n;
+  assign s_axi_bvalid  = b_valid_core & rst_n;
+  assign s_axi_rvalid  = r_valid_core & rst_n;
 
   // Address intake and checks
   wire                    burst_valid;
@@ -413,7 +417,7 @@ module ynk_tni_axi #(
       .m_pick_last   (pick_last),
       .r_retire_valid(r_retire_valid),
       .r_retire_entry(r_retire_entry),
-      .m_b_valid     (s_axi_bvalid),
+      .m_b_valid     (b_valid_core),
       .m_b_ready     (s_axi_bready),
       .m_b_id        (s_axi_bid),
       .m_b_resp      (s_axi_bresp),
@@ -650,7 +654,7 @@ module ynk_tni_axi #(
       .bank_high    (bank_high[HALF_W-1:0]),
       .retire_valid (r_retire_valid),
       .retire_entry (r_retire_entry),
-      .m_r_valid    (s_axi_rvalid),
+      .m_r_valid    (r_valid_core),
       .m_r_ready    (s_axi_rready),
       .m_r_id       (s_axi_rid),
       .m_r_data     (s_axi_rdata),

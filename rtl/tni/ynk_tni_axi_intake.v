@@ -87,7 +87,6 @@ module ynk_tni_axi_intake #(
   wire             ar_queue_ready;
   wire [CMD_W-1:0] ar_cmd;
   wire [      1:0] ar_count;
-  reg              last_write_reg;
 
   // Checked burst register
   reg              burst_valid_reg;
@@ -97,15 +96,51 @@ module ynk_tni_axi_intake #(
 
   wire             burst_free = !burst_valid_reg || m_burst_ready;
 
-  // Alternate between reads and writes when both wait
-  wire             pick_write = aw_valid && (!ar_valid || !last_write_reg);
-  wire             pick_read = ar_valid && !pick_write;
-  wire             take = burst_free && (aw_valid || ar_valid);
-  wire             aw_pop = take && pick_write;
-  wire             ar_pop = take && pick_read;
+  // Arrival order of the queued addresses, oldest in bit 0, 1 for a write
+  localparam ORDER_DEPTH = 4;
+  localparam ORDER_W = 3;
+
+  reg  [ORDER_DEPTH-1:0] order_reg;
+  reg  [    ORDER_W-1:0] order_count_reg;
+  reg  [ORDER_DEPTH-1:0] order_next;
+  reg  [    ORDER_W-1:0] order_count_next;
+
+  wire                   aw_push = s_aw_valid && s_aw_ready;
+  wire                   ar_push = s_ar_valid && s_ar_ready;
+
+  // Take the oldest address, so a read never passes a write accepted before it
+  wire                   pick_write = aw_valid && order_reg[0];
+  wire                   pick_read = ar_valid && !order_reg[0];
+  wire                   take = burst_free && (pick_write || pick_read);
+  wire                   aw_pop = take && pick_write;
+  wire                   ar_pop = take && pick_read;
 
   assign s_aw_ready = init_done && aw_queue_ready;
   assign s_ar_ready = init_done && ar_queue_ready;
+
+  // Queue a write ahead of a read accepted in the same cycle
+  always @(*) begin
+    order_next = take ? {1'b0, order_reg[ORDER_DEPTH-1:1]} : order_reg;
+    order_count_next = order_count_reg - {{(ORDER_W - 1) {1'b0}}, take};
+    if (aw_push) begin
+      order_next[order_count_next[1:0]] = 1'b1;
+      order_count_next = order_count_next + 1'b1;
+    end
+    if (ar_push) begin
+      order_next[order_count_next[1:0]] = 1'b0;
+      order_count_next = order_count_next + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_reg       <= {ORDER_DEPTH{1'b0}};
+      order_count_reg <= {ORDER_W{1'b0}};
+    end else begin
+      order_reg       <= order_next;
+      order_count_reg <= order_count_next;
+    end
+  end
 
   ynk_fifo #(
       .WIDTH(CMD_W),
@@ -158,14 +193,6 @@ module ynk_tni_axi_intake #(
       .m_data(ar_cmd),
       .count(ar_count)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      last_write_reg <= 1'b0;
-    end else if (take) begin
-      last_write_reg <= pick_write;
-    end
-  end
 
   // Unpack the picked command
   localparam BURST_LSB = 16;

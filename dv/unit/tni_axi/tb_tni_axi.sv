@@ -415,6 +415,8 @@ module tb_tni_axi;
   int evt_stale = 0;
   int evt_timeout = 0;
   longint ar_edge = -1;
+  longint aw_fire_edge = -1;
+  longint ar_fire_edge = -1;
   longint head_edge = -1;
 
   function automatic int halves_of(addr_t addr, int len, int size);
@@ -658,6 +660,8 @@ module tb_tni_axi;
     w_fire = wvalid && wready;
     ar_fire = arvalid && arready;
     if (ar_fire && ar_edge < 0) ar_edge = edge_count;
+    if (aw_fire) aw_fire_edge = edge_count;
+    if (ar_fire) ar_fire_edge = edge_count;
 
     // Check R beats and B responses against the expected queues
     rready = ($urandom % 100) >= ready_stall;

@@ -236,11 +236,39 @@
     wait_cycles(1);
     retry_pct = 0;
     axi_read(2, MEM_BASE + 40'h5800, 1, 5, 1);
+
+    // Hold the second write a cycle, since one taken with the read would go first
+    wait_cycles(1);
     axi_write(3, MEM_BASE + 40'h5810, 0, 2, 1);
     drain();
     axi_read(4, MEM_BASE + 40'h5800, 1, 5, 1);
     drain();
     finish_test("same line");
+  endtask
+
+  // A write and a read of one line accepted in one cycle, the write goes first
+  task automatic t_same_cycle();
+    int saved_gap = axi_gap;
+    $display("same cycle: write and read of one line accepted together");
+    axi_gap = 0;
+    for (int pair = 0; pair < 8; pair++) begin
+      addr_t line = MEM_BASE + 40'h7400 + addr_t'(pair * 64);
+
+      // Leave the last address taken a write, then a read
+      if (pair % 2 == 0) axi_write(5, line + 40'h1000, 0, 5, 1);
+      else axi_read(5, line + 40'h1000, 0, 5, 1);
+      drain();
+
+      // Present both addresses together, the read expects the new data
+      axi_write(6, line, 1, 5, 1);
+      axi_read(7, line, 1, 5, 1);
+      drain();
+      if (aw_fire_edge != ar_fire_edge)
+        error($sformatf("pair %0d: AW taken at %0d and AR at %0d, not in one cycle", pair,
+                        aw_fire_edge, ar_fire_edge));
+    end
+    axi_gap = saved_gap;
+    finish_test("same cycle");
   endtask
 
   // Timeout completes with SLVERR, the late answer for the reused tag is dropped
@@ -489,6 +517,7 @@
     t_window_resend();
     t_device();
     t_same_line();
+    t_same_cycle();
     t_timeout();
     t_held_timeout();
     t_truncated();
