@@ -23,7 +23,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - A broadcast head takes every output VC of its set in one cycle or none,
        one broadcast per router per cycle, round robin.
-     - top ``bcast_cross`` (not yet run), mesh ``broadcast_cross``,
+     - top ``bcast_cross``, mesh ``broadcast_cross``,
        allocator ``broadcast_all_or_none``
    * - 2
      - A Device descriptor write gets RETRY at the quota, and the doorbell
@@ -74,7 +74,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - A drain exclude bit per node, set on isolation and over APB, forces the
        node's idle bits true and makes its L port sink.
-     - top ``reconf_exclude`` (not yet run), router ``drain_exclude_sink``
+     - top ``reconf_exclude`` (fails, known issue), router ``drain_exclude_sink``
    * - 8
      - A legal AR in the first cycle after reset finds no configuration, and
        an early APB write is overwritten by the defaults.
@@ -103,7 +103,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - Memory VCs win both arbiters over domain VCs, with a starvation bound
        for domain requests. Token buckets bound memory traffic.
-     - top ``isolation`` (not yet run), allocator
+     - top ``isolation``, allocator
        ``network_priority_starvation_bound``
    * - 12
      - Fixed-size tables and 5-flit VCs put the 2x2 mesh with its NIs near
@@ -143,7 +143,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - A broadcast head acquires its ports only when every port of its set has
        credits for a whole packet.
-     - top ``bcast_opposing`` (not yet run)
+     - top ``bcast_opposing``
    * - 18
      - A memory request held after RETRY, or waiting for tokens or a line,
        survives a repartition and reaches another tenant's memory.
@@ -151,7 +151,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - The window and controller enables are checked again at every
        injection and resend, and a request that fails completes with DECERR
        without being sent.
-     - top ``retry_repartition`` (not yet run), tile NI AXI
+     - top ``retry_repartition``, tile NI AXI
        ``window resend``
    * - 19
      - A 13-tile path from (1,0) has (1,2) and (1,4) due north, reachable only
@@ -182,7 +182,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - The classes being drained win every arbiter from the command to the
        commit. The drain budget of the reconfiguration chapter bounds every
        step and keeps the total within 2,000 cycles.
-     - top ``reconf_load`` (not yet run), allocator ``drain_priority``
+     - top ``reconf_load``, allocator ``drain_priority``
    * - 23
      - With eight target NI entries, a GRANT can leave before the RETRY it
        answers. The tile ignores the GRANT because it holds nothing yet, and

@@ -209,4 +209,5 @@ start it again once the load has eased. The same happens when an endpoint
 stops consuming, until you set its drain exclude bit.
 
 These figures are a budget that the reconfiguration-under-load test must
-confirm by reading RECONF_CYCLES. That test is not yet run.
+confirm by reading RECONF_CYCLES. The top-level test ``reconf_load`` does so,
+and its figures are among the measured results of the testbench chapter.

@@ -85,6 +85,14 @@ ends with ``N passed, N failed``. It exits non-zero on any failure.
      - Wall-clock limit of one test in seconds.
    * - ``RTL_LIST``
      - File list of the design, ``rtl/ynk_noc_top.f`` unless set.
+   * - ``NOISE``
+     - With 1, the link channel of the file list (``rtl/mesh/ynk_channel.v``)
+       is replaced by the noisy channel model of the mesh testbench
+       (``dv/mesh/ynk_channel.sv``), and every test runs with bit errors.
+       Use a separate ``BUILD`` folder for it.
+   * - ``NOISE_PERIOD``
+     - Words per bit error on every link and sideband with ``NOISE=1``,
+       10,000 unless set.
    * - ``BIND_FILES``
      - Bound checkers to compile, every ``dv/bind/*.sv`` unless set. An
        empty value leaves them out, so that you can see past a failing
@@ -99,31 +107,39 @@ A test that is known to fail can be listed in ``dv/known_failures.txt`` as
 does not fail the run. A listed test that passes is reported as passing.
 
 Before a test loads a configuration case from ``dv/tests/cases``, the script
-runs the configuration checker ``dv/config/ynk_cfgcheck.py`` on it. The test
-fails if the checker fails or cannot run. The cases are written for the 8x8
-mesh, so a test that needs one fails on other mesh sizes.
+runs the configuration checker ``dv/config/ynk_cfgcheck.py`` on it at the
+mesh size of the build. The test fails if the checker fails or cannot run. The
+two-partition tests load ``two_part`` on the 8x8 mesh, where partition 1 is
+the top-right 4x4, and ``two_rows_2x2`` on the 2x2 mesh, where partition 1 is
+row 1. ``coherence`` has a case for the 8x8 mesh only. A test without a case
+for the mesh size fails when you name it, and is listed as not run when you
+name none.
 
 Tests
 -----
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 84
+   :widths: 18 70 12
 
    * - Test
      - What it checks
+     - Meshes
    * - ``smoke``
      - One line written and read back by tile 0.
+     - 2x2, 8x8
    * - ``regs``
      - Reset values of both copies of every node register of a sample of
        nodes, the target NI registers and the global block. PSLVERR on a
        partial PSTRB, on unmapped global and node addresses and on a missing
        node. A shadow write shows on the active copy only after a
        reconfiguration.
+     - 2x2, 8x8
    * - ``bursts``
      - FIXED, INCR and WRAP bursts of every size from 1 to 32 bytes, several
        lengths, aligned and unaligned starts, a 256-beat INCR, random strobes
        and Device and Normal attributes, each written and read back.
+     - 2x2, 8x8
    * - ``errors``
      - Every burst check in the order that the interface chapter gives,
        rejected reads with zero data, W beats of rejected writes consumed,
@@ -131,69 +147,84 @@ Tests
        back per packet, DECERR from the window and from a disabled
        controller, and an entry timeout that answers SLVERR with zero data
        and logs the late response as stale.
+     - 2x2, 8x8
    * - ``coherence``
      - Loads the ``four_quadrants`` case, then sends requests and responses
        within each partition and to tiles outside it, snoops bounded to each
        partition, and messages that break the length and destination rules.
        Rejected messages must return as error messages.
+     - 8x8
    * - ``snoop``
      - Snoops from several tiles in the default partition, delivered to
        every other tile with one tag, then a short snoop timeout with one
        silent tile, which must set the timeout flag of the completion.
+     - 2x2, 8x8
    * - ``backpressure``
      - Random bursts, messages and snoops with 40% valid gaps, 50% ready
        gaps and controller latency up to 30 cycles on every port.
+     - 2x2, 8x8
    * - ``device_order``
      - Pairs of Device writes with one ID to one controller whose quota is
        cut to two entries. The second write of each pair must not reach the
        controller before the B of the first.
+     - 2x2, 8x8
    * - ``two_writers``
      - Two tiles write the same lines at once with full strobes. Each line
        read back afterwards must hold one of the two writes whole.
+     - 2x2, 8x8
    * - ``same_line``
      - One tile sends a write and a read of one line without waiting, in
        both orders, and for half of the pairs presents both addresses in one
        cycle. The read must return the new data when its address was
        accepted in the same cycle as the write's or later, and the old data
        otherwise.
+     - 2x2, 8x8
    * - ``quota_two_part``
      - Loads the ``two_part`` case, gives controller 0 a quota of 4 entries
        for each partition and a reservation of 2 for partition 1, and loads
        it from four tiles of each partition. All bursts must complete
        exactly, and no partition may hold more requests at the controller
        than its quota.
+     - 2x2, 8x8
    * - ``reconf_bcast``
      - Writes the shadow registers of the ``two_part`` case, sends snoops
        from tiles on both sides of the new boundary and commits while they
        are in flight. The snoops complete with the old membership, and the
        snoops and requests sent after the commit follow the new one.
+     - 2x2, 8x8
    * - ``reset_top``
      - ``rst_n`` in mid-traffic. A read, a write, a message and an APB read
        wait at the ports when the reset ends. Nothing may be accepted before
        cycle 64 (``YNK_INIT_CYCLES``), and all four must then complete.
+     - 2x2, 8x8
    * - ``reset_tile``
      - ``tile_rst_n`` of one tile in mid-traffic. The other tiles' traffic
        must finish exactly, the reset tile's ports accept nothing while it is
        asserted, and requests waiting in the first cycle after it complete.
+     - 2x2, 8x8
    * - ``reset_ctrl``
      - ``ctrl_rst_n`` of one controller in mid-traffic with a short entry
        timeout. Bursts that touched the controller may end OKAY or SLVERR,
        every other burst must be exact, and reads sent after the reset must
        be served.
+     - 2x2, 8x8
    * - ``stale_rsp``
      - A read whose response is held at the controller across a reset of
        its tile. A new read with the same ID is sent after the reset, the old
        response is then released, and the new read must still return its own
        data. The stale response must be logged.
+     - 2x2, 8x8
    * - ``partial_pkt``
      - A tile reset while its write packets are stuck behind a controller
        that stalls almost every cycle. The network must drain and the
        controller must serve every tile afterwards.
+     - 2x2, 8x8
    * - ``lat_hop``
      - Zero-load latency, fitted by least squares over hop counts, from the
        tile AR handshake to the controller AR handshake and from the first
        beat at one tile's stream to the first beat at another's. The slope
        must not exceed 3 cycles per hop.
+     - 2x2, 8x8
    * - ``lat_corner``
      - Cycles from the AR handshake at tile (0,0) to the AR handshake of the
        controller at the far corner (controller 7 at (7,7) on the 8x8 mesh).
@@ -203,19 +234,80 @@ Tests
        cycles after the header arrives. On smaller meshes the limit is
        lowered by 3 cycles for each hop fewer than 14. A write is measured
        and reported but not judged.
+     - 2x2, 8x8
    * - ``uniform``
      - Every tile offers 0.3 flits per cycle, counted from the flits of the
        packets it generates (requests and coherence messages to uniformly
        random tiles, reads and writes of one line). At least 97% of the
        offered flits must be taken by the NIs within the window, and every
        message and burst must then be delivered once and in order.
+     - 2x2, 8x8
+   * - ``isolation``
+     - Loads the two-partition case and saturates partition 0 from every
+       member, with coherence requests alone and then with line reads and
+       writes added. Each load is measured over a window (1,500 cycles on
+       8x8, 4,000 on 2x2, after 300 cycles of warm-up) once with partition 1
+       idle and once with every member of partition 1 sending to one hot
+       spot, (7,5) on 8x8 and (1,1) on 2x2. Every phase starts from
+       ``rst_n`` with the case loaded again. The delivered flits of
+       partition 0 must not change by more than 3%, and the hot spot must
+       take at least 0.5 flits per cycle.
+     - 2x2, 8x8
+   * - ``reconf_load``
+     - Writes the shadow copies of the two-partition case and runs traffic
+       of every class that both configurations allow. A command with a
+       DRAIN_TIMEOUT of 12 cycles must abort at step 1, log
+       ``YNK_EVT_RECONF_ABORT`` from node 127 with detail 0 and keep the old
+       active copies and epoch. A second command with the firmware minimum
+       of 1,536 must commit under the same load with RECONF_CYCLES at most
+       2,000. Every message and burst must arrive once, and a snoop accepted
+       around a commit must reach exactly the old or exactly the new
+       membership.
+     - 2x2, 8x8
+   * - ``reconf_exclude``
+     - One tile holds TREADY of its C_REQ stream low while other tiles send
+       to it. A reconfiguration must abort at step 1 and commit nothing.
+       With the tile's drain exclude bit set, the next one must commit and a
+       SINK event must be logged. After the bit is cleared the tile takes
+       new requests again.
+     - 2x2, 8x8
+   * - ``retry_repartition``
+     - Controller 0 gets a quota of one entry for partition 0, which a held
+       write fills. A write and a read of another tile are then refused with
+       RETRY and held in its NI, and the two-partition case moves that tile
+       to a window without their lines. When the entry frees, both must
+       complete with DECERR, and neither may reach the controller.
+     - 2x2, 8x8
+   * - ``bcast_opposing``
+     - Neighbouring tiles on one spanning-tree edge, (3,0) with (4,0) and
+       (6,3) with (6,4) on 8x8, send 24 snoops each at once, with 30% valid
+       gaps and 50% ready gaps. Every member must get every snoop exactly
+       once, and every snoop must complete.
+     - 2x2, 8x8
+   * - ``bcast_cross``
+     - As ``bcast_opposing`` from the two ends of row 0, so that the snoops
+       cross in the middle of the row.
+     - 2x2, 8x8
+   * - ``uniform_noise``
+     - The load of ``uniform`` (10,000 cycles on 2x2, 3,000 on 8x8) with one
+       bit error per 10,000 flits and per 10,000 sideband words on every
+       link. It needs the noisy channel build (``NOISE=1``). At least 97% of
+       the offered flits must be taken, every message and burst must arrive
+       once and in order, bit errors must have been injected, and no link
+       may be reported failed.
+     - 2x2, 8x8
 
 Measured results
 ----------------
 
-The figures below come from the 2x2 mesh. The 8x8 build did not finish
-compiling within an hour with two compile jobs, because Verilator generates
-about 500 MB of C++ for it, so the 8x8 column is still open.
+The 2x2 figures come from the ``run.sh`` build, and ``uniform_noise`` from
+its ``NOISE=1`` build. The 8x8 figures come from one build with the noisy
+channel model in place of the channel, compiled with ``-O0`` (``OPT_FAST``,
+``OPT_SLOW`` and ``OPT_GLOBAL``) because the default ``-Os`` build did not
+finish within an hour with two compile jobs. The channel of the design is a
+plain connection, so with bit errors off that build is the same design, and
+only ``uniform_noise`` turns them on. The 8x8 build runs about 13 cycles per
+second, so only some tests were run on it.
 
 .. list-table::
    :header-rows: 1
@@ -228,20 +320,34 @@ about 500 MB of C++ for it, so the 8x8 column is still open.
    * - memory network, cycles per hop
      - 3
      - 3.00
-     - not run
+     - 3.00
    * - domain network, cycles per hop
      - 3
      - 3.00
-     - not run
+     - 3.00
    * - memory network, cycles at zero hops (AR to AR)
      - none stated
      - 12
-     - not run
+     - 12
    * - AR at (0,0) to AR at the far controller
      - 52 at 14 hops
-     - 18 at 2 hops (limit 16)
-     - not run
+     - AR to header 13 at 2 hops (limit 14)
+     - AR to header 49 (limit 50), AR to AR 54
    * - uniform load accepted, flits per node per cycle
      - 0.3
      - 0.300
-     - not run
+     - 0.202
+   * - partition 0 saturation throughput change, partition 1 hot
+       (coherence only, then with memory traffic)
+     - 3% at most
+     - 0.00%, 0.00%
+     - -4.01%, -1.76%, in a run without the reset between phases (see
+       known issues)
+   * - reconfiguration under load, RECONF_CYCLES
+     - 2,000
+     - 85
+     - aborted at step 3 after 1,740
+   * - uniform load with bit errors accepted, flits per node per cycle
+     - 0.3
+     - 0.300
+     - 0.179

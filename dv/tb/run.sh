@@ -12,24 +12,56 @@ TEST_TIMEOUT=${TEST_TIMEOUT:-1800}
 RTL_LIST=${RTL_LIST:-rtl/ynk_noc_top.f}
 BUILD=${BUILD:-build/tb_${MESH_X}x${MESH_Y}}
 KNOWN=dv/known_failures.txt
+KNOWN_SUITE=${KNOWN_SUITE:-top}
 ALL_TESTS="smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line
-quota_two_part reconf_bcast reset_top reset_tile reset_ctrl stale_rsp partial_pkt lat_hop lat_corner uniform"
+quota_two_part reconf_bcast reset_top reset_tile reset_ctrl stale_rsp partial_pkt lat_hop lat_corner uniform
+mixed_load isolation reconf_load reconf_exclude retry_repartition bcast_opposing bcast_cross uniform_noise"
 
 # Configuration case each test loads, checked before the test runs
-case_of() {
+needs_case() {
   case "$1" in
-    coherence) echo dv/tests/cases/four_quadrants.apb ;;
-    quota_two_part | reconf_bcast) echo dv/tests/cases/two_part.apb ;;
+    coherence | quota_two_part | reconf_bcast | isolation | reconf_load | retry_repartition) return 0 ;;
+    *) return 1 ;;
+  esac
+}
+
+case_of() {
+  case "$MESH_X$MESH_Y:$1" in
+    88:coherence) echo dv/tests/cases/four_quadrants.apb ;;
+    88:quota_two_part | 88:reconf_bcast | 88:isolation | 88:reconf_load | 88:retry_repartition)
+      echo dv/tests/cases/two_part.apb
+      ;;
+    22:quota_two_part | 22:reconf_bcast | 22:isolation | 22:reconf_load | 22:retry_repartition)
+      echo dv/tests/cases/two_rows_2x2.apb
+      ;;
     *) echo "" ;;
   esac
 }
 
-# Tests that load a case run on the 8x8 mesh only, and are named when left out
+# Check a case with the configuration checker at this mesh size
+check_case() {
+  python3 - "$1" "$MESH_X" "$MESH_Y" <<'CHECK'
+import sys
+sys.path.insert(0, "dv/config")
+import ynk_cfgcheck
+mesh, config = ynk_cfgcheck.load_apb(sys.argv[1], int(sys.argv[2]), int(sys.argv[3]))
+errors = ynk_cfgcheck.check(mesh, config)
+for error in errors[:10]:
+    print("error: %s" % error)
+print("FAIL" if errors else "PASS", sys.argv[1])
+sys.exit(1 if errors else 0)
+CHECK
+}
+
+# Tests left out are named: those without a case for this mesh size, and the
+# noise test without the noisy channel build
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
   for name in $ALL_TESTS; do
-    if [ -n "$(case_of "$name")" ] && [ "$MESH_X$MESH_Y" != 88 ]; then
-      echo "not run on the ${MESH_X}x${MESH_Y} mesh: $name (its case is written for 8x8)"
+    if needs_case "$name" && [ -z "$(case_of "$name")" ]; then
+      echo "not run on the ${MESH_X}x${MESH_Y} mesh: $name (no configuration case for this size)"
+    elif [ "$name" = uniform_noise ] && [ "${NOISE:-0}" != 1 ]; then
+      echo "not run: $name (needs the noisy channel build, NOISE=1)"
     else
       tests+=("$name")
     fi
@@ -45,10 +77,26 @@ if [ ! -f "$RTL_LIST" ]; then
 fi
 mkdir -p "$BUILD"
 bind_files=${BIND_FILES-$(ls dv/bind/*.sv 2>/dev/null)}
+
+# Swap the link channel for the noisy model, as the mesh testbench does
+rtl_list=$RTL_LIST
+noise_flags=()
+NOISE_PERIOD=${NOISE_PERIOD:-10000}
+if [ "${NOISE:-0}" = 1 ]; then
+  echo "  with the noisy channel model, one bit error per $NOISE_PERIOD words on every link"
+  rtl_list=$BUILD/noisy.f
+  sed 's#^rtl/mesh/ynk_channel\.v$#dv/mesh/ynk_channel.sv#' "$RTL_LIST" >"$rtl_list"
+  if ! grep -q '^dv/mesh/ynk_channel.sv$' "$rtl_list"; then
+    echo "FAIL: build (no rtl/mesh/ynk_channel.v line in $RTL_LIST to replace)"
+    echo "0 passed, ${#tests[@]} failed"
+    exit 1
+  fi
+  noise_flags=(-DYNK_TB_NOISE)
+fi
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -Wno-TIMESCALEMOD -Wno-lint -Wno-style \
-  -fno-inline -Irtl/include -Idv/tb -Idv/bind -j "$JOBS" -GMESH_X="$MESH_X" -GMESH_Y="$MESH_Y" \
-  --top-module ynk_tb_top -Mdir "$BUILD" -o ynk_tb \
-  -f "$RTL_LIST" dv/model/ynk_model_pkg.sv dv/tb/ynk_tb_if.sv dv/tb/ynk_tb_pkg.sv $bind_files \
+  -fno-inline -Irtl/include -Idv/tb -Idv/bind -j "$JOBS" -GMESH_X="$MESH_X" -GMESH_Y="$MESH_Y" ${VFLAGS:-} \
+  "${noise_flags[@]}" --top-module ynk_tb_top -Mdir "$BUILD" -o ynk_tb \
+  -f "$rtl_list" dv/model/ynk_model_pkg.sv dv/tb/ynk_tb_if.sv dv/tb/ynk_tb_pkg.sv $bind_files \
   dv/tb/ynk_tb_top.sv >"$BUILD/build.log" 2>&1; then
   grep -E "%Error" "$BUILD/build.log" | head -20
   echo "FAIL: build (see $BUILD/build.log)"
@@ -61,18 +109,20 @@ failed=0
 known=0
 for name in "${tests[@]}"; do
   log="$BUILD/$name.log"
-  reason=$(grep -E "^top:$name " "$KNOWN" 2>/dev/null | cut -d' ' -f2-)
+  reason=$(grep -E "^$KNOWN_SUITE:$name " "$KNOWN" 2>/dev/null | cut -d' ' -f2-)
   args=(+test="$name" +seed="$SEED" +verilator+seed+"$SEED" +verilator+rand+reset+2)
+  [ -n "${COVER_DIR:-}" ] && args+=(+verilator+coverage+file+"$COVER_DIR/top_$name.dat")
   ok=1
   echo "running $name"
 
   # Check the configuration before it is loaded
   cfg=$(case_of "$name")
-  if [ -n "$cfg" ] && [ "$MESH_X$MESH_Y" != 88 ]; then
-    echo "  the configuration cases are written for the 8x8 mesh"
+  [ "${NOISE:-0}" = 1 ] && args+=(+ynk_flit_err="$NOISE_PERIOD" +ynk_sb_err="$NOISE_PERIOD")
+  if needs_case "$name" && [ -z "$cfg" ]; then
+    echo "  no configuration case for the ${MESH_X}x${MESH_Y} mesh"
     ok=0
   elif [ -n "$cfg" ]; then
-    if ! python3 dv/config/ynk_cfgcheck.py "$cfg" >"$BUILD/$name.cfgcheck.log" 2>&1; then
+    if ! check_case "$cfg" >"$BUILD/$name.cfgcheck.log" 2>&1; then
       echo "  configuration check of $cfg failed or could not run"
       tail -3 "$BUILD/$name.cfgcheck.log" | sed 's/^/  /'
       ok=0
@@ -83,7 +133,7 @@ for name in "${tests[@]}"; do
   if [ $ok -eq 1 ]; then
     timeout "$TEST_TIMEOUT" "$BUILD/ynk_tb" "${args[@]}" >"$log" 2>&1
     status=$?
-    grep -E "ERROR|%Error|cycles per hop|cycles, budget|offered|first access" "$log" | head -8 | sed 's/^/  /'
+    grep -E "ERROR|%Error|cycles per hop|cycles, budget|offered|first access|change .*limit|damaged" "$log" | head -8 | sed 's/^/  /'
     if [ $status -ne 0 ] || ! grep -q "^PASS: $name" "$log"; then ok=0; fi
     [ $status -eq 124 ] && echo "  timed out after $TEST_TIMEOUT s"
   fi

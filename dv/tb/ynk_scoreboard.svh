@@ -6,6 +6,11 @@ class snoop_record;
   int delivered;
   int tag = -1;
   bit expect_timeout;
+
+  // Second membership a snoop may be counted with, when a commit can fall between accept and injection
+  bit either;
+  int other_receivers[$];
+  bit got[int];
 endclass
 
 class scoreboard;
@@ -28,6 +33,10 @@ class scoreboard;
   bit lossy[64];
   bit mute[64];
   axis_master ack_port[64];
+
+  // Membership that a snoop accepted now may also be replicated with
+  bit use_other;
+  bit [63:0] other_members[64];
 
   // Statistics
   int serial;
@@ -129,11 +138,21 @@ class scoreboard;
       end
       MSG_SNOOP: begin
         snoop_record record = new();
+        int targets[$];
         record.msg = msg;
         record.receivers = receivers;
-        foreach (receivers[index]) begin
-          if (mute[receivers[index]]) record.expect_timeout = 1;
-          expect_snoop[pair_key(msg.src, receivers[index], msg.cls)].push_back(record);
+        targets = receivers;
+        if (use_other) begin
+          record.either = 1;
+          for (int tile = 0; tile < model.tiles; tile++) begin
+            if (!other_members[msg.src][tile] || tile == msg.src) continue;
+            record.other_receivers.push_back(tile);
+            if (!(tile inside {receivers})) targets.push_back(tile);
+          end
+        end
+        foreach (targets[index]) begin
+          if (mute[targets[index]]) record.expect_timeout = 1;
+          expect_snoop[pair_key(msg.src, targets[index], msg.cls)].push_back(record);
         end
         expect_done[msg.src].push_back(record);
       end
@@ -224,11 +243,17 @@ class scoreboard;
     snoop_record record;
     int tag = int'(msg.tid);
     axis_msg ack;
+    while (expect_snoop.exists(key) && expect_snoop[key].size() > 1 && expect_snoop[key][0].either &&
+           !same_msg(expect_snoop[key][0].msg, msg, 0)) begin
+      void'(expect_snoop[key].pop_front());
+    end
     if (!expect_snoop.exists(key) || expect_snoop[key].size() == 0) begin
       error($sformatf("tile %0d got snoop %s, none expected", tile, msg.show()));
       return;
     end
     record = expect_snoop[key].pop_front();
+    if (record.got.exists(tile)) error($sformatf("tile %0d got snoop %s twice", tile, msg.show()));
+    record.got[tile] = 1;
     if (!same_msg(record.msg, msg, 0))
       error($sformatf("tile %0d got snoop %s, expected %s", tile, msg.show(), record.msg.show()));
     if (tag >= (1 << `YNK_STAG_W)) error($sformatf("snoop tag %0h wider than 12 bits", tag));
@@ -277,7 +302,9 @@ class scoreboard;
               msg.tuser[`YNK_TUSER_ERR],
               record.expect_timeout
               ));
-      if (!record.expect_timeout && record.delivered != record.receivers.size())
+      if (record.either) begin
+        settle_either(record);
+      end else if (!record.expect_timeout && record.delivered != record.receivers.size())
         error($sformatf(
               "snoop TID %0h of tile %0d completed after %0d of %0d deliveries",
               msg.tid,
@@ -289,6 +316,33 @@ class scoreboard;
       return;
     end
     error($sformatf("tile %0d got a completion for TID %0h, none expected", tile, msg.tid));
+  endfunction
+
+  // A snoop of either membership must reach exactly one of the two sets
+  function void settle_either(snoop_record record);
+    bit matches_first = (record.delivered == record.receivers.size());
+    bit matches_other = (record.delivered == record.other_receivers.size());
+    foreach (record.receivers[index]) if (!record.got.exists(record.receivers[index])) matches_first = 0;
+    foreach (record.other_receivers[index]) begin
+      if (!record.got.exists(record.other_receivers[index])) matches_other = 0;
+    end
+    if (!record.expect_timeout && !matches_first && !matches_other)
+      error($sformatf(
+            "snoop TID %0h of tile %0d reached %0d tiles, neither the old nor the new membership",
+            record.msg.tid,
+            record.msg.src,
+            record.delivered
+            ));
+
+    // Drop the copies the other membership would have delivered
+    foreach (expect_snoop[key]) begin
+      foreach (expect_snoop[key][index]) begin
+        if (expect_snoop[key][index] == record) begin
+          expect_snoop[key].delete(index);
+          break;
+        end
+      end
+    end
   endfunction
 
   function void reject_seen(int tile, axis_msg msg);

@@ -31,6 +31,14 @@ class tests;
       "lat_hop": lat_hop();
       "lat_corner": lat_corner();
       "uniform": uniform();
+      "mixed_load": mixed_load();
+      "isolation": isolation();
+      "reconf_load": reconf_load();
+      "reconf_exclude": reconf_exclude();
+      "retry_repartition": retry_repartition();
+      "bcast_opposing": bcast_opposing();
+      "bcast_cross": bcast_cross();
+      "uniform_noise": uniform_noise();
       default: e.sb.error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -577,7 +585,7 @@ class tests;
     pick_tiles(list, 6);
     foreach (list[index]) begin
       int node = list[index];
-      for (int reg_index = 0; reg_index <= `YNK_R_EVENT_LOST; reg_index++) begin
+      for (int reg_index = 0; reg_index <= `YNK_R_MRSP_ROUTE; reg_index++) begin
         e.reg_check(e.node_reg(node, reg_index));
         if (e.model.is_shadowed(node, reg_index)) e.reg_check(e.node_reg(node, reg_index + 32));
       end
@@ -721,25 +729,20 @@ class tests;
     end
   endtask
 
-  // Uniform random load of 0.3 flits per node per cycle
-  task uniform();
-    int window = (e.tiles > 4) ? 1500 : 3000;
+  // Offer 0.3 flits per node per cycle for a window, a share of the draws as line requests
+  task offer_load(int window, int memory_percent, output longint offered, output longint accepted);
     real credit[64];
-    longint offered = 0;
-    longint accepted = 0;
-    longint delivered_before;
     longint start;
     axis_msg msgs[$];
     axi_burst reqs[$];
-    real rate;
-    e.knobs(0, 0, 0, 0);
-    start = ynk_tb_cycle;
-    delivered_before = e.sb.flits_delivered;
+    offered  = 0;
+    accepted = 0;
+    start    = ynk_tb_cycle;
     for (int cycle = 0; cycle < window; cycle++) begin
       for (int tile = 0; tile < e.tiles; tile++) begin
         credit[tile] += 0.3;
         while (credit[tile] > 0.0) begin
-          if ($urandom_range(9) < 2) begin
+          if ($urandom_range(99) < memory_percent) begin
             axi_burst req = e.burst(
                 tile,
                 $urandom_range(
@@ -793,14 +796,45 @@ class tests;
       if (msgs[index].send_cycle > 0 && msgs[index].send_cycle <= start + window)
         accepted += msgs[index].flits();
     end
-    rate = real'(offered) / (window * e.tiles);
-    $display("[%0d] offered %.3f, accepted %.3f, delivered %.3f flits per node per cycle",
-             ynk_tb_cycle, rate, real'(accepted) / (window * e.tiles),
-             real'(e.sb.flits_delivered - delivered_before) / (window * e.tiles));
+  endtask
+
+  // Check the offered rate and full acceptance of one load window
+  function void check_load(string what, int window, longint offered, longint accepted,
+                           longint delivered);
+    real rate = real'(offered) / (window * e.tiles);
+    $display("[%0d] %s: offered %.3f, accepted %.3f, delivered %.3f flits per node per cycle",
+             ynk_tb_cycle, what, rate, real'(accepted) / (window * e.tiles),
+             real'(delivered) / (window * e.tiles));
     if (rate < 0.2999) e.sb.error($sformatf("offered load %.3f below 0.3", rate));
     if (accepted < offered * 0.97)
       e.sb.error($sformatf("only %0d of %0d offered flits accepted in the window", accepted, offered
                  ));
+  endfunction
+
+  // Uniform random load of 0.3 flits per node per cycle, every tile to every other tile
+  task uniform();
+    int window = (e.tiles > 4) ? 1500 : 3000;
+    longint offered;
+    longint accepted;
+    longint delivered_before;
+    e.knobs(0, 0, 0, 0);
+    delivered_before = e.sb.flits_delivered;
+    offer_load(window, 0, offered, accepted);
+    check_load("uniform", window, offered, accepted, e.sb.flits_delivered - delivered_before);
+    e.drain(40000);
+  endtask
+
+  // The same load with a fifth of the draws as line requests to the edge controllers.
+  // This is a hot-spot pattern, because every request ends in column 0 or the last column.
+  task mixed_load();
+    int window = (e.tiles > 4) ? 1500 : 3000;
+    longint offered;
+    longint accepted;
+    longint delivered_before;
+    e.knobs(0, 0, 0, 0);
+    delivered_before = e.sb.flits_delivered;
+    offer_load(window, 20, offered, accepted);
+    check_load("mixed", window, offered, accepted, e.sb.flits_delivered - delivered_before);
     e.drain(40000);
   endtask
 
@@ -989,4 +1023,6 @@ class tests;
     end
     e.drain(20000);
   endtask
+
+  `include "ynk_tests_load.svh"
 endclass
