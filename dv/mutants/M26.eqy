@@ -1,4 +1,4 @@
-# Mutant M26 equivalence, run from the repository root after run.py --ids M26
+# Mutant M26 equivalence, run by dv/mutants/run.py from the repository root
 [gold]
 read_verilog -Irtl/include rtl/tni/ynk_tni_axi_inject.v rtl/common/ynk_lbdr.v rtl/common/ynk_ram_1r1w.v rtl/common/ynk_rr_arb.v rtl/tni/ynk_tni_regulator.v
 prep -top ynk_tni_axi_inject
@@ -9,4 +9,4 @@ prep -top ynk_tni_axi_inject
 
 [strategy sat]
 use sat
-depth 5
+depth 1

@@ -9,6 +9,7 @@ import shutil
 import subprocess
 import sys
 import threading
+import time
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -16,7 +17,10 @@ import draw  # noqa: E402
 
 ROOT = draw.ROOT
 OUT = os.path.join(ROOT, "build", "mutants")
-BUILD_LIMIT = 1200
+SELECT = "dv/mutants/ynk_mutant_pkg.sv"
+WATCHDOG = "dv/mutants/ynk_mutant_watchdog.sv"
+CYCLE_FACTOR = 4
+BUILD_LIMIT = 2400
 RUN_LIMIT = 600
 MAX_WAIVERS = 2
 
@@ -35,7 +39,11 @@ TESTS = {
 }
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+CYCLES = re.compile(r"^mutant watchdog: (\d+) cycles", re.MULTILINE)
+ASSIGN = re.compile(r"^(?P<lhs>[^=!<>]*?[^=!<>\s]\s*)(?P<op><=|=)(?!=)\s*(?P<rhs>.+?)\s*;\s*$")
+CONDITION = re.compile(r"^(?P<head>(?:end\s+)?(?:else\s+)?if\s*)\(")
 print_lock = threading.Lock()
+LIMITS = {}
 
 
 def say(text):
@@ -43,45 +51,54 @@ def say(text):
         print(text, flush=True)
 
 
-def build_and_run(folder, test):
-    """Build one unit test in folder and return (verdict, detail)."""
-    flist, top, extra, plusargs = TESTS[test]
+def build(folder, test):
+    """Build one unit test in folder. Return None, or the reason it did not build."""
+    flist, top, extra, _ = TESTS[test]
+    with open(os.path.join(folder, "mutant_bind.sv"), "w") as handle:
+        handle.write("bind %s ynk_mutant_watchdog u_mutant_watchdog (.clk(clk));\n" % top)
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "1"]
     # Compile the C++ at -O0, because the compile takes minutes and every test runs in seconds
     command += ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
-    command += extra + ["-f", flist, "--top-module", top, "-Mdir", "obj", "-o", "tb"]
+    command += extra + [SELECT, WATCHDOG, "mutant_bind.sv"]
+    command += ["-f", flist, "--top-module", top, "-Mdir", "obj", "-o", "tb"]
     with open(os.path.join(folder, "build.log"), "w") as log:
         try:
             built = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
                                    timeout=BUILD_LIMIT)
         except subprocess.TimeoutExpired:
-            return "not built", "build time-out"
-    if built.returncode != 0:
-        return "not built", "see build.log"
+            return "build time-out"
+    return None if built.returncode == 0 else "see %s" % os.path.relpath(
+        os.path.join(folder, "build.log"), ROOT)
 
+
+def run(folder, test, mutant, log_name, cycles=0):
+    """Run a built test and return (verdict, detail, cycles) from its own report."""
+    plusargs = TESTS[test][3] + ["+ynk_mutant=%d" % mutant]
+    if cycles:
+        plusargs.append("+ynk_mutant_cycles=%d" % cycles)
     try:
         ran = subprocess.run([os.path.join("obj", "tb")] + plusargs, cwd=folder,
                              capture_output=True, text=True, timeout=RUN_LIMIT)
     except subprocess.TimeoutExpired:
-        return "no verdict", "wall-clock time-out"
+        return "no verdict", "wall-clock time-out", 0
     output = ran.stdout + ran.stderr
-    with open(os.path.join(folder, "run.log"), "w") as log:
+    with open(os.path.join(folder, log_name), "w") as log:
         log.write(output)
+    used = CYCLES.findall(output)
+    used = int(used[-1]) if used else 0
 
-    # Decide from the testbench's own report
-    counts = SUMMARY.findall(output)
+    # A failed check, the cycle watchdog and an assertion all count as a failure
+    counts = [(int(passed), int(failed)) for passed, failed in SUMMARY.findall(output)]
+    if counts and counts[-1][1]:
+        watchdog = " (watchdog)" if re.search(r"FAIL.*watchdog|time-out", output) else ""
+        return "fails", "%d failed%s" % (counts[-1][1], watchdog), used
     if "Assertion failed" in output:
-        return "fails", "assertion"
-    if counts:
-        passed, failed = (int(value) for value in counts[-1])
-        if failed:
-            watchdog = " (watchdog)" if "watchdog" in output else ""
-            return "fails", "%d failed%s" % (failed, watchdog)
-        if ran.returncode == 0:
-            return "passes", "%d passed" % passed
+        return "fails", "assertion", used
+    if counts and ran.returncode == 0:
+        return "passes", "%d passed" % counts[-1][0], used
     if ran.returncode != 0 and re.search(r"%Error: dv/", output):
-        return "fails", "testbench error"
-    return "no verdict", "exit %d without a summary line" % ran.returncode
+        return "fails", "testbench error", used
+    return "no verdict", "exit %d without a summary line" % ran.returncode, used
 
 
 def copy_tree(folder):
@@ -92,98 +109,254 @@ def copy_tree(folder):
         shutil.copytree(os.path.join(ROOT, part), os.path.join(folder, part))
 
 
-def apply(folder, row):
-    """Apply the row's one-line change in the copy. Return False if its line is gone."""
+def number(row):
+    return int(row["id"].lstrip("M"))
+
+
+def locate(lines, row):
+    """Return the index of the row's line, following edits above it to one exact match."""
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def guarded(row):
+    """Return the row's line with old and new behaviour chosen by the mutant number, or None."""
+    old, new = row["old"], row["new"]
+    pick = "(ynk_mutant_pkg::id == %d)" % number(row)
+
+    # Conditions of if statements
+    old_match, new_match = CONDITION.match(old), CONDITION.match(new)
+    if old_match and new_match and old_match.group("head") == new_match.group("head"):
+        spans = []
+        for text, match in ((old, old_match), (new, new_match)):
+            depth = 0
+            for i in range(match.end() - 1, len(text)):
+                depth += {"(": 1, ")": -1}.get(text[i], 0)
+                if depth == 0:
+                    spans.append((match.end(), i))
+                    break
+        if len(spans) == 2 and old[spans[0][1]:] == new[spans[1][1]:]:
+            old_condition = old[spans[0][0]:spans[0][1]]
+            new_condition = new[spans[1][0]:spans[1][1]]
+            return "%s(%s ? (%s) : (%s)%s" % (old_match.group("head"), pick, new_condition,
+                                              old_condition, old[spans[0][1]:])
+        return None
+    if re.match(r"^(end|else|if|for|case)\b", old):
+        return None
+
+    # Right-hand sides of assignments and declarations
+    old_match, new_match = ASSIGN.match(old), ASSIGN.match(new)
+    if not (old_match and new_match):
+        return None
+    if (old_match.group("lhs"), old_match.group("op")) != (new_match.group("lhs"),
+                                                          new_match.group("op")):
+        return None
+    return "%s%s %s ? (%s) : (%s);" % (old_match.group("lhs"), old_match.group("op"), pick,
+                                       new_match.group("rhs"), old_match.group("rhs"))
+
+
+def edit(folder, row, text):
+    """Replace the row's line in the copy with text. Return False if the line is gone."""
     path = os.path.join(folder, row["file"])
     if not os.path.exists(path):
         return False
     with open(path) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"]) - 1
-    if not (0 <= number < len(lines) and lines[number].strip() == row["old"]):
-        # Follow the line if edits above it moved it, but only to one exact match
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return False
-        number = matches[0]
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"]
+    index = locate(lines, row)
+    if index is None:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + text
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     return True
 
 
-def baseline(test):
-    folder = os.path.join(OUT, "base_" + test)
+def prepare(test, rows):
+    """Build one copy of a test with its mutants behind a switch, and check it unmutated.
+
+    Return (clean, detail, guarded rows, rows for separate builds, rows whose line is gone).
+    """
+    folder = os.path.join(OUT, test)
     copy_tree(folder)
-    verdict, detail = build_and_run(folder, test)
-    say("baseline %-8s %s (%s)" % (test, verdict, detail))
-    return verdict == "passes"
+    placed, separate, gone = [], [], []
+    for row in rows:
+        text = guarded(row)
+        if text is None:
+            separate.append(row)
+        elif edit(folder, row, text):
+            placed.append(row)
+        else:
+            gone.append(row)
+
+    # Fall back to one build per mutant when the shared copy does not build
+    start = time.time()
+    failure = build(folder, test)
+    if failure and placed:
+        say("schema   %-8s not built (%s), building each mutant separately" % (test, failure))
+        copy_tree(folder)
+        failure = build(folder, test)
+        separate, placed = separate + placed, []
+    if failure:
+        say("baseline %-8s not built (%s)" % (test, failure))
+        return False, "unmutated %s test does not build" % test, placed, separate, gone
+    verdict, detail, cycles = run(folder, test, 0, "run.log")
+    say("baseline %-8s %s (%s), %d cycles, %.0f s" % (test, verdict, detail, cycles,
+                                                     time.time() - start))
+    if verdict != "passes":
+        return False, "unmutated %s test does not pass" % test, placed, separate, gone
+    LIMITS[test] = CYCLE_FACTOR * cycles
+    return True, "", placed, separate, gone
 
 
-def run_mutant(row, clean):
+def run_guarded(row):
+    start = time.time()
+    verdict, detail, _ = run(os.path.join(OUT, row["test"]), row["test"], number(row),
+                             "run_%s.log" % row["id"], LIMITS.get(row["test"], 0))
+    return verdict, detail, time.time() - start
+
+
+def run_separate(row):
+    start = time.time()
     folder = os.path.join(OUT, row["id"])
     copy_tree(folder)
-    where = "%s:%s" % (row["file"], row["line"])
-    if not clean.get(row["test"]):
-        result, detail = "no verdict", "unmutated %s test does not pass" % row["test"]
-    elif not apply(folder, row):
-        result, detail = "line gone", "old text not found"
-    else:
-        verdict, detail = build_and_run(folder, row["test"])
-        result = {"fails": "killed", "passes": "survived"}.get(verdict, verdict)
-        if result == "survived" and row["waiver"]:
-            result = "waived"
-    say("%s %-7s %-40s %-9s %s (%s)" % (row["id"], row["unit"], where, result, row["test"], detail))
-    return row, result, detail
+    if not edit(folder, row, row["new"]):
+        return "line gone", "old text not found", time.time() - start
+    failure = build(folder, row["test"])
+    if failure:
+        return "not built", failure, time.time() - start
+    verdict, detail, _ = run(folder, row["test"], 0, "run.log", LIMITS.get(row["test"], 0))
+    return verdict, detail, time.time() - start
+
+
+def prove(row):
+    """Prove a waived mutant equivalent with its eqy script. Return None, or why not."""
+    script = os.path.join("dv", "mutants", "%s.eqy" % row["id"])
+    if not os.path.exists(os.path.join(ROOT, script)):
+        return "no %s" % script
+    folder = os.path.join(OUT, row["id"])
+    copy_tree(folder)
+    if not edit(folder, row, row["new"]):
+        return "old text not found"
+    command = ["eqy", "-f", "-d", os.path.join("build", "mutants", "eqy_" + row["id"]), script]
+    try:
+        proof = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                               timeout=RUN_LIMIT)
+    except (OSError, subprocess.TimeoutExpired) as problem:
+        return "eqy did not finish (%s)" % problem.__class__.__name__
+    with open(os.path.join(folder, "eqy.log"), "w") as log:
+        log.write(proof.stdout + proof.stderr)
+    if proof.returncode != 0 or "Successfully proved designs equivalent" not in proof.stdout:
+        return "eqy found no proof, see %s" % os.path.relpath(os.path.join(folder, "eqy.log"), ROOT)
+    return None
+
+
+def attempt(row, job):
+    """Run one mutant and return (result, detail, seconds)."""
+    verdict, detail, seconds = job(row)
+    result = {"fails": "killed", "passes": "survived"}.get(verdict, verdict)
+
+    # A waiver holds only while its equivalence proof passes
+    if result == "survived" and row["waiver"]:
+        start = time.time()
+        failure = prove(row)
+        seconds += time.time() - start
+        result, detail = ("survived", failure) if failure else ("waived", "eqy proof")
+    return result, detail, seconds
 
 
 def main():
     parser = argparse.ArgumentParser(description="Apply each mutant to a copy and run its unit test.")
     parser.add_argument("--units", nargs="+", help="units to run (default: rows marked active)")
     parser.add_argument("--ids", nargs="+", help="mutant ids to run")
-    parser.add_argument("--jobs", type=int, default=2, help="mutants built at once (at most 2)")
+    parser.add_argument("--jobs", type=int, default=2, help="builds and runs at once (at most 2)")
+    parser.add_argument("--separate", action="store_true",
+                        help="build every mutant in its own copy under build/mutants/<id>")
     args = parser.parse_args()
 
-    rows = draw.read_table()
+    table = draw.read_table()
     if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids]
+        rows = [row for row in table if row["id"] in args.ids]
     elif args.units:
-        rows = [row for row in rows if row["unit"] in args.units]
+        rows = [row for row in table if row["unit"] in args.units]
     else:
-        rows = [row for row in rows if row["status"] == "active"]
+        rows = [row for row in table if row["status"] == "active"]
     if not rows:
         print("error: no mutant selected")
         return 1
-    waivers = sum(1 for row in draw.read_table() if row["waiver"])
+    waivers = sum(1 for row in table if row["waiver"])
     if waivers > MAX_WAIVERS:
         print("error: %d waivers in the table, at most %d allowed" % (waivers, MAX_WAIVERS))
         return 1
+    unknown = sorted({row["test"] for row in rows} - set(TESTS))
+    if unknown:
+        print("error: no unit test named %s" % ", ".join(unknown))
+        return 1
 
-    # Check every unmutated test first, so a broken test never counts as a kill
+    # Build each test once with its mutants behind a run-time switch, and check it unmutated
     os.makedirs(OUT, exist_ok=True)
+    started = time.time()
     jobs = max(1, min(args.jobs, 2))
     tests = sorted({row["test"] for row in rows})
+    by_test = {test: [row for row in rows if row["test"] == test] for test in tests}
+    if args.separate:
+        by_test = {test: [] for test in tests}
+    results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        clean = dict(zip(tests, pool.map(baseline, tests)))
-        results = list(pool.map(lambda row: run_mutant(row, clean), rows))
+        pending = {pool.submit(prepare, test, by_test[test]): test for test in tests}
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                item = pending.pop(future)
+
+                # Queue the mutants of a test as soon as its build is checked
+                if isinstance(item, str):
+                    clean, why, placed, separate, gone = future.result()
+                    if args.separate:
+                        separate = [row for row in rows if row["test"] == item]
+                    for row in gone:
+                        results[row["id"]] = ("line gone", "old text not found", 0.0)
+                    for row in placed + separate:
+                        if not clean:
+                            results[row["id"]] = ("no verdict", why, 0.0)
+                            continue
+                        job = run_guarded if row in placed else run_separate
+                        pending[pool.submit(attempt, row, job)] = row
+                    continue
+
+                # Report each result as it arrives
+                row = item
+                results[row["id"]] = future.result()
+                result, detail, seconds = results[row["id"]]
+                say("%s %-7s %-36s %-9s %s (%s), %.0f s" % (
+                    row["id"], row["unit"], "%s:%s" % (os.path.basename(row["file"]),
+                                                       row["line"]),
+                    result, row["test"], detail, seconds))
 
     # Record and summarize
     label = "_".join(args.ids or args.units or ["active"])
     with open(os.path.join(OUT, "results_%s.tsv" % label), "w") as handle:
-        handle.write("id\tunit\ttest\tresult\tdetail\n")
-        for row, result, detail in results:
-            handle.write("%s\t%s\t%s\t%s\t%s\n" % (row["id"], row["unit"], row["test"], result, detail))
+        handle.write("id\tunit\ttest\tresult\tdetail\tseconds\n")
+        for row in rows:
+            result, detail, seconds = results[row["id"]]
+            handle.write("%s\t%s\t%s\t%s\t%s\t%.0f\n" % (row["id"], row["unit"], row["test"],
+                                                         result, detail, seconds))
     tally = {}
-    for _, result, _ in results:
+    for result, _, _ in results.values():
         tally[result] = tally.get(result, 0) + 1
     print("%d killed, %d survived, %d not built" % (
         tally.get("killed", 0), tally.get("survived", 0), tally.get("not built", 0)))
-    others = ["%d %s" % (tally[name], name) for name in ("waived", "line gone", "no verdict") if name in tally]
+    others = ["%d %s" % (tally[name], name) for name in ("waived", "line gone", "no verdict")
+              if name in tally]
     if others:
         print(", ".join(others))
+    print("mutant run took %.0f s" % (time.time() - started))
     passed = tally.get("killed", 0)
-    failed = len(results) - passed - tally.get("waived", 0)
+    failed = len(rows) - passed - tally.get("waived", 0)
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 

@@ -212,7 +212,7 @@ module tb_cfg;
     int y = node / MESH_X;
     logic [63:0] members = ~64'(FUSES);
     case (index)
-      0, 1: return 32'(xy_route(x, y));
+      0, 1, 18: return 32'(xy_route(x, y));
       2: return 32'(default_part(x, y, FUSES[node]));
       3: return 0;
       4, 5: return 0;
@@ -308,10 +308,10 @@ module tb_cfg;
     logic [31:0] rdata;
     $display("test reset_values: every node register and global register");
     for (int node = 0; node < T; node++) begin
-      for (int index = 0; index < 18; index++) begin
+      for (int index = 0; index < 19; index++) begin
         expect_read(node_addr(node, index), router_reset(node, index), $sformatf(
                     "node %0d reg %0d", node, index));
-        if (32'h4ff7 & (32'd1 << index)) begin
+        if (32'h44ff7 & (32'd1 << index)) begin
           expect_read(node_addr(node, index + 32), router_reset(node, index), $sformatf(
                       "node %0d active reg %0d", node, index));
         end
@@ -320,8 +320,9 @@ module tb_cfg;
         logic [9:0] part;
         part = default_part(node % MESH_X, node / MESH_X, FUSES[node]);
         check(rt_cfg_route[node*`YNK_RX_W+:`YNK_RX_W] ==
-              {part[8:5], !FUSES[node], 4'd0, xy_route(node % MESH_X, node / MESH_X),
-               xy_route(node % MESH_X, node / MESH_X)}, $sformatf("rt_cfg_route %0d", node));
+              {xy_route(node % MESH_X, node / MESH_X), part[8:5], !FUSES[node], 4'd0,
+               xy_route(node % MESH_X, node / MESH_X), xy_route(node % MESH_X, node / MESH_X)},
+              $sformatf("rt_cfg_route %0d", node));
       end
       check(rt_cfg_link[node*`YNK_LC_W+:`YNK_LC_W] == 48'h1040_2040_4008,
             $sformatf("rt_cfg_link %0d", node));
@@ -370,7 +371,7 @@ module tb_cfg;
     expect_error(1'b0, 20'h20000, 4'h0, "beyond node space");
     expect_error(1'b0, node_addr(64 + K, 0), 4'h0, "absent target NI node");
     expect_error(1'b0, node_addr(100, 0), 4'h0, "absent node");
-    expect_error(1'b0, node_addr(5, 18), 4'h0, "unmapped router register");
+    expect_error(1'b0, node_addr(5, 19), 4'h0, "unmapped router register");
     expect_error(1'b0, node_addr(64, 21), 4'h0, "unmapped target NI register");
     expect_error(1'b0, node_addr(5, 32 + `YNK_R_NODE_CTRL), 4'h0, "active copy of immediate");
     expect_error(1'b1, node_addr(5, 32 + `YNK_R_TOKEN), 4'hf, "write to active copy");
@@ -620,6 +621,164 @@ module tb_cfg;
     finish_test("isolate");
   endtask
 
+  // Test: a second router event while the record is full
+  task automatic test_event_overrun();
+    logic [31:0] data_word, info_word;
+    $display("test event_overrun: two router events at node 33 on consecutive cycles");
+    raise_event(33, `YNK_EVT_PART_DROP, 24'h00_0a01);
+    raise_event(33, `YNK_EVT_NOPORT_DROP, 24'h00_0b02);
+    repeat (40) @(posedge clk);
+    expect_read(`YNK_G_LOG_COUNT, 1, "one record logged");
+    apb_read(`YNK_G_LOG_DATA, data_word);
+    apb_read(`YNK_G_LOG_INFO, info_word);
+    check(data_word == {4'd0, `YNK_EVT_PART_DROP, 24'h00_0a01}, $sformatf(
+          "kept record %08h, the first event expected", data_word));
+    check(info_word[31] && info_word[30:24] == 33, "record from node 33");
+    apb_write(`YNK_G_LOG_POP, 1);
+    expect_read(node_addr(33, `YNK_R_EVENT_LOST), 1, "second event counted lost");
+    expect_read(`YNK_G_LOG_COUNT, 0, "log empty");
+    finish_test("event_overrun");
+  endtask
+
+  // Test: each half of the window limit written alone
+  task automatic test_limit_words();
+    $display("test limit_words: WIN_LIMIT_HI and WIN_LIMIT_LO written one at a time");
+    apb_write(node_addr(50, `YNK_R_WIN_LIMIT_HI), 32'h12);
+    expect_read(node_addr(50, `YNK_R_WIN_LIMIT_HI), 32'h12, "shadow WIN_LIMIT_HI");
+    expect_read(node_addr(50, `YNK_R_WIN_LIMIT_LO), 32'hffff_ffff, "shadow WIN_LIMIT_LO kept");
+    expect_read(node_addr(50, 32 + `YNK_R_WIN_LIMIT_HI), 32'hff, "active WIN_LIMIT_HI kept");
+    apb_write(node_addr(50, `YNK_R_WIN_LIMIT_LO), 32'h0000_1fff);
+    expect_read(node_addr(50, `YNK_R_WIN_LIMIT_HI), 32'h12, "shadow WIN_LIMIT_HI kept");
+    expect_read(node_addr(50, `YNK_R_WIN_LIMIT_LO), 32'h0000_1fff, "shadow WIN_LIMIT_LO");
+    check(tni_win_limit[50*ADDR_WIDTH+:ADDR_WIDTH] == '1, "port limit before a commit");
+
+    // Restore the reset limit
+    apb_write(node_addr(50, `YNK_R_WIN_LIMIT_LO), 32'hffff_ffff);
+    apb_write(node_addr(50, `YNK_R_WIN_LIMIT_HI), 32'hff);
+    finish_test("limit_words");
+  endtask
+
+  // Test: the M_RSP bundle is shadowed, committed and exported beside the memory bundle
+  task automatic test_mrsp_route();
+    logic [31:0] status;
+    logic [`YNK_RX_W-1:0] word;
+    $display("test mrsp_route: MRSP_ROUTE write, commit, read-back and export");
+    apb_write(node_addr(20, `YNK_R_MRSP_ROUTE), 32'hffff_3a5c);
+    expect_read(node_addr(20, `YNK_R_MRSP_ROUTE), 32'h3a5c, "shadow MRSP_ROUTE, upper bits zero");
+    expect_read(node_addr(20, 32 + `YNK_R_MRSP_ROUTE), 32'(xy_route(4, 2)),
+                "active MRSP_ROUTE before commit");
+    expect_read(node_addr(20, `YNK_R_MEM_ROUTE), 32'(xy_route(4, 2)), "MEM_ROUTE untouched");
+    word = rt_cfg_route[20*`YNK_RX_W+:`YNK_RX_W];
+    check(word[`YNK_RX_MRSP] == xy_route(4, 2), "port before commit");
+
+    // Commit and read both copies back
+    apb_write(`YNK_G_RECONF_CMD, 1);
+    wait_reconf(status);
+    check(!status[2], "not aborted");
+    expect_read(node_addr(20, `YNK_R_MRSP_ROUTE), 32'h3a5c, "shadow MRSP_ROUTE after commit");
+    expect_read(node_addr(20, 32 + `YNK_R_MRSP_ROUTE), 32'h3a5c, "active MRSP_ROUTE after commit");
+    word = rt_cfg_route[20*`YNK_RX_W+:`YNK_RX_W];
+    check(word[`YNK_RX_MRSP] == 15'h3a5c, "port after commit");
+    check(word[`YNK_RX_MEM] == xy_route(4, 2), "memory bundle kept");
+    word = rt_cfg_route[21*`YNK_RX_W+:`YNK_RX_W];
+    check(word[`YNK_RX_MRSP] == xy_route(5, 2), "neighbour node unchanged");
+
+    // Broadcast a bundle, then restore the reset bundles
+    apb_write(node_addr(127, `YNK_R_MRSP_ROUTE), 32'h0000_7123);
+    for (int node = 0; node < T; node++) begin
+      expect_read(node_addr(node, `YNK_R_MRSP_ROUTE), 32'h7123, "broadcast MRSP_ROUTE");
+      apb_write(node_addr(node, `YNK_R_MRSP_ROUTE), 32'(xy_route(node % MESH_X, node / MESH_X)));
+    end
+    apb_write(`YNK_G_RECONF_CMD, 1);
+    wait_reconf(status);
+    expect_read(node_addr(20, 32 + `YNK_R_MRSP_ROUTE), 32'(xy_route(4, 2)), "reset bundle back");
+    finish_test("mrsp_route");
+  endtask
+
+  // Test: every source event code reaches the log intact
+  task automatic test_event_codes();
+    logic [31:0] rdata, data_word, info_word;
+    logic [3:0] codes[$];
+    $display("test event_codes: one record of every node event code");
+    apb_read(`YNK_G_LOG_COUNT, rdata);
+    for (int n = 0; n < int'(rdata); n++) apb_write(`YNK_G_LOG_POP, 1);
+    codes = '{`YNK_EVT_PART_DROP, `YNK_EVT_CONN_DROP, `YNK_EVT_NOPORT_DROP, `YNK_EVT_SINK,
+              `YNK_EVT_LINK_FAIL, `YNK_EVT_NBR_DEAD, `YNK_EVT_STALE_RSP, `YNK_EVT_STALE_ACK,
+              `YNK_EVT_TNI_TIMEOUT, `YNK_EVT_MSG_REJECT, `YNK_EVT_TRUNCATED, `YNK_EVT_GRANT_RECLAIM};
+
+    // Raise each code at its own node, away from the corner neighbours of NBR_DEAD
+    foreach (codes[index]) begin
+      raise_event(40 + index, codes[index], 24'h00_0100 + 24'(index));
+    end
+    repeat (200) @(posedge clk);
+    expect_read(`YNK_G_LOG_COUNT, codes.size(), "one record per code");
+
+    // Read back in any order
+    for (int entry = 0; entry < codes.size(); entry++) begin
+      int index;
+      apb_read(`YNK_G_LOG_DATA, data_word);
+      apb_read(`YNK_G_LOG_INFO, info_word);
+      index = int'(info_word[30:24]) - 40;
+      if (index < 0 || index >= codes.size()) begin
+        check(0, $sformatf("record from node %0d", info_word[30:24]));
+      end else begin
+        check(data_word == {4'd0, codes[index], 24'h00_0100 + 24'(index)},
+              $sformatf("record %08h from node %0d", data_word, info_word[30:24]));
+      end
+      apb_write(`YNK_G_LOG_POP, 1);
+    end
+
+    // Release what the dead-neighbour report excluded
+    for (int node = 0; node < T; node++) begin
+      if (rt_drain_exclude[node]) apb_write(node_addr(node, `YNK_R_NODE_CTRL), 0);
+    end
+    finish_test("event_codes");
+  endtask
+
+  // Test: a drain timeout at each step is logged with its step
+  task automatic test_abort_steps();
+    logic [31:0] status, data_word, info_word, epoch_before;
+    int steps[$];
+    logic [2:0] held[$];
+    $display("test abort_steps: drain timeout at steps 1, 2 and 4");
+    apb_write(`YNK_G_DRAIN_TIMEOUT, 300);
+    steps = '{1, 2, 4};
+    held = '{`YNK_CLS_C_REQ, `YNK_CLS_C_SNP, `YNK_CLS_C_RSP};
+    foreach (steps[index]) begin
+      apb_read(`YNK_G_STATUS, epoch_before);
+      rt_idle[12*VC+held[index]] <= 1'b0;
+      apb_write(`YNK_G_RECONF_CMD, 1);
+      wait_reconf(status);
+      check(status[2], $sformatf("step %0d aborted", steps[index]));
+      check(status[7:4] == epoch_before[7:4], "epoch unchanged by abort");
+      check(tni_stop == 0, "stops released after abort");
+      repeat (10) @(posedge clk);
+      apb_read(`YNK_G_LOG_DATA, data_word);
+      apb_read(`YNK_G_LOG_INFO, info_word);
+      check(data_word[27:24] == `YNK_EVT_RECONF_ABORT, "abort logged");
+      check(data_word[23:18] == 6'(steps[index] - 1), $sformatf(
+            "abort detail %0d at step %0d", data_word[23:18], steps[index]));
+      check(info_word[30:24] == 127, "abort logged by the controller");
+      apb_write(`YNK_G_LOG_POP, 1);
+      rt_idle[12*VC+held[index]] <= 1'b1;
+    end
+    apb_write(`YNK_G_DRAIN_TIMEOUT, 1024);
+    finish_test("abort_steps");
+  endtask
+
+  // Test: ARB_CFG written, read back and driven to the router
+  task automatic test_arb_cfg();
+    logic [`YNK_LC_W-1:0] link_word;
+    $display("test arb_cfg: immediate arbitration parameters");
+    apb_write(node_addr(22, `YNK_R_ARB_CFG), 32'hffff_2a31);
+    expect_read(node_addr(22, `YNK_R_ARB_CFG), 32'h0000_2a31, "ARB_CFG, upper bits zero");
+    link_word = rt_cfg_link[22*`YNK_LC_W+:`YNK_LC_W];
+    check(link_word[`YNK_LC_AGE_LIMIT] == 8'h31, "age limit port");
+    check(link_word[`YNK_LC_STARVE_LIMIT] == 8'h2a, "starvation bound port");
+    apb_write(node_addr(22, `YNK_R_ARB_CFG), 32'h0000_1040);
+    finish_test("arb_cfg");
+  endtask
+
   initial begin
     test_init();
     test_reset_values();
@@ -631,6 +790,12 @@ module tb_cfg;
     test_commit();
     test_abort();
     test_isolate();
+    test_event_overrun();
+    test_limit_words();
+    test_mrsp_route();
+    test_event_codes();
+    test_abort_steps();
+    test_arb_cfg();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -508,7 +508,9 @@ module tb_link;
     wait (arm == ARM_NONE);
     sb_kill = 1'b1;
     repeat (70) @(posedge clk);
-    sb_kill = 1'b0;
+    // Release with a nonblocking write, so the design and the bound cover
+    // points see the same first good word
+    sb_kill <= 1'b0;
     wait_drained(40000);
     $display("  %0d episodes, %0d nack and %0d timeout rewinds", episodes, nack_rewinds,
              timeout_rewinds);
@@ -622,6 +624,58 @@ module tb_link;
     finish_test("heartbeat_timeout", start);
   endtask
 
+  // A neighbour whose heartbeat never toggles after reset
+  int good_words = 0;
+  always @(posedge clk) begin
+    if (!rst_n) good_words <= 0;
+    else if (sb_tx != '0 && crc8_serial(sb_tx) == sb_tx[`YNK_SB_CRC]) good_words <= good_words + 1;
+  end
+
+  task automatic pass_good_words(int count);
+    int target;
+    target = good_words + count;
+    forever begin
+      @(negedge clk);
+      if (good_words >= target) break;
+      sb_kill = !(sb_channel != '0 && crc8_serial(sb_channel) == sb_channel[`YNK_SB_CRC]);
+    end
+    sb_kill = 1'b1;
+  endtask
+
+  task automatic test_dead_from_reset();
+    int start;
+    int limit;
+    start = errors;
+    limit = 4 * 20;
+    $display("test dead_from_reset: HBEAT held low from reset, %0d good words to nbr_dead", limit);
+    restart(0, 0);
+
+    // Reset again with the heartbeat stuck low and the sideband damaged
+    rst_n = 1'b0;
+    hbeat_stuck = 1'b1;
+    hbeat = 1'b0;
+    sb_kill = 1'b1;
+    set_link_cfg(8, 64, 20, 32);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // One word short of the timeout
+    pass_good_words(limit - 1);
+    repeat (8) @(posedge clk);
+    if (good_words != limit - 1) error($sformatf("%0d good words passed", good_words));
+    if (nbr_dead) error($sformatf("nbr_dead after %0d good words", good_words));
+
+    // The last word of the timeout
+    pass_good_words(1);
+    repeat (8) @(posedge clk);
+    if (good_words != limit) error($sformatf("%0d good words passed", good_words));
+    if (!nbr_dead) error($sformatf("no nbr_dead after %0d good words", good_words));
+    sb_kill = 1'b0;
+    hbeat_stuck = 1'b0;
+    finish_test("dead_from_reset", start);
+  endtask
+
   // A nack that names the tail, from a damaged duplicate
   task automatic test_nack_names_tail();
     int start;
@@ -719,6 +773,7 @@ module tb_link;
     if (name == "all" || name == "error_threshold") test_error_threshold();
     if (name == "all" || name == "leak") test_leak();
     if (name == "all" || name == "heartbeat_timeout") test_heartbeat_timeout();
+    if (name == "all" || name == "dead_from_reset") test_dead_from_reset();
     if (name == "all" || name == "nack_names_tail") test_nack_names_tail();
     if (name == "all" || name == "back_to_back") test_back_to_back();
     if (name == "all" || name == "reset_mid_traffic") test_reset_mid_traffic();

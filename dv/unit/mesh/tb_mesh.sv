@@ -129,6 +129,7 @@ module tb_mesh #(
     logic [RX_W-1:0] route = '0;
     route[`YNK_RX_MEM] = xy_bundle(x, y);
     route[`YNK_RX_DOM] = xy_bundle(x, y);
+    route[`YNK_RX_MRSP] = xy_bundle(x, y);
     route[`YNK_RX_PART] = 4'd0;
     route[`YNK_RX_MEMBER] = 1'b1;
     route[`YNK_RX_TREE] = {y == 0 && x > 0, y > 0, y == 0 && x < MESH_X - 1, y < MESH_Y - 1};

@@ -225,7 +225,7 @@ module tb_router;
 
   function automatic logic [RX_W-1:0] make_export(input logic [3:0] part, input logic member,
                                                   input logic [3:0] tree, input logic [3:0] conn);
-    return {tree, member, part, yx_bundle(conn), xy_bundle(conn)};
+    return {xy_bundle(conn), tree, member, part, yx_bundle(conn), xy_bundle(conn)};
   endfunction
 
   function automatic logic [2:0] nbr_x(input int dir);
@@ -241,6 +241,7 @@ module tb_router;
   endfunction
 
   function automatic logic [14:0] net_of(input logic [RX_W-1:0] bundle, input int cls);
+    if (cls == `YNK_CLS_M_RSP) return bundle[`YNK_RX_MRSP];
     return is_memory(cls) ? bundle[14:0] : bundle[29:15];
   endfunction
 

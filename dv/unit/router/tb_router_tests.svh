@@ -105,8 +105,10 @@
     nbr_export[0*RX_W+30+:4] = 4'd1;
     cfg_route[2] = 1'b0;
     cfg_route[15+2] = 1'b0;
+    cfg_route[39+2] = 1'b0;
     nbr_export[1*RX_W+:4] = 4'b0000;
     nbr_export[1*RX_W+15+:4] = 4'b0000;
+    nbr_export[1*RX_W+39+:4] = 4'b0000;
     for (int k = 0; k < 3; k++) begin
       send_packet(PL, `YNK_CLS_C_REQ, 3, 3'd3, 3'd7, 1'b0, 4'd0, 1'b0, `YNK_PORT_N);
       send_packet(PL, `YNK_CLS_M_REQ, 2, 3'd3, 3'd7, 1'b0, 4'd0, 1'b0, `YNK_PORT_N);
@@ -117,6 +119,36 @@
       send_packet(PM, `YNK_CLS_M_RSP, 1, 3'd3, 3'd3, 1'b0, 4'd0, 1'b0, 3'd6);
     end
     finish_test("drops_logged");
+    configure_default();
+  endtask
+
+  // Heads for N with the own N connectivity bit clear in every bundle
+  task automatic test_drops_north();
+    logic [14:0] bundle;
+    reset_all();
+    bundle = cfg_route[`YNK_RX_MEM];
+    cfg_route[`YNK_RX_MEM] = {bundle[14:1], 1'b0};
+    bundle = cfg_route[`YNK_RX_DOM];
+    cfg_route[`YNK_RX_DOM] = {bundle[14:1], 1'b0};
+    bundle = cfg_route[`YNK_RX_MRSP];
+    cfg_route[`YNK_RX_MRSP] = {bundle[14:1], 1'b0};
+    for (int k = 0; k < 3; k++) begin
+      send_packet(PL, `YNK_CLS_C_REQ, 3, 3'd3, 3'd6, 1'b0, 4'd0, 1'b0, `YNK_PORT_N);
+      send_packet(PL, `YNK_CLS_M_REQ, 2, 3'd3, 3'd7, 1'b1, 4'd0, 1'b0, `YNK_PORT_N);
+      send_packet(2, `YNK_CLS_C_RSP, 2, 3'd3, 3'd5, 1'b0, 4'd0, 1'b0, `YNK_PORT_N, 3'd3, 3'd0);
+      send_packet(1, `YNK_CLS_M_RSP, 1, 3'd3, 3'd7, 1'b0, 4'd0, 1'b0, `YNK_PORT_N, 3'd7, 3'd3);
+      send_packet(3, `YNK_CLS_M_REQ, 3, 3'd3, 3'd4, 1'b0, 4'd0, 1'b0, `YNK_PORT_N, 3'd0, 3'd3);
+      send_packet(PM, `YNK_CLS_M_RSP, 2, 3'd3, 3'd6, 1'b0, 4'd0, 1'b0, `YNK_PORT_N);
+    end
+
+    // The other ports still carry traffic
+    send_packet(PL, `YNK_CLS_M_REQ, 2, 3'd7, 3'd3, 1'b1, 4'd0, 1'b0, `YNK_PORT_E);
+    send_packet(2, `YNK_CLS_C_REQ, 1, 3'd3, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_L, 3'd3, 3'd0);
+    if (exp_events[`YNK_EVT_CONN_DROP] != 18) begin
+      $display("ERROR: reference expects %0d drops, 18 sent", exp_events[`YNK_EVT_CONN_DROP]);
+      errors++;
+    end
+    finish_test("drops_north_conn_clear");
     configure_default();
   endtask
 
@@ -303,6 +335,54 @@
     finish_test("link_failure_mid_packet");
   endtask
 
+  // A link fails with a partial packet of every class open on it
+  task automatic test_link_failure_classes();
+    flit_t heads[$];
+    flit_t datas[$];
+    flit_t tails[$];
+    reset_all();
+    check_on = 1'b0;
+    events_free = 1'b1;
+    failed_port = 1;
+
+    // Queue one three-flit packet per class, then send the heads, the data
+    // flits and the tails in that order
+    send_packet(1, `YNK_CLS_C_REQ, 3, 3'd0, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_W);
+    send_packet(1, `YNK_CLS_C_SNP, 3, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0, 3'd7, 3'd3);
+    send_packet(1, `YNK_CLS_C_RSP, 3, 3'd0, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_W);
+    send_packet(1, `YNK_CLS_M_REQ, 3, 3'd0, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_W);
+    send_packet(1, `YNK_CLS_M_RSP, 3, 3'd0, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_W);
+    foreach (src_q[1][index]) begin
+      if (index % 3 == 0) heads.push_back(src_q[1][index]);
+      else if (index % 3 == 1) datas.push_back(src_q[1][index]);
+      else tails.push_back(src_q[1][index]);
+    end
+    src_q[1] = {heads, datas, tails};
+
+    // Fail the upstream end once the heads and some data flits are out
+    wait (src_q[1].size() <= 7);
+    nbr_fail[1] <= 1'b1;
+    repeat (300) @(posedge clk);
+    if (link_failed != 4'b0010 || got_events[`YNK_EVT_LINK_FAIL] != 1) begin
+      $display("ERROR: link failure not seen (%b, %0d events)", link_failed,
+               got_events[`YNK_EVT_LINK_FAIL]);
+      errors++;
+    end
+    for (int o = 0; o < NP; o++)
+      for (int v = 0; v < NV; v++) for (int s = 0; s < NP; s++) exp_q[o][v][s].delete();
+    src_q[1].delete();
+    check_on = 1'b1;
+
+    // Every partial packet was closed with an error tail
+    for (int o = 0; o < NP; o++)
+      for (int v = 0; v < NV; v++)
+        if (o != 1 && owner_src[o][v] >= 0) begin
+          $display("ERROR: packet left open at port %0d class %0d", o, v);
+          errors++;
+        end
+    finish_test("link_failure_every_class");
+  endtask
+
   // Global reset in mid-traffic, then traffic from the first cycle after it
   task automatic test_reset_mid_traffic();
     reset_all();
@@ -317,6 +397,57 @@
     finish_test("reset_mid_traffic");
   endtask
 
+  // M_RSP heads look ahead on the M_RSP bundle, M_REQ heads on the memory bundle.
+  // The neighbour east of (3,3) holds XY as its memory bundle and YX as its M_RSP
+  // bundle, so at (4,3) a packet for (6,6) turns E under XY and N under YX, and one
+  // for (7,1) turns E under XY and S under YX.
+  task automatic test_mrsp_bundle();
+    logic [RX_W-1:0] nb;
+    logic [2:0] want_req[2] = '{`YNK_PORT_E, `YNK_PORT_E};
+    logic [2:0] want_rsp[2] = '{`YNK_PORT_N, `YNK_PORT_S};
+    logic [2:0] dest_x[2] = '{3'd6, 3'd7};
+    logic [2:0] dest_y[2] = '{3'd6, 3'd1};
+
+    // Give the east neighbour and this router a YX bundle for M_RSP
+    reset_all();
+    cfg_route[`YNK_RX_MRSP] = yx_bundle(4'b1111);
+    nb = nbr_export[`YNK_DIR_E*RX_W+:RX_W];
+    nb[`YNK_RX_MRSP] = yx_bundle(4'b1111);
+    nbr_export[`YNK_DIR_E*RX_W+:RX_W] = nb;
+    #0;
+    if (rt_export[`YNK_RX_MRSP] !== yx_bundle(4'b1111)) begin
+      $display("ERROR: M_RSP bundle exported as %h", rt_export[`YNK_RX_MRSP]);
+      errors++;
+    end
+
+    // Send both classes to the same tiles from the west input
+    for (int k = 0; k < 2; k++) begin
+      send_packet(3, `YNK_CLS_M_REQ, 2, dest_x[k], dest_y[k], 1'b1, 4'd0, 1'b0, `YNK_PORT_E);
+      send_packet(3, `YNK_CLS_M_RSP, 3, dest_x[k], dest_y[k], 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+      if (exp_q[`YNK_PORT_E][`YNK_CLS_M_REQ][3][2*k][`YNK_RF_LA_PORT] !== want_req[k] ||
+          exp_q[`YNK_PORT_E][`YNK_CLS_M_RSP][3][3*k][`YNK_RF_LA_PORT] !== want_rsp[k]) begin
+        $display("ERROR: reference lookahead for (%0d,%0d) disagrees with the hand calculation",
+                 dest_x[k], dest_y[k]);
+        errors++;
+      end
+    end
+    finish_test("mrsp_bundle_lookahead");
+
+    // Clear E in the own M_RSP bundle only: M_RSP is dropped, M_REQ still leaves
+    reset_all();
+    cfg_route[`YNK_RX_MRSP] = yx_bundle(4'b1101);
+    send_packet(3, `YNK_CLS_M_REQ, 1, 3'd6, 3'd6, 1'b1, 4'd0, 1'b0, `YNK_PORT_E);
+    send_packet(3, `YNK_CLS_M_RSP, 2, 3'd6, 3'd6, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+    if (exp_events[`YNK_EVT_CONN_DROP] != 1 ||
+        exp_q[`YNK_PORT_E][`YNK_CLS_M_RSP][3].size() != 0 ||
+        exp_q[`YNK_PORT_E][`YNK_CLS_M_REQ][3].size() != 1) begin
+      $display("ERROR: reference does not drop M_RSP on its own clear C bit");
+      errors++;
+    end
+    finish_test("mrsp_bundle_own_conn");
+    configure_default();
+  endtask
+
   initial begin
     for (int o = 0; o < NP; o++) last_rx_cycle[o] = 0;
     configure_default();
@@ -326,12 +457,15 @@
     test_routing();
     test_broadcast();
     test_drops();
+    test_drops_north();
+    test_mrsp_bundle();
     test_backpressure();
     test_ni_reset(PL);
     test_ni_reset(PM);
     test_drain_exclude();
     test_opposing_broadcasts();
     test_link_failure();
+    test_link_failure_classes();
     test_reset_mid_traffic();
     test_random(1, 1'b0);
     test_random(2, 1'b0);

@@ -798,6 +798,45 @@ module ynk_tile_ni_tb;
     end
   endtask
 
+  // Record the order of C_RSP messages while armed
+  bit order_armed = 0;
+  logic [15:0] order_tid[$];
+  always @(posedge clk) begin
+    if (order_armed && m_tvalid[C_RSP] && m_tready[C_RSP]) order_tid.push_back(m_beat[C_RSP].tid);
+  end
+
+  // First network and local messages that meet after reset
+  task automatic t_local_order();
+    int e;
+    logic [5:0] src;
+    flit_t f;
+    e = errors;
+    src = rand_member();
+    order_tid.delete();
+    order_armed = 1;
+
+    // Hold the C_RSP egress inside a snoop ack that carries a data flit
+    f = make_ctrl(C_RSP, 1, 0, OWN_X, OWN_Y, src % MX, src / MX, 0, 3'd4);
+    f = with_header(f, `YNK_OP_SNOOP_ACK, 1, 16'h0fff, 16'h8000, 6'(OWN_TILE), '1, '0, 16'h0fff);
+    ej_q[C_RSP].push_back(f);
+    repeat (20) @(posedge clk);
+
+    // Queue a rejection behind it
+    tile_send(C_REQ, 1, 0, 16'h7101, rand_outsider(), 16'h0);
+    repeat (40) @(posedge clk);
+
+    // Close the ack and send a network message right behind it
+    f = make_ctrl(C_RSP, 0, 1, OWN_X, OWN_Y, src % MX, src / MX, 0, 3'd4);
+    ej_q[C_RSP].push_back(f);
+    net_send(C_RSP, src % MX, src / MX, 0, `YNK_OP_MSG, 16'h7102, 16'h0, 0);
+    wait_done(2000);
+    order_armed = 0;
+    if (order_tid.size() != 2 || order_tid[0] != 16'h7102)
+      fail($sformatf("C_RSP order after reset: %0d messages, first tid %h, network 7102 expected",
+                     order_tid.size(), order_tid.size() > 0 ? order_tid[0] : 16'h0));
+    report("network message ahead of a local one after reset", e);
+  endtask
+
   task automatic t_unicast();
     int e;
     e = errors;
@@ -1375,6 +1414,7 @@ module ynk_tile_ni_tb;
     repeat (3) @(posedge clk);
 
     $display("running tile NI tests");
+    t_local_order();
     t_unicast();
     t_delivery();
     t_reject();

@@ -358,7 +358,10 @@ module tb_xni #(
   int router_credit_used = 0;
   int credit_pending[$];
 
+  bit rsp_yx = 1'b0;
   function automatic int expect_port(int dst_x, int dst_y);
+    if (rsp_yx && dst_y > OWN_Y) return `YNK_PORT_N;
+    if (rsp_yx && dst_y < OWN_Y) return `YNK_PORT_S;
     if (dst_x > OWN_X) return `YNK_PORT_E;
     if (dst_x < OWN_X) return `YNK_PORT_W;
     if (dst_y > OWN_Y) return `YNK_PORT_N;
@@ -462,6 +465,7 @@ module tb_xni #(
   int slave_latency = 20;
   int slave_ready_pct = 70;
   bit slave_hold = 0;
+  int slave_release = 0;
   int axi_issued = 0;
   longint issued_addr[$];
   int rbeat_owner = -1;
@@ -662,7 +666,7 @@ module tb_xni #(
 
     // Read data, switching bursts between beats at random
     if (r_job >= 0 && $urandom % 4 == 0) r_job = -1;
-    if (r_job < 0 && !slave_hold) r_job = pick_job(1'b0);
+    if (r_job < 0 && (!slave_hold || slave_release > 0)) r_job = pick_job(1'b0);
     rvalid = r_job >= 0;
     if (rvalid) begin
       r_addr = beat_addr(jobs[r_job].addr, jobs[r_job].size, jobs[r_job].beat);
@@ -677,6 +681,7 @@ module tb_xni #(
         if (rlast) begin
           close_job(r_job);
           r_job = -1;
+          if (slave_release > 0) slave_release--;
         end else begin
           jobs[r_job].beat++;
         end
@@ -862,6 +867,59 @@ module tb_xni #(
     finish_test("reservation");
   endtask
 
+  // Grants only for free entries that no live grant holds
+  task automatic test_full_table();
+    int tiles[3] = '{30, 31, 32};
+    $display("test full_table: no GRANT while every entry is taken, one per freed entry");
+    cfg_quota = {16{16'h0040}};
+    cfg_grant_timeout = 16'd2000;
+    ignore_grants = 1;
+    retry_seen = 0;
+    grant_seen = 0;
+    slave_hold = 1;
+    slave_release = 0;
+    for (int n = 0; n < XNI_ENTRIES; n++) begin
+      void'(new_request(20 + n % 4, 1'b0, 64'h6800_0000 + n * 64, 5, 0));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(40 * XNI_ENTRIES);
+    check(jobs.size() == XNI_ENTRIES, $sformatf("%0d bursts held, want %0d", jobs.size(),
+                                                XNI_ENTRIES));
+    check(retry_seen == 0, "RETRY before the table was full");
+
+    // A new reservation lets partition 1 pass every rule but the free-entry one
+    set_quota(1, XNI_ENTRIES, XNI_ENTRIES);
+    foreach (tiles[n]) begin
+      void'(new_request(tiles[n], 1'b0, 64'h6900_0000 + n * 64, 5, 0));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(300);
+    check(retry_seen == 3, $sformatf("%0d RETRY for 3 refused", retry_seen));
+    check(grant_seen == 0, $sformatf("%0d GRANT with no entry free", grant_seen));
+
+    // Each freed entry gives exactly one grant
+    for (int freed = 1; freed <= 2; freed++) begin
+      slave_release = 1;
+      wait_cycles(300);
+      check(slave_release == 0, "held read not released");
+      check(grant_seen == freed, $sformatf("%0d GRANT for %0d free entries", grant_seen, freed));
+    end
+
+    // Let the ignored grants lapse, resend, and finish
+    cfg_grant_timeout = 16'd256;
+    ignore_grants = 0;
+    slave_hold = 0;
+    foreach (tiles[n]) begin
+      while (held.exists(tiles[n]) && held[tiles[n]].size() > 0) begin
+        int id = held[tiles[n]].pop_front();
+        send_request(id, 1'b0);
+      end
+    end
+    wait_drain(20000, "full_table");
+    cfg_quota = {16{16'h0040}};
+    finish_test("full_table");
+  endtask
+
   task automatic test_reclaim();
     int start_reclaim = reclaim_events;
     $display("test reclaim: an unused grant is reclaimed and logged");
@@ -903,6 +961,7 @@ module tb_xni #(
 
   task automatic test_ctrl_reset();
     int dropped;
+    int gap_saved;
     $display("test ctrl_reset: controller reset in mid traffic, access in the first cycle after");
     cfg_quota = {16{16'h0040}};
     for (int n = 0; n < 80; n++) begin
@@ -941,15 +1000,19 @@ module tb_xni #(
     wait_cycles(10);
     for (int t = 12; t < 16; t++) tile_epoch[t] = 1;
 
-    // First cycle after reset: a request is already at the port
+    // First cycle after reset: a request is already at the port. Turn the
+    // random gaps off, or the first flit may wait a few cycles.
     void'(new_request(12, 1'b0, 64'h7000_0000, 5, 1));
     send_request(next_req_id - 1, 1'b0);
+    gap_saved = tx_gap_pct;
+    tx_gap_pct = 0;
     @(posedge clk);
     ctrl_rst_n <= 1'b1;
     bogus_credits = 3;
     wait_cycles(6);
     rtr_rx_empty = 1'b1;
     wait_drain(5000, "first access after reset");
+    tx_gap_pct = gap_saved;
     for (int n = 0; n < 60; n++) begin
       void'(random_request(12 + n % 4, n % 2, 64'h7000_0000 + (n % 16) * 64));
       send_request(next_req_id - 1, 1'b0);
@@ -983,11 +1046,32 @@ module tb_xni #(
     finish_test("stop");
   endtask
 
+  // Responses take their first hop from the M_RSP bundle. It holds YX here and the
+  // memory bundle has no C bit, so a first hop from the wrong bundle shows.
+  task automatic test_rsp_bundle();
+    int tiles[6] = '{3, 5, 20, 22, 47, 63};
+    logic [14:0] own_xy = xy_route(OWN_X, OWN_Y);
+    $display("test rsp_bundle: first hop of responses on a YX M_RSP bundle");
+    cfg_route[`YNK_RX_MEM] = {`YNK_PORT_NONE, 8'd0, 4'd0};
+    cfg_route[`YNK_RX_MRSP] = {`YNK_PORT_NONE, 8'b0011_0011, own_xy[3:0]};
+    rsp_yx = 1'b1;
+    foreach (tiles[n]) begin
+      void'(new_request(tiles[n], n % 2, 64'h7100_0000 + n * 64, 5, 1));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_drain(5000, "rsp_bundle");
+    rsp_yx = 1'b0;
+    cfg_route[`YNK_RX_MEM] = xy_route(OWN_X, OWN_Y);
+    cfg_route[`YNK_RX_MRSP] = xy_route(OWN_X, OWN_Y);
+    finish_test("rsp_bundle");
+  endtask
+
   initial begin
     void'($urandom(32'h5eed_0001));
     $display("target NI with %0d entries and %0d-flit buffers", XNI_ENTRIES, VC_DEPTH);
     cfg_quota = {16{16'h0040}};
-    cfg_route = {4'b0000, 1'b1, 4'd0, xy_route(OWN_X, OWN_Y), xy_route(OWN_X, OWN_Y)};
+    cfg_route = {xy_route(OWN_X, OWN_Y), 4'b0000, 1'b1, 4'd0, xy_route(OWN_X, OWN_Y),
+                 xy_route(OWN_X, OWN_Y)};
     do_reset();
     init_done = 1'b1;
     test_sizes();
@@ -997,8 +1081,10 @@ module tb_xni #(
     test_quota();
     test_reservation();
     test_reclaim();
+    test_full_table();
     test_stop();
     test_ctrl_reset();
+    test_rsp_bundle();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
