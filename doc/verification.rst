@@ -239,6 +239,11 @@ Interface behaviour
      - configurator ``every_link_fault_bypassed``,
        ``every_router_fault_bypassed``
      - landed
+   * - M_RSP on its own bundle (MRSP_ROUTE), M_REQ on MEM_ROUTE
+     - router ``mrsp_bundle_lookahead``, ``mrsp_bundle_own_conn``,
+       configuration ``mrsp_route``, target NI ``rsp_bundle``, configurator
+       ``mrsp_walks_own_bundle``
+     - landed
    * - dependency check finds a planted cycle, a partition crossing and a
        broken tree
      - configurator ``planted_cycle_detected``,
@@ -350,35 +355,253 @@ its fixes.
      - top ``reconf_load``, allocator ``drain_priority``
      - allocator landed, top not yet run
 
-Cover points
-------------
+Coverage
+--------
 
-The coverage run must hit each of these at least once, besides 90% of lines
-and branches.
+``make coverage`` measures how much of the RTL under ``rtl/`` the tests
+exercise, and whether they reach the key events of this plan. It runs
+``dv/coverage/run.sh``, which builds every unit testbench and the 2x2
+top-level testbench again with Verilator's ``--coverage-line``,
+``--coverage-user`` and ``--coverage-per-instance``, runs each one on its
+usual seed, merges the data files with ``verilator_coverage`` and prints the
+figures per RTL file and in total. Its files go to ``build/coverage``, with
+the missed points in ``missed.txt`` and an annotated copy of the sources in
+``annotated/``.
 
-* every class entering and leaving every port of a 5-port and a 6-port router
-* a broadcast head held for lack of whole-packet credits on one port of its
-  set
-* two broadcasts requesting one router in the same cycle
-* a replay that wraps the retry buffer, and a CRC error on its last flit
-* a good-CRC flit behind the expected sequence number, discarded
-* a stale nack ignored, and a replay started by the ack timeout
-* a link failure with a partial packet of each class on it
-* an NI reset with a partial packet in each direction
-* RETRY, a GRANT used, a GRANT reclaimed, and a GRANTED request without a
-  reservation
-* a partition refused at its quota while another is accepted under its
-  reservation
-* a memory request held by an empty token bucket
-* each AXI error rule, and a WRAP burst split at a wrap point inside a line
-* a resend that fails the window after a repartition and completes with
-  DECERR
-* a snoop completion with the timeout flag
-* a stale response dropped by epoch and one dropped by generation
-* every event code in the fault log, EVENT_LOST and a log overflow
-* a reconfiguration aborted at each step, and one committed with a node drain
+The run fails when any of these holds:
+
+* a build or a test fails, or a test leaves no data file
+* lines or branches of the whole RTL are below 90% after the exclusions
+* a cover point of ``dv/bind/ynk_cover_*.sv`` is never hit and is not
   excluded
-* a transfer in the first cycle after each reset
+* an exclusion matches no point
+
+To keep the run short, the C++ is compiled at ``-O0`` with at most ``JOBS``
+(2) compile jobs. The router runs with two-flit VCs and 64-bit flits, the
+target NI with eight entries and the tile NI AXI side with 16 entries, as in
+their small test builds. The mesh testbench is left out, because the 2x2 top
+level contains the same mesh.
+
+Lines and branches
+~~~~~~~~~~~~~~~~~~
+
+Verilator places one counter on each statement block and one on each arm of
+every ``if``, ``case`` and ``?:``, so each arm is a point of its own. The
+report derives two figures from these counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 48 36
+
+   * - Figure
+     - Points
+     - Covered when
+   * - lines
+     - every source line inside a statement block or an arm
+     - a counter whose block or arm holds the line is nonzero
+   * - branches
+     - every arm: both arms of an ``if`` (an ``if`` without ``else`` has an
+       implicit one), every ``case`` item including ``default``, and both
+       sides of ``?:``
+     - its counter is nonzero
+
+Counters are summed over instances, parameter sets and runs for each source
+point. Continuous assignments carry no counter, so ``ynk_noc_top.v``,
+``ynk_mesh.v``, ``ynk_channel.v`` and ``ynk_cfg_fabric.v`` have no points of
+their own, and code in a generate branch that no build elaborates is not
+counted at all.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one excluded point per line: the file, a
+fragment of the point's source line, the arm and the reason. A fragment is
+used instead of a line number, so the entry still matches after the file
+changes around it. An excluded point leaves both the count and the total.
+The excluded points are the elaboration-time mask function of the CRC
+network, tree writes with the active bit (sent only for the member masks
+after reset), defensive defaults that the register map or the routing rules
+never reach, saturation of counters that need thousands of events, and the
+wait arm of the first member word after reset. A cover point is excluded with
+a line ``cover LABEL REASON``, and one iteration of a loop with
+``cover LABEL[SCOPE] REASON``.
+
+Results
+~~~~~~~
+
+The figures below are from one ``make coverage`` run on this machine, with
+every unit testbench and 24 top-level tests passing. The listed known failure
+``reconf_exclude`` stops at an assertion and leaves no data, so its points
+count as missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 14 20 14
+
+   * - RTL
+     - Lines
+     - %
+     - Branches
+     - %
+   * - ``rtl/cfg``
+     - 457 of 457
+     - 100.0
+     - 294 of 295
+     - 99.7
+   * - ``rtl/common``
+     - 46 of 46
+     - 100.0
+     - 33 of 33
+     - 100.0
+   * - ``rtl/link``
+     - 176 of 176
+     - 100.0
+     - 68 of 68
+     - 100.0
+   * - ``rtl/router``
+     - 501 of 503
+     - 99.6
+     - 190 of 191
+     - 99.5
+   * - ``rtl/tni``
+     - 885 of 895
+     - 98.9
+     - 404 of 409
+     - 98.8
+   * - ``rtl/xni``
+     - 462 of 462
+     - 100.0
+     - 185 of 185
+     - 100.0
+   * - total
+     - 2527 of 2539
+     - 99.5
+     - 1174 of 1181
+     - 99.4
+
+The points still missed are listed below. Each needs a directed test, or an
+exclusion once it is shown to be unreachable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Missed point
+   * - ``ynk_reconf_seq.v``
+     - The commit waits because an APB access holds the configuration tree
+   * - ``ynk_vc_sw_alloc.v``
+     - The wait count of a request saturates after 255 cycles
+   * - ``ynk_tni_axi_rsp.v``
+     - A read data or write ack head flit marked as truncated
+   * - ``ynk_tni_axi_table.v``
+     - A new read refused by the window at its first injection, and a held request that expires at the tail or in the middle of its held list
+   * - ``ynk_tni_stream_in.v``
+     - A coherence message of four or more beats (the beat count stops at three)
+
+With two compile jobs on the shared 8-core machine, a run from an empty
+``build/coverage`` took 20 minutes, and 34 minutes while other builds filled
+the machine's memory. Most of that time goes to the C++ compiles. A later run
+reuses the builds whose sources did not change, and the run of this table
+took seven minutes.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are concurrent ``cover property`` statements in checkers
+bound into the RTL modules, one file per unit (``dv/bind/ynk_cover_*.sv``).
+The top-level testbench compiles every file of ``dv/bind``, and
+``dv/coverage/run.sh`` adds each unit's file to its testbench. A label inside
+a generate loop counts once per iteration, so the router's class points are
+checked per port and class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 42 20
+
+   * - Event of the plan
+     - Cover points
+     - Hit by
+   * - every class entering and leaving every port of a 5-port and a 6-port
+       router
+     - ``c_router5_class_in``, ``c_router5_class_out``,
+       ``c_router6_class_in``, ``c_router6_class_out``, one per port and
+       class that the port can carry
+     - top level (5 ports), router (6 ports)
+   * - a broadcast head held for lack of whole-packet credits on one port of
+       its set
+     - ``c_bcast_held_for_credit``
+     - router, top level
+   * - two broadcasts requesting one router in the same cycle
+     - ``c_router_two_bcast_acquire``
+     - router, top level
+   * - a replay that wraps the retry buffer, and a CRC error on its last flit
+     - ``c_link_replay_wraps``, ``c_link_nack_last_of_replay``,
+       ``c_link_crc_error``
+     - link, router
+   * - a good-CRC flit behind the expected sequence number, discarded
+     - ``c_link_dup_behind``
+     - link
+   * - a stale nack ignored, and a replay started by the ack timeout
+     - ``c_link_stale_nack``, ``c_link_ack_timeout_replay``
+     - link
+   * - a link failure with a partial packet of each class on it
+     - ``c_link_fail_open_c_req``, ``_c_snp``, ``_c_rsp``, ``_m_req``,
+       ``_m_rsp``
+     - router
+   * - an NI reset with a partial packet in each direction
+     - ``c_ni_reset_open_from_ni``, ``c_ni_reset_open_to_ni``
+     - router, top level
+   * - RETRY, a GRANT used, a GRANT reclaimed, and a GRANTED request without
+       a reservation
+     - ``c_xni_retry``, ``c_tni_retry``, ``c_xni_grant_used``,
+       ``c_tni_grant_resend``, ``c_xni_grant_reclaimed``,
+       ``c_xni_granted_without_reservation``
+     - target NI, tile NI AXI side, top level
+   * - a partition refused at its quota while another is accepted under its
+       reservation
+     - ``c_xni_quota_refused_reserved_accepted``
+     - target NI
+   * - a memory request held by an empty token bucket
+     - ``c_tni_token_held``
+     - tile NI AXI side
+   * - each AXI error rule, and a WRAP burst split at a wrap point inside a
+       line
+     - ``c_axi_size_too_large``, ``c_axi_reserved_burst``,
+       ``c_axi_wrap_bad_len``, ``c_axi_wrap_unaligned``,
+       ``c_axi_fixed_too_long``, ``c_axi_incr_4k_cross``,
+       ``c_axi_outside_window``, ``c_axi_ctrl_disabled``,
+       ``c_axi_wrap_split_in_line``
+     - tile NI AXI side, top level
+   * - a resend that fails the window after a repartition and completes
+       with DECERR
+     - ``c_tni_resend_window_decerr``
+     - tile NI AXI side, top level
+   * - a snoop completion with the timeout flag
+     - ``c_tni_snoop_timeout``
+     - tile NI, top level
+   * - a stale response dropped by epoch and one dropped by generation
+     - ``c_tni_stale_epoch``, ``c_tni_stale_generation``
+     - tile NI AXI side, top level
+   * - every event code in the fault log, EVENT_LOST and a log overflow
+     - ``c_log_<code>`` for the 13 codes, ``c_event_lost``,
+       ``c_log_overflow``
+     - configuration, top level
+   * - a reconfiguration aborted at each step, and one committed with a node
+       drain excluded
+     - ``c_reconf_abort_step0`` to ``c_reconf_abort_step3``,
+       ``c_commit_drain_excluded``
+     - configuration, top level
+   * - a transfer in the first cycle after each reset
+     - ``c_tni_first_after_rst``, ``c_tni_first_after_tile_rst``,
+       ``c_xni_first_after_ctrl_reset``
+     - target NI, tile NI, top level
+
+Sixteen of the 5-port router points are excluded, because the 2x2 top level
+places both 5-port routers on the south edge and both controllers on row 1.
+They have no S link, memory requests never reach them from the north, and
+memory responses never leave them to the north or cross row 0. The 8x8 mesh
+of ``make test-full`` reaches these points, but it is not measured.
 
 Known issues
 ------------
