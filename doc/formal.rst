@@ -4,19 +4,35 @@ Formal proofs
 The proofs run SymbiYosys on two harnesses in ``dv/formal``. Each harness
 instantiates the RTL at a reduced size, drives its inputs only within the
 protocol that the block relies on, and checks the properties with immediate
-assertions that Yosys reads through ``read_slang``. Every proof is a bounded
-model check, and its depth is stated below. Nothing here is an unbounded
-proof.
+assertions that Yosys reads through ``read_slang``. Every property also
+exists as a concurrent assertion in a checker in ``dv/bind``, which the link
+and router unit tests bind and run in Verilator.
+
+Every run is a bounded model check with ``abc bmc3``, and each states its
+depth. None is an unbounded proof. The section on what is left out says why.
+
+Running the proofs
+------------------
 
 You run every proof with::
 
-    dv/formal/run.sh
+    make formal
 
-The script writes each run to ``build/formal/<proof>_<task>`` with its log
-next to it, prints ``PASS`` or ``FAIL`` per run, and ends with
-``N passed, N failed``. A run that reports anything other than PASS, or that
-passes its time limit (``FORMAL_TIMEOUT``, 420 seconds by default), fails,
-and the script then exits non-zero.
+which calls ``dv/formal/run.sh``. The script runs the proof tasks two at a
+time, writes each run to ``build/formal/<proof>_<task>`` with its log
+``build/formal/<proof>_<task>.log`` next to it, prints ``PASS`` or ``FAIL``
+per task as it ends, and finishes with ``N passed, N failed``. It exits
+non-zero when a tool is missing, when a task reports anything other than
+PASS (a failed assertion, an undecided proof or an error), when a task
+passes its time limit, or when a task leaves no verdict.
+
+===================== ============ =============================================
+Variable              Default      Meaning
+===================== ============ =============================================
+``FORMAL_TIMEOUT``    600          seconds allowed for each task
+``FORMAL_JOBS``       2            tasks run at the same time
+``FORMAL_BUILD``      build/formal output folder
+===================== ============ =============================================
 
 Sizes
 -----
@@ -34,30 +50,66 @@ Link pair
 ---------
 
 ``ynk_formal_link`` connects one ``ynk_link_tx`` to one ``ynk_link_rx``
-through a channel with three fault inputs, each free in every cycle: one
-flips a CRC-16 bit of the flit on the wire (the receiver's check then fails),
-one clears the flit's valid bit (the flit vanishes), and one flips a CRC-8
+through a channel with three fault inputs, each free in every cycle. One
+flips a CRC-16 bit of the flit on the wire, so the receiver's check fails,
+one clears the flit's valid bit, so the flit vanishes, and one flips a CRC-8
 bit of the sideband word. Any number of faults can happen, in any cycle.
+``fail_in`` of each end is free too, and ``rst_n`` may return in any cycle.
 
 The payload of every flit is its index in the sent stream, modulo 16, so the
 receiver's next accepted payload must be the next index. The control and
-route fields are free, and a shadow table of the last eight sent flits checks
-them too. Because the link never reads the payload, this catches every lost,
-repeated or reordered flit within the retry window.
+route fields are free. One flit, chosen freely by the ``watch`` input, is
+remembered with its fields and checked when it is accepted, which covers
+every flit.
 
-================================================= =================================
+The ack timeout and the error threshold (0 to 3) are taken during reset.
+The leak period and the heartbeat timeout are zero, because their periods
+(16 accepted flits and 4 cycles per unit) are far beyond any depth here.
+
+================================================= ======================================
 Property                                          Checked as
-================================================= =================================
-exactly once and in order across replay           every accepted flit carries the
-                                                  next index and its own fields
-window                                            flits sent and not yet accepted
+================================================= ======================================
+exactly once and in order across replay           every accepted flit carries the next
+                                                  index, and the watched flit its own
+                                                  fields
+window                                            flits written and not yet accepted
                                                   never exceed ``RETRY_DEPTH``
-credits never exceed buffer space                 per VC, sender credits plus flits
-                                                  held at the receiver never exceed
-                                                  ``VC_DEPTH``
-no false failure                                  neither end declares the link
-                                                  failed
-================================================= =================================
+credits never exceed buffer space                 while the link is up, per VC, sender
+                                                  credits plus flits held at the
+                                                  receiver never exceed ``VC_DEPTH``
+failure only for a cause                          the receiver fails only after
+                                                  ``fail_in`` or when the error
+                                                  episodes (NACK_TGL toggles) reach
+                                                  the threshold, and then in that
+                                                  cycle. The transmitter fails only
+                                                  after ``fail_in`` or a failed
+                                                  receiver
+failure reaches the transmitter                   two cycles after the receiver
+                                                  fails, when the sideband word
+                                                  between was clean
+failure is final and quiet                        a failed transmitter stays failed,
+                                                  reads ``tx_free`` as
+                                                  ``RETRY_DEPTH``, sends nothing, returns
+                                                  no credit and is idle. A failed
+                                                  receiver stays failed, accepts
+                                                  nothing and sets FAIL in every
+                                                  sideband word
+progress within a bound                           on a clean channel, the watched flit
+                                                  is accepted two cycles after it is
+                                                  written (task ``progress``)
+================================================= ======================================
+
+The task ``progress`` runs the same harness with no fault and no
+``fail_in`` in any cycle, and with an ack timeout of zero or above five
+cycles. Below six the transmitter resends flits whose acks are still on
+their way, and with a timeout of one a flit behind three others was still
+not delivered six cycles after it was written, so no fixed bound holds
+there.
+
+Recovery after damage is bounded too. Once the channel is clean, the oldest
+flit must be accepted within the ack timeout plus 16 cycles of being
+written. That bound is checked only in simulation (``a_recovery``), because
+it needs more cycles than any proof depth here.
 
 Single router
 -------------
@@ -74,31 +126,42 @@ second payload 2, the second is sent later in the same VC with the same route
 fields, and every other flit carries payload 0. The east input always carries
 payload 0.
 
-================================================= =================================
+================================================= ======================================
 Property                                          Checked as
-================================================= =================================
-credits never exceed buffer space                 NI and east sender credits, and the
-                                                  flits held in the NI eject buffer
-                                                  and the east receiver, stay within
+================================================= ======================================
+credits never exceed buffer space                 NI credits plus flits in the router's
+                                                  L input, east sender credits, and
+                                                  the flits held in the NI eject buffer
+                                                  and the east receiver stay within
                                                   ``VC_DEPTH`` per VC
 exclusive VC ownership, no interleaving           at the L and east outputs, a head
                                                   arrives only on a VC with no open
                                                   packet and a body flit only on one
                                                   with an open packet
+error flag only on a tail                         no flit at an output has ``ERR`` set
+                                                  without ``TAIL``
 no flit to a port whose C bit is clear            no head is accepted by the east
                                                   receiver when ``cfg_route`` has the
                                                   east C bit of its network clear
 granted head departs within one cycle             a head granted in SA is in ST, with
                                                   its head bit, in the next cycle
-                                                  (the bound given in the router
-                                                  chapter)
 tracked flit at most once, at its own port        the first tracked flit leaves each
                                                   port at most once, and a unicast
                                                   one only at its ``LA_PORT``
 tracked flits in order                            the second tracked flit leaves a
                                                   port only after the first has left
-                                                  it
-================================================= =================================
+                                                  it, unless an NI reset came between
+================================================= ======================================
+
+The task ``ni_reset`` runs the same harness with ``l_ni_reset`` free in
+every cycle. The NI model then follows the interface rules: it sends nothing
+and frees nothing while in reset, its eject buffer and open packets are
+cleared, and after the reset it ignores credit returns until
+``l_ni_rx_empty`` is high and then loads ``VC_DEPTH`` credits per VC. Two
+more checks apply. The router hands no flit to an NI that has been in reset
+for a cycle, and the NI receives whole packets after its reset, because the
+packet check at the L output restarts at every NI reset. The credit check
+above then also shows that ``l_ni_rx_empty`` is never raised too early.
 
 The head departure check reads ``out_gnt``, ``req_head``, ``st_valid`` and
 ``xbar_flit`` inside the router through ``ynk_formal_router_grant``.
@@ -106,10 +169,7 @@ The head departure check reads ``out_gnt``, ``req_head``, ``st_valid`` and
 Reads of the VC buffers at an index past their last entry leave undefined
 bits, which the AIGER writer of ``abc bmc3`` rejects. The router proof file
 therefore maps the memories itself and turns every undefined bit into a free
-input. This can only add behaviours, so a pass still holds, but a failure
-then has no trace. To get one, you run the same proof with
-``smtbmc bitwuzla`` and without those script lines, which reaches the same
-depth more slowly.
+input. This can only add behaviours, so a pass still holds.
 
 Assumptions
 -----------
@@ -117,11 +177,11 @@ Assumptions
 These hold in both harnesses:
 
 * ``rst_n`` is low in the first cycle.
-* The configuration is sampled while ``rst_n`` is low and held after it. Any
-  value is allowed for the routing bundle, the east neighbour's bundle, the
-  ack timeout, the age limit and the starvation bound.
-* The error threshold, the leak period and the heartbeat timeout are zero, so
-  no link can fail. ``fail_in`` is low.
+* The configuration is sampled while ``rst_n`` is low and held after it,
+  with any value allowed. That covers the ack timeout in both, the error
+  threshold in the link harness, and the routing bundles, the east
+  neighbour's bundles, the age limit and the starvation bound in the router
+  harness.
 * A sender presents a flit only with a credit for its VC, and on a link only
   with ``tx_free`` above zero. The class is below five.
 * A receiver frees a slot only when it holds a flit of that VC, counting one
@@ -131,12 +191,47 @@ These hold for the router harness only:
 
 * Packets are legal per VC: a head first, at most three flits, a tail last,
   ``ERR`` low, and every flit with the class and route fields of its head.
-  ``BCAST`` is set on every C_SNP flit and on no other.
-* ``l_ni_reset`` and ``cfg_drain_exclude`` are low and ``cfg_drain_prio`` is
-  zero.
+* Every C_SNP flit has ``BCAST`` set. ``BCAST`` on another class is free,
+  and the router must ignore it.
+* The error threshold, leak period and heartbeat timeout are zero and
+  ``fail_in`` is low, so no link can fail. ``cfg_drain_exclude`` is low and
+  ``cfg_drain_prio`` is zero. ``l_ni_reset`` is low except in ``ni_reset``.
 
 Route fields, ``LA_PORT`` and the partition fields are free, so drops of
 every kind are explored.
+
+A C_SNP head without BCAST
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With a C_SNP head without ``BCAST`` allowed, the router proof fails within
+eight cycles. The router routes such a head as a unicast on the snoop VC. In the
+trace a unicast C_SNP head from L is granted the L output's snoop VC in the
+same cycle in which a broadcast head from E acquires that VC for its set.
+Both see the VC free, the output unit records both owners, and the two
+packets then interleave on the L output. The allocator serializes broadcast
+acquisitions among themselves but not against a unicast head on the same VC.
+Because the tile NI sets ``BCAST`` on every C_SNP flit and no other source
+of C_SNP exists, the constraint matches the flit format and the failure is
+not reachable in the block. It is kept as an assumption.
+
+Open router failures
+~~~~~~~~~~~~~~~~~~~~
+
+Both router tasks fail at present, on the packet check at the L output, and
+the unit tests bind the same check as ``a_ni_head_when_free``.
+
+* ``bmc`` fails in frame 5. The L output sink and reload are registered and
+  reset to one, so the L output is a sink in the first cycle after
+  ``rst_n``. A head that the NI injects for its own tile in that cycle is
+  dropped in ST, while its tail, granted a cycle later, reaches the NI
+  alone. The first cycle after an NI reset ends behaves the same, because
+  the sink follows ``l_ni_reset`` a cycle late.
+* ``ni_reset`` fails on the same trace. With the sink taken straight from
+  ``l_ni_reset``, as in the committed router, it still fails in frame 7.
+  A packet under way to L when the NI reset begins is closed
+  with an error tail, but the sink ends with the reset. The tail is granted
+  after that and reaches the NI alone, although the router chapter says
+  that such a packet finishes into the sink.
 
 Concurrent twins
 ----------------
@@ -148,64 +243,107 @@ Property                          Concurrent assertion
 ================================= ==================================================
 in order, exactly once (link)     ``ynk_formal_link_chk.a_accept_next``, ``a_window``
 credits (link)                    ``ynk_formal_link_chk.a_credit_space``
+progress (link)                   ``ynk_formal_link_chk.a_latency``, and
+                                  ``a_recovery`` in simulation only
+failure cause (link)              ``a_rx_fail_cause``, ``a_rx_fail_threshold``,
+                                  ``a_tx_fail_cause``, ``a_fail_propagates``
+failure final and quiet (link)    ``a_tx_fail_final``, ``a_tx_fail_idle``,
+                                  ``a_rx_fail_final``, ``a_rx_fail_quiet``
 credits (router)                  ``ynk_router_output_chk.a_credit_bound``,
-                                  ``ynk_router_chk.a_l_in_credit``, ``a_l_out_credit``
+                                  ``ynk_router_chk.a_l_in_credit``, ``a_l_out_credit``,
+                                  ``ynk_formal_router_chk.a_ni_credit_space``
 exclusive ownership               ``ynk_router_output_chk.a_unicast_head_free``,
                                   ``a_body_from_owner``
-no interleaving                   ``ynk_formal_router_chk.a_head_when_free``
+no interleaving                   ``ynk_formal_router_chk.a_head_when_free``,
+                                  ``a_ni_head_when_free``
+error flag on a tail              ``ynk_formal_router_chk.a_err_on_tail``
 C bit                             ``ynk_router_chk.a_conn_set``
 head departure                    ``ynk_router_chk.a_head_departs``
+nothing to an NI in reset         ``ynk_router_chk.a_no_flit_in_reset``
 ================================= ==================================================
+
+In simulation the link twins count a cycle as damaged when the flit or the
+sideband word differs between the two ends of the channel, or when
+``fail_in`` is high. The failure cause twins apply only while the leak
+period and the heartbeat timeout are zero, like the proof.
 
 ``ynk_formal_link_chk`` is bound to the link unit testbench by
 ``dv/bind/ynk_formal_link_bind.sv``, and ``ynk_formal_router_chk`` to every
-router by ``dv/bind/ynk_formal_bind.sv``. You run them by adding the checker
-and its bind file to a unit build, for example::
+router by ``dv/bind/ynk_formal_bind.sv``. The unit test targets build them
+in::
 
-    verilator --binary --timing --assert -Wno-fatal -j 1 --top-module tb_router \
-        -GVC_DEPTH=2 -GFW=64 -f dv/unit/router/tb_router.f \
-        dv/bind/ynk_formal_router_chk.sv dv/bind/ynk_formal_bind.sv \
-        -Mdir build/formal/tb_router -o tb_router
-    build/formal/tb_router/tb_router
+    make test-router test-router_small test-link
 
-The link testbench is built the same way from ``dv/unit/link/tb_link.f``
-with ``ynk_formal_link_chk.sv`` and ``ynk_formal_link_bind.sv``. The tracked-flit properties have no
-concurrent twin, because simulation payloads are not unique. The router
-testbench scoreboard checks every flit instead.
+The tracked-flit properties have no concurrent twin, because simulation
+payloads are not unique. The router testbench scoreboard checks every flit
+instead.
+
+Reading a failure
+-----------------
+
+``abc bmc3`` writes its counterexample as ``engine_0/trace.aiw`` in the run
+folder, and the router run cannot replay it through ``smtbmc`` because of
+the memory mapping. You get a waveform by converting the witness and
+simulating it on the prepared model, from the run folder::
+
+    yosys-witness aiw2yw engine_0/trace.aiw model/design_aiger.ywa trace.yw
+    yosys -p "read_rtlil model/design_prep.il; hierarchy -simcheck; \
+        formalff -assume; flatten; sim -r trace.yw -vcd trace.vcd -w"
+
+Yosys then names the failed assertion by its line, and ``trace.vcd`` holds
+every harness and router signal.
 
 What is left out
 ----------------
 
-* Liveness. The proofs show that nothing is duplicated, reordered or sent
-  without space, but not that every flit is eventually delivered.
-* Link failure, the heartbeat flit (sent after 63 idle cycles, past every
-  depth here), NI resets and drain exclusion.
+* Unbounded proofs. ``abc pdr`` did not converge within 15 minutes on the
+  link pair, nor on the clean-channel latency alone. Clause learning does
+  poorly on the CRC relations of the retry buffer entries, and k-induction
+  would need invariants on the link internals, which change with timing
+  work. The router is far larger. The link depth covers a damaged flit, its
+  nack over the five-cycle ack loop and the replay that follows. The router
+  depth lets a flit that enters at L in cycle 1 reach the east receiver and
+  a few packets pass each port. Both depths are set by the solver time,
+  which roughly doubles with every cycle added.
+* Liveness beyond the link latency bound. No proof shows that a router
+  grants every waiting flit.
+* The heartbeat flit (sent after 63 idle cycles), the heartbeat timeout and
+  the leak of the error counter, all past every depth here.
+* Link failure in the router (sink, error tails, masked C bits) and drain
+  exclusion.
 * The M port, and the N, S and W ports of the router.
-* A C_SNP flit without ``BCAST``. The contract rules it out, and with it
-  allowed the router proof failed in cycle 7 on the packet check at an
-  output. That trace was not read, so the cause is not known.
-* The 2x2 mesh. Its proof has not been written.
+* The 2x2 mesh. Its proof is not written. The single router at depth 10
+  already takes minutes, and a packet needs about eight cycles to cross two
+  hops, so a mesh of four routers with their links is not expected to reach
+  a useful depth within a CI run.
 
 Results
 -------
 
-These runs were made with ``dv/formal/run.sh``, Yosys 0.69 and the
-``abc bmc3`` engine, one proof at a time on one core. Cycle 0 is the reset
-cycle, so a depth of N covers the first N - 1 cycles after reset.
+These runs were made with ``make formal`` (two tasks at a time) and Yosys
+0.69 on a shared eight-core machine under a load of about 16. Frame 0 is
+the reset cycle, so a depth of N covers the first N - 1 cycles after reset.
 
-============ ======== ======= =====================================================
-Proof        Depth    Time    Result
-============ ======== ======= =====================================================
-link pair    15       71 s    pass, no assertion fails in cycles 0 to 14
-router       10       111 s   pass, no assertion fails in cycles 0 to 9
-============ ======== ======= =====================================================
+=============== ===== ====== =================================================
+Task            Depth Time   Result
+=============== ===== ====== =================================================
+link bmc        15    343 s  pass, no assertion fails in frames 0 to 14
+link progress   20    187 s  pass, no assertion fails in frames 0 to 19
+router bmc      10    194 s  fail in frame 5, L output packet check
+router ni_reset 8     195 s  fail in frame 5, L output packet check
+=============== ===== ====== =================================================
 
-The link depth covers a damaged flit, its nack over the five-cycle ack loop
-and the replay that follows. The router depth is short. A flit that enters at L
-in cycle 1 is accepted by the east receiver about five cycles later, so only
-the first few packets through each port are explored. Both depths are set by the
-solver time, which roughly doubles with every cycle added.
+The whole run took 537 s of wall time and 398 s of processor time. The
+router tasks stopped early at their failures. Before the change of the L
+sink, and before the NI reset checks were added, the router ``bmc`` task
+passed to depth 10 in 295 s of wall time on the same machine, and the old
+link and router tasks together used 239 s of processor time. The link tasks
+now use 175 s and 82 s. A run in which every task passes should therefore
+take at most about 12 minutes of processor time, or about 7 minutes of wall
+time on two free cores.
 
-With both twin checkers bound, the link testbench passed its 12 tests on
-seeds 1 and 2, and the router testbench (``VC_DEPTH`` = 2, ``FW`` = 64)
-passed its 20 tests.
+With the twin checkers bound, ``make test-link`` passed its 13 tests and
+``make test-router`` and ``make test-router_small`` passed their 24 tests
+each. No router test injects in the first cycle after a reset or resets
+an NI with a packet under way to it, so the open router failures do not
+show there.

@@ -3,25 +3,35 @@
 set -u
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
-out="${root}/build/formal"
-limit="${FORMAL_TIMEOUT:-420}"
-mkdir -p "${out}"
+limit="${FORMAL_TIMEOUT:-600}"
+jobs="${FORMAL_JOBS:-2}"
+mkdir -p "${FORMAL_BUILD:-${root}/build/formal}" || exit 1
+out="$(cd "${FORMAL_BUILD:-${root}/build/formal}" && pwd)"
+
+# Proof file and task of every run, longest first
+runs=(
+  "ynk_formal_router.sby bmc"
+  "ynk_formal_router.sby ni_reset"
+  "ynk_formal_link.sby bmc"
+  "ynk_formal_link.sby progress"
+)
+
+# Fail at once when a tool is missing
+for tool in sby yosys yosys-abc; do
+  if ! command -v "${tool}" >/dev/null 2>&1; then
+    echo "FAIL formal: ${tool} not found"
+    echo "0 passed, ${#runs[@]} failed"
+    exit 1
+  fi
+done
 
 # Paths in the proof files are relative to this folder
 cd "${root}/dv/formal" || exit 1
 
-# Proof file and task of every run
-runs=(
-  "ynk_formal_link.sby bmc"
-  "ynk_formal_router.sby bmc"
-)
-
-passed=0
-failed=0
-for run in "${runs[@]}"; do
-  read -r sby_file task <<<"${run}"
-  name="${sby_file%.sby}_${task}"
-  echo "running ${name} (limit ${limit} s)"
+# Run one proof and leave its verdict in a file
+prove() {
+  local sby_file="$1" task="$2" name="$3"
+  local start code seconds verdict
   start=$(date +%s)
   timeout "${limit}" sby -f -d "${out}/${name}" "${sby_file}" "${task}" \
     >"${out}/${name}.log" 2>&1
@@ -30,18 +40,43 @@ for run in "${runs[@]}"; do
 
   # Only a finished run that reports PASS counts
   if [ "${code}" -eq 0 ] && grep -q "DONE (PASS" "${out}/${name}.log"; then
-    echo "PASS ${name} (${seconds} s)"
+    verdict="PASS ${name} (${seconds} s)"
+  elif [ "${code}" -eq 124 ]; then
+    verdict="FAIL ${name} (timeout after ${seconds} s)"
+  else
+    verdict="FAIL ${name} (${seconds} s, see ${out}/${name}.log)"
+  fi
+  echo "${verdict}"
+  echo "${verdict}" >"${out}/${name}.verdict"
+}
+
+# Start the runs, at most FORMAL_JOBS at a time
+names=()
+for run in "${runs[@]}"; do
+  read -r sby_file task <<<"${run}"
+  name="${sby_file%.sby}_${task}"
+  names+=("${name}")
+  rm -f "${out}/${name}.verdict"
+  while [ "$(jobs -rp | wc -l)" -ge "${jobs}" ]; do
+    wait -n
+  done
+  echo "running ${name} (limit ${limit} s)"
+  prove "${sby_file}" "${task}" "${name}" &
+done
+wait
+
+# Count verdicts, a missing one is a failure
+passed=0
+failed=0
+for name in "${names[@]}"; do
+  if grep -q "^PASS" "${out}/${name}.verdict" 2>/dev/null; then
     passed=$((passed + 1))
   else
-    if [ "${code}" -eq 124 ]; then
-      echo "FAIL ${name} (timeout after ${seconds} s)"
-    else
-      echo "FAIL ${name} (${seconds} s, see ${out}/${name}.log)"
-      grep -m 3 "Assert failed\|assertion\|ERROR" "${out}/${name}.log"
-    fi
     failed=$((failed + 1))
+    [ -f "${out}/${name}.verdict" ] || echo "FAIL ${name} (no verdict)"
+    grep -m 3 "asserted in frame\|Assert failed\|ERROR\|UNKNOWN" "${out}/${name}.log" 2>/dev/null
   fi
 done
 
 echo "${passed} passed, ${failed} failed"
-[ "${failed}" -eq 0 ]
+[ "${failed}" -eq 0 ] && [ "${passed}" -eq "${#runs[@]}" ]

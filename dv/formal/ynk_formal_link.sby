@@ -1,15 +1,19 @@
 [tasks]
 bmc
+progress
 
 [options]
-mode bmc
-depth 15
+bmc: mode bmc
+bmc: depth 15
+progress: mode bmc
+progress: depth 20
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -I include -D FORMAL ynk_link_crc.v ynk_link_tx.v ynk_link_rx.v ynk_formal_link.sv --top ynk_formal_link
+bmc: read_slang -I include -D FORMAL ynk_link_crc.v ynk_link_tx.v ynk_link_rx.v ynk_formal_link.sv --top ynk_formal_link
+progress: read_slang -I include -D FORMAL -D PROGRESS ynk_link_crc.v ynk_link_tx.v ynk_link_rx.v ynk_formal_link.sv --top ynk_formal_link
 prep -top ynk_formal_link
 
 [files]

@@ -13,10 +13,14 @@ module ynk_formal_link #(
     input logic                      corrupt_flit,
     input logic                      lose_flit,
     input logic                      corrupt_sb,
+    input logic                      tx_fail_in,
+    input logic                      rx_fail_in,
     input logic                      hbeat,
     input logic                      credit_valid,
     input logic [`YNK_CLS_WIDTH-1:0] credit_vc,
-    input logic [               7:0] ack_timeout_in
+    input logic                      watch,
+    input logic [               7:0] ack_timeout_in,
+    input logic [               1:0] threshold_in
 );
 
   localparam int RF_W = `YNK_RF_W(FLIT_WIDTH);
@@ -28,8 +32,7 @@ module ynk_formal_link #(
   localparam int COUNT_W = 4;
   localparam int CLS_SLOTS = 1 << `YNK_CLS_WIDTH;
   localparam int TAG_W = FLIT_WIDTH;
-  localparam int SHADOW = 8;
-  localparam int SHADOW_W = $clog2(SHADOW);
+  localparam int AGE_W = 2;
   localparam int CRC16_LSB = 6;
   localparam int CRC8_LSB = 26;
 
@@ -38,15 +41,33 @@ module ynk_formal_link #(
   always @(posedge clk) started_reg <= 1'b1;
   always @(*) if (!started_reg) assume (!rst_n);
 
-  // Take any ack timeout during reset, every failure function off
+  // Clean channel for the progress run, with no ack timeout inside the ack loop
+`ifdef PROGRESS
+  always @(*) begin
+    assume (!corrupt_flit && !lose_flit && !corrupt_sb && !tx_fail_in && !rx_fail_in);
+    if (!rst_n) begin
+      assume ((ack_timeout_in == 8'd0) || (ack_timeout_in > 8'd5));
+    end
+  end
+`endif
+
+  // Take the ack timeout and error threshold during reset
+  // Leak and heartbeat timeout stay zero because their periods are hundreds of cycles.
   logic [7:0] ack_timeout;
+  logic [1:0] threshold;
   always @(posedge clk) begin
     if (!rst_n) begin
       ack_timeout <= ack_timeout_in;
+      threshold   <= threshold_in;
     end
   end
 
-  wire [`YNK_LC_W-1:0] cfg_link = {{(`YNK_LC_W - 32) {1'b0}}, ack_timeout, 24'h000000};
+  logic [`YNK_LC_W-1:0] cfg_link;
+  always @(*) begin
+    cfg_link = '0;
+    cfg_link[`YNK_LC_ERR_THRESH] = {6'd0, threshold};
+    cfg_link[`YNK_LC_ACK_TIMEOUT] = ack_timeout;
+  end
 
   // Sender tags each flit with its index in the payload
   logic [TAG_W-1:0] sent_reg;
@@ -80,7 +101,7 @@ module ynk_formal_link #(
       .rst_n       (rst_n),
       .link_present(1'b1),
       .cfg_link    (cfg_link),
-      .fail_in     (1'b0),
+      .fail_in     (tx_fail_in),
       .s_valid     (s_valid),
       .s_flit      (s_flit),
       .tx_free     (tx_free),
@@ -99,7 +120,7 @@ module ynk_formal_link #(
       .rst_n       (rst_n),
       .link_present(1'b1),
       .cfg_link    (cfg_link),
-      .fail_in     (1'b0),
+      .fail_in     (rx_fail_in),
       .hbeat       (hbeat),
       .s_link      (link_rx),
       .m_sb        (sb_rx),
@@ -116,11 +137,11 @@ module ynk_formal_link #(
   // Sender credits and receiver VC occupancy per class
   logic [COUNT_W-1:0] credit_reg[CLS_SLOTS];
   logic [COUNT_W-1:0] held_reg[CLS_SLOTS];
-  logic [CTRL_W-1:0] shadow_reg[SHADOW];
 
   wire [`YNK_CLS_WIDTH-1:0] s_cls = s_ctrl[`YNK_RF_CLS];
   wire [`YNK_CLS_WIDTH-1:0] sa_cls = sa_flit[`YNK_RF_CLS];
   wire [TAG_W-1:0] sa_tag = sa_flit[CTRL_W+:TAG_W];
+  wire written = s_valid && !tx_failed;
 
   // Sender and router follow the credit and retry-entry rules
   always @(*) begin
@@ -135,6 +156,27 @@ module ynk_formal_link #(
     end
   end
 
+  // Watched flit, any one of the stream
+  logic watching_reg;
+  logic watch_done_reg;
+  logic [TAG_W-1:0] watch_tag_reg;
+  logic [CTRL_W-1:0] watch_ctrl_reg;
+  logic [AGE_W-1:0] watch_age_reg;
+
+  // Failure history
+  logic tx_fail_in_seen_reg;
+  logic rx_fail_in_seen_reg;
+  logic [2:0] episodes_reg;
+  logic nack_tgl_reg;
+  logic tx_failed_d1_reg;
+  logic rx_failed_d1_reg;
+  logic rx_failed_d2_reg;
+  logic sb_clean_d1_reg;
+
+  wire nack_toggle = sb_rx[`YNK_SB_NACK_TGL] != nack_tgl_reg;
+  wire [2:0] episodes = episodes_reg + 3'(nack_toggle && (episodes_reg != 3'd7));
+  wire any_failed = tx_failed || rx_failed;
+
   integer vc;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -144,43 +186,122 @@ module ynk_formal_link #(
         credit_reg[vc] <= COUNT_W'(VC_DEPTH);
         held_reg[vc]   <= '0;
       end
+      watching_reg <= 1'b0;
+      watch_done_reg <= 1'b0;
+      tx_fail_in_seen_reg <= 1'b0;
+      rx_fail_in_seen_reg <= 1'b0;
+      episodes_reg <= '0;
+      nack_tgl_reg <= 1'b0;
+      tx_failed_d1_reg <= 1'b0;
+      rx_failed_d1_reg <= 1'b0;
+      rx_failed_d2_reg <= 1'b0;
+      sb_clean_d1_reg <= 1'b0;
     end else begin
-      if (s_valid) begin
+      if (written) begin
         sent_reg <= sent_reg + 1'b1;
-        shadow_reg[sent_reg[SHADOW_W-1:0]] <= s_ctrl;
       end
       if (sa_accept) begin
         received_reg <= received_reg + 1'b1;
       end
       for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-        credit_reg[vc] <= credit_reg[vc] - COUNT_W'(s_valid && (s_cls == vc)) +
+        credit_reg[vc] <= credit_reg[vc] - COUNT_W'(written && (s_cls == vc)) +
             COUNT_W'(credit_ret[CW*vc+:CW]);
         held_reg[vc] <= held_reg[vc] + COUNT_W'(sa_accept && (sa_cls == vc)) -
             COUNT_W'(credit_valid && (credit_vc == vc));
       end
+
+      // Start watching a flit as it is written, stop when it is accepted
+      if (written && watch && !watching_reg && !watch_done_reg) begin
+        watching_reg   <= 1'b1;
+        watch_tag_reg  <= sent_reg;
+        watch_ctrl_reg <= s_flit[CTRL_W-1:0];
+        watch_age_reg  <= '0;
+      end else if (watching_reg) begin
+        if (sa_accept && (received_reg == watch_tag_reg)) begin
+          watching_reg   <= 1'b0;
+          watch_done_reg <= 1'b1;
+        end
+        if (watch_age_reg != '1) begin
+          watch_age_reg <= watch_age_reg + 1'b1;
+        end
+      end
+
+      tx_fail_in_seen_reg <= tx_fail_in_seen_reg || tx_fail_in;
+      rx_fail_in_seen_reg <= rx_fail_in_seen_reg || rx_fail_in;
+      episodes_reg <= episodes;
+      nack_tgl_reg <= sb_rx[`YNK_SB_NACK_TGL];
+      tx_failed_d1_reg <= tx_failed;
+      rx_failed_d1_reg <= rx_failed;
+      rx_failed_d2_reg <= rx_failed_d1_reg;
+      sb_clean_d1_reg <= !corrupt_sb;
     end
   end
 
   // Properties
   wire [TAG_W-1:0] in_flight = sent_reg - received_reg;
 
+`ifdef PROGRESS
   always @(posedge clk) begin
     if (rst_n && started_reg) begin
-      // Exactly once and in order
+      // Accepted two cycles after it is written
+      if (watching_reg) begin
+        assert (watch_age_reg <= AGE_W'(1));
+      end
+    end
+  end
+`else
+  always @(posedge clk) begin
+    if (rst_n && started_reg) begin
+      // Exactly once and in order, failure or not
       if (sa_accept) begin
         assert (sa_tag == received_reg);
-        assert (sa_flit[CTRL_W-1:0] == shadow_reg[received_reg[SHADOW_W-1:0]]);
+        if (watching_reg && (received_reg == watch_tag_reg)) begin
+          assert (sa_flit[CTRL_W-1:0] == watch_ctrl_reg);
+        end
       end
       assert (in_flight <= TAG_W'(RETRY_DEPTH));
 
-      // Credits never above buffer space
-      for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-        assert (credit_reg[vc] + held_reg[vc] <= COUNT_W'(VC_DEPTH));
+      // Credits never above buffer space while the link is up
+      if (!tx_failed_d1_reg && !any_failed) begin
+        for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+          assert (credit_reg[vc] + held_reg[vc] <= COUNT_W'(VC_DEPTH));
+        end
       end
 
-      // No failure on a link whose failure functions are off
-      assert (!tx_failed && !rx_failed);
+      // Failure only from fail_in, the error threshold or the far end
+      if (rx_failed) begin
+        assert (rx_fail_in_seen_reg || ((threshold != 2'd0) && (episodes >= 3'(threshold))));
+      end
+      if ((threshold != 2'd0) && (episodes >= 3'(threshold))) begin
+        assert (rx_failed);
+      end
+      if (tx_failed) begin
+        assert (tx_fail_in_seen_reg || rx_failed_d1_reg);
+      end
+      if (rx_failed_d2_reg && sb_clean_d1_reg) begin
+        assert (tx_failed);
+      end
+
+      // Failure is final and silences both ends
+      if (tx_failed_d1_reg) begin
+        assert (tx_failed);
+        assert (tx_free == `YNK_SEQ_W'(RETRY_DEPTH));
+        assert (!link_tx[`YNK_LF_VALID] && !link_tx[`YNK_LF_HB]);
+      end
+      if (tx_failed) begin
+        assert (credit_ret == '0);
+        assert (tx_idle == '1);
+      end
+      if (rx_failed_d1_reg) begin
+        assert (rx_failed);
+        assert (sb_rx[`YNK_SB_FAIL]);
+      end
+      if (rx_failed) begin
+        assert (!sa_accept);
+      end
+      assert (!nbr_dead);
     end
   end
+`endif
 
 endmodule

@@ -14,6 +14,7 @@ module ynk_formal_router #(
     input logic [`YNK_RF_CTRL_W-1:0] l_ctrl,
     input logic [    FLIT_WIDTH-1:0] l_tag,
     input logic [   `YNK_NUM_VC-1:0] l_free,
+    input logic                      l_reset_in,
 
     // East neighbour transmitter and receiver
     input logic                      e_valid,
@@ -95,6 +96,13 @@ module ynk_formal_router #(
   wire [NUM_MESH-1:0] link_failed;
 
   wire [RF_W-1:0] l_flit = {l_tag, l_ctrl};
+
+  // Tile NI reset, free in every cycle when the NI_RESET task runs
+`ifdef NI_RESET
+  wire l_ni_reset = l_reset_in;
+`else
+  wire l_ni_reset = 1'b0;
+`endif
   wire [RF_W-1:0] e_flit = {TAG_NONE, e_ctrl};
 
   ynk_router #(
@@ -124,7 +132,7 @@ module ynk_formal_router #(
       .m_l_valid        (m_l_valid),
       .m_l_flit         (m_l_flit),
       .s_l_credit       (l_free),
-      .l_ni_reset       (1'b0),
+      .l_ni_reset       (l_ni_reset),
       .l_ni_rx_empty    (l_ni_rx_empty),
       .s_mp_valid       (1'b0),
       .s_mp_flit        ({RF_W{1'b0}}),
@@ -216,6 +224,9 @@ module ynk_formal_router #(
 
   // Sender credits, packet state and the route fields of the open packet
   logic [COUNT_W-1:0] l_credit_reg[CLS_SLOTS];
+  logic [COUNT_W-1:0] l_used_reg[CLS_SLOTS];
+  logic l_wait_reg;
+  logic l_reset_d1_reg;
   logic [COUNT_W-1:0] e_credit_reg[CLS_SLOTS];
   logic [CLS_SLOTS-1:0] l_open_reg;
   logic [CLS_SLOTS-1:0] e_open_reg;
@@ -230,6 +241,7 @@ module ynk_formal_router #(
 
   // Tracked flits
   logic first_sent_reg;
+  logic first_reset_reg;
   logic second_sent_reg;
   logic [CTRL_W-1:0] first_ctrl_reg;
   logic [NUM_OUT-1:0] first_seen_reg;
@@ -243,6 +255,10 @@ module ynk_formal_router #(
   // Legal packets from the NI and the neighbour
   // Every flit of a packet repeats the class and route fields of its head.
   always @(*) begin
+    if (l_ni_reset) begin
+      assume (!l_valid);
+      assume (l_free == '0);
+    end
     if (l_valid) begin
       assume (l_cls < NUM_VC);
       assume (l_credit_reg[l_cls] != '0);
@@ -252,7 +268,9 @@ module ynk_formal_router #(
         assume (l_ctrl[CTRL_W-1:SAME_LSB] == l_route_reg[l_cls][CTRL_W-1:SAME_LSB]);
         assume (l_ctrl[`YNK_RF_TAIL] || (l_length_reg[l_cls] < 2'd2));
       end
-      assume (l_ctrl[`YNK_RF_BCAST] == (l_cls == `YNK_CLS_C_SNP));
+      if (l_cls == `YNK_CLS_C_SNP) begin
+        assume (l_ctrl[`YNK_RF_BCAST]);
+      end
     end
     if (e_valid) begin
       assume (e_cls < NUM_VC);
@@ -264,7 +282,9 @@ module ynk_formal_router #(
         assume (e_ctrl[CTRL_W-1:SAME_LSB] == e_route_reg[e_cls][CTRL_W-1:SAME_LSB]);
         assume (e_ctrl[`YNK_RF_TAIL] || (e_length_reg[e_cls] < 2'd2));
       end
-      assume (e_ctrl[`YNK_RF_BCAST] == (e_cls == `YNK_CLS_C_SNP));
+      if (e_cls == `YNK_CLS_C_SNP) begin
+        assume (e_ctrl[`YNK_RF_BCAST]);
+      end
     end
 
     // Two tracked flits from L, the second after the first in its VC
@@ -311,12 +331,16 @@ module ynk_formal_router #(
     if (!rst_n) begin
       l_open_reg <= '0;
       e_open_reg <= '0;
+      l_wait_reg <= 1'b0;
+      l_reset_d1_reg <= 1'b0;
       first_sent_reg <= 1'b0;
+      first_reset_reg <= 1'b0;
       second_sent_reg <= 1'b0;
       first_seen_reg <= '0;
       second_seen_reg <= '0;
       for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
         l_credit_reg[vc] <= COUNT_W'(VC_DEPTH);
+        l_used_reg[vc]   <= '0;
         e_credit_reg[vc] <= COUNT_W'(VC_DEPTH);
         l_length_reg[vc] <= '0;
         e_length_reg[vc] <= '0;
@@ -329,17 +353,38 @@ module ynk_formal_router #(
       end
     end else begin
       for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-        l_credit_reg[vc] <= l_credit_reg[vc] - COUNT_W'(l_valid && (l_cls == vc)) +
+        if (l_ni_reset) begin
+          l_credit_reg[vc] <= '0;
+        end else if (l_wait_reg) begin
+          l_credit_reg[vc] <= l_ni_rx_empty ? COUNT_W'(VC_DEPTH) : '0;
+        end else begin
+          l_credit_reg[vc] <= l_credit_reg[vc] - COUNT_W'(l_valid && (l_cls == vc)) +
+              COUNT_W'(m_l_credit[vc]);
+        end
+        l_used_reg[vc] <= l_used_reg[vc] + COUNT_W'(l_valid && (l_cls == vc)) -
             COUNT_W'(m_l_credit[vc]);
         e_credit_reg[vc] <= e_credit_reg[vc] - COUNT_W'(e_valid && (e_cls == vc)) +
             COUNT_W'(e_credit_ret[CW*vc+:CW]);
         held_reg[OUT_E][vc] <= held_reg[OUT_E][vc] + COUNT_W'(e_sa_accept && (e_out_cls == vc)) -
             COUNT_W'(e_free && (e_free_vc == vc));
-        held_reg[OUT_L][vc] <= held_reg[OUT_L][vc] + COUNT_W'(m_l_valid && (l_out_cls == vc)) -
-            COUNT_W'(l_free[vc]);
+        if (l_ni_reset) begin
+          held_reg[OUT_L][vc] <= '0;
+        end else begin
+          held_reg[OUT_L][vc] <= held_reg[OUT_L][vc] + COUNT_W'(m_l_valid && (l_out_cls == vc)) -
+              COUNT_W'(l_free[vc]);
+        end
       end
 
-      if (l_valid) begin
+      l_reset_d1_reg <= l_ni_reset;
+      if (l_ni_reset) begin
+        l_wait_reg <= 1'b1;
+      end else if (l_ni_rx_empty) begin
+        l_wait_reg <= 1'b0;
+      end
+
+      if (l_ni_reset) begin
+        l_open_reg <= '0;
+      end else if (l_valid) begin
         l_open_reg[l_cls]   <= !l_ctrl[`YNK_RF_TAIL];
         l_length_reg[l_cls] <= l_ctrl[`YNK_RF_HEAD] ? 2'd1 : l_length_reg[l_cls] + 2'd1;
         if (l_ctrl[`YNK_RF_HEAD]) begin
@@ -358,12 +403,17 @@ module ynk_formal_router #(
         first_sent_reg <= 1'b1;
         first_ctrl_reg <= l_ctrl;
       end
+      if (first_sent_reg && l_ni_reset) begin
+        first_reset_reg <= 1'b1;
+      end
       if (l_valid && (l_tag == TAG_SECOND)) begin
         second_sent_reg <= 1'b1;
       end
 
       for (out = 0; out < NUM_OUT; out = out + 1) begin
-        if (out_valid[out]) begin
+        if ((out == OUT_L) && l_ni_reset) begin
+          out_open_reg[out] <= '0;
+        end else if (out_valid[out]) begin
           out_open_reg[out][out_flit[out][`YNK_RF_CLS]] <= !out_flit[out][`YNK_RF_TAIL];
           if (out_flit[out][CTRL_W+:FLIT_WIDTH] == TAG_FIRST) begin
             first_seen_reg[out] <= 1'b1;
@@ -377,8 +427,9 @@ module ynk_formal_router #(
   end
 
   // Connectivity bit of the east port for each network
-  wire e_memory = (e_out_cls == `YNK_CLS_M_REQ) || (e_out_cls == `YNK_CLS_M_RSP);
-  wire e_conn = e_memory ? cfg_route[DIR_E] : cfg_route[`YNK_NR_W+DIR_E];
+  wire [`YNK_NR_W-1:0] e_net = (e_out_cls == `YNK_CLS_M_RSP) ? cfg_route[`YNK_RX_MRSP] :
+      (e_out_cls == `YNK_CLS_M_REQ) ? cfg_route[`YNK_RX_MEM] : cfg_route[`YNK_RX_DOM];
+  wire e_conn = e_net[DIR_E];
   wire [`YNK_PORT_WIDTH-1:0] first_port = first_ctrl_reg[`YNK_RF_LA_PORT];
   wire first_bcast = first_ctrl_reg[`YNK_RF_BCAST];
   wire [`YNK_PORT_WIDTH-1:0] out_port[NUM_OUT];
@@ -390,7 +441,7 @@ module ynk_formal_router #(
     if (rst_n && started_reg) begin
       for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
         // Credits never above buffer space
-        assert (l_credit_reg[vc] <= COUNT_W'(VC_DEPTH));
+        assert (l_credit_reg[vc] + l_used_reg[vc] <= COUNT_W'(VC_DEPTH));
         assert (e_credit_reg[vc] <= COUNT_W'(VC_DEPTH));
         assert (held_reg[OUT_E][vc] <= COUNT_W'(VC_DEPTH));
         assert (held_reg[OUT_L][vc] <= COUNT_W'(VC_DEPTH));
@@ -401,13 +452,19 @@ module ynk_formal_router #(
           // Whole packets, one at a time in each output VC
           assert (out_flit[out][`YNK_RF_HEAD] == !out_open_reg[out][out_flit[out][`YNK_RF_CLS]]);
 
+          // Error flag only on a tail
+          if (out_flit[out][`YNK_RF_ERR]) begin
+            assert (out_flit[out][`YNK_RF_TAIL]);
+          end
+
           // Tracked flits leave once, at their own port, in order
           if (out_flit[out][CTRL_W+:FLIT_WIDTH] == TAG_FIRST) begin
             assert (first_sent_reg && !first_seen_reg[out]);
             assert (first_bcast || (first_port == out_port[out]));
           end
           if (out_flit[out][CTRL_W+:FLIT_WIDTH] == TAG_SECOND) begin
-            assert (second_sent_reg && !second_seen_reg[out] && first_seen_reg[out]);
+            assert (second_sent_reg && !second_seen_reg[out]);
+            assert (first_seen_reg[out] || first_reset_reg);
           end
         end
       end
@@ -415,6 +472,11 @@ module ynk_formal_router #(
       // No head through a port whose connectivity bit is clear
       if (e_sa_accept && e_sa_flit[`YNK_RF_HEAD]) begin
         assert (e_conn);
+      end
+
+      // Nothing handed to an NI in reset
+      if (l_ni_reset && l_reset_d1_reg) begin
+        assert (!m_l_valid);
       end
 
       // Link ends stay up
