@@ -9,12 +9,12 @@ INC        := -Irtl/include
 SIM_FLAGS  := --binary --timing --assert -j $(VJOBS) -Wno-fatal -Wno-lint -Wno-style
 SHIPPED    := ynk_router ynk_mesh ynk_noc_top
 SUITE      := $(PYTHON) dv/run_suite.py
-SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small tni tni_axi top
+SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small tni tni_axi top top_noise
 
 # A clean clone has no build folder; the suites write their logs into it
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all lint $(addprefix lint-,$(SHIPPED)) elab test test-full model formal mutants clean $(addprefix test-,$(SUITES))
+.PHONY: all lint $(addprefix lint-,$(SHIPPED)) elab test test-full coverage model formal mutants clean $(addprefix test-,$(SUITES))
 
 all: lint test elab
 
@@ -104,18 +104,30 @@ test-tni_axi:
 test-top:
 	@$(SUITE) top -- env MESH_X=2 MESH_Y=2 JOBS=$(VJOBS) BUILD=$(BUILD)/tb_2x2 bash dv/tb/run.sh
 
+test-top_noise:
+	@$(SUITE) top_noise -- env MESH_X=2 MESH_Y=2 KNOWN_SUITE=top_noise NOISE=1 JOBS=$(VJOBS) \
+	  BUILD=$(BUILD)/tb_2x2_noise bash dv/tb/run.sh uniform_noise
+
 # Full-size runs, outside CI because the 8x8 builds take tens of minutes
 test-full:
 	@$(SUITE) mesh8 -- bash -c "$(MESH_RUN) -Mdir $(BUILD)/mesh8 -o tb_mesh > $(BUILD)/mesh8.log 2>&1 \
 	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 \
 	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000"
-	@$(SUITE) top8 -- env MESH_X=8 MESH_Y=8 JOBS=$(VJOBS) BUILD=$(BUILD)/tb_8x8 bash dv/tb/run.sh
-	@$(PYTHON) dv/test_summary.py mesh8 top8
+	@$(SUITE) top8 -- env MESH_X=8 MESH_Y=8 KNOWN_SUITE=top8 JOBS=$(VJOBS) BUILD=$(BUILD)/tb_8x8 \
+	  bash dv/tb/run.sh
+	@$(SUITE) top8_noise -- env MESH_X=8 MESH_Y=8 KNOWN_SUITE=top8_noise NOISE=1 JOBS=$(VJOBS) \
+	  BUILD=$(BUILD)/tb_8x8_noise bash dv/tb/run.sh uniform_noise
+	@$(PYTHON) dv/test_summary.py mesh8 top8 top8_noise
 
-# Bounded proofs and planted faults, outside CI for now
+# Line, branch and cover-point coverage of the RTL
+coverage:
+	@BUILD=$(BUILD)/coverage JOBS=$(VJOBS) bash dv/coverage/run.sh
+
+# Bounded proofs, two tasks at a time
 formal:
-	bash dv/formal/run.sh
+	@$(SUITE) formal -- bash dv/formal/run.sh
 
+# Planted faults, each against the unit test that must catch it
 mutants:
 	$(PYTHON) dv/mutants/run.py
 

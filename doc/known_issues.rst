@@ -4,7 +4,9 @@ Known issues
 This is the one list of failing tests, missed targets and features that are
 not built yet. A failing test stays in its suite and is listed in
 ``dv/known_failures.txt`` as well, so it is reported as a known failure and
-does not fail ``make test``.
+does not fail ``make test``. The list names the suite: ``top`` is the 2x2 top
+level in ``make test``, ``top8`` the 8x8 top level in ``make test-full`` and
+``formal`` the proofs of ``make formal``.
 
 Failing tests
 -------------
@@ -15,15 +17,40 @@ Failing tests
 
    * - Test
      - Reason
-   * - configurator ``every_router_fault_bypassed``
-     - 22 of the 64 single failed routers of the memory network have no bypass
-       within the current routing bits. The configurator shows that a separate
-       routing bundle for M_RSP bypasses all 64 (``python3
-       dv/config/ynk_bypass.py --class-bundles``), but the RTL does not have
-       that bundle yet.
-   * - top ``same_line``
-     - A read accepted in the same cycle as a write to its line returns the
-       old data, while the interface chapter orders the write first.
+   * - ``top`` and ``top8`` ``reconf_exclude``
+     - The L sink of the router does not follow packet boundaries. When
+       NODE_CTRL bit 0 is cleared while the L port is sinking a packet, the
+       router hands the tile NI the rest of the packet without its head, and
+       the bound router checker stops the run. On the 8x8 mesh STATUS bit 2
+       also still reads 1 after the committed sequence that follows an
+       aborted one.
+   * - ``formal`` ``ynk_formal_router_ni_reset``
+     - The same sink fault after an NI reset: a packet under way to L when
+       the reset begins gets its error tail, but the sink stops when the
+       reset ends, so the tail can reach the NI alone. The proof fails on its
+       whole-packet property at depth 7.
+   * - ``top8`` ``reconf_load``
+     - Under the test's load the sequence aborts at step 3, because M_REQ
+       does not read idle within the 1,536-cycle drain timeout (RECONF_CYCLES
+       1,740). The same test commits in 85 cycles on the 2x2 mesh. The
+       cause has not been traced.
+   * - ``top8`` ``isolation``
+     - A run whose phases did not start from reset measured -4.01% with
+       coherence traffic only (0.0679 alone, 0.0652 with the neighbour hot)
+       and -1.76% with memory traffic added. The two partitions share no
+       router on the domain network, so that spread comes from the state each
+       phase started in, and the test now resets and reloads the case before
+       every phase. That form passes on the 2x2 mesh and has not been run on
+       the 8x8 mesh.
+   * - ``top8`` ``mixed_load``
+     - The uniform load with a fifth of its draws as line requests to the
+       eight edge controllers accepted 0.202 of 0.301 flits per node per
+       cycle. With XY routing every request travels along column 0 or column
+       7 after its row, so the links from (0,4) to (0,5) and from (7,4) to
+       (7,5) would have to carry 1.15 flits per cycle (0.60 M_REQ, 0.46
+       coherence, 0.09 M_RSP). This mix saturates the edge columns from 0.26
+       flits per node per cycle. It is a hot-spot pattern, not the uniform
+       traffic of the requirement, which ``uniform`` offers.
 
 Missed targets
 --------------
@@ -35,33 +62,38 @@ Missed targets
    * - Target
      - Status
    * - Uniform random traffic at 0.3 flits per node per cycle accepted in
-       full
-     - The top-level ``uniform`` test on the 8x8 top level (``make
-       test-full``) accepts 0.204 of the 0.300 flits per node per cycle it
-       offers (19,575 of 28,847 flits in its window). The same test passes on
-       the 2x2 top level, and the 8x8 mesh without NIs delivers the full
-       load, so the limit lies in the NIs. The cause has not been found.
+       full, with one bit error per 10,000 flits
+     - ``uniform`` and ``uniform_noise`` pass on the 2x2 top level (``make
+       test``). On the 8x8 top level (``make test-full``) they have not been
+       run with tile-to-tile traffic. The earlier form of both tests included
+       the memory mix of ``mixed_load`` and accepted 0.204 (0.179 with bit
+       errors), with no flit lost, duplicated or reordered. The random test of
+       the mesh testbench starts a packet only when an endpoint's queue is
+       empty, so it offers about 0.16 flits per endpoint per cycle and does not
+       measure the full load.
    * - 480 MHz at the slow corner
-     - ``make synth-router-m1`` shows the router about 0.57 ns short after the
-       first fix (L and M picks registered). The worst paths end in the link
-       receiver's sideband register, through the M input's request, an output
-       arbiter and another input's credit return. The fixes are described in
-       the implementation chapter. The tile NI and the target NI meet the
-       clock. The router without the M port and the configuration fabric have
-       not been timed.
+     - ``make synth-router-m1`` meets the clock on register-to-register
+       paths (+0.06 ns) and misses it by 0.40 ns on paths from the L and M
+       ports, which carry a 625 ps input delay. The worst of them starts at
+       ``l_ni_reset``, forms the L input's request, crosses an output arbiter
+       and ends in another input's credit return and the sideband register of
+       its link receiver. That figure was measured with ``l_ni_reset`` and
+       ``mp_ni_reset`` registered ahead of the L and M sink. The register was
+       removed again, because it let a packet reach the NI without its head,
+       so the port figure of the current RTL has not been measured. The tile
+       NI and the target NI meet the clock. The router without the M port and
+       the configuration fabric have not been timed.
    * - ``make pnr``
      - Not run. The reduced router is 59,349 cells. The 2x2 mesh with its
        NIs does not fit under 60,000 cells, because the NIs accept only
        256-bit flit and data widths.
-   * - Isolation (3% change in the other partition's saturation throughput)
-     - No test yet.
    * - Reconfiguration under load within 2,000 cycles
-     - Only the configuration unit test runs the sequence, with idle bits
-       driven by its testbench. No top-level test yet. If every class is
-       saturated toward one tile at once, no drain order fits in 2,000
-       cycles, and the sequence aborts at its drain timeout. The reset value
-       of DRAIN_TIMEOUT (1,024 cycles) is below the worst snoop step (1,449
-       cycles), so firmware must program at least 1,536.
+     - The top-level ``reconf_load`` test commits in 85 cycles on the 2x2
+       mesh and aborts at step 3 on the 8x8 mesh (failing tests above). If
+       every class is saturated toward one tile at once, no drain order fits
+       in 2,000 cycles, and the sequence aborts at its drain timeout. The
+       reset value of DRAIN_TIMEOUT (1,024 cycles) is below the worst snoop
+       step (1,449 cycles), so firmware must program at least 1,536.
 
 Not built or not run
 --------------------
@@ -73,24 +105,27 @@ Not built or not run
 * The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
   to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh
   tests on 4x4. ``make test-full`` runs both at 8x8 and is not part of CI.
-  The top-level tests ``coherence``, ``quota_two_part`` and ``reconf_bcast``
-  load 8x8 configuration cases and run only there.
-* Top-level tests still to be written: isolation, reconfiguration under load,
-  opposing broadcasts, repartition with a held request, drain exclude, and
-  uniform traffic with bit errors (the mesh test covers bit errors).
-* Formal proofs are bounded (link pair to depth 15, single router to depth
-  10) and leave out liveness, link failure and NI resets. The 2x2 mesh proof
-  is not written. ``make formal`` is not part of CI yet.
-* Mutants: 6 of the 30 survive (M01, M04, M08, M12, M17, M23) and each needs
-  a test, as the mutants chapter describes. ``make mutants`` is not part of
-  CI until they are killed.
-* Coverage measurement (``make coverage``) is not built.
+  The top-level test ``coherence`` loads an 8x8 configuration case and runs
+  only there. The other tests that load a case use ``two_rows_2x2`` on the
+  2x2 mesh. The top-level test ``same_line_reset`` is not written.
+* Formal proofs are bounded: the link pair to depth 15, clean-link latency to
+  depth 20, the single router to depth 10 and the router with NI resets to
+  depth 8. Unbounded runs with abc pdr did not converge. They leave out
+  liveness beyond the two-cycle latency of a clean link, the heartbeat flit,
+  the heartbeat timeout and the error-counter leak, link failure inside the
+  router, drain exclusion, the router's M, N, S and W ports, and the 2x2
+  mesh, whose proof is not written. The recovery bound after link damage is
+  checked in simulation only.
+* ``make coverage`` measures the unit testbenches and the 2x2 top level, not
+  the 8x8 mesh. Seven reachable RTL points have no test yet, as the
+  verification plan lists.
 * ``make elab`` reads the router and the top level at 2x2, not at 8x8.
   Yosys elaborates every instance as its own module, and the 8x8 mesh alone
   ran for over ten minutes without finishing. The 2x2 top holds every module
   kind and the same generate loops. ``make lint`` checks the 8x8 top.
-* The fault log and isolation are tested in the configuration unit test only.
 * The target NI node's STATUS bit 4 (NI in reset) always reads 0, because the
   fabric has no input for the target NI reset.
-* A router proof failed when a C_SNP head without BCAST was allowed, which
-  the flit format rules out. The cause was not confirmed.
+* The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
+  which can interleave with a broadcast that takes the VC in the same cycle.
+  The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the
+  block, and the router proof assumes BCAST on C_SNP.
