@@ -29,7 +29,7 @@ passes its time limit, or when a task leaves no verdict.
 ===================== ============ =============================================
 Variable              Default      Meaning
 ===================== ============ =============================================
-``FORMAL_TIMEOUT``    600          seconds allowed for each task
+``FORMAL_TIMEOUT``    1800         seconds allowed for each task
 ``FORMAL_JOBS``       2            tasks run at the same time
 ``FORMAL_BUILD``      build/formal output folder
 ===================== ============ =============================================

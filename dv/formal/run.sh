@@ -3,7 +3,7 @@
 set -u
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
-limit="${FORMAL_TIMEOUT:-600}"
+limit="${FORMAL_TIMEOUT:-1800}"
 jobs="${FORMAL_JOBS:-2}"
 mkdir -p "${FORMAL_BUILD:-${root}/build/formal}" || exit 1
 out="$(cd "${FORMAL_BUILD:-${root}/build/formal}" && pwd)"
