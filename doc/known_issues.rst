@@ -18,17 +18,15 @@ Failing tests
    * - Test
      - Reason
    * - ``top`` and ``top8`` ``reconf_exclude``
-     - The L sink of the router does not follow packet boundaries. When
-       NODE_CTRL bit 0 is cleared while the L port is sinking a packet, the
-       router hands the tile NI the rest of the packet without its head, and
-       the bound router checker stops the run. On the 8x8 mesh STATUS bit 2
-       also still reads 1 after the committed sequence that follows an
-       aborted one.
-   * - ``formal`` ``ynk_formal_router_ni_reset``
-     - The same sink fault after an NI reset: a packet under way to L when
-       the reset begins gets its error tail, but the sink stops when the
-       reset ends, so the tail can reach the NI alone. The proof fails on its
-       whole-packet property at depth 7.
+     - Drain exclude is set while the stalled tile holds the head of a
+       packet whose body still waits upstream. The L sink drops the rest of
+       that packet, but the tile NI keeps the packet open, so the next head
+       it receives fires the bound router checker. The specification has to
+       settle whether the tile NI drops a partial packet while its router is
+       excluded or a packet cut short at the start of exclusion is accepted.
+       On the 2x2 mesh the sequence also aborts with the tile excluded and
+       leaves no RECONF_ABORT record, and on the 8x8 mesh STATUS bit 2 still
+       reads 1 after the committed sequence that follows an aborted one.
    * - ``top8`` ``reconf_load``
      - Under the test's load the sequence aborts at step 3, because M_REQ
        does not read idle within the 1,536-cycle drain timeout (RECONF_CYCLES

@@ -242,13 +242,18 @@ When ``l_ni_reset`` rises, the router behaves as follows:
 * The credit counters toward the NI are held at ``VC_DEPTH``.
 * The L output becomes a sink. Every flit granted to it is dropped without
   using a credit, and each head logs YNK_EVT_SINK. A packet already under way
-  to L finishes into the sink, which releases its VC owner.
+  to L finishes into the sink, which releases its VC owner. An output VC
+  that was owned when the sink began keeps sinking after the sink ends,
+  until the tail of that packet has gone. A head granted while the sink is
+  off, including in the first cycle after the reset, is delivered whole.
 * ``l_ni_rx_empty`` is high once no flit and no pending tail from the NI is
   left in the L input. The NI must wait for it before it loads its credits.
 
 The M port behaves in the same way with ``mp_ni_reset``.
-``cfg_drain_exclude`` makes L a sink too, but keeps counting credits, and
-forces ``idle`` high.
+``cfg_drain_exclude`` makes L a sink too, and the sink ends on the same
+packet boundaries. It keeps counting credits and forces ``idle`` high. Note
+that the NI is not reset here, so a packet whose head reached the NI before
+the bit was set reaches it without its remaining flits.
 
 A link is failed when its transmitter or its receiver says so, and then both
 directions of the port are failed. The C bits of the port are masked in

@@ -116,6 +116,23 @@ module ynk_output_unit #(
     end
   end
 
+  // Keep sinking a VC until the packet that owned it at sink start has gone
+  reg  [NUM_VC-1:0] hold_reg;
+  reg  [NUM_VC-1:0] hold_next;
+  wire [NUM_VC-1:0] vc_sink = {NUM_VC{sink}} | hold_reg;
+  always @(*) begin : hold_next_calc
+    integer vc;
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      if (take[vc] && gnt_tail) begin
+        hold_next[vc] = 1'b0;
+      end else if ((take[vc] && gnt_head) || (acq_any && (vc[CLS_W-1:0] == `YNK_CLS_C_SNP))) begin
+        hold_next[vc] = vc_sink[vc];
+      end else begin
+        hold_next[vc] = vc_sink[vc] && owner_valid_reg[vc];
+      end
+    end
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */  // carry bits, see above
   reg [  SUM_W-1:0] credit_keep;
   reg [  SUM_W-1:0] credit_less;
@@ -129,7 +146,7 @@ module ynk_output_unit #(
       credit_less = credit_keep - 1'b1;
       if (reload) begin
         credit_next[vc] = FULL;
-      end else if (take[vc] && !sink) begin
+      end else if (take[vc] && !vc_sink[vc]) begin
         credit_next[vc] = credit_less[COUNT_W-1:0];
       end else begin
         credit_next[vc] = credit_keep[COUNT_W-1:0];
@@ -146,10 +163,12 @@ module ynk_output_unit #(
         owner_reg[vc]  <= {PORT_W{1'b0}};
       end
       owner_valid_reg <= {NUM_VC{1'b0}};
+      hold_reg <= {NUM_VC{1'b0}};
     end else begin
       for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
         credit_reg[vc] <= credit_next[vc];
       end
+      hold_reg <= hold_next;
 
       if (acq_any) begin
         owner_valid_reg[`YNK_CLS_C_SNP] <= 1'b1;
@@ -190,7 +209,7 @@ module ynk_output_unit #(
     end else begin
       st_valid <= granted;
       st_sel   <= gnt;
-      st_sink  <= sink;
+      st_sink  <= sink || (|(take & hold_reg));
       st_cls   <= gnt_cls;
     end
   end
