@@ -1153,9 +1153,9 @@ Where requests meet
    * - One tile, two reads or two writes touching one line, any IDs.
      - Performed in the order of their address handshakes.
    * - One tile, a read and a write touching one line.
-     - Order free, as AXI leaves it, unless the later one was issued after
-       the response of the earlier one. Either is performed whole before the
-       other.
+     - Performed in the order of their address handshakes. When both are
+       accepted in the same cycle, the write is performed first. Either is
+       performed whole before the other.
    * - One tile, Device requests with one ID and direction to one
        controller.
      - Performed in AXI order, also when one of them is refused with RETRY,
