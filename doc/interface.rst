@@ -827,7 +827,7 @@ tree operation is pending.
      - Register r of node n. Nodes 0 to T-1 are router and tile NI nodes (node
        = tile number), 64 + k is target NI k, and 127 writes every router and
        tile NI node at once. Target NI nodes ignore node 127.
-   * - same + 0x80 (r + 32)
+   * - same + 0x100 (r + 64)
      - Active copy of shadowed register r, read only.
 
 An access completes with PSLVERR, and a write then has no effect, when PADDR is
@@ -1007,6 +1007,24 @@ Router and tile NI node registers
      - shadow
      - as MEM_ROUTE, used by M_RSP packets only
      - as MEM_ROUTE
+   * - TREE_CTRL
+     - 19
+     - shadow
+     - [0] tree routing on the domain network, [3:1] parent port (7 at the
+       root), [9:4] the router's own number
+     - 0
+   * - TREE_RANGE_NE, TREE_RANGE_SW
+     - 20, 21
+     - shadow
+     - numbers below each mesh port: [5:0] low and [11:6] high bound of N
+       (or S), [21:16] low and [27:22] high bound of E (or W). A low bound
+       above the high bound is an empty range.
+     - 0
+   * - TREE_NUM0 to TREE_NUM15
+     - 24 to 39
+     - shadow
+     - tree number of tile 4i + j in byte j of TREE_NUMi, bits [5:0]
+     - 0
 
 A node holds one event record. The fault manager reads pending records into
 the fault log, so EVENT normally reads 0. A record that you read over APB is
@@ -1130,6 +1148,11 @@ table does not name are zero.
      - GRANT_RECLAIM
      - a reserved entry was not used in time
      - destination = tile
+   * - 14
+     - DEST_DROP
+     - a tree-routed head reaches the router of its destination number, but
+       its destination coordinates are not that router's own
+     - class, port, source tile, destination tile
 
 The log holds ``YNK_LOG_DEPTH`` (32) entries, each stamped with the low 24
 bits of TIMESTAMP when it is written into the log.

@@ -18,11 +18,12 @@
 
 /* Node windows */
 #define YNK_NODE_BASE 0x10000u
-#define YNK_NODE_STRIDE 0x00100u
+#define YNK_NODE_STRIDE 0x00200u
 #define YNK_NODE_XNI_BASE 64u
 #define YNK_NODE_ALL 127u
-#define YNK_REG_ACTIVE_BIT 5u
-#define YNK_ACTIVE_OFFSET 0x80u
+#define YNK_REG_ACTIVE_BIT 6u
+#define YNK_REG_INDEX_W 7u
+#define YNK_ACTIVE_OFFSET 0x100u
 
 #define YNK_NODE_ADDR(node, offset) \
   (YNK_NODE_BASE + (uint32_t)(node) * YNK_NODE_STRIDE + (uint32_t)(offset))
@@ -139,6 +140,11 @@
 #define YNK_R_EVENT 16u
 #define YNK_R_EVENT_LOST 17u
 #define YNK_R_MRSP_ROUTE 18u
+#define YNK_R_TREE_CTRL 19u
+#define YNK_R_TREE_RANGE_NE 20u
+#define YNK_R_TREE_RANGE_SW 21u
+#define YNK_R_TREE_NUM0 24u
+#define YNK_TREE_NUM_REGS 16u
 
 /* Router and tile NI node registers, byte offsets */
 #define YNK_R_MEM_ROUTE_OFFSET 0x00u
@@ -160,6 +166,10 @@
 #define YNK_R_EVENT_OFFSET 0x40u
 #define YNK_R_EVENT_LOST_OFFSET 0x44u
 #define YNK_R_MRSP_ROUTE_OFFSET 0x48u
+#define YNK_R_TREE_CTRL_OFFSET 0x4cu
+#define YNK_R_TREE_RANGE_NE_OFFSET 0x50u
+#define YNK_R_TREE_RANGE_SW_OFFSET 0x54u
+#define YNK_R_TREE_NUM0_OFFSET 0x60u
 
 /* MEM_ROUTE, DOM_ROUTE and MRSP_ROUTE fields */
 #define YNK_NR_C_SHIFT 0u
@@ -324,6 +334,7 @@
 #define YNK_EVT_RECONF_ABORT 11u
 #define YNK_EVT_TRUNCATED 12u
 #define YNK_EVT_GRANT_RECLAIM 13u
+#define YNK_EVT_DEST_DROP 14u
 
 /* Event data fields */
 #define YNK_ED_CLS_SHIFT 0u

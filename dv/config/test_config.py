@@ -32,8 +32,8 @@ def check_clean(mesh, config):
 
 @test
 def register_map_from_include():
-    # Offsets typed from the register table: node base 0x10000, stride 0x100, PART is index 2
-    assert ynk_cfggen.node_address(27, "PART") == 0x11B08
+    # Offsets typed from the register table: node base 0x10000, stride 0x200, PART is index 2
+    assert ynk_cfggen.node_address(27, "PART") == 0x13608
     assert ynk_cfggen.node_address(0, "MEMBER_HI") == 0x10028
     assert DEFS["YNK_G_RECONF_CMD"] == 0x8
     assert DEFS["YNK_NR_DRT"] == (14, 12)

@@ -364,7 +364,7 @@ package ynk_model_pkg;
       node = int'((paddr - `YNK_NODE_BASE) / `YNK_NODE_STRIDE);
       index = int'(((paddr - `YNK_NODE_BASE) % `YNK_NODE_STRIDE) / 4);
       use_active = index[`YNK_REG_ACTIVE_BIT];
-      index = index % 32;
+      index = index % (1 << `YNK_REG_ACTIVE_BIT);
       if (!node_exists(node) && node != 127) return;
       if (node >= `YNK_NODE_XNI_BASE && node != 127)
         mapped = (index <= `YNK_X_NODE_CTRL) && (!use_active || index < 16);

@@ -587,7 +587,7 @@ class tests;
       int node = list[index];
       for (int reg_index = 0; reg_index <= `YNK_R_MRSP_ROUTE; reg_index++) begin
         e.reg_check(e.node_reg(node, reg_index));
-        if (e.model.is_shadowed(node, reg_index)) e.reg_check(e.node_reg(node, reg_index + 32));
+        if (e.model.is_shadowed(node, reg_index)) e.reg_check(e.node_reg(node, reg_index + (1 << `YNK_REG_ACTIVE_BIT)));
       end
     end
     for (int ctrl = 0; ctrl < e.ctrls; ctrl += (e.ctrls > 2 ? 3 : 1)) begin
@@ -618,9 +618,9 @@ class tests;
     // Shadow writes show on the active copy only after a commit
     e.reg_write(e.node_reg(list[1], `YNK_R_TOKEN), 32'h8010_0100);
     e.reg_check(e.node_reg(list[1], `YNK_R_TOKEN));
-    e.reg_check(e.node_reg(list[1], `YNK_R_TOKEN + 32));
+    e.reg_check(e.node_reg(list[1], `YNK_R_TOKEN + (1 << `YNK_REG_ACTIVE_BIT)));
     e.reconfigure();
-    e.reg_check(e.node_reg(list[1], `YNK_R_TOKEN + 32));
+    e.reg_check(e.node_reg(list[1], `YNK_R_TOKEN + (1 << `YNK_REG_ACTIVE_BIT)));
     e.reg_check(`YNK_G_STATUS, 32'hf7);
   endtask
 

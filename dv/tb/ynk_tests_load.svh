@@ -266,7 +266,7 @@
     reconf_run(aborted, spent, waited);
     if (!aborted) e.sb.error("reconfiguration with a 12-cycle drain timeout did not abort");
     else check_abort_logged(1);
-    e.reg_check(e.node_reg(moved[0], `YNK_R_PART + 32));
+    e.reg_check(e.node_reg(moved[0], `YNK_R_PART + (1 << `YNK_REG_ACTIVE_BIT)));
     e.cycles(400);
 
     // Commit under the same load with the firmware minimum
@@ -278,7 +278,7 @@
     end else if (spent > 2000 || spent == 0)
       e.sb.error($sformatf("reconfiguration under load took %0d cycles, limit 2000", spent));
     $display("[%0d] reconfiguration took %0d cycles, budget 2000", ynk_tb_cycle, spent);
-    e.reg_check(e.node_reg(moved[0], `YNK_R_PART + 32));
+    e.reg_check(e.node_reg(moved[0], `YNK_R_PART + (1 << `YNK_REG_ACTIVE_BIT)));
 
     // Traffic goes on in the new partitions, then everything must arrive once
     e.cycles(400);
@@ -316,7 +316,7 @@
     reconf_run(aborted, spent, waited);
     if (!aborted) e.sb.error($sformatf("reconfiguration committed past stalled tile %0d", victim));
     else check_abort_logged(1);
-    e.reg_check(e.node_reg(victim, `YNK_R_TIMEOUTS + 32));
+    e.reg_check(e.node_reg(victim, `YNK_R_TIMEOUTS + (1 << `YNK_REG_ACTIVE_BIT)));
 
     // Exclude the tile, and the sequence must then commit
     e.reg_write(e.node_reg(victim, `YNK_R_NODE_CTRL), 1);
@@ -325,8 +325,8 @@
       e.sb.error("reconfiguration aborted with the stalled tile excluded");
       check_abort_logged();
     end
-    e.reg_check(e.node_reg(victim, `YNK_R_TIMEOUTS + 32));
-    e.reg_check(e.node_reg(list[0], `YNK_R_TIMEOUTS + 32));
+    e.reg_check(e.node_reg(victim, `YNK_R_TIMEOUTS + (1 << `YNK_REG_ACTIVE_BIT)));
+    e.reg_check(e.node_reg(list[0], `YNK_R_TIMEOUTS + (1 << `YNK_REG_ACTIVE_BIT)));
     e.find_event(`YNK_EVT_SINK, found);
     if (!found && !sink_logged) e.sb.error("the excluded tile's L port logged no SINK event");
 

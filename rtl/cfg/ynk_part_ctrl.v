@@ -103,12 +103,12 @@ module ynk_part_ctrl #(
   localparam [3:0] G_TIMESTAMP = GW_TIMESTAMP[3:0];
 
   // Register index sets of the two node kinds
-  localparam [31:0] RT_READABLE = 32'h0007ffff;
-  localparam [31:0] RT_WRITABLE = 32'h00047fff;
-  localparam [31:0] RT_SHADOWED = 32'h00044ff7;
-  localparam [31:0] XNI_READABLE = 32'h001fffff;
-  localparam [31:0] XNI_WRITABLE = 32'h0011ffff;
-  localparam [31:0] XNI_SHADOWED = 32'h0000ffff;
+  localparam [63:0] RT_READABLE = 64'h0007ffff;
+  localparam [63:0] RT_WRITABLE = 64'h00047fff;
+  localparam [63:0] RT_SHADOWED = 64'h00044ff7;
+  localparam [63:0] XNI_READABLE = 64'h001fffff;
+  localparam [63:0] XNI_WRITABLE = 64'h0011ffff;
+  localparam [63:0] XNI_SHADOWED = 64'h0000ffff;
 
   wire [63:0] fuse_wide = {{(64 - TILES) {1'b0}}, fuse};
 
@@ -134,15 +134,15 @@ module ynk_part_ctrl #(
 
   // APB decode
   wire apb_access = s_apb_psel && s_apb_penable;
-  wire [`YNK_NODE_W-1:0] ap_node = s_apb_paddr[14:8];
-  wire [5:0] ap_reg = s_apb_paddr[7:2];
-  wire [4:0] ap_index = ap_reg[4:0];
+  wire [`YNK_NODE_W-1:0] ap_node = s_apb_paddr[15:9];
+  wire [`YNK_REG_INDEX_W-1:0] ap_reg = s_apb_paddr[8:2];
+  wire [`YNK_REG_ACTIVE_BIT-1:0] ap_index = ap_reg[`YNK_REG_ACTIVE_BIT-1:0];
   wire ap_active = ap_reg[`YNK_REG_ACTIVE_BIT];
   wire [3:0] ap_gindex = s_apb_paddr[5:2];
   wire ap_aligned = s_apb_paddr[1:0] == 2'b00;
   wire ap_in_global = (s_apb_paddr[19:16] == 4'd0) && (s_apb_paddr[15:6] == 10'd0) &&
       (ap_gindex <= G_TIMESTAMP);
-  wire ap_in_nodes = (s_apb_paddr[19:16] == 4'd1) && !s_apb_paddr[15];
+  wire ap_in_nodes = s_apb_paddr[19:16] == 4'd1;
   wire ap_node_rt = {1'b0, ap_node} < TILES8;
   wire ap_node_xni = (ap_node >= `YNK_NODE_XNI_BASE) && ({1'b0, ap_node} < XNI_END);
   wire ap_node_all = ap_node == `YNK_NODE_ALL;
@@ -219,7 +219,7 @@ module ynk_part_ctrl #(
   wire evt_pick_rt = {1'b0, evt_pick} < TILES8;
   wire [`YNK_NODE_W-1:0] evt_node = evt_pick_rt ? evt_pick :
       evt_pick - TILES8[6:0] + `YNK_NODE_XNI_BASE;
-  wire [5:0] evt_reg = evt_pick_rt ? `YNK_R_EVENT : `YNK_X_EVENT;
+  wire [`YNK_REG_INDEX_W-1:0] evt_reg = evt_pick_rt ? `YNK_R_EVENT : `YNK_X_EVENT;
   reg [`YNK_NODE_W-1:0] evt_node_reg;
 
   // Routers reported dead by a neighbour, excluded from the drain
@@ -271,13 +271,13 @@ module ynk_part_ctrl #(
   end
 
   // Tree words
-  wire [5:0] member_lo_both = `YNK_R_MEMBER_LO | (6'd1 << `YNK_REG_ACTIVE_BIT);
-  wire [5:0] member_hi_both = `YNK_R_MEMBER_HI | (6'd1 << `YNK_REG_ACTIVE_BIT);
+  wire [`YNK_REG_INDEX_W-1:0] member_lo_both = `YNK_R_MEMBER_LO | (7'd1 << `YNK_REG_ACTIVE_BIT);
+  wire [`YNK_REG_INDEX_W-1:0] member_hi_both = `YNK_R_MEMBER_HI | (7'd1 << `YNK_REG_ACTIVE_BIT);
   wire [`YNK_CT_W-1:0] init_word = (init_step_reg == IN_MEMBER_LO) ?
       {~fuse_wide[31:0], member_lo_both, `YNK_NODE_ALL, `YNK_CTOP_WRITE} :
       {~fuse_wide[63:32], member_hi_both, `YNK_NODE_ALL, `YNK_CTOP_WRITE};
   wire [`YNK_CT_W-1:0] isolate_word = {32'd1, `YNK_R_NODE_CTRL, isolate_node, `YNK_CTOP_WRITE};
-  wire [`YNK_CT_W-1:0] commit_word = {32'd0, 6'd0, `YNK_NODE_ALL, `YNK_CTOP_COMMIT};
+  wire [`YNK_CT_W-1:0] commit_word = {32'd0, 7'd0, `YNK_NODE_ALL, `YNK_CTOP_COMMIT};
   wire [`YNK_CT_W-1:0] evt_word = {32'd0, evt_reg, evt_node, `YNK_CTOP_READ};
   wire [`YNK_CT_W-1:0] ap_word = {
     s_apb_pwdata, ap_reg, ap_node, s_apb_pwrite ? `YNK_CTOP_WRITE : `YNK_CTOP_READ

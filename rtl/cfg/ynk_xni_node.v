@@ -38,9 +38,9 @@ module ynk_xni_node #(
   // Tree word fields
   wire [1:0] ct_op = s_ct_word[`YNK_CT_OP];
   wire [`YNK_NODE_W-1:0] ct_node = s_ct_word[`YNK_CT_NODE];
-  wire [5:0] ct_reg = s_ct_word[`YNK_CT_REG];
+  wire [`YNK_REG_INDEX_W-1:0] ct_reg = s_ct_word[`YNK_CT_REG];
   wire [31:0] ct_wdata = s_ct_word[`YNK_CT_WDATA];
-  wire [5:0] ct_index = {1'b0, ct_reg[4:0]};
+  wire [`YNK_REG_INDEX_W-1:0] ct_index = {1'b0, ct_reg[`YNK_REG_ACTIVE_BIT-1:0]};
   wire ct_both = ct_reg[`YNK_REG_ACTIVE_BIT];
   wire hit_own = ct_node == node_id;
   wire wr_hit = (ct_op == `YNK_CTOP_WRITE) && hit_own;

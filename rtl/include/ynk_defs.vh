@@ -62,7 +62,8 @@
 `define YNK_RF_PART         22:19
 `define YNK_RF_BCAST        23
 `define YNK_RF_LA_PORT      26:24
-`define YNK_RF_CTRL_W       27
+`define YNK_RF_DST_NUM      32:27
+`define YNK_RF_CTRL_W       33
 `define YNK_RF_W(fw)        (`YNK_RF_CTRL_W + (fw))
 
 // Link flit, link fields below the router flit
@@ -113,7 +114,17 @@
 `define YNK_RX_MEMBER       34
 `define YNK_RX_TREE         38:35
 `define YNK_RX_MRSP         53:39
-`define YNK_RX_W            54
+`define YNK_RX_TMODE        54
+`define YNK_RX_TPARENT      57:55
+`define YNK_RX_TNUM         63:58
+`define YNK_RX_TRANGE       111:64
+`define YNK_RX_W            112
+
+// Tree routing: per mesh port a number range, low bound below high bound
+`define YNK_TNUM_W          6
+`define YNK_TR_LO           5:0
+`define YNK_TR_HI           11:6
+`define YNK_TR_W            12
 
 // Link and arbitration parameters, from the global registers
 `define YNK_LC_ERR_THRESH   7:0
@@ -142,6 +153,7 @@
 `define YNK_EVT_RECONF_ABORT 4'd11
 `define YNK_EVT_TRUNCATED   4'd12
 `define YNK_EVT_GRANT_RECLAIM 4'd13
+`define YNK_EVT_DEST_DROP   4'd14
 // event data: class, port, source tile, destination tile, detail
 `define YNK_ED_CLS          2:0
 `define YNK_ED_PORT         5:3
@@ -216,9 +228,10 @@
 `define YNK_APB_ADDR_W      20
 `define YNK_INIT_CYCLES     64
 `define YNK_NODE_BASE       20'h10000
-`define YNK_NODE_STRIDE     20'h00100
+`define YNK_NODE_STRIDE     20'h00200
 `define YNK_NODE_XNI_BASE   7'd64
-`define YNK_REG_ACTIVE_BIT  5
+`define YNK_REG_ACTIVE_BIT  6
+`define YNK_REG_INDEX_W     7
 
 // Global registers, byte offsets
 `define YNK_G_ID            20'h00000
@@ -240,25 +253,43 @@
 `define YNK_LOG_DEPTH       32
 
 // Router and tile NI node registers, word index
-`define YNK_R_MEM_ROUTE     6'd0
-`define YNK_R_DOM_ROUTE     6'd1
-`define YNK_R_PART          6'd2
-`define YNK_R_NODE_CTRL     6'd3
-`define YNK_R_WIN_BASE_LO   6'd4
-`define YNK_R_WIN_BASE_HI   6'd5
-`define YNK_R_WIN_LIMIT_LO  6'd6
-`define YNK_R_WIN_LIMIT_HI  6'd7
-`define YNK_R_CTRL_EN       6'd8
-`define YNK_R_MEMBER_LO     6'd9
-`define YNK_R_MEMBER_HI     6'd10
-`define YNK_R_TOKEN         6'd11
-`define YNK_R_LINK_CFG      6'd12
-`define YNK_R_ARB_CFG       6'd13
-`define YNK_R_TIMEOUTS      6'd14
-`define YNK_R_STATUS        6'd15
-`define YNK_R_EVENT         6'd16
-`define YNK_R_EVENT_LOST    6'd17
-`define YNK_R_MRSP_ROUTE    6'd18
+`define YNK_R_MEM_ROUTE     7'd0
+`define YNK_R_DOM_ROUTE     7'd1
+`define YNK_R_PART          7'd2
+`define YNK_R_NODE_CTRL     7'd3
+`define YNK_R_WIN_BASE_LO   7'd4
+`define YNK_R_WIN_BASE_HI   7'd5
+`define YNK_R_WIN_LIMIT_LO  7'd6
+`define YNK_R_WIN_LIMIT_HI  7'd7
+`define YNK_R_CTRL_EN       7'd8
+`define YNK_R_MEMBER_LO     7'd9
+`define YNK_R_MEMBER_HI     7'd10
+`define YNK_R_TOKEN         7'd11
+`define YNK_R_LINK_CFG      7'd12
+`define YNK_R_ARB_CFG       7'd13
+`define YNK_R_TIMEOUTS      7'd14
+`define YNK_R_STATUS        7'd15
+`define YNK_R_EVENT         7'd16
+`define YNK_R_EVENT_LOST    7'd17
+`define YNK_R_MRSP_ROUTE    7'd18
+`define YNK_R_TREE_CTRL     7'd19
+`define YNK_R_TREE_RANGE_NE 7'd20
+`define YNK_R_TREE_RANGE_SW 7'd21
+`define YNK_R_TREE_NUM0     7'd24
+`define YNK_TREE_NUM_REGS   16
+
+// Fields of the TREE_CTRL register
+`define YNK_TC_MODE         0
+`define YNK_TC_PARENT       3:1
+`define YNK_TC_NUM          9:4
+
+// Fields of the TREE_RANGE registers, first and second port
+`define YNK_TRR_FIRST       11:0
+`define YNK_TRR_SECOND      27:16
+
+// TREE_NUM registers, four tiles a word, one byte each
+`define YNK_TN_PER_REG      4
+`define YNK_TN_STRIDE       8
 
 // Fields of the PART register
 `define YNK_PART_ID         3:0
@@ -267,19 +298,19 @@
 `define YNK_PART_TRANSIT    9
 
 // Target NI node registers, word index
-`define YNK_X_QUOTA0        6'd0
-`define YNK_X_GRANT_TIMEOUT 6'd16
-`define YNK_X_STATUS        6'd17
-`define YNK_X_EVENT         6'd18
-`define YNK_X_EVENT_LOST    6'd19
-`define YNK_X_NODE_CTRL     6'd20
+`define YNK_X_QUOTA0        7'd0
+`define YNK_X_GRANT_TIMEOUT 7'd16
+`define YNK_X_STATUS        7'd17
+`define YNK_X_EVENT         7'd18
+`define YNK_X_EVENT_LOST    7'd19
+`define YNK_X_NODE_CTRL     7'd20
 
 // Configuration tree word, controller to nodes
 `define YNK_CT_OP           1:0
 `define YNK_CT_NODE         8:2
-`define YNK_CT_REG          14:9
-`define YNK_CT_WDATA        46:15
-`define YNK_CT_W            47
+`define YNK_CT_REG          15:9
+`define YNK_CT_WDATA        47:16
+`define YNK_CT_W            48
 `define YNK_CTOP_NONE       2'd0
 `define YNK_CTOP_WRITE      2'd1
 `define YNK_CTOP_READ       2'd2

@@ -298,7 +298,7 @@ module tb_cfg;
     psel = 1'b0;
     penable = 1'b0;
     expect_read(node_addr(3, `YNK_R_TOKEN), 32'h8001_0203, "first write read back");
-    apb(1'b0, node_addr(3, `YNK_R_TOKEN + 32), 0, 0, rdata, err);
+    apb(1'b0, node_addr(3, `YNK_R_TOKEN + 64), 0, 0, rdata, err);
     check(rdata == 0 && !err, "active TOKEN still reset value");
     finish_test("first_access");
   endtask
@@ -312,7 +312,7 @@ module tb_cfg;
         expect_read(node_addr(node, index), router_reset(node, index), $sformatf(
                     "node %0d reg %0d", node, index));
         if (32'h44ff7 & (32'd1 << index)) begin
-          expect_read(node_addr(node, index + 32), router_reset(node, index), $sformatf(
+          expect_read(node_addr(node, index + 64), router_reset(node, index), $sformatf(
                       "node %0d active reg %0d", node, index));
         end
       end
@@ -335,7 +335,7 @@ module tb_cfg;
         expect_read(node_addr(64 + k, index), xni_reset(index), $sformatf(
                     "xni %0d reg %0d", k, index));
         if (index < 16) begin
-          expect_read(node_addr(64 + k, index + 32), xni_reset(index), $sformatf(
+          expect_read(node_addr(64 + k, index + 64), xni_reset(index), $sformatf(
                       "xni %0d active reg %0d", k, index));
         end
       end
@@ -373,8 +373,8 @@ module tb_cfg;
     expect_error(1'b0, node_addr(100, 0), 4'h0, "absent node");
     expect_error(1'b0, node_addr(5, 19), 4'h0, "unmapped router register");
     expect_error(1'b0, node_addr(64, 21), 4'h0, "unmapped target NI register");
-    expect_error(1'b0, node_addr(5, 32 + `YNK_R_NODE_CTRL), 4'h0, "active copy of immediate");
-    expect_error(1'b1, node_addr(5, 32 + `YNK_R_TOKEN), 4'hf, "write to active copy");
+    expect_error(1'b0, node_addr(5, 64 + `YNK_R_NODE_CTRL), 4'h0, "active copy of immediate");
+    expect_error(1'b1, node_addr(5, 64 + `YNK_R_TOKEN), 4'hf, "write to active copy");
     expect_error(1'b1, node_addr(5, `YNK_R_STATUS), 4'hf, "write to STATUS");
     expect_error(1'b1, node_addr(64, `YNK_X_EVENT), 4'hf, "write to EVENT");
     expect_error(1'b0, node_addr(127, `YNK_R_TOKEN), 4'h0, "read of broadcast node");
@@ -527,7 +527,7 @@ module tb_cfg;
     apb_write(node_addr(9, `YNK_R_PART), 32'h0000_0035);
     apb_write(node_addr(65, 3), 32'h0000_0510);
     expect_read(node_addr(9, `YNK_R_MEM_ROUTE), 32'h7a5f, "shadow MEM_ROUTE");
-    expect_read(node_addr(9, 32 + `YNK_R_MEM_ROUTE), 32'(xy_route(1, 1)), "active MEM_ROUTE");
+    expect_read(node_addr(9, 64 + `YNK_R_MEM_ROUTE), 32'(xy_route(1, 1)), "active MEM_ROUTE");
     check(rt_cfg_route[9*`YNK_RX_W+:15] == xy_route(1, 1), "port before commit");
 
     // Hold C_REQ busy for a while in one router
@@ -545,7 +545,7 @@ module tb_cfg;
     check(stop_seen.size() >= 5 && stop_seen[1] == 5'b00001 && stop_seen[2] == 5'b00011 &&
           stop_seen[3] == 5'b01011 && stop_seen[4] == 5'b11111 && stop_seen[$] == 0,
           "stop order C_REQ, C_SNP, M_REQ, responses, then resume");
-    expect_read(node_addr(9, 32 + `YNK_R_MEM_ROUTE), 32'h7a5f, "active MEM_ROUTE after commit");
+    expect_read(node_addr(9, 64 + `YNK_R_MEM_ROUTE), 32'h7a5f, "active MEM_ROUTE after commit");
     check(rt_cfg_route[9*`YNK_RX_W+:15] == 15'h7a5f, "port after commit");
     check(tni_part[9*4+:4] == 5, "tni_part after commit");
     check(rt_cfg_route[9*`YNK_RX_W+`YNK_RX_MEMBER] == 1'b0, "fused tile stays out of MEMBER");
@@ -570,7 +570,7 @@ module tb_cfg;
     check(status[2], "aborted");
     check(status[7:4] == 1, "epoch unchanged by abort");
     check(tni_stop == 0, "stops released after abort");
-    expect_read(node_addr(17, 32 + `YNK_R_DOM_ROUTE), 32'(xy_route(1, 2)), "old config kept");
+    expect_read(node_addr(17, 64 + `YNK_R_DOM_ROUTE), 32'(xy_route(1, 2)), "old config kept");
     repeat (10) @(posedge clk);
     apb_read(`YNK_G_LOG_DATA, data_word);
     apb_read(`YNK_G_LOG_INFO, info_word);
@@ -586,7 +586,7 @@ module tb_cfg;
     wait_reconf(status);
     check(!status[2], "completes with the node excluded");
     check(status[7:4] == 2, "epoch after second reconfiguration");
-    expect_read(node_addr(17, 32 + `YNK_R_DOM_ROUTE), 32'h1234, "new config active");
+    expect_read(node_addr(17, 64 + `YNK_R_DOM_ROUTE), 32'h1234, "new config active");
     xni_idle[5*VC+`YNK_CLS_M_REQ] <= 1'b1;
     apb_write(node_addr(64 + 5, `YNK_X_NODE_CTRL), 0);
     finish_test("abort");
@@ -646,7 +646,7 @@ module tb_cfg;
     apb_write(node_addr(50, `YNK_R_WIN_LIMIT_HI), 32'h12);
     expect_read(node_addr(50, `YNK_R_WIN_LIMIT_HI), 32'h12, "shadow WIN_LIMIT_HI");
     expect_read(node_addr(50, `YNK_R_WIN_LIMIT_LO), 32'hffff_ffff, "shadow WIN_LIMIT_LO kept");
-    expect_read(node_addr(50, 32 + `YNK_R_WIN_LIMIT_HI), 32'hff, "active WIN_LIMIT_HI kept");
+    expect_read(node_addr(50, 64 + `YNK_R_WIN_LIMIT_HI), 32'hff, "active WIN_LIMIT_HI kept");
     apb_write(node_addr(50, `YNK_R_WIN_LIMIT_LO), 32'h0000_1fff);
     expect_read(node_addr(50, `YNK_R_WIN_LIMIT_HI), 32'h12, "shadow WIN_LIMIT_HI kept");
     expect_read(node_addr(50, `YNK_R_WIN_LIMIT_LO), 32'h0000_1fff, "shadow WIN_LIMIT_LO");
@@ -665,7 +665,7 @@ module tb_cfg;
     $display("test mrsp_route: MRSP_ROUTE write, commit, read-back and export");
     apb_write(node_addr(20, `YNK_R_MRSP_ROUTE), 32'hffff_3a5c);
     expect_read(node_addr(20, `YNK_R_MRSP_ROUTE), 32'h3a5c, "shadow MRSP_ROUTE, upper bits zero");
-    expect_read(node_addr(20, 32 + `YNK_R_MRSP_ROUTE), 32'(xy_route(4, 2)),
+    expect_read(node_addr(20, 64 + `YNK_R_MRSP_ROUTE), 32'(xy_route(4, 2)),
                 "active MRSP_ROUTE before commit");
     expect_read(node_addr(20, `YNK_R_MEM_ROUTE), 32'(xy_route(4, 2)), "MEM_ROUTE untouched");
     word = rt_cfg_route[20*`YNK_RX_W+:`YNK_RX_W];
@@ -676,7 +676,7 @@ module tb_cfg;
     wait_reconf(status);
     check(!status[2], "not aborted");
     expect_read(node_addr(20, `YNK_R_MRSP_ROUTE), 32'h3a5c, "shadow MRSP_ROUTE after commit");
-    expect_read(node_addr(20, 32 + `YNK_R_MRSP_ROUTE), 32'h3a5c, "active MRSP_ROUTE after commit");
+    expect_read(node_addr(20, 64 + `YNK_R_MRSP_ROUTE), 32'h3a5c, "active MRSP_ROUTE after commit");
     word = rt_cfg_route[20*`YNK_RX_W+:`YNK_RX_W];
     check(word[`YNK_RX_MRSP] == 15'h3a5c, "port after commit");
     check(word[`YNK_RX_MEM] == xy_route(4, 2), "memory bundle kept");
@@ -691,7 +691,7 @@ module tb_cfg;
     end
     apb_write(`YNK_G_RECONF_CMD, 1);
     wait_reconf(status);
-    expect_read(node_addr(20, 32 + `YNK_R_MRSP_ROUTE), 32'(xy_route(4, 2)), "reset bundle back");
+    expect_read(node_addr(20, 64 + `YNK_R_MRSP_ROUTE), 32'(xy_route(4, 2)), "reset bundle back");
     finish_test("mrsp_route");
   endtask
 
