@@ -187,7 +187,10 @@ heartbeat timeout. The transmitter declares it failed when no good sideband
 word arrives within the heartbeat timeout, when a good word has FAIL set, or
 when the neighbour's HBEAT bit stops toggling for the heartbeat timeout
 (counted in good words only, so a cut sideband shows as a link timeout and
-sets ``link_failed`` without ``nbr_dead``). ``fail_in`` fails either end at
+sets ``link_failed`` without ``nbr_dead``). The transmitter keeps watching
+HBEAT in words with a good CRC after the link has failed, so a dead router
+whose sideband word freezes is reported as ``nbr_dead`` even when the
+receiver's timeout failed the link first. ``fail_in`` fails either end at
 once. The router drives it from the other direction of the same port, so the
 whole port goes out.
 

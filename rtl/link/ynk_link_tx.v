@@ -101,7 +101,8 @@ module ynk_link_tx #(
       .crc(sb_crc)
   );
 
-  wire sb_good = !failed_reg && (sb_crc == s_sb[`YNK_SB_CRC]);
+  wire sb_crc_ok = sb_crc == s_sb[`YNK_SB_CRC];
+  wire sb_good = !failed_reg && sb_crc_ok;
   wire [SEQ_W-1:0] sb_ack = s_sb[`YNK_SB_ACK_SEQ];
   wire [SEQ_W-1:0] sb_nack = s_sb[`YNK_SB_NACK_SEQ];
 
@@ -232,7 +233,9 @@ module ynk_link_tx #(
   wire live_timeout = (hb_timeout != 8'd0) && (live_timer_reg == live_limit);
   wire nbr_timeout = (hb_timeout != 8'd0) && (nbr_timer_reg == live_limit);
   wire fail_now = fail_in || (sb_good && s_sb[`YNK_SB_FAIL]) || live_timeout || nbr_timeout;
-  wire hbeat_toggle = sb_good && (s_sb[`YNK_SB_HBEAT] != nbr_hbeat_reg);
+  // Watch the neighbour heartbeat past a failure, so a dead router that also
+  // silenced the forward link is still reported as dead.
+  wire hbeat_toggle = sb_crc_ok && (s_sb[`YNK_SB_HBEAT] != nbr_hbeat_reg);
 
   // Control state
   always @(posedge clk) begin
@@ -264,8 +267,8 @@ module ynk_link_tx #(
       if (sb_good) begin
         nack_tgl_reg <= s_sb[`YNK_SB_NACK_TGL];
         credit_seen_reg <= s_sb[`YNK_SB_CREDIT];
-        nbr_hbeat_reg <= s_sb[`YNK_SB_HBEAT];
       end
+      if (sb_crc_ok) nbr_hbeat_reg <= s_sb[`YNK_SB_HBEAT];
 
       // Liveness timers saturate at their limit
       if (sb_good) begin
@@ -277,14 +280,14 @@ module ynk_link_tx #(
       // as a link timeout and not as a dead router.
       if (hbeat_toggle) begin
         nbr_timer_reg <= {LIVE_TIMER_W{1'b0}};
-      end else if (sb_good && !nbr_timeout) begin
+      end else if (sb_crc_ok && !nbr_timeout) begin
         nbr_timer_reg <= nbr_timer_reg + 1'b1;
       end
 
       if (fail_now) begin
         failed_reg <= 1'b1;
       end
-      if (nbr_timeout && !failed_reg) begin
+      if (nbr_timeout) begin
         nbr_dead_reg <= 1'b1;
       end
     end
