@@ -24,6 +24,8 @@ CASES = {
     "bypass_router_3_3": (ynk_shapes.row_halves, ((3, 3),), (), False),
     # Needs one memory bundle per class
     "bypass_router_1_3": (ynk_shapes.row_halves, ((1, 3),), (), False),
+    # Controller 6 goes with its router, so the case disables it in CTRL_EN
+    "bypass_router_7_5": (ynk_shapes.single, ((7, 5),), (), False),
     "bypass_link_3_3_4_3": (ynk_shapes.single, (), (((3, 3), (4, 3)),), False),
 }
 
