@@ -574,10 +574,14 @@ package ynk_model_pkg;
     function msg_kind_e route_msg(axis_msg msg, output int receivers[$]);
       bit [63:0] members = members_of(msg.src);
       receivers.delete();
-      if (msg.cls == `YNK_CLS_C_RSP && msg.tuser[`YNK_TUSER_ACK])
-        return (msg.data.size() == 1 && msg.header_only()) ? MSG_ACK : MSG_REJECT;
       if (msg.data.size() > 2 || msg.data.size() == 0) return MSG_REJECT;
       if (msg.header_only() && msg.data.size() != 1) return MSG_REJECT;
+
+      // An ack passes the checks of any response, and the snooper drops its data
+      if (msg.cls == `YNK_CLS_C_RSP && msg.tuser[`YNK_TUSER_ACK]) begin
+        if (msg.tdest >= tiles || !members[msg.tdest] || msg.tdest == msg.src) return MSG_REJECT;
+        return MSG_ACK;
+      end
       if (msg.cls == `YNK_CLS_C_SNP) begin
         for (int tile = 0; tile < tiles; tile++) begin
           if (members[tile] && tile != msg.src) receivers.push_back(tile);

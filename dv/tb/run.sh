@@ -15,12 +15,14 @@ KNOWN=dv/known_failures.txt
 KNOWN_SUITE=${KNOWN_SUITE:-top}
 ALL_TESTS="smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line
 quota_two_part reconf_bcast reset_top reset_tile reset_ctrl stale_rsp partial_pkt lat_hop lat_corner uniform
-mixed_load isolation reconf_load reconf_exclude retry_repartition bcast_opposing bcast_cross uniform_noise"
+mixed_load isolation reconf_load reconf_exclude retry_repartition bcast_opposing bcast_cross uniform_noise
+fault_log garbage fuse_one fuse_two router_dead router_dead_edge router_hb_stop link_fail_mid link_silent"
 
 # Configuration case each test loads, checked before the test runs
 needs_case() {
   case "$1" in
     coherence | quota_two_part | reconf_bcast | isolation | reconf_load | retry_repartition) return 0 ;;
+    garbage | router_dead | router_dead_edge | router_hb_stop | link_fail_mid | link_silent) return 0 ;;
     *) return 1 ;;
   esac
 }
@@ -28,10 +30,17 @@ needs_case() {
 case_of() {
   case "$MESH_X$MESH_Y:$1" in
     88:coherence) echo dv/tests/cases/four_quadrants.apb ;;
-    88:quota_two_part | 88:reconf_bcast | 88:isolation | 88:reconf_load | 88:retry_repartition)
+    88:quota_two_part | 88:reconf_bcast | 88:isolation | 88:reconf_load | 88:retry_repartition | 88:garbage)
       echo dv/tests/cases/two_part.apb
       ;;
-    22:quota_two_part | 22:reconf_bcast | 22:isolation | 22:reconf_load | 22:retry_repartition)
+    88:router_dead | 88:router_hb_stop) echo dv/tests/cases/bypass_router_3_3.apb ;;
+    88:router_dead_edge) echo dv/tests/cases/bypass_router_7_5.apb ;;
+    88:link_fail_mid | 88:link_silent) echo dv/tests/cases/bypass_link_3_3_4_3.apb ;;
+    22:router_dead | 22:router_hb_stop) echo dv/tests/cases/bypass_router_1_0_2x2.apb ;;
+    22:router_dead_edge) echo dv/tests/cases/bypass_router_1_1_2x2.apb ;;
+    22:link_fail_mid) echo dv/tests/cases/bypass_link_0_0_1_0_2x2.apb ;;
+    22:link_silent) echo dv/tests/cases/bypass_link_0_0_0_1_2x2.apb ;;
+    22:quota_two_part | 22:reconf_bcast | 22:isolation | 22:reconf_load | 22:retry_repartition | 22:garbage)
       echo dv/tests/cases/two_rows_2x2.apb
       ;;
     *) echo "" ;;
@@ -96,7 +105,7 @@ fi
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -Wno-TIMESCALEMOD -Wno-lint -Wno-style \
   -fno-inline -Irtl/include -Idv/tb -Idv/bind -j "$JOBS" -GMESH_X="$MESH_X" -GMESH_Y="$MESH_Y" ${VFLAGS:-} \
   "${noise_flags[@]}" --top-module ynk_tb_top -Mdir "$BUILD" -o ynk_tb \
-  -f "$rtl_list" dv/model/ynk_model_pkg.sv dv/tb/ynk_tb_if.sv dv/tb/ynk_tb_pkg.sv $bind_files \
+  -f "$rtl_list" dv/model/ynk_model_pkg.sv dv/tb/ynk_tb_if.sv dv/tb/ynk_fault_inject.sv dv/tb/ynk_tb_pkg.sv $bind_files \
   dv/tb/ynk_tb_top.sv >"$BUILD/build.log" 2>&1; then
   grep -E "%Error" "$BUILD/build.log" | head -20
   echo "FAIL: build (see $BUILD/build.log)"

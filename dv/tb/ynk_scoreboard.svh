@@ -45,6 +45,8 @@ class scoreboard;
   int msgs_checked;
   longint flits_delivered;
   longint flits_sent;
+  int truncated;
+  int rejected_lost;
 
   function new(ref_model model_in);
     model = model_in;
@@ -217,6 +219,7 @@ class scoreboard;
         return;
       end
     end
+    if (truncated_seen(tile, cls, msg)) return;
     if (expect_unicast.exists(key) && expect_unicast[key].size() != 0) begin
       foreach (expect_unicast[key][index]) begin
         if (!same_msg(expect_unicast[key][index], msg, 1)) continue;
@@ -345,6 +348,33 @@ class scoreboard;
     end
   endfunction
 
+  // A message that may be lost can also arrive cut short by a link failure: the beats that
+  // arrived, then one zero beat with TUSER[14] set
+  function bit truncated_seen(int tile, int cls, axis_msg msg);
+    int last = msg.data.size() - 1;
+    if (last < 0 || msg.keep[last] != '0 || msg.data[last] != '0) return 0;
+    foreach (maybe_lost[index]) begin
+      axis_msg sent = maybe_lost[index];
+      bit match;
+      if (sent.src != msg.src || sent.tdest != tile || sent.cls != cls || sent.tid != msg.tid)
+        continue;
+      if (last > sent.data.size() || sent.header_only()) continue;
+      match = (msg.tuser == (last == 0 ? (sent.tuser | 16'h4000) : sent.tuser));
+      for (int beat = 0; beat < last; beat++) begin
+        if (sent.keep[beat] != msg.keep[beat]) match = 0;
+        for (int lane = 0; lane < DataBytes; lane++) begin
+          if (sent.keep[beat][lane] && sent.data[beat][8*lane+:8] != msg.data[beat][8*lane+:8])
+            match = 0;
+        end
+      end
+      if (!match) continue;
+      truncated++;
+      maybe_lost.delete(index);
+      return 1;
+    end
+    return 0;
+  endfunction
+
   function void reject_seen(int tile, axis_msg msg);
     foreach (expect_reject[tile][index]) begin
       axis_msg sent = expect_reject[tile][index];
@@ -352,6 +382,18 @@ class scoreboard;
       if (msg.keep[0] != '0 || msg.data.size() != 1 || msg.tuser != 16'h4000 || msg.data[0] != '0)
         error($sformatf("error message at tile %0d is malformed, %s", tile, msg.show()));
       expect_reject[tile].delete(index);
+      return;
+    end
+    if (truncated_seen(tile, `YNK_CLS_C_RSP, msg)) return;
+
+    // A message that may be lost can also be rejected when a failed link leaves it no route
+    foreach (maybe_lost[index]) begin
+      axis_msg sent = maybe_lost[index];
+      if (sent.src != tile || sent.tid != msg.tid || sent.tdest != msg.tdest) continue;
+      if (msg.keep[0] != '0 || msg.data.size() != 1 || msg.tuser != 16'h4000 || msg.data[0] != '0)
+        error($sformatf("error message at tile %0d is malformed, %s", tile, msg.show()));
+      rejected_lost++;
+      maybe_lost.delete(index);
       return;
     end
     error($sformatf("tile %0d got an error message, none expected, %s", tile, msg.show()));

@@ -39,6 +39,15 @@ class tests;
       "bcast_opposing": bcast_opposing();
       "bcast_cross": bcast_cross();
       "uniform_noise": uniform_noise();
+      "fault_log": fault_log();
+      "garbage": garbage();
+      "fuse_one": fuse_one();
+      "fuse_two": fuse_two();
+      "router_dead": router_dead();
+      "router_dead_edge": router_dead_edge();
+      "router_hb_stop": router_hb_stop();
+      "link_fail_mid": link_fail_mid();
+      "link_silent": link_silent();
       default: e.sb.error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -1025,4 +1034,5 @@ class tests;
   endtask
 
   `include "ynk_tests_load.svh"
+  `include "ynk_tests_fault.svh"
 endclass

@@ -1,0 +1,134 @@
+// Fault injection for the top-level testbench
+`include "ynk_defs.vh"
+
+// Instance paths of the design, the only place the testbench names them
+`define YNK_FAULT_MESH ynk_tb_top.dut.u_mesh
+`define YNK_FAULT_LINK(y, x, d) `YNK_FAULT_MESH.g_row[y].g_col[x].g_dir[d].g_link
+`define YNK_FAULT_TNI(t) ynk_tb_top.dut.g_tile[t].u_tile_ni
+`define YNK_FAULT_XNI(k) ynk_tb_top.dut.g_ctrl[k].u_target_ni
+
+package ynk_fault_pkg;
+  // Link faults, per router and output direction: the flit channel from the router and the
+  // sideband channel that carries the neighbour's words back to it
+  bit flit_kill[64][4];
+  bit flit_corrupt[64][4];
+  bit sb_freeze[64][4];
+  bit sb_garble[64][4];
+  int corrupt_spacing = 12;
+  int corrupted[64][4];
+  longint corrupt_cycle[64][4];
+
+  // Router faults: the L and M outputs toward its NIs fall silent
+  bit port_kill[64];
+
+  // Interrupt pin and the cycle it last rose
+  bit irq_level;
+  longint irq_rise_cycle = -1;
+  longint cycle;
+endpackage
+
+module ynk_fault_inject #(
+    parameter int MESH_X = 8,
+    parameter int MESH_Y = 8
+) (
+    input logic clk,
+    input logic irq
+);
+  localparam int LinkW = `YNK_LF_W(`YNK_FLIT_WIDTH);
+  localparam int SbW = `YNK_SB_W;
+  localparam int Ctrls = MESH_Y;
+
+  // Track the interrupt pin
+  always @(posedge clk) begin
+    ynk_fault_pkg::cycle <= ynk_fault_pkg::cycle + 1;
+    if (irq && !ynk_fault_pkg::irq_level) ynk_fault_pkg::irq_rise_cycle <= ynk_fault_pkg::cycle;
+    ynk_fault_pkg::irq_level <= irq;
+  end
+
+  genvar y, x, d;
+  generate
+    for (y = 0; y < MESH_Y; y++) begin : g_row
+      for (x = 0; x < MESH_X; x++) begin : g_col
+        localparam int Tile = y * MESH_X + x;
+
+        // Silence the router's L and M outputs, its NIs then see neither flits nor credits
+        always @(negedge clk) begin
+          if (ynk_fault_pkg::port_kill[Tile]) begin
+            force `YNK_FAULT_TNI(Tile).s_rtr_valid = 1'b0;
+            force `YNK_FAULT_TNI(Tile).s_rtr_credit = '0;
+          end
+        end
+
+        for (d = 0; d < 4; d++) begin : g_dir
+          if ((d == `YNK_DIR_N && y < MESH_Y - 1) || (d == `YNK_DIR_E && x < MESH_X - 1) ||
+              (d == `YNK_DIR_S && y > 0) || (d == `YNK_DIR_W && x > 0)) begin : g_link
+            logic kill;
+            logic corrupt;
+            logic freeze;
+            logic garble;
+            logic [SbW-1:0] held;
+            int gap;
+            wire [LinkW-1:0] flit = `YNK_FAULT_LINK(y, x, d).u_flit_channel.s_data;
+            wire [SbW-1:0] side = `YNK_FAULT_LINK(y, x, d).u_sb_channel.s_data;
+
+            // Damage a data flit that is not a head, then let a few pass so the replay closes
+            // the episode and the next damage opens a new one
+            wire hit = corrupt && flit[`YNK_LF_VALID] &&
+                !flit[`YNK_LF_RF_LSB+`YNK_RF_HEAD] && gap == 0;
+            wire [LinkW-1:0] flit_out = kill ? '0 : hit ? flit ^ (LinkW'(1) << 6) : flit;
+            wire [SbW-1:0] side_out = freeze ? held :
+                garble ? side ^ (SbW'(1) << (SbW - 1)) : side;
+
+            always @(negedge clk) begin
+              kill <= ynk_fault_pkg::flit_kill[Tile][d];
+              corrupt <= ynk_fault_pkg::flit_corrupt[Tile][d];
+              freeze <= ynk_fault_pkg::sb_freeze[Tile][d];
+              garble <= ynk_fault_pkg::sb_garble[Tile][d];
+            end
+
+            always @(posedge clk) begin
+              if (!freeze) held <= side;
+              if (hit) begin
+                gap <= ynk_fault_pkg::corrupt_spacing;
+                ynk_fault_pkg::corrupted[Tile][d]++;
+                ynk_fault_pkg::corrupt_cycle[Tile][d] = ynk_fault_pkg::cycle;
+              end else if (flit[`YNK_LF_VALID] && gap != 0) begin
+                gap <= gap - 1;
+              end
+            end
+
+            initial begin
+              kill = 0;
+              corrupt = 0;
+              freeze = 0;
+              garble = 0;
+              gap = 0;
+              force `YNK_FAULT_LINK(y, x, d).u_flit_channel.m_data = flit_out;
+              force `YNK_FAULT_LINK(y, x, d).u_sb_channel.m_data = side_out;
+            end
+          end
+        end
+      end
+    end
+
+    // Target NIs behind a dead router see nothing either
+    for (y = 0; y < Ctrls; y++) begin : g_ctrl
+      localparam int Tile = (y < Ctrls / 2) ? (2 * y + 1) * MESH_X : (2 * (y - Ctrls / 2) + 1) *
+          MESH_X + MESH_X - 1;
+      always @(negedge clk) begin
+        if (ynk_fault_pkg::port_kill[Tile]) begin
+          force `YNK_FAULT_XNI(y).s_rtr_valid = 1'b0;
+          force `YNK_FAULT_XNI(y).s_rtr_credit = '0;
+        end
+      end
+    end
+  endgenerate
+endmodule
+
+bind ynk_tb_top ynk_fault_inject #(
+    .MESH_X(MESH_X),
+    .MESH_Y(MESH_Y)
+) u_fault_inject (
+    .clk(clk),
+    .irq(irq)
+);
