@@ -116,3 +116,102 @@ Bit 0 follows the log (set while LOG_COUNT is not zero), so popping the last
 entry clears it. Bits 1 (the log overflowed) and 2 (a reconfiguration ended)
 stay set until you write 1 to them. A typical handler reads and pops entries
 until LOG_INFO bit 31 reads 0, then clears the sticky bits it has handled.
+
+Verification
+------------
+
+The link layer's own testbench covers bit errors, replays and the failure
+rules of one link (see the link chapter). The top-level tests below cover
+every behaviour of this chapter through the ports of ``ynk_noc_top``, with the
+reference model and scoreboard checking each transaction. They run on the 2x2
+mesh in ``make test`` and on the 8x8 mesh in ``make test-full``.
+
+Faults are injected by the testbench, never by the design. The bound module
+``ynk_fault_inject`` (``dv/tb/ynk_fault_inject.sv``) forces the link channels
+of the mesh and the router outputs toward the NIs. It can silence a router's
+flits, freeze the sideband words it sends (so their CRC stays good and the
+heartbeat bit stops), damage the CRC of body flits, and damage the CRC of
+every sideband word of a link. The instance paths it forces are defined once
+at the top of that file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 62 18
+
+   * - Test
+     - What it checks
+     - Configuration case
+   * - ``link_fail_mid``
+     - The router (3,3) to (4,3) link on 8x8, (0,0) to (1,0) on 2x2, gets an
+       error threshold of 3 and a damaged body flit every 13 flits under load,
+       so it fails in the middle of a packet. Writes and messages that cross
+       it may end in SLVERR, truncation or rejection and nothing else, at
+       least one of them must be cut, both ends must log ``LINK_FAIL`` on the
+       facing ports and show the link in STATUS, and the interrupt must rise.
+       The bypass is then committed under load, and every tile must reach
+       every other tile and every controller.
+     - ``bypass_link_3_3_4_3``, ``bypass_link_0_0_1_0_2x2``
+   * - ``link_silent``
+     - As ``link_fail_mid`` with every sideband word of the link damaged, so
+       the transmitter sees no good word and the link fails by the heartbeat
+       timeout. The link is (0,0) to (0,1) on 2x2.
+     - ``bypass_link_3_3_4_3``, ``bypass_link_0_0_0_1_2x2``
+   * - ``router_dead``
+     - Router (3,3) on 8x8, (1,0) on 2x2, stops under load: its flits and
+       its outputs to the NIs stop and its sideband words freeze. Every
+       neighbour must log ``NBR_DEAD`` with the facing port, the router's
+       drain exclude bit must be set and the interrupt must rise. The test
+       then pops the log, loads the bypass and commits it under load. Traffic
+       that avoids the router must arrive exactly, writes routed through it
+       may end in SLVERR, and after the commit every live tile must reach
+       every member and every controller that the bypass keeps. The cycles
+       from the death to the interrupt and to the commit are printed.
+     - ``bypass_router_3_3``, ``bypass_router_1_0_2x2``
+   * - ``router_dead_edge``
+     - As ``router_dead`` for router (7,5) on 8x8 and (1,1) on 2x2. Both host
+       a controller, which goes with the router, so the bypass disables it
+       in CTRL_EN and later requests to it end in DECERR.
+     - ``bypass_router_7_5``, ``bypass_router_1_1_2x2``
+   * - ``router_hb_stop``
+     - As ``router_dead``, but only the heartbeat stops (the sideband words
+       freeze) while the router's flits keep flowing.
+     - as ``router_dead``
+   * - ``fuse_one``
+     - Tile (3,4) on 8x8, (1,0) on 2x2, is fused at reset. FUSE_LO, FUSE_HI,
+       PART, the member masks and STATUS must read as fused. Unicasts, snoops
+       and line reads and writes of every live tile to every controller cross
+       the fused router, snoops must complete without the timeout flag, a
+       message addressed to the fused tile must be rejected, and the fused
+       tile's ports must never raise a ready or valid output. The live tiles
+       then offer 0.3 flits per node per cycle for 3,000 cycles (1,500 on
+       8x8), and at least 97% must be taken within the window.
+     - none (reset values)
+   * - ``fuse_two``
+     - As ``fuse_one`` with tiles (0,1) and (1,1) fused on 8x8, and (0,1) and
+       (1,0) on 2x2. Tile (0,1) hosts controller 0, which stays in service.
+     - none (reset values)
+   * - ``garbage``
+     - Loads the two-partition case. One tile sends messages to a tile of
+       the other partition, three-beat messages, header-only messages with a
+       second beat, three-beat snoops, acks that match no snoop and reserved
+       TUSER bits, and at full rate every kind of illegal burst, 4 KB
+       crossings and bursts past its window. Every tile of both partitions
+       sends legal traffic meanwhile. Each bad message must come back as an
+       error message and each bad burst with its response, none may reach a
+       controller, each rejection must leave a ``MSG_REJECT`` record (or a
+       count in EVENT_LOST) and each unmatched ack a ``STALE_ACK`` record at
+       its destination. Legal traffic must arrive exactly.
+     - ``two_part``, ``two_rows_2x2``
+   * - ``fault_log``
+     - Forty rejected messages fill the log: LOG_COUNT must read 32, and
+       LOG_OVERFLOW plus EVENT_LOST the rest. The interrupt must follow
+       IRQ_MASK and the write-one-to-clear of IRQ_STATUS bit 1. Entries must
+       pop oldest first with their fields, six new events arriving while
+       firmware pops must all be accounted for, and the empty log must read
+       zero and drop the interrupt.
+     - none
+
+A CRC error on the last flit of a replay while the retry buffer wraps is
+covered by the link test ``replay_wrap``. A fused tile with responses still
+outstanding to it is not tested, because the straps must not change while
+``rst_n`` is high and no test yet sets the transit-only bit at a commit.

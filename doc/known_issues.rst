@@ -50,6 +50,17 @@ Failing tests
        flits per node per cycle. It is a hot-spot pattern, not the uniform
        traffic of the requirement, which ``uniform`` offers.
 
+   * - ``top`` ``router_dead``, ``router_dead_edge`` and ``router_hb_stop``
+     - A router is stopped under load on the 2x2 mesh, either whole (its
+       flits and NI outputs stop and its sideband words freeze with the
+       heartbeat bit stuck) or by its heartbeat alone. Each neighbour logs
+       ``LINK_FAIL`` on the facing port about 255 cycles later, and no node
+       logs ``NBR_DEAD``, which the fault chapter requires of every
+       neighbour when a router's heartbeat stops. Everything else these
+       tests check passes: the drain exclude bit, the interrupt, the bypass
+       committed under load and the traffic around the router. They have not
+       been run on the 8x8 mesh.
+
 Missed targets
 --------------
 
