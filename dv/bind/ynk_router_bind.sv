@@ -6,6 +6,8 @@ bind ynk_router ynk_router_chk #(
 ) u_router_chk (
     .clk       (clk),
     .rst_n     (rst_n),
+    .coord_x   (coord_x),
+    .coord_y   (coord_y),
     .own_export(own_export),
     .st_valid  (st_valid),
     .st_sink   (st_sink),

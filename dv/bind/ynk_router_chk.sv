@@ -8,6 +8,8 @@ module ynk_router_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [`YNK_COORD_W-1:0] coord_x,
+    input logic [`YNK_COORD_W-1:0] coord_y,
     input logic [`YNK_RX_W-1:0] own_export,
     input logic [NUM_PORTS-1:0] st_valid,
     input logic [NUM_PORTS-1:0] st_sink,
@@ -41,6 +43,32 @@ module ynk_router_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         st_valid[d] && !st_sink[d] && flit[`YNK_RF_HEAD] |-> conn)
     else $error("head sent to port %0d with its C bit clear", d);
+  end
+
+  // Under tree routing a unicast head leaves by its range, the parent or L
+  wire tree_mode = own_export[`YNK_RX_TMODE];
+  wire [`YNK_PORT_WIDTH-1:0] tree_parent = own_export[`YNK_RX_TPARENT];
+  wire [4*`YNK_TR_W-1:0] tree_range = own_export[`YNK_RX_TRANGE];
+
+  for (genvar o = 0; o <= `YNK_PORT_L; o++) begin : g_tree
+    wire [RF_W-1:0] flit = xbar_flit[o*RF_W+:RF_W];
+    wire [2:0] cls = flit[`YNK_RF_CLS];
+    wire [`YNK_TNUM_W-1:0] num = flit[`YNK_RF_DST_NUM];
+    wire unicast = (cls == `YNK_CLS_C_REQ) || (cls == `YNK_CLS_C_RSP);
+    wire own_tile = (flit[`YNK_RF_DST_X] == coord_x) && (flit[`YNK_RF_DST_Y] == coord_y);
+    wire legal;
+    if (o < NUM_MESH) begin : g_mesh_port
+      wire [`YNK_TR_W-1:0] range = tree_range[o*`YNK_TR_W+:`YNK_TR_W];
+      assign legal = ((num >= range[`YNK_TR_LO]) && (num <= range[`YNK_TR_HI])) ||
+          (tree_parent == o);
+    end else begin : g_local_port
+      assign legal = own_tile;
+    end
+
+    a_tree_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        st_valid[o] && !st_sink[o] && flit[`YNK_RF_HEAD] && unicast && tree_mode |-> legal)
+    else $error("tree-routed head for number %0d left by port %0d", num, o);
   end
 
   // A granted head is in ST with its head bit the next cycle

@@ -12,8 +12,8 @@ ni_reset: depth 8
 abc bmc3
 
 [script]
-bmc: read_slang -I include -D FORMAL ynk_link_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
-ni_reset: read_slang -I include -D FORMAL -D NI_RESET ynk_link_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
+bmc: read_slang -I include -D FORMAL ynk_link_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
+ni_reset: read_slang -I include -D FORMAL -D NI_RESET ynk_link_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
 prep -top ynk_formal_router
 # Out-of-range reads of the VC buffers leave undefined bits that the AIGER
 # writer rejects, so map the memories here and make every such bit free.
@@ -32,6 +32,7 @@ link/ynk_link_crc_table.vh ../../rtl/link/ynk_link_crc_table.vh
 ../../rtl/link/ynk_link_tx.v
 ../../rtl/link/ynk_link_rx.v
 ../../rtl/common/ynk_lbdr.v
+../../rtl/common/ynk_tree_route.v
 ../../rtl/common/ynk_rr_arb.v
 ../../rtl/common/ynk_fifo.v
 ../../rtl/router/ynk_prio_rr.v

@@ -612,11 +612,12 @@ module ynk_input_unit #(
 
   // Register drop events
   wire [`YNK_EVT_DATA_W-1:0] head_evt_data;
-  assign head_evt_data[`YNK_ED_CLS] = pick_cls;
+  assign head_evt_data[`YNK_ED_CLS]  = pick_cls;
   assign head_evt_data[`YNK_ED_PORT] = IN_PORT_CODE;
-  assign head_evt_data[`YNK_ED_SRC] = {sel_ctrl[`YNK_RF_SRC_Y], sel_ctrl[`YNK_RF_SRC_X]};
-  assign head_evt_data[`YNK_ED_DST] = {sel_ctrl[`YNK_RF_DST_Y], sel_ctrl[`YNK_RF_DST_X]};
-  assign head_evt_data[`YNK_ED_DETAIL] = {
+  assign head_evt_data[`YNK_ED_SRC]  = {sel_ctrl[`YNK_RF_SRC_Y], sel_ctrl[`YNK_RF_SRC_X]};
+  assign head_evt_data[`YNK_ED_DST]  = {sel_ctrl[`YNK_RF_DST_Y], sel_ctrl[`YNK_RF_DST_X]};
+  wire dest_drop = route_drop && (rc_drop_code == `YNK_EVT_DEST_DROP);
+  assign head_evt_data[`YNK_ED_DETAIL] = dest_drop ? 6'd0 : {
     kind_stray ? REASON_STRAY : rc_drop_reason, sel_ctrl[`YNK_RF_LA_PORT]
   };
 

@@ -49,6 +49,7 @@ module ynk_route_compute #(
   wire [   `YNK_COORD_W-1:0] src_y = head_ctrl[`YNK_RF_SRC_Y];
   wire [                3:0] part = head_ctrl[`YNK_RF_PART];
   wire [`YNK_PORT_WIDTH-1:0] la_port = head_ctrl[`YNK_RF_LA_PORT];
+  wire [    `YNK_TNUM_W-1:0] dst_num = head_ctrl[`YNK_RF_DST_NUM];
 
   wire                       memory_net = (cls == `YNK_CLS_M_REQ) || (cls == `YNK_CLS_M_RSP);
   wire                       rsp_net = cls == `YNK_CLS_M_RSP;
@@ -89,9 +90,9 @@ module ynk_route_compute #(
     endcase
   end
 
-  // Compute the port at the next router
-  wire [`YNK_PORT_WIDTH-1:0] next_port;
-  wire next_valid;
+  // Compute the port at the next router, by LBDR or by tree
+  wire [`YNK_PORT_WIDTH-1:0] lbdr_port;
+  wire lbdr_valid;
   ynk_lbdr u_lbdr (
       .cur_x     (nbr_x),
       .cur_y     (nbr_y),
@@ -99,9 +100,25 @@ module ynk_route_compute #(
       .dst_y     (dst_y),
       .dst_m     (dst_m),
       .route     (nbr_net),
-      .port      (next_port),
-      .port_valid(next_valid)
+      .port      (lbdr_port),
+      .port_valid(lbdr_valid)
   );
+
+  wire [`YNK_PORT_WIDTH-1:0] tree_port;
+  wire tree_valid;
+  ynk_tree_route u_tree (
+      .dst_num   (dst_num),
+      .own_num   (nbr[`YNK_RX_TNUM]),
+      .parent    (nbr[`YNK_RX_TPARENT]),
+      .ranges    (nbr[`YNK_RX_TRANGE]),
+      .conn      (nbr_net[`YNK_NR_C]),
+      .port      (tree_port),
+      .port_valid(tree_valid)
+  );
+
+  wire next_tree = !memory_net && nbr[`YNK_RX_TMODE];
+  wire [`YNK_PORT_WIDTH-1:0] next_port = next_tree ? tree_port : lbdr_port;
+  wire next_valid = next_tree ? tree_valid : lbdr_valid;
 
   assign la_next = la_mesh ? next_port : la_port;
 
@@ -114,6 +131,9 @@ module ynk_route_compute #(
   wire part_mismatch = la_mesh && !memory_net && (nbr[`YNK_RX_PART] != part);
   wire next_none = la_mesh && !next_valid;
   wire next_uturn = la_mesh && next_valid && (next_port == back_port);
+  wire own_tree = !memory_net && own_export[`YNK_RX_TMODE];
+  wire dest_mismatch = own_tree && (la_port == `YNK_PORT_L) &&
+      ((dst_x != coord_x) || (dst_y != coord_y));
 
   always @(*) begin
     drop = 1'b1;
@@ -132,6 +152,9 @@ module ynk_route_compute #(
       drop_reason = REASON_NEXT_NONE;
     end else if (next_uturn) begin
       drop_reason = REASON_NEXT_UTURN;
+    end else if (dest_mismatch) begin
+      drop_code   = `YNK_EVT_DEST_DROP;
+      drop_reason = REASON_NONE;
     end else begin
       drop = 1'b0;
       drop_code = `YNK_EVT_NONE;

@@ -3,6 +3,7 @@
 -Irtl/include
 -Idv/unit/router
 rtl/common/ynk_lbdr.v
+rtl/common/ynk_tree_route.v
 rtl/common/ynk_rr_arb.v
 rtl/link/ynk_link_crc.v
 rtl/link/ynk_link_tx.v

@@ -215,6 +215,41 @@ module tb_router;
     return {1'b0, 3'd7};
   endfunction
 
+  // Reference tree routing: eject at the own number, descend into a range, else climb
+  function automatic logic [3:0] ref_tree(input logic [5:0] n, input logic [RX_W-1:0] rx,
+                                          input logic [3:0] conn);
+    logic [2:0] parent;
+    logic [5:0] low, high;
+    parent = rx[57:55];
+    if (n == rx[63:58]) return {1'b1, 3'd4};
+    for (int d = 0; d < NM; d++) begin
+      low  = rx[64+12*d+:6];
+      high = rx[70+12*d+:6];
+      if (n >= low && n <= high) return conn[d] ? {1'b1, 3'(d)} : {1'b0, 3'd7};
+    end
+    if (parent < 4) return conn[parent[1:0]] ? {1'b1, parent} : {1'b0, 3'd7};
+    return {1'b0, 3'd7};
+  endfunction
+
+  // Set the tree fields of an export word, ranges given as {low, high} per port N, E, S, W
+  function automatic logic [RX_W-1:0] with_tree(input logic [RX_W-1:0] rx, input logic mode,
+                                                input logic [2:0] parent, input logic [5:0] num,
+                                                input logic [47:0] ranges);
+    logic [RX_W-1:0] word;
+    word = rx;
+    word[54] = mode;
+    word[57:55] = parent;
+    word[63:58] = num;
+    word[111:64] = ranges;
+    return word;
+  endfunction
+
+  function automatic logic [11:0] span(input int low, input int high);
+    return {6'(high), 6'(low)};
+  endfunction
+
+  localparam logic [11:0] NO_SPAN = {6'd0, 6'd63};
+
   function automatic logic [14:0] xy_bundle(input logic [3:0] conn);
     return {3'd7, 8'b1100_1100, conn};
   endfunction
@@ -287,7 +322,8 @@ module tb_router;
   task automatic send_packet(
       input int src, input int cls, input int len, input logic [2:0] dx, input logic [2:0] dy,
       input logic dm, input logic [3:0] part, input logic bcast, input logic [2:0] la_in,
-      input logic [2:0] sx = OWN_X, input logic [2:0] sy = OWN_Y, input bit expect_out = 1'b1);
+      input logic [2:0] sx = OWN_X, input logic [2:0] sy = OWN_Y, input bit expect_out = 1'b1,
+      input logic [5:0] dnum = 6'd0);
     flit_t f;
     logic [3:0] next;
     logic [RX_W-1:0] own;
@@ -322,14 +358,22 @@ module tb_router;
     end else if (la_in < 4 && la_in == src) begin
       drop_code = `YNK_EVT_NOPORT_DROP;
     end else if (la_in < 4) begin
-      nb   = nbr_export[la_in*RX_W+:RX_W];
-      next = ref_lbdr(nbr_x(la_in), nbr_y(la_in), dx, dy, dm, net_of(nb, cls));
+      nb = nbr_export[la_in*RX_W+:RX_W];
+      if (!is_memory(cls) && nb[54]) begin
+        logic [14:0] nb_net;
+        nb_net = net_of(nb, cls);
+        next = ref_tree(dnum, nb, nb_net[3:0]);
+      end else begin
+        next = ref_lbdr(nbr_x(la_in), nbr_y(la_in), dx, dy, dm, net_of(nb, cls));
+      end
       conn = net_of(own, cls);
       if (!conn[la_in[1:0]] || !link_present[la_in[1:0]]) drop_code = `YNK_EVT_CONN_DROP;
       else if (!is_memory(cls) && nb[33:30] != part) drop_code = `YNK_EVT_PART_DROP;
       else if (!next[3]) drop_code = `YNK_EVT_NOPORT_DROP;
       else if (next[2:0] == (la_in ^ 2)) drop_code = `YNK_EVT_NOPORT_DROP;
       else copies[la_in] = 1;
+    end else if (la_in == PL && !is_memory(cls) && own[54] && (dx != OWN_X || dy != OWN_Y)) begin
+      drop_code = `YNK_EVT_DEST_DROP;
     end else begin
       copies[la_in] = 1;
     end
@@ -337,6 +381,7 @@ module tb_router;
 
     for (int i = 0; i < len; i++) begin
       f = make_flit(src, cls, i == 0, i == len - 1, dx, dy, dm, sx, sy, part, bcast, la_in, i);
+      f[`YNK_RF_DST_NUM] = dnum;
       src_q[src].push_back(f);
       if (!expect_out) continue;
       for (int o = 0; o < NP; o++) begin
@@ -565,6 +610,10 @@ module tb_router;
   // Events
   always @(posedge clk) begin
     if (rst_n && evt_valid) got_events[evt_code]++;
+    if (rst_n && evt_valid && evt_code == `YNK_EVT_DEST_DROP && evt_data[`YNK_ED_DETAIL] != 0) begin
+      $display("ERROR %0d: DEST_DROP with detail %0d", cycle, evt_data[`YNK_ED_DETAIL]);
+      errors++;
+    end
     if (rst_n && evt_lost) lost_events++;
   end
 

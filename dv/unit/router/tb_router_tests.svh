@@ -448,6 +448,197 @@
     configure_default();
   endtask
 
+  // Tree routing around (3,3), number 10 with its parent to the south:
+  //   (3,4) number 11, (4,3) number 16, (2,3) number 20 are its children,
+  //   (3,2) number 5 holds 10..22 behind N, 6..9 behind W and 23..30 behind E.
+  task automatic configure_tree(input bit root_south = 1'b0);
+    logic [RX_W-1:0] base;
+    base = make_export(4'd0, 1'b1, 4'b1111, 4'b1111);
+    cfg_route = with_tree(base, 1'b1, `YNK_PORT_S, 6'd10,
+                          {span(20, 22), NO_SPAN, span(16, 19), span(11, 15)});
+    nbr_export[`YNK_DIR_N*RX_W+:RX_W] = with_tree(
+        base, 1'b1, `YNK_PORT_S, 6'd11, {NO_SPAN, NO_SPAN, span(14, 15), span(12, 13)});
+    nbr_export[`YNK_DIR_E*RX_W+:RX_W] = with_tree(
+        base, 1'b1, `YNK_PORT_W, 6'd16, {NO_SPAN, NO_SPAN, span(17, 18), span(19, 19)});
+    nbr_export[`YNK_DIR_S*RX_W+:RX_W] = with_tree(
+        base, 1'b1, root_south ? `YNK_PORT_NONE : `YNK_PORT_S, 6'd5,
+        {span(6, 9), NO_SPAN, span(23, 30), span(10, 22)});
+    nbr_export[`YNK_DIR_W*RX_W+:RX_W] = with_tree(
+        base, 1'b1, `YNK_PORT_E, 6'd20, {span(22, 22), NO_SPAN, NO_SPAN, span(21, 21)});
+  endtask
+
+  // Port of this router for a tree number, from the reference
+  function automatic logic [3:0] tree_here(input logic [5:0] n);
+    logic [14:0] dom;
+    dom = cfg_route[`YNK_RX_DOM];
+    return ref_tree(n, cfg_route, dom[3:0]);
+  endfunction
+
+  // One tree-routed unicast from src to number n, skipped where the tree would U-turn
+  task automatic tree_packet(input int src, input logic [5:0] n, input int cls, input int len,
+                             input bit own_coords = 1'b0);
+    logic [3:0] here;
+    logic [2:0] dx, dy;
+    here = tree_here(n);
+    if (!here[3] || here[2:0] == src || (src == PL && here[2:0] == PL && !own_coords)) return;
+    dx = (n == cfg_route[63:58] || own_coords) ? OWN_X : 3'(n % 8);
+    dy = (n == cfg_route[63:58] || own_coords) ? OWN_Y : 3'd7;
+    send_packet(src, cls, len, dx, dy, 1'b0, 4'd0, 1'b0, here[2:0], OWN_X, OWN_Y, 1'b1, n);
+  endtask
+
+  // Every number from every input, both unicast classes
+  task automatic test_tree_routes();
+    int sent;
+    reset_all();
+    configure_tree();
+    for (int n = 0; n < 42; n++) begin
+      for (int src = 0; src <= PL; src++) begin
+        tree_packet(src, 6'(n), (n + src) % 2 ? `YNK_CLS_C_RSP : `YNK_CLS_C_REQ, 1 + (n + src) % 3);
+      end
+    end
+
+    // Hand-computed lookaheads: into the E range, up through the parent, down at S
+    sent = exp_q[`YNK_PORT_E][`YNK_CLS_C_REQ][`YNK_PORT_N].size();
+    send_packet(`YNK_PORT_N, `YNK_CLS_C_REQ, 1, 3'd6, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E, OWN_X,
+                OWN_Y, 1'b1, 6'd19);
+    send_packet(`YNK_PORT_N, `YNK_CLS_C_REQ, 1, 3'd0, 3'd0, 1'b0, 4'd0, 1'b0, `YNK_PORT_S, OWN_X,
+                OWN_Y, 1'b1, 6'd40);
+    send_packet(`YNK_PORT_N, `YNK_CLS_C_REQ, 1, 3'd0, 3'd0, 1'b0, 4'd0, 1'b0, `YNK_PORT_S, OWN_X,
+                OWN_Y, 1'b1, 6'd7);
+    if (exp_q[`YNK_PORT_E][`YNK_CLS_C_REQ][`YNK_PORT_N][sent][`YNK_RF_LA_PORT] !== `YNK_PORT_N ||
+        exp_q[`YNK_PORT_S][`YNK_CLS_C_REQ][`YNK_PORT_N][$-1][`YNK_RF_LA_PORT] !== `YNK_PORT_S ||
+        exp_q[`YNK_PORT_S][`YNK_CLS_C_REQ][`YNK_PORT_N][$][`YNK_RF_LA_PORT] !== `YNK_PORT_W) begin
+      $display("ERROR: reference tree lookahead disagrees with the hand calculation");
+      errors++;
+    end
+    finish_test("tree_ranges_parent_and_eject");
+    configure_default();
+  endtask
+
+  // A head for the own number ejects only with the own coordinates, else DEST_DROP
+  task automatic test_tree_dest();
+    reset_all();
+    configure_tree();
+    for (int src = 0; src <= PL; src++) begin
+      send_packet(src, `YNK_CLS_C_REQ, 3, 3'd3, 3'd4, 1'b0, 4'd0, 1'b0, `YNK_PORT_L, OWN_X, OWN_Y,
+                  1'b1, 6'd10);
+      send_packet(src, `YNK_CLS_C_RSP, 2, OWN_X, OWN_Y, 1'b0, 4'd0, 1'b0, `YNK_PORT_L, OWN_X,
+                  OWN_Y, 1'b1, 6'd10);
+      send_packet(src, `YNK_CLS_C_RSP, 1, 3'd0, OWN_Y, 1'b0, 4'd0, 1'b0, `YNK_PORT_L, OWN_X, OWN_Y,
+                  1'b1, 6'd10);
+      send_packet(src, `YNK_CLS_M_REQ, 2, OWN_X, OWN_Y, 1'b0, 4'd0, 1'b0, `YNK_PORT_L, OWN_X,
+                  OWN_Y, 1'b1, 6'd33);
+    end
+    if (exp_events[`YNK_EVT_DEST_DROP] != 10) begin
+      $display("ERROR: reference expects %0d DEST_DROP, 10 sent", exp_events[`YNK_EVT_DEST_DROP]);
+      errors++;
+    end
+    finish_test("tree_dest_mismatch_dropped");
+
+    // Under LBDR the same heads eject whatever their coordinates
+    configure_default();
+    reset_all();
+    for (int src = 0; src < NM; src++)
+      send_packet(src, `YNK_CLS_C_REQ, 2, 3'd3, 3'd4, 1'b0, 4'd0, 1'b0, `YNK_PORT_L, OWN_X, OWN_Y,
+                  1'b1, 6'd10);
+    finish_test("tree_dest_lbdr_unchecked");
+    configure_default();
+  endtask
+
+  // The root drops a number outside every range; corners, partitions and failed links
+  task automatic test_tree_corners();
+    logic [RX_W-1:0] nb;
+    reset_all();
+    configure_tree(1'b1);
+    for (int k = 0; k < 3; k++) begin
+      tree_packet(`YNK_PORT_N, 6'd40, `YNK_CLS_C_REQ, 2);
+      tree_packet(`YNK_PORT_E, 6'd2, `YNK_CLS_C_RSP, 1);
+      tree_packet(`YNK_PORT_W, 6'd8, `YNK_CLS_C_REQ, 3);
+      tree_packet(PL, 6'd27, `YNK_CLS_C_RSP, 2);
+    end
+    if (exp_events[`YNK_EVT_NOPORT_DROP] != 6) begin
+      $display("ERROR: reference expects %0d root drops, 6 sent", exp_events[`YNK_EVT_NOPORT_DROP]);
+      errors++;
+    end
+    finish_test("tree_root_no_range");
+
+    // East child at a partition corner: N link failed there, then another partition
+    reset_all();
+    configure_tree();
+    nb = nbr_export[`YNK_DIR_E*RX_W+:RX_W];
+    nb[15+`YNK_DIR_N] = 1'b0;
+    nbr_export[`YNK_DIR_E*RX_W+:RX_W] = nb;
+    for (int k = 0; k < 3; k++) begin
+      tree_packet(`YNK_PORT_W, 6'd19, `YNK_CLS_C_REQ, 2);
+      tree_packet(`YNK_PORT_S, 6'd17, `YNK_CLS_C_RSP, 2);
+      tree_packet(PL, 6'd16, `YNK_CLS_C_REQ, 1);
+      send_packet(PL, `YNK_CLS_M_REQ, 2, 3'd4, 3'd7, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+    end
+    finish_test("tree_corner_child_link_failed");
+
+    reset_all();
+    configure_tree();
+    nbr_export[`YNK_DIR_E*RX_W+30+:4] = 4'd3;
+    cfg_route[15+`YNK_DIR_N] = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      tree_packet(`YNK_PORT_W, 6'd18, `YNK_CLS_C_REQ, 2);
+      send_packet(`YNK_PORT_S, `YNK_CLS_C_RSP, 3, 3'd3, 3'd6, 1'b0, 4'd0, 1'b0, `YNK_PORT_N, OWN_X,
+                  OWN_Y, 1'b1, 6'd13);
+      tree_packet(`YNK_PORT_S, 6'd21, `YNK_CLS_C_REQ, 1);
+      send_packet(`YNK_PORT_W, `YNK_CLS_M_RSP, 1, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E, 3'd0,
+                  3'd3);
+    end
+    if (exp_events[`YNK_EVT_PART_DROP] != 3 || exp_events[`YNK_EVT_CONN_DROP] != 3) begin
+      $display("ERROR: reference expects 3 partition and 3 connectivity drops");
+      errors++;
+    end
+    finish_test("tree_corner_partition_and_own_conn");
+    configure_default();
+  endtask
+
+  // LBDR, then tree routing, then LBDR again on one router without a reset
+  task automatic test_tree_switch();
+    reset_all();
+    for (int k = 0; k < 10; k++) for (int s = 0; s < NP; s++) random_packet(s);
+    while (pending_flits() > 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    configure_tree();
+    for (int k = 0; k < 40; k++) begin
+      tree_packet($urandom_range(0, PL), 6'($urandom_range(0, 41)),
+                  $urandom_range(0, 1) ? `YNK_CLS_C_RSP : `YNK_CLS_C_REQ, $urandom_range(1, 3));
+    end
+    while (pending_flits() > 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    configure_default();
+    for (int k = 0; k < 10; k++) for (int s = 0; s < NP; s++) random_packet(s);
+    finish_test("tree_mode_switch");
+  endtask
+
+  // Tree traffic beside memory traffic, slow consumers, fixed seed
+  task automatic test_tree_random(input int seed);
+    reset_all();
+    void'($urandom(seed));
+    configure_tree();
+    inject_pct = $urandom_range(40, 100);
+    drain_pct = $urandom_range(20, 60);
+    for (int k = 0; k < 400; k++) begin
+      automatic int src = $urandom_range(0, PL);
+      if ($urandom_range(0, 2) == 0) begin
+        automatic int cls = $urandom_range(0, 1) ? `YNK_CLS_M_RSP : `YNK_CLS_M_REQ;
+        automatic logic [2:0] dx = 3'($urandom_range(0, 7));
+        automatic logic [2:0] dy = 3'($urandom_range(0, 7));
+        automatic logic [2:0] la = la_here(cls, dx, dy, 1'b0);
+        if (la != src && la != `YNK_PORT_L) send_packet(src, cls, $urandom_range(1, 3), dx, dy,
+                                                        1'b0, 4'd0, 1'b0, la);
+      end else begin
+        tree_packet(src, 6'($urandom_range(0, 41)),
+                    $urandom_range(0, 1) ? `YNK_CLS_C_RSP : `YNK_CLS_C_REQ, $urandom_range(1, 3));
+      end
+    end
+    finish_test($sformatf("tree_random_seed_%0d", seed), 60000);
+    configure_default();
+  endtask
+
   initial begin
     for (int o = 0; o < NP; o++) last_rx_cycle[o] = 0;
     configure_default();
@@ -467,6 +658,12 @@
     test_link_failure();
     test_link_failure_classes();
     test_reset_mid_traffic();
+    test_tree_routes();
+    test_tree_dest();
+    test_tree_corners();
+    test_tree_switch();
+    test_tree_random(7);
+    test_tree_random(8);
     test_random(1, 1'b0);
     test_random(2, 1'b0);
     test_random(3, 1'b1);

@@ -1,5 +1,6 @@
 -Irtl/include
 rtl/common/ynk_lbdr.v
+rtl/common/ynk_tree_route.v
 rtl/common/ynk_rr_arb.v
 rtl/common/ynk_fifo.v
 rtl/common/ynk_ram_1r1w.v
