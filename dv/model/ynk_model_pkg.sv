@@ -284,6 +284,11 @@ package ynk_model_pkg;
         shadow[node][`YNK_R_TIMEOUTS] = 32'h0100_0400;
         shadow[node][`YNK_R_EVENT] = 0;
         shadow[node][`YNK_R_EVENT_LOST] = 0;
+        shadow[node][`YNK_R_TREE_CTRL] = 0;
+        shadow[node][`YNK_R_TREE_RANGE_NE] = 0;
+        shadow[node][`YNK_R_TREE_RANGE_SW] = 0;
+        for (int word = 0; word < `YNK_TREE_NUM_REGS; word++)
+          shadow[node][`YNK_R_TREE_NUM0+word] = 0;
         active[node] = shadow[node];
         ni_epoch[node] = 0;
       end
@@ -324,8 +329,27 @@ package ynk_model_pkg;
         `YNK_R_MEMBER_LO: return tile_mask() & 64'hffff_ffff;
         `YNK_R_MEMBER_HI: return tile_mask() >> 32;
         `YNK_R_ARB_CFG, `YNK_R_EVENT_LOST: return 32'hffff;
-        default: return 32'hffff_ffff;
+        `YNK_R_TREE_CTRL: return 32'h3ff;
+        `YNK_R_TREE_RANGE_NE, `YNK_R_TREE_RANGE_SW: return 32'h0fff_0fff;
+        default: begin
+          if (is_tree_num(index)) return tree_num_mask(index);
+          return 32'hffff_ffff;
+        end
       endcase
+    endfunction
+
+    // Tree number registers, one byte per tile, absent tiles read zero
+    function bit is_tree_num(int index);
+      return index >= `YNK_R_TREE_NUM0 && index < `YNK_R_TREE_NUM0 + `YNK_TREE_NUM_REGS;
+    endfunction
+
+    function bit [31:0] tree_num_mask(int index);
+      bit [31:0] mask = 0;
+      for (int lane = 0; lane < `YNK_TN_PER_REG; lane++) begin
+        if ((index - `YNK_R_TREE_NUM0) * `YNK_TN_PER_REG + lane < tiles)
+          mask[lane*`YNK_TN_STRIDE+:`YNK_TN_STRIDE] = 8'h3f;
+      end
+      return mask;
     endfunction
 
     function bit is_shadowed(int node, int index);
@@ -333,7 +357,8 @@ package ynk_model_pkg;
       return index inside {`YNK_R_MEM_ROUTE, `YNK_R_DOM_ROUTE, `YNK_R_PART, `YNK_R_WIN_BASE_LO,
                            `YNK_R_WIN_BASE_HI, `YNK_R_WIN_LIMIT_LO, `YNK_R_WIN_LIMIT_HI,
                            `YNK_R_CTRL_EN, `YNK_R_MEMBER_LO, `YNK_R_MEMBER_HI, `YNK_R_TOKEN,
-                           `YNK_R_TIMEOUTS, `YNK_R_MRSP_ROUTE};
+                           `YNK_R_TIMEOUTS, `YNK_R_MRSP_ROUTE, `YNK_R_TREE_CTRL,
+                           `YNK_R_TREE_RANGE_NE, `YNK_R_TREE_RANGE_SW} || is_tree_num(index);
     endfunction
 
     function bit is_writable(int node, int index);
@@ -368,7 +393,9 @@ package ynk_model_pkg;
       if (!node_exists(node) && node != 127) return;
       if (node >= `YNK_NODE_XNI_BASE && node != 127)
         mapped = (index <= `YNK_X_NODE_CTRL) && (!use_active || index < 16);
-      else mapped = (index <= `YNK_R_MRSP_ROUTE) && (!use_active || is_shadowed(0, index));
+      else
+        mapped = (index <= `YNK_R_TREE_RANGE_SW || is_tree_num(index)) &&
+            (!use_active || is_shadowed(0, index));
     endfunction
 
     // Expected read value over APB, with the error flag

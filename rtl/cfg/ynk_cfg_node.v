@@ -43,6 +43,10 @@ module ynk_cfg_node #(
     output wire [               31:0] tni_token,
     output wire [               31:0] tni_timeouts,
     output wire [                3:0] tni_epoch,
+    input  wire [    `YNK_TILE_W-1:0] tni_req_tile,
+    output wire [    `YNK_TNUM_W-1:0] tni_req_num,
+    input  wire [    `YNK_TILE_W-1:0] tni_rsp_tile,
+    output wire [    `YNK_TNUM_W-1:0] tni_rsp_num,
     input  wire [    `YNK_NUM_VC-1:0] tni_idle,
     input  wire                       tni_evt_valid,
     input  wire [`YNK_EVT_CODE_W-1:0] tni_evt_code,
@@ -64,6 +68,10 @@ module ynk_cfg_node #(
   localparam [31:0] TIMEOUTS_RESET = {16'd256, 16'd1024};
   localparam integer COORD_MAX_X = MESH_X - 1;
   localparam integer COORD_MAX_Y = MESH_Y - 1;
+  localparam TCTRL_WIDTH = 10;
+  localparam RANGE_WIDTH = 2 * `YNK_TR_W;
+  localparam NUM_W = `YNK_TNUM_W;
+  localparam NUM_SLOTS = `YNK_TREE_NUM_REGS * `YNK_TN_PER_REG;
 
   // Default routing for this position
   wire has_n = coord_y != COORD_MAX_Y[`YNK_COORD_W-1:0];
@@ -102,6 +110,9 @@ module ynk_cfg_node #(
   reg [MEMBER_WIDTH-1:0] member_shadow_reg, member_active_reg;
   reg [31:0] token_shadow_reg, token_active_reg;
   reg [31:0] timeouts_shadow_reg, timeouts_active_reg;
+  reg [TCTRL_WIDTH-1:0] tctrl_shadow_reg, tctrl_active_reg;
+  reg [RANGE_WIDTH-1:0] range_ne_shadow_reg, range_ne_active_reg;
+  reg [RANGE_WIDTH-1:0] range_sw_shadow_reg, range_sw_active_reg;
 
   // Immediate registers and state
   reg drain_exclude_reg;
@@ -134,6 +145,56 @@ module ynk_cfg_node #(
     limit_write_hi[63:ADDR_WIDTH]
   };
   wire [63:0] member_valid = (TILES >= 64) ? {64{1'b1}} : ((64'd1 << TILES) - 64'd1);
+  wire [RANGE_WIDTH-1:0] range_write = {ct_wdata[`YNK_TRR_SECOND], ct_wdata[`YNK_TRR_FIRST]};
+
+  // Tree number table, one entry per tile, bytes of absent tiles read zero
+  wire [`YNK_REG_INDEX_W-1:0] num_offset = ct_index - `YNK_R_TREE_NUM0;
+  wire num_hit = (ct_index >= `YNK_R_TREE_NUM0) &&
+      (ct_index < `YNK_R_TREE_NUM0 + `YNK_TREE_NUM_REGS);
+  wire [3:0] num_word = num_offset[3:0];
+  wire unused_num_bits = ^num_offset[`YNK_REG_INDEX_W-1:4];
+  wire num_write = wr_hit && num_hit;
+  wire [NUM_SLOTS*`YNK_TN_STRIDE-1:0] num_shadow_bytes;
+  wire [NUM_SLOTS*`YNK_TN_STRIDE-1:0] num_active_bytes;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_num
+      localparam integer WORD = slot / `YNK_TN_PER_REG;
+      localparam integer LANE = (slot % `YNK_TN_PER_REG) * `YNK_TN_STRIDE;
+
+      if (slot < TILES) begin : g_entry
+        reg [NUM_W-1:0] shadow_reg;
+        reg [NUM_W-1:0] active_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            shadow_reg <= {NUM_W{1'b0}};
+            active_reg <= {NUM_W{1'b0}};
+          end else begin
+            if (commit) active_reg <= shadow_reg;
+            if (num_write && (num_word == WORD[3:0])) begin
+              shadow_reg <= ct_wdata[LANE+:NUM_W];
+              if (ct_both) active_reg <= ct_wdata[LANE+:NUM_W];
+            end
+          end
+        end
+
+        assign num_shadow_bytes[slot*`YNK_TN_STRIDE+:`YNK_TN_STRIDE] = {2'd0, shadow_reg};
+        assign num_active_bytes[slot*`YNK_TN_STRIDE+:`YNK_TN_STRIDE] = {2'd0, active_reg};
+      end else begin : g_absent
+        assign num_shadow_bytes[slot*`YNK_TN_STRIDE+:`YNK_TN_STRIDE] = {`YNK_TN_STRIDE{1'b0}};
+        assign num_active_bytes[slot*`YNK_TN_STRIDE+:`YNK_TN_STRIDE] = {`YNK_TN_STRIDE{1'b0}};
+      end
+    end
+  endgenerate
+
+  wire [31:0] num_shadow_word = num_shadow_bytes[num_word*32+:32];
+  wire [31:0] num_active_word = num_active_bytes[num_word*32+:32];
+
+  // Look up destination numbers for the tile NI from the active table
+  assign tni_req_num = num_active_bytes[tni_req_tile*`YNK_TN_STRIDE+:NUM_W];
+  assign tni_rsp_num = num_active_bytes[tni_rsp_tile*`YNK_TN_STRIDE+:NUM_W];
 
   // Configuration registers
   always @(posedge clk) begin
@@ -158,6 +219,12 @@ module ynk_cfg_node #(
       token_active_reg <= 32'd0;
       timeouts_shadow_reg <= TIMEOUTS_RESET;
       timeouts_active_reg <= TIMEOUTS_RESET;
+      tctrl_shadow_reg <= {TCTRL_WIDTH{1'b0}};
+      tctrl_active_reg <= {TCTRL_WIDTH{1'b0}};
+      range_ne_shadow_reg <= {RANGE_WIDTH{1'b0}};
+      range_ne_active_reg <= {RANGE_WIDTH{1'b0}};
+      range_sw_shadow_reg <= {RANGE_WIDTH{1'b0}};
+      range_sw_active_reg <= {RANGE_WIDTH{1'b0}};
       drain_exclude_reg <= 1'b0;
       link_cfg_reg <= LINK_CFG_RESET;
       arb_cfg_reg <= ARB_CFG_RESET;
@@ -174,6 +241,9 @@ module ynk_cfg_node #(
         member_active_reg <= member_shadow_reg;
         token_active_reg <= token_shadow_reg;
         timeouts_active_reg <= timeouts_shadow_reg;
+        tctrl_active_reg <= tctrl_shadow_reg;
+        range_ne_active_reg <= range_ne_shadow_reg;
+        range_sw_active_reg <= range_sw_shadow_reg;
       end
 
       // Write one register, both copies when the active bit is set
@@ -233,6 +303,18 @@ module ynk_cfg_node #(
           `YNK_R_TIMEOUTS: begin
             timeouts_shadow_reg <= ct_wdata;
             if (ct_both) timeouts_active_reg <= ct_wdata;
+          end
+          `YNK_R_TREE_CTRL: begin
+            tctrl_shadow_reg <= ct_wdata[TCTRL_WIDTH-1:0];
+            if (ct_both) tctrl_active_reg <= ct_wdata[TCTRL_WIDTH-1:0];
+          end
+          `YNK_R_TREE_RANGE_NE: begin
+            range_ne_shadow_reg <= range_write;
+            if (ct_both) range_ne_active_reg <= range_write;
+          end
+          `YNK_R_TREE_RANGE_SW: begin
+            range_sw_shadow_reg <= range_write;
+            if (ct_both) range_sw_active_reg <= range_write;
           end
           default: ;
         endcase
@@ -304,6 +386,15 @@ module ynk_cfg_node #(
   wire [31:0] event_word = {3'd0, evt_data_reg, evt_code_reg, evt_valid_reg};
 
   // Read mux
+  function [31:0] range_read;
+    input [RANGE_WIDTH-1:0] ranges;
+    begin
+      range_read = 32'd0;
+      range_read[`YNK_TRR_FIRST] = ranges[`YNK_TR_W-1:0];
+      range_read[`YNK_TRR_SECOND] = ranges[RANGE_WIDTH-1:`YNK_TR_W];
+    end
+  endfunction
+
   reg [31:0] rd_word;
   always @(*) begin
     rd_word = 32'd0;
@@ -327,7 +418,12 @@ module ynk_cfg_node #(
       `YNK_R_EVENT: rd_word = event_word;
       `YNK_R_EVENT_LOST: rd_word[LOST_WIDTH-1:0] = evt_lost_reg;
       `YNK_R_MRSP_ROUTE: rd_word[`YNK_NR_W-1:0] = ct_both ? mrsp_active_reg : mrsp_shadow_reg;
-      default: rd_word = 32'd0;
+      `YNK_R_TREE_CTRL: rd_word[TCTRL_WIDTH-1:0] = ct_both ? tctrl_active_reg : tctrl_shadow_reg;
+      `YNK_R_TREE_RANGE_NE:
+      rd_word = range_read(ct_both ? range_ne_active_reg : range_ne_shadow_reg);
+      `YNK_R_TREE_RANGE_SW:
+      rd_word = range_read(ct_both ? range_sw_active_reg : range_sw_shadow_reg);
+      default: rd_word = num_hit ? (ct_both ? num_active_word : num_shadow_word) : 32'd0;
     endcase
   end
 
@@ -347,7 +443,11 @@ module ynk_cfg_node #(
   // Exported configuration
   wire member_out = part_active_reg[PART_MEMBER_BIT] && !part_active_reg[PART_TRANSIT_BIT] && !fuse;
   assign rt_cfg_route = {
-    {(`YNK_RX_W - `YNK_RX_TMODE) {1'b0}},
+    range_sw_active_reg,
+    range_ne_active_reg,
+    tctrl_active_reg[`YNK_TC_NUM],
+    tctrl_active_reg[`YNK_TC_PARENT],
+    tctrl_active_reg[`YNK_TC_MODE],
     mrsp_active_reg,
     part_active_reg[PART_TREE_LSB+:4],
     member_out,

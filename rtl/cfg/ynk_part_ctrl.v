@@ -103,9 +103,9 @@ module ynk_part_ctrl #(
   localparam [3:0] G_TIMESTAMP = GW_TIMESTAMP[3:0];
 
   // Register index sets of the two node kinds
-  localparam [63:0] RT_READABLE = 64'h0007ffff;
-  localparam [63:0] RT_WRITABLE = 64'h00047fff;
-  localparam [63:0] RT_SHADOWED = 64'h00044ff7;
+  localparam [63:0] RT_READABLE = 64'h000000ff_ff3fffff;
+  localparam [63:0] RT_WRITABLE = 64'h000000ff_ff3c7fff;
+  localparam [63:0] RT_SHADOWED = 64'h000000ff_ff3c4ff7;
   localparam [63:0] XNI_READABLE = 64'h001fffff;
   localparam [63:0] XNI_WRITABLE = 64'h0011ffff;
   localparam [63:0] XNI_SHADOWED = 64'h0000ffff;

@@ -33,6 +33,12 @@ module ynk_tile_ni #(
     input wire [              3:0] cfg_epoch,
     input wire [  `YNK_NUM_VC-1:0] cfg_stop,
 
+    // Tree number lookup in the node's active table
+    output wire [`YNK_TILE_W-1:0] tree_req_tile,
+    input  wire [`YNK_TNUM_W-1:0] tree_req_num,
+    output wire [`YNK_TILE_W-1:0] tree_rsp_tile,
+    input  wire [`YNK_TNUM_W-1:0] tree_rsp_num,
+
     // AXI4 write address
     input  wire                    s_axi_awvalid,
     output wire                    s_axi_awready,
@@ -246,6 +252,7 @@ module ynk_tile_ni #(
   wire [`YNK_TILE_W-1:0] csnp_unused_ack_src;
   wire creq_unused_local_ready;
   wire csnp_unused_local_ready;
+  wire [`YNK_TILE_W-1:0] csnp_unused_tree_tile;
 
   // AXI side
   ynk_tni_axi #(
@@ -348,9 +355,15 @@ module ynk_tile_ni #(
       .coord_x      (coord_x),
       .coord_y      (coord_y),
       .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
+      .cfg_tmode    (cfg_route[`YNK_RX_TMODE]),
+      .cfg_tparent  (cfg_route[`YNK_RX_TPARENT]),
+      .cfg_tnum     (cfg_route[`YNK_RX_TNUM]),
+      .cfg_trange   (cfg_route[`YNK_RX_TRANGE]),
       .cfg_part     (cfg_part),
       .cfg_member   (cfg_member),
       .cfg_stop     (cfg_stop[`YNK_CLS_C_REQ]),
+      .tree_tile    (tree_req_tile),
+      .tree_num     (tree_req_num),
       .s_tvalid     (s_creq_tvalid),
       .s_tready     (s_creq_tready),
       .s_tdata      (s_creq_tdata),
@@ -391,9 +404,15 @@ module ynk_tile_ni #(
       .coord_x      (coord_x),
       .coord_y      (coord_y),
       .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
+      .cfg_tmode    (cfg_route[`YNK_RX_TMODE]),
+      .cfg_tparent  (cfg_route[`YNK_RX_TPARENT]),
+      .cfg_tnum     (cfg_route[`YNK_RX_TNUM]),
+      .cfg_trange   (cfg_route[`YNK_RX_TRANGE]),
       .cfg_part     (cfg_part),
       .cfg_member   (cfg_member),
       .cfg_stop     (cfg_stop[`YNK_CLS_C_SNP]),
+      .tree_tile    (csnp_unused_tree_tile),
+      .tree_num     ({`YNK_TNUM_W{1'b0}}),
       .s_tvalid     (s_csnp_tvalid),
       .s_tready     (s_csnp_tready),
       .s_tdata      (s_csnp_tdata),
@@ -434,9 +453,15 @@ module ynk_tile_ni #(
       .coord_x      (coord_x),
       .coord_y      (coord_y),
       .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
+      .cfg_tmode    (cfg_route[`YNK_RX_TMODE]),
+      .cfg_tparent  (cfg_route[`YNK_RX_TPARENT]),
+      .cfg_tnum     (cfg_route[`YNK_RX_TNUM]),
+      .cfg_trange   (cfg_route[`YNK_RX_TRANGE]),
       .cfg_part     (cfg_part),
       .cfg_member   (cfg_member),
       .cfg_stop     (cfg_stop[`YNK_CLS_C_RSP]),
+      .tree_tile    (tree_rsp_tile),
+      .tree_num     (tree_rsp_num),
       .s_tvalid     (s_crsp_tvalid),
       .s_tready     (s_crsp_tready),
       .s_tdata      (s_crsp_tdata),

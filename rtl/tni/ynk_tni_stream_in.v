@@ -15,9 +15,16 @@ module ynk_tni_stream_in #(
     input  wire [         `YNK_COORD_W-1:0] coord_x,
     input  wire [         `YNK_COORD_W-1:0] coord_y,
     input  wire [            `YNK_NR_W-1:0] cfg_dom_route,
+    input  wire                             cfg_tmode,
+    input  wire [      `YNK_PORT_WIDTH-1:0] cfg_tparent,
+    input  wire [          `YNK_TNUM_W-1:0] cfg_tnum,
+    input  wire [          4*`YNK_TR_W-1:0] cfg_trange,
     input  wire [                      3:0] cfg_part,
     input  wire [        MESH_X*MESH_Y-1:0] cfg_member,
     input  wire                             cfg_stop,
+    // Destination number from the node's active table
+    output wire [          `YNK_TILE_W-1:0] tree_tile,
+    input  wire [          `YNK_TNUM_W-1:0] tree_num,
     // Tile stream
     input  wire                             s_tvalid,
     output wire                             s_tready,
@@ -194,8 +201,10 @@ module ynk_tni_stream_in #(
       );
 
       // Destination in range, a member, not this tile, and routable
+      // Under tree routing the port is known only at injection, so a member
+      // that the tree cannot reach is dropped by the router instead.
       assign dest_ok = ((tdest_wide >> TILE_IDX_W) == {(2 * `YNK_TILE_W) {1'b0}}) &&
-          cfg_member[tile] && (tile != own_tile) && port_valid;
+          cfg_member[tile] && (tile != own_tile) && (port_valid || cfg_tmode);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -225,7 +234,26 @@ module ynk_tni_stream_in #(
   assign head_y_wide = {{`YNK_COORD_W{1'b0}}, head_tile[TILE_IDX_W-1:X_W]};
   assign dst_x = (SNOOP != 0) ? coord_x : head_x_wide[`YNK_COORD_W-1:0];
   assign dst_y = (SNOOP != 0) ? coord_y : head_y_wide[`YNK_COORD_W-1:0];
-  assign la_port = la_port_reg[rd_reg];
+
+  // Look the destination number up as the head enters the output register.
+  // A number taken earlier could predate a commit and eject at the wrong tile.
+  wire                       tree_on = (SNOOP == 0) && cfg_tmode;
+  wire [`YNK_PORT_WIDTH-1:0] tree_port;
+  wire                       tree_valid;
+
+  assign tree_tile = head_tdest;
+
+  ynk_tree_route u_tree (
+      .dst_num   (tree_num),
+      .own_num   (cfg_tnum),
+      .parent    (cfg_tparent),
+      .ranges    (cfg_trange),
+      .conn      (cfg_dom_route[`YNK_NR_C]),
+      .port      (tree_port),
+      .port_valid(tree_valid)
+  );
+
+  assign la_port = tree_on ? tree_port : la_port_reg[rd_reg];
 
   // Stop and snoop tags act only at message boundaries
   assign at_header = flit_index_reg == {BEAT_W{1'b0}};
@@ -274,6 +302,7 @@ module ynk_tni_stream_in #(
   assign keep1_wide = {32'd0, keep1_reg[rd_reg]};
 
   wire unused_pad = ^{
+    tree_valid,
     own_tile_wide[`YNK_TILE_W+TILE_IDX_W-1:`YNK_TILE_W],
     head_x_wide[`YNK_COORD_W+X_W-1:`YNK_COORD_W],
     head_y_wide[`YNK_COORD_W+Y_W-1:`YNK_COORD_W],
@@ -317,6 +346,7 @@ module ynk_tni_stream_in #(
     m_flit[`YNK_RF_PART] = cfg_part;
     m_flit[`YNK_RF_BCAST] = SNOOP != 0;
     m_flit[`YNK_RF_LA_PORT] = (SNOOP != 0) ? `YNK_PORT_NONE : la_port;
+    m_flit[`YNK_RF_DST_NUM] = tree_on ? tree_num : {`YNK_TNUM_W{1'b0}};
   end
 
   assign busy = |full_reg;

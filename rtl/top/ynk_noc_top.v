@@ -182,6 +182,8 @@ module ynk_noc_top #(
   localparam NUM_VC = `YNK_NUM_VC;
   localparam EVT_CODE_W = `YNK_EVT_CODE_W;
   localparam EVT_DATA_W = `YNK_EVT_DATA_W;
+  localparam TILE_W = `YNK_TILE_W;
+  localparam TNUM_W = `YNK_TNUM_W;
 
   // Configuration fabric outputs
   wire                        init_done;
@@ -197,6 +199,10 @@ module ynk_noc_top #(
   wire [        TILES*32-1:0] tni_token;
   wire [        TILES*32-1:0] tni_timeouts;
   wire [         TILES*4-1:0] tni_epoch;
+  wire [    TILES*TILE_W-1:0] tni_req_tile;
+  wire [    TILES*TNUM_W-1:0] tni_req_num;
+  wire [    TILES*TILE_W-1:0] tni_rsp_tile;
+  wire [    TILES*TNUM_W-1:0] tni_rsp_num;
   wire [          NUM_VC-1:0] tni_stop;
   wire [     CTRLS*16*16-1:0] xni_quota;
   wire [        CTRLS*16-1:0] xni_grant_timeout;
@@ -284,6 +290,10 @@ module ynk_noc_top #(
       .tni_token        (tni_token),
       .tni_timeouts     (tni_timeouts),
       .tni_epoch        (tni_epoch),
+      .tni_req_tile     (tni_req_tile),
+      .tni_req_num      (tni_req_num),
+      .tni_rsp_tile     (tni_rsp_tile),
+      .tni_rsp_num      (tni_rsp_num),
       .tni_stop         (tni_stop),
       .tni_idle         (tni_idle),
       .tni_evt_valid    (tni_evt_valid),
@@ -374,6 +384,10 @@ module ynk_noc_top #(
           .cfg_timeouts  (tni_timeouts[tile*32+:32]),
           .cfg_epoch     (tni_epoch[tile*4+:4]),
           .cfg_stop      (tni_stop),
+          .tree_req_tile (tni_req_tile[tile*TILE_W+:TILE_W]),
+          .tree_req_num  (tni_req_num[tile*TNUM_W+:TNUM_W]),
+          .tree_rsp_tile (tni_rsp_tile[tile*TILE_W+:TILE_W]),
+          .tree_rsp_num  (tni_rsp_num[tile*TNUM_W+:TNUM_W]),
           .s_axi_awvalid (s_axi_awvalid[tile]),
           .s_axi_awready (s_axi_awready[tile]),
           .s_axi_awid    (s_axi_awid[tile*AXI_ID_WIDTH+:AXI_ID_WIDTH]),

@@ -56,12 +56,20 @@ module tb_cfg;
   wire [T*ADDR_WIDTH-1:0] tni_win_base, tni_win_limit;
   wire [T*K-1:0] tni_ctrl_en;
   wire [T*T-1:0] tni_member;
+  logic [5:0] tni_req_tile = '0;
+  logic [5:0] tni_rsp_tile = '0;
+  wire [5:0] tni_req_num, tni_rsp_num;
   wire [T*32-1:0] tni_token, tni_timeouts;
   wire [T*4-1:0] tni_epoch;
   wire [VC-1:0] tni_stop, xni_stop;
   wire [K*256-1:0] xni_quota;
   wire [K*16-1:0] xni_grant_timeout;
   wire [K-1:0] xni_drain_exclude;
+
+  wire [T*6-1:0] tni_req_num_all, tni_rsp_num_all;
+  localparam int LOOKUP_NODE = 27;
+  assign tni_req_num = tni_req_num_all[LOOKUP_NODE*6+:6];
+  assign tni_rsp_num = tni_rsp_num_all[LOOKUP_NODE*6+:6];
 
   ynk_cfg_fabric #(
       .MESH_X(MESH_X),
@@ -103,6 +111,10 @@ module tb_cfg;
       .tni_token(tni_token),
       .tni_timeouts(tni_timeouts),
       .tni_epoch(tni_epoch),
+      .tni_req_tile({T{tni_req_tile}}),
+      .tni_req_num(tni_req_num_all),
+      .tni_rsp_tile({T{tni_rsp_tile}}),
+      .tni_rsp_num(tni_rsp_num_all),
       .tni_stop(tni_stop),
       .tni_idle(tni_idle),
       .tni_evt_valid(tni_evt_valid),
@@ -230,6 +242,16 @@ module tb_cfg;
     endcase
   endfunction
 
+  // Router node registers that hold a shadow and an active copy
+  function automatic bit router_shadowed(int index);
+    if (index >= 24 && index < 40) return 1;
+    return index inside {0, 1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 14, 18, 19, 20, 21};
+  endfunction
+
+  function automatic bit router_mapped(int index);
+    return index < 22 || (index >= 24 && index < 40);
+  endfunction
+
   function automatic logic [31:0] xni_reset(int index);
     if (index < 16) return 32'(XNI_ENTRIES);
     case (index)
@@ -308,10 +330,11 @@ module tb_cfg;
     logic [31:0] rdata;
     $display("test reset_values: every node register and global register");
     for (int node = 0; node < T; node++) begin
-      for (int index = 0; index < 19; index++) begin
+      for (int index = 0; index < 40; index++) begin
+        if (!router_mapped(index)) continue;
         expect_read(node_addr(node, index), router_reset(node, index), $sformatf(
                     "node %0d reg %0d", node, index));
-        if (32'h44ff7 & (32'd1 << index)) begin
+        if (router_shadowed(index)) begin
           expect_read(node_addr(node, index + 64), router_reset(node, index), $sformatf(
                       "node %0d active reg %0d", node, index));
         end
@@ -371,7 +394,14 @@ module tb_cfg;
     expect_error(1'b0, 20'h20000, 4'h0, "beyond node space");
     expect_error(1'b0, node_addr(64 + K, 0), 4'h0, "absent target NI node");
     expect_error(1'b0, node_addr(100, 0), 4'h0, "absent node");
-    expect_error(1'b0, node_addr(5, 19), 4'h0, "unmapped router register");
+    expect_error(1'b0, node_addr(5, 22), 4'h0, "unmapped router register");
+    expect_error(1'b0, node_addr(5, 23), 4'h0, "unmapped router register below the table");
+    expect_error(1'b0, node_addr(5, 40), 4'h0, "unmapped router register above the table");
+    expect_error(1'b0, node_addr(5, 64 + 22), 4'h0, "active copy of an unmapped register");
+    expect_error(1'b1, node_addr(5, 64 + `YNK_R_TREE_CTRL), 4'hf, "write to active TREE_CTRL");
+    expect_error(1'b1, node_addr(5, 64 + `YNK_R_TREE_NUM0 + 3), 4'hf, "write to active TREE_NUM3");
+    expect_error(1'b1, node_addr(5, `YNK_R_TREE_RANGE_NE), 4'h3, "partial TREE_RANGE_NE");
+    expect_read(node_addr(5, `YNK_R_TREE_RANGE_NE), 0, "partial strobe wrote no range");
     expect_error(1'b0, node_addr(64, 21), 4'h0, "unmapped target NI register");
     expect_error(1'b0, node_addr(5, 64 + `YNK_R_NODE_CTRL), 4'h0, "active copy of immediate");
     expect_error(1'b1, node_addr(5, 64 + `YNK_R_TOKEN), 4'hf, "write to active copy");
@@ -695,6 +725,94 @@ module tb_cfg;
     finish_test("mrsp_route");
   endtask
 
+  // Test: tree registers and number table are shadowed, committed, exported and looked up
+  task automatic test_tree_regs();
+    logic [31:0] status;
+    logic [`YNK_RX_W-1:0] word;
+    logic [5:0] numbers[T];
+    logic [31:0] table_word;
+    $display("test tree_regs: TREE_CTRL, TREE_RANGE and TREE_NUM through shadow and commit");
+    for (int tile = 0; tile < T; tile++) numbers[tile] = 6'((tile * 37 + 11) % 64);
+
+    // Write the shadow copies, upper bits of each field dropped
+    apb_write(node_addr(LOOKUP_NODE, `YNK_R_TREE_CTRL), 32'hffff_fc00 | 32'h2b5);
+    apb_write(node_addr(LOOKUP_NODE, `YNK_R_TREE_RANGE_NE), 32'hf123_f456);
+    apb_write(node_addr(LOOKUP_NODE, `YNK_R_TREE_RANGE_SW), 32'h0fc0_003f);
+    for (int word_index = 0; word_index < 16; word_index++) begin
+      table_word = 32'hc0c0_c0c0;
+      for (int lane = 0; lane < 4; lane++) table_word[lane*8+:6] = numbers[4*word_index+lane];
+      apb_write(node_addr(LOOKUP_NODE, `YNK_R_TREE_NUM0 + word_index), table_word);
+    end
+    expect_read(node_addr(LOOKUP_NODE, `YNK_R_TREE_CTRL), 32'h2b5, "shadow TREE_CTRL");
+    expect_read(node_addr(LOOKUP_NODE, `YNK_R_TREE_RANGE_NE), 32'h0123_0456, "shadow RANGE_NE");
+    expect_read(node_addr(LOOKUP_NODE, `YNK_R_TREE_RANGE_SW), 32'h0fc0_003f, "shadow RANGE_SW");
+    for (int word_index = 0; word_index < 16; word_index++) begin
+      table_word = '0;
+      for (int lane = 0; lane < 4; lane++) table_word[lane*8+:6] = numbers[4*word_index+lane];
+      expect_read(node_addr(LOOKUP_NODE, `YNK_R_TREE_NUM0 + word_index), table_word, $sformatf(
+                  "shadow TREE_NUM%0d", word_index));
+      expect_read(node_addr(LOOKUP_NODE, 64 + `YNK_R_TREE_NUM0 + word_index), 0, $sformatf(
+                  "active TREE_NUM%0d before commit", word_index));
+    end
+    expect_read(node_addr(LOOKUP_NODE, 64 + `YNK_R_TREE_CTRL), 0, "active TREE_CTRL before commit");
+    expect_read(node_addr(LOOKUP_NODE, 64 + `YNK_R_TREE_RANGE_NE), 0, "active RANGE_NE before");
+    expect_read(node_addr(LOOKUP_NODE, 64 + `YNK_R_TREE_RANGE_SW), 0, "active RANGE_SW before");
+    word = rt_cfg_route[LOOKUP_NODE*`YNK_RX_W+:`YNK_RX_W];
+    check(word[`YNK_RX_W-1:`YNK_RX_TMODE] == 0, "tree export before commit");
+    tni_req_tile = 6'd13;
+    tni_rsp_tile = 6'd62;
+    #1;
+    check(tni_req_num == 0 && tni_rsp_num == 0, "lookup before commit");
+
+    // Commit and check both copies, the export and both lookup ports
+    apb_write(`YNK_G_RECONF_CMD, 1);
+    wait_reconf(status);
+    check(!status[2], "not aborted");
+    expect_read(node_addr(LOOKUP_NODE, 64 + `YNK_R_TREE_CTRL), 32'h2b5, "active TREE_CTRL");
+    expect_read(node_addr(LOOKUP_NODE, 64 + `YNK_R_TREE_RANGE_NE), 32'h0123_0456, "active RANGE_NE");
+    expect_read(node_addr(LOOKUP_NODE, 64 + `YNK_R_TREE_RANGE_SW), 32'h0fc0_003f, "active RANGE_SW");
+    for (int word_index = 0; word_index < 16; word_index++) begin
+      table_word = '0;
+      for (int lane = 0; lane < 4; lane++) table_word[lane*8+:6] = numbers[4*word_index+lane];
+      expect_read(node_addr(LOOKUP_NODE, 64 + `YNK_R_TREE_NUM0 + word_index), table_word,
+                  $sformatf("active TREE_NUM%0d", word_index));
+    end
+    word = rt_cfg_route[LOOKUP_NODE*`YNK_RX_W+:`YNK_RX_W];
+    check(word[`YNK_RX_TMODE] == 1'b1, "exported MODE");
+    check(word[`YNK_RX_TPARENT] == 3'd2, "exported PARENT");
+    check(word[`YNK_RX_TNUM] == 6'h2b, "exported NUM");
+    check(word[`YNK_RX_TRANGE] == {12'hfc0, 12'h03f, 12'h123, 12'h456}, "exported ranges W, S, E, N");
+    check(word[`YNK_RX_DOM] == xy_route(LOOKUP_NODE % MESH_X, LOOKUP_NODE / MESH_X),
+          "domain bundle kept");
+    for (int tile = 0; tile < T; tile++) begin
+      tni_req_tile = 6'(tile);
+      tni_rsp_tile = 6'(T - 1 - tile);
+      #1;
+      check(tni_req_num == numbers[tile], $sformatf("request lookup of tile %0d", tile));
+      check(tni_rsp_num == numbers[T-1-tile], $sformatf("response lookup of tile %0d", T - 1 - tile));
+    end
+    word = rt_cfg_route[(LOOKUP_NODE+1)*`YNK_RX_W+:`YNK_RX_W];
+    check(word[`YNK_RX_W-1:`YNK_RX_TMODE] == 0, "neighbour node unchanged");
+
+    // A broadcast clears the tree registers of every node, then a commit exports it
+    apb_write(node_addr(127, `YNK_R_TREE_CTRL), 0);
+    apb_write(node_addr(127, `YNK_R_TREE_RANGE_NE), 0);
+    apb_write(node_addr(127, `YNK_R_TREE_RANGE_SW), 0);
+    for (int word_index = 0; word_index < 16; word_index++)
+      apb_write(node_addr(127, `YNK_R_TREE_NUM0 + word_index), 0);
+    expect_read(node_addr(LOOKUP_NODE, 64 + `YNK_R_TREE_CTRL), 32'h2b5, "active kept by broadcast");
+    apb_write(`YNK_G_RECONF_CMD, 1);
+    wait_reconf(status);
+    for (int node = 0; node < T; node++) begin
+      word = rt_cfg_route[node*`YNK_RX_W+:`YNK_RX_W];
+      check(word[`YNK_RX_W-1:`YNK_RX_TMODE] == 0, $sformatf("tree export of node %0d cleared", node));
+    end
+    expect_read(node_addr(LOOKUP_NODE, 64 + `YNK_R_TREE_NUM0 + 3), 0, "active TREE_NUM3 cleared");
+    #1;
+    check(tni_req_num == 0 && tni_rsp_num == 0, "lookup after clear");
+    finish_test("tree_regs");
+  endtask
+
   // Test: every source event code reaches the log intact
   task automatic test_event_codes();
     logic [31:0] rdata, data_word, info_word;
@@ -793,6 +911,7 @@ module tb_cfg;
     test_event_overrun();
     test_limit_words();
     test_mrsp_route();
+    test_tree_regs();
     test_event_codes();
     test_abort_steps();
     test_arb_cfg();

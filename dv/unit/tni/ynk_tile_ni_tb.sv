@@ -40,6 +40,11 @@ module ynk_tile_ni_tb;
   logic fuse;
   logic init_done;
   logic [`YNK_RX_W-1:0] cfg_route;
+
+  // Tree number table as the node would answer it, and the one the tests expect
+  logic [5:0] dut_num[64];
+  logic [5:0] ref_num[64];
+  logic [5:0] tree_req_tile, tree_rsp_tile;
   logic [NT-1:0] cfg_member;
   logic [31:0] cfg_timeouts;
   logic [3:0] cfg_epoch;
@@ -94,6 +99,10 @@ module ynk_tile_ni_tb;
       .coord_y       (3'(OWN_Y)),
       .init_done     (init_done),
       .cfg_route     (cfg_route),
+      .tree_req_tile (tree_req_tile),
+      .tree_req_num  (dut_num[tree_req_tile]),
+      .tree_rsp_tile (tree_rsp_tile),
+      .tree_rsp_num  (dut_num[tree_rsp_tile]),
       .cfg_part      (4'd0),
       .cfg_win_base  ('0),
       .cfg_win_limit ('1),
@@ -296,6 +305,20 @@ module ynk_tile_ni_tb;
     return 3'd7;
   endfunction
 
+  // First-hop port under tree routing, written from the routing rules
+  function automatic logic [2:0] ref_tree_port(logic [5:0] n);
+    logic [2:0] parent;
+    logic [3:0] conn;
+    parent = cfg_route[57:55];
+    conn = cfg_route[18:15];
+    if (n == cfg_route[63:58]) return 3'd4;
+    for (int d = 0; d < 4; d++) begin
+      if (n >= cfg_route[64+12*d+:6] && n <= cfg_route[70+12*d+:6]) return conn[d] ? 3'(d) : 3'd7;
+    end
+    if (parent < 4) return conn[parent[1:0]] ? parent : 3'd7;
+    return 3'd7;
+  endfunction
+
   function automatic flit_t make_ctrl(int cls, bit head, bit tail, int dx, int dy, int sx, int sy,
                                       bit bcast, logic [2:0] la);
     flit_t f;
@@ -397,6 +420,10 @@ module ynk_tile_ni_tb;
     la = ref_port(cfg_route[29:15], dx, dy);
     bad_len = (nbeats > 2) || (hdr_only && nbeats == 2);
     bad_dest = (st != C_SNP) && (!cfg_member[tdest] || tdest == OWN_TILE || la == 3'd7);
+    if (cfg_route[54]) begin
+      la = ref_tree_port(ref_num[tdest]);
+      bad_dest = (st != C_SNP) && (!cfg_member[tdest] || tdest == OWN_TILE);
+    end
     if (bad_len || bad_dest) begin
       b = '0;
       b.last = 1;
@@ -435,6 +462,7 @@ module ynk_tile_ni_tb;
           16'h0
       );
     end
+    if (st != C_SNP && cfg_route[54]) f[`YNK_RF_DST_NUM] = ref_num[tdest];
     exp_inj[cls].push_back(f);
     if (!hdr_only) begin
       for (int i = 0; i < nbeats; i++) begin
@@ -450,6 +478,7 @@ module ynk_tile_ni_tb;
             (st == C_SNP) ? 3'd7 : la
         );
         f[CW+:DW] = data[i];
+        if (st != C_SNP && cfg_route[54]) f[`YNK_RF_DST_NUM] = ref_num[tdest];
         exp_inj[cls].push_back(f);
       end
     end
@@ -1388,6 +1417,60 @@ module ynk_tile_ni_tb;
     report("snoop in a one-tile partition completes at once", e);
   endtask
 
+  // Tree routing from a router numbered 6 with its parent to the west. Members
+  // 0 to 15 of the 4x4 get numbers 0 to 15 in a shuffled order, so every
+  // range, the parent and an unreachable number are used.
+  task automatic set_tree(input bit mode);
+    cfg_route[54] = mode;
+    cfg_route[57:55] = `YNK_PORT_W;
+    cfg_route[63:58] = 6'd6;
+    cfg_route[64+:12] = {6'd9, 6'd7};
+    cfg_route[76+:12] = {6'd12, 6'd10};
+    cfg_route[88+:12] = {6'd0, 6'd63};
+    cfg_route[100+:12] = {6'd0, 6'd63};
+  endtask
+
+  task automatic t_tree_route();
+    int e;
+    e = errors;
+    for (int t = 0; t < 64; t++) begin
+      ref_num[t] = 6'((t * 5 + 3) % 16);
+      dut_num[t] = ref_num[t];
+    end
+    set_tree(1'b1);
+    repeat (2) @(posedge clk);
+    for (int n = 0; n < 120; n++) begin
+      tile_send(chance(50) ? C_REQ : C_RSP, $urandom % 2 + 1, chance(20), 16'hd000 + 16'(n),
+                rand_member(), 16'($urandom & 16'h3fff));
+    end
+    wait_done(4000);
+    report("tree number and first hop taken at injection", e);
+  endtask
+
+  // Messages held by a stop are renumbered before they leave; the head must
+  // carry the number of the table that is active when it is injected.
+  task automatic t_tree_renumber();
+    int e;
+    e = errors;
+    for (int t = 0; t < 64; t++) ref_num[t] = 6'((t * 7 + 1) % 16);
+    cfg_stop[C_REQ] <= 1'b1;
+    cfg_stop[C_RSP] <= 1'b1;
+    repeat (2) @(posedge clk);
+    for (int n = 0; n < 12; n++) begin
+      tile_send(n % 2 ? C_RSP : C_REQ, 1, 0, 16'he000 + 16'(n), rand_member(), 16'(n));
+    end
+    repeat (40) @(posedge clk);
+    if (exp_inj[C_REQ].size() == 0) fail("no message held by the stop");
+    for (int t = 0; t < 64; t++) dut_num[t] = ref_num[t];
+    cfg_stop[C_REQ] <= 1'b0;
+    cfg_stop[C_RSP] <= 1'b0;
+    wait_done(4000);
+    set_tree(1'b0);
+    for (int t = 0; t < 64; t++) ref_num[t] = 6'd0;
+    repeat (2) @(posedge clk);
+    report("numbers looked up after a renumbering, not at acceptance", e);
+  endtask
+
   // Main sequence
   initial begin
     void'($urandom(32'd20261220));
@@ -1400,6 +1483,10 @@ module ynk_tile_ni_tb;
     cfg_route[14:0] = route_bundle(OWN_X, OWN_Y, 1);
     cfg_route[29:15] = route_bundle(OWN_X, OWN_Y, 1);
     cfg_route[34] = 1'b1;
+    for (int t = 0; t < 64; t++) begin
+      dut_num[t] = 6'd0;
+      ref_num[t] = 6'd0;
+    end
     cfg_member = '0;
     for (int t = 0; t < NT; t++) if ((t % MX) < 4 && (t / MX) < 4) cfg_member[t] = 1'b1;
     cfg_timeouts = {16'd256, 16'd1024};
@@ -1431,6 +1518,8 @@ module ynk_tile_ni_tb;
     t_yx_route();
     t_no_route();
     t_lonely_snoop();
+    t_tree_route();
+    t_tree_renumber();
     t_tile_reset();
     t_reset_snoop();
     t_credit_reload();
