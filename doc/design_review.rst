@@ -4,7 +4,8 @@ Design review
 The plan was reviewed against the requirements by reviewers who had no part in
 it. They worked concrete cases through it and reported only faults they could
 show. Findings 1 to 16 come from the review of the plan and 17 to 22 from the
-review of its fixes. Finding 23 was found by the target NI testbench. Every fix is in the specification, and each row names the
+review of its fixes. Finding 23 was found by the target NI testbench, and
+findings 24 and 25 come from the review of the tree-routing change. Every fix is in the specification, and each row names the
 test or run that shows it works. A test marked "not yet run" has not landed.
 
 .. list-table::
@@ -157,9 +158,13 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - A 13-tile path from (1,0) has (1,2) and (1,4) due north, reachable only
        through W and E, and one deroute port cannot serve both.
      - serious
-     - None yet. The configurator reports such shapes as unroutable, and the
-       limit is a known issue.
-     - configurator ``path_shape_unroutable``
+     - Such a partition uses tree routing on the domain network. Routers are
+       numbered depth first on the spanning tree, each holds its parent port
+       and the number range behind each child port, and the head carries the
+       destination's number.
+     - router ``tree_ranges_parent_and_eject``, ``tree_root_no_range``,
+       ``tree_corner_*``, ``tree_random_seed_*``, configurator
+       ``path_shape_unroutable``
    * - 20
      - One corrupted heartbeat starts a replay, and each replayed copy behind
        the expected sequence starts a new episode, for ever.
@@ -191,3 +196,20 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - RETRY and GRANT messages leave the target NI through one queue in the
        order they were decided.
      - target NI tests at 8 entries (``make test-xni_small``)
+   * - 24
+     - A partition switches from LBDR to tree routing, or is renumbered round a
+       dead router. A C_REQ accepted before the commit carries the old number,
+       climbs to the root after it and ejects at the root's tile.
+     - serious
+     - The tile NI looks the number up when it loads the head for injection.
+       A router ejects a tree-routed head only where the destination
+       coordinates are its own, and drops and logs DEST_DROP otherwise.
+     - tile NI ``numbers looked up after a renumbering``, router
+       ``tree_dest_mismatch_dropped``, ``tree_mode_switch``
+   * - 25
+     - A tile NI reset would clear a number table held in the NI, and its
+       messages would then eject at the tile numbered 0.
+     - serious
+     - The table lives in the tile's configuration node, which only ``rst_n``
+       resets.
+     - configuration ``tree_regs`` (table kept until a commit changes it)

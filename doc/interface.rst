@@ -618,6 +618,10 @@ flits only.
      - 26:24
      - Output port at the router that receives the flit (ignored when BCAST
        is set).
+   * - DST_NUM
+     - 32:27
+     - Tree number of the destination in a tree-routed partition (C_REQ and
+       C_RSP), 0 otherwise. The routing chapter gives its use.
 
 A packet is a head flit and 0, 1 or 2 data flits (``YNK_MAX_PKT_FLITS``). The
 link layer adds a valid bit, a heartbeat bit, a 4-bit sequence number and a

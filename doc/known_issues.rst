@@ -97,8 +97,10 @@ Not built or not run
 --------------------
 
 * Partition shapes that one deroute port per router cannot route, such as the
-  13-tile path from (1,0), the snake, and 15 of 200 random partitionings. The
-  configurator reports each one. In the ``bypass_router_3_3`` case the domain
+  13-tile path from (1,0), the snake, and 15 of 200 random partitionings, use
+  tree routing. The routers, the configuration nodes and the tile NI carry it
+  and their unit tests cover it, but no top-level test has loaded a
+  tree-routed partition yet. In the ``bypass_router_3_3`` case the domain
   network is split into two partitions (rows 0 to 3 and 4 to 7).
 * The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
   to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh

@@ -116,8 +116,9 @@ Route compute
 -------------
 
 Routing is lookahead. A head arrives with the port that this router must use
-(``LA_PORT``). In SA, ``ynk_route_compute`` evaluates ``ynk_lbdr`` at the
-next router, using that router's exported bundle of the flit's class (MEM
+(``LA_PORT``). In SA, ``ynk_route_compute`` evaluates ``ynk_lbdr`` (or
+``ynk_tree_route`` for C_REQ and C_RSP when the next router exports TMODE) at
+the next router, using that router's exported bundle of the flit's class (MEM
 bits for M_REQ, MRSP bits for M_RSP, DOM bits otherwise). The class selects
 between MEM and MRSP with one 2:1 multiplexer ahead of the network select, so
 the path from LA_PORT to ``ynk_lbdr`` grows by one mux level. The result replaces
@@ -138,6 +139,7 @@ domain class and next router's PART differs      YNK_EVT_PART_DROP      4
 no permitted port at the next router             YNK_EVT_NOPORT_DROP    5
 next router would send it back (U-turn there)    YNK_EVT_NOPORT_DROP    6
 a body flit arrives without a head               YNK_EVT_NOPORT_DROP    7
+tree mode, ``LA_PORT`` is L, coordinates differ  YNK_EVT_DEST_DROP      0
 ================================================ ====================== ========
 
 The event data holds the class, the input port, the source and destination as

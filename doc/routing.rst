@@ -7,7 +7,9 @@ combinational function (``rtl/common/ynk_lbdr.v``, mirrored by the configurator
 in ``dv/config/``) turns them and the destination into an output port. The
 memory network carries M_REQ with the MEM_ROUTE bits and M_RSP with the
 MRSP_ROUTE bits. The domain network carries C_REQ and C_RSP with the DOM_ROUTE
-bits, and C_SNP along the partition's spanning tree.
+bits, and C_SNP along the partition's spanning tree. A partition whose shape
+LBDR cannot route uses tree routing on the domain network instead
+(``rtl/common/ynk_tree_route.v``), as described at the end of this chapter.
 
 Routing bits
 ------------
@@ -59,7 +61,7 @@ The domain network adds, from the PART register:
      - The tile is out of service and its router only forwards traffic. Its
        NI is held in reset and its L port sinks.
 
-Every router exports its active bits (``YNK_RX_*``, 54 bits) to its four
+Every router exports its active bits (``YNK_RX_*``, 112 bits) to its four
 neighbours and its own NIs as quasi-static wires. The C bits of all three
 bundles are masked by failed links.
 
@@ -88,6 +90,19 @@ bundles are masked by failed links.
    * - MRSP
      - 53:39
      - MRSP_ROUTE
+   * - TMODE
+     - 54
+     - TREE_CTRL mode bit
+   * - TPARENT
+     - 57:55
+     - TREE_CTRL parent port
+   * - TNUM
+     - 63:58
+     - TREE_CTRL number of the router
+   * - TRANGE
+     - 111:64
+     - TREE_RANGE_NE and TREE_RANGE_SW, the 12-bit range of port d at bit
+       64 + 12d, low bound in its low 6 bits
 
 Port selection
 --------------
@@ -163,6 +178,10 @@ with LA_PORT in its detail field (reason × 8 + LA_PORT).
    * - 7
      - a body flit arrives for a VC that has no packet under way
      - ``YNK_EVT_NOPORT_DROP``
+   * - 0
+     - a head arrives for L at a router in tree mode, and its destination
+       coordinates are not the router's own (detail 0)
+     - ``YNK_EVT_DEST_DROP``
 
 The partition check keeps a flit from ever leaving its partition, whatever the
 bits say. Memory classes are not checked, because their routes cross other
@@ -216,6 +235,131 @@ One deroute port per router cannot route every partition shape. Take the
 13-tile path that starts at (1,0), runs west and north through (0,0), (0,1) and
 (0,2) to (1,2), and east and north through (2,0), (3,0), (3,1) to (3,4),
 (2,4) and (1,4). At (1,0) both (1,2) and (1,4) lie due north, and N is not in
-the partition, so one of them needs DRT = W and the other DRT = E. The
-configurator reports such a shape as unroutable and firmware must not load it.
-This limit of the specification is listed as a known issue.
+the partition, so one of them needs DRT = W and the other DRT = E. Such a
+partition is given tree routing.
+
+Tree routing
+------------
+
+Some connected partition shapes, such as the 13-tile path above or a snake,
+defeat LBDR with one deroute port. The configurator gives such a partition
+tree routing on the domain network, and every router of the partition,
+transit-only routers included, sets MODE in its TREE_CTRL register. The memory
+network and C_SNP broadcasts are routed as before.
+
+The routers of the partition are numbered depth first in preorder on the
+partition's spanning tree (the tree of the PART register's tree bits), with
+the root as 0 and children visited in the port order N, E, S, W. Every subtree
+then holds a contiguous range of numbers. Each router holds its own number,
+the port toward its parent, and for each mesh port the range of the child
+subtree behind it. A unicast climbs toward the root until it reaches the
+lowest common ancestor of its source and destination and then descends, so
+the channel dependency graph of each domain class is acyclic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Register
+     - r
+     - Fields
+   * - TREE_CTRL
+     - 19
+     - [0] MODE, [3:1] PARENT port (``YNK_PORT_N`` to ``YNK_PORT_W``, 7 at the
+       root), [9:4] NUM
+   * - TREE_RANGE_NE
+     - 20
+     - N range low [5:0], high [11:6], E range low [21:16], high [27:22]
+   * - TREE_RANGE_SW
+     - 21
+     - S range in [11:0] and W range in [27:16], same layout
+   * - TREE_NUM0 to TREE_NUM15
+     - 24 to 39
+     - number of tile 4i + j of the mesh in byte j of TREE_NUMi, bits [5:0]
+
+All of them are shadowed and committed like the other routing registers and
+reset to zero, so a router leaves reset under LBDR. A range whose low bound is
+above its high bound is empty, and the configurator writes a port without a
+child as low 63, high 0. The number table lives in the tile's configuration
+node, which only ``rst_n`` resets, so a tile NI reset does not lose it.
+Entries of tiles outside the partition are 0 and never used, because the
+tile NI rejects those destinations by the member mask first.
+
+A router R in tree mode routes a C_REQ or C_RSP head with destination number
+n (``YNK_RF_DST_NUM``) as follows:
+
+* If n is R's own number, the head ejects to L. It ejects only if its
+  destination coordinates are R's own, and otherwise the packet is dropped,
+  its credits are returned and DEST_DROP is logged with detail 0.
+* Otherwise, if n lies in the range of a mesh port d, the head leaves by d.
+  Ranges are tested in the order N, E, S, W.
+* Otherwise it leaves by the parent port. At the root there is no parent, the
+  function gives no port, and the head is dropped as NOPORT_DROP (reason 5).
+
+The C bits of DOM_ROUTE still gate every port, so the configurator must set
+them for the tree edges of the partition. A range or parent port whose C bit
+is clear gives no port rather than a detour, and a failed link on the tree
+therefore drops the heads that need it until firmware reconfigures.
+
+The lookahead is unchanged in form. B evaluates the tree function for C from
+C's exported TMODE, TPARENT, TNUM and TRANGE when C's TMODE is set and the
+class is C_REQ or C_RSP, and the LBDR function otherwise. The partition check,
+the U-turn checks and the drop reasons above all apply.
+
+The tile NI looks the destination's number up in its node's active table when
+it loads the head into its output register for injection, never earlier, and
+computes the port at its own router from that router's export. A number taken
+when the message was accepted could predate a commit that renumbers the
+partition or switches it from LBDR, and the head would then eject at the
+wrong member. Under LBDR the field is 0 and unused. A member that the tree
+cannot reach is not rejected by the NI, because its port is known only at
+injection, and the router drops it instead. Switching a partition between
+LBDR and tree routing is an ordinary reconfiguration (shadow writes, then the
+commit).
+
+As an example, the 13-tile path from (1,0) is numbered with (1,0) as root.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 14 62
+
+   * - Router
+     - NUM
+     - PARENT
+     - Ranges
+   * - (1,0)
+     - 0
+     - none
+     - E 1 to 8, W 9 to 12
+   * - (2,0), (3,0)
+     - 1, 2
+     - W
+     - E 2 to 8 at (2,0), N 3 to 8 at (3,0)
+   * - (3,1) to (3,3)
+     - 3 to 5
+     - S
+     - N from the next number to 8
+   * - (3,4)
+     - 6
+     - S
+     - W 7 to 8
+   * - (2,4), (1,4)
+     - 7, 8
+     - E
+     - W 8 to 8 at (2,4), none at (1,4)
+   * - (0,0)
+     - 9
+     - E
+     - N 10 to 12
+   * - (0,1), (0,2)
+     - 10, 11
+     - S
+     - N 11 to 12 at (0,1), E 12 to 12 at (0,2)
+   * - (1,2)
+     - 12
+     - W
+     - none
+
+A message from (1,2) to (1,4) carries number 8. It climbs through (0,2),
+(0,1) and (0,0) to the root, where 8 lies in the E range, and descends
+through (2,0), the column x = 3 and (2,4) to (1,4).

@@ -82,8 +82,18 @@ Every stream port set ``s_<c>_*`` and ``m_<c>_*`` exists for ``c`` in
      - Member masks broadcast after ``rst_n``, readies stay low until set
    * - ``cfg_route``
      - in
-     - 54
-     - Exported bundle of the own router, the DOM part routes the first hop
+     - 112
+     - Exported bundle of the own router, the DOM part or the tree fields
+       route the first hop
+   * - ``tree_req_tile``, ``tree_rsp_tile``
+     - out
+     - 6
+     - Destination tile of the C_REQ and C_RSP message at the head of its
+       queue
+   * - ``tree_req_num``, ``tree_rsp_num``
+     - in
+     - 6
+     - Its tree number, from the active table of the own configuration node
    * - ``cfg_part``
      - in
      - 4
@@ -200,8 +210,12 @@ every flit are filled in as follows.
      - 0
      - 1
    * - LA_PORT
-     - ``ynk_lbdr`` at the own router with the DOM bundle of ``cfg_route``
+     - ``ynk_lbdr`` at the own router with the DOM bundle of ``cfg_route``,
+       or ``ynk_tree_route`` with its tree fields when TMODE is set
      - NONE
+   * - DST_NUM
+     - the destination's tree number when TMODE is set, else 0
+     - 0
 
 The head flit payload uses the coherence header layout of the shared
 definitions (``YNK_HC_*``).
@@ -229,6 +243,10 @@ every cycle against the active configuration and registered, so a message
 held across a reconfiguration goes out with the new routing bits. A change of
 ``cfg_route`` or ``cfg_member`` takes effect one cycle later, which is well
 inside the time the reconfiguration sequence holds the stop after a commit.
+Under tree routing the destination's number is not registered. It is looked
+up in the node's active table, and the first-hop port computed from it, in
+the cycle the head is loaded into the injection output register, so a message
+held across a renumbering leaves with its new number.
 A data flit carries its beat's TDATA in payload bits [DATA_WIDTH-1:0].
 
 Receiving coherence messages
@@ -347,7 +365,8 @@ all three ingresses and the destination checks to C_REQ and C_RSP only.
      - 1
    * - Destination is the own tile
      - 1
-   * - No first-hop port permitted by the DOM bundle
+   * - No first-hop port permitted by the DOM bundle (LBDR only, under tree
+       routing the router drops it)
      - 1
 
 The router never returns a packet to the port it came from, so a message that
