@@ -14,8 +14,9 @@ import ynk_cfggen
 import ynk_shapes
 from ynk_config import (DEFS, PORT_E, PORT_N, PORT_S, PORT_W, Mesh, make_route, reset_config,
                         xy_route)
-from ynk_configurator import (Problem, Unroutable, build, ctrl_mask,
-                              route_memory_classes, route_partition)
+from ynk_config import EMPTY_RANGE, PORT_NONE, pack_ranges
+from ynk_configurator import (Disconnected, Problem, Unroutable, build, ctrl_mask,
+                              route_memory_classes, route_partition, tree_partition)
 
 TESTS = []
 
@@ -230,6 +231,10 @@ def apb_round_trip():
         assert loaded.member_mask[tile] == config.member_mask[tile]
         assert loaded.win_base[tile] == config.win_base[tile]
         assert loaded.win_limit[tile] == config.win_limit[tile]
+        assert loaded.tree_ctrl[tile] == config.tree_ctrl[tile]
+        assert loaded.tree_range_ne[tile] == config.tree_range_ne[tile]
+        assert loaded.tree_range_sw[tile] == config.tree_range_sw[tile]
+        assert loaded.tree_num[tile] == config.tree_num[tile]
 
 
 @test
@@ -254,6 +259,116 @@ def committed_cases_current():
         with open(path) as handle:
             committed = handle.read().splitlines()
         assert committed == ynk_cfggen.apb_lines(name, ynk_cfggen.make_case(name)), name
+
+
+def tree_errors(config):
+    return ynk_cfgcheck.check(config.mesh, config, log=lambda text: None)
+
+
+@test
+def tree_numbering_2x2():
+    # Root (0,0); its N child (0,1) and that one's E child (1,1) come before the E child (1,0)
+    mesh = Mesh(2, 2)
+    registers, numbers, bits, root = tree_partition(mesh, range(4))
+    assert root == 0 and numbers == {0: 0, 2: 1, 3: 2, 1: 3}, numbers
+    # Root: parent none, number 0, N range 1-2, E range 3-3, S and W empty
+    assert registers[0] == (1 | (7 << 1), pack_ranges((1, 2), (3, 3)),
+                            pack_ranges(EMPTY_RANGE, EMPTY_RANGE)), registers[0]
+    assert registers[3] == (1 | (3 << 1) | (2 << 4), pack_ranges(EMPTY_RANGE, EMPTY_RANGE),
+                            pack_ranges(EMPTY_RANGE, EMPTY_RANGE)), registers[3]
+    config = ynk_cfggen.make_case("tree_2x2")
+    assert all(ctrl & 1 for ctrl in config.tree_ctrl)
+    assert config.tree_num[3][0] == 0x02010300, hex(config.tree_num[3][0])
+    assert not tree_errors(config)
+
+
+@test
+def tree_subtrees_contiguous():
+    mesh = Mesh()
+    region = [mesh.tile(x, y) for x, y in ynk_shapes.PATH13]
+    registers, numbers, bits, root = tree_partition(mesh, region)
+    assert sorted(numbers.values()) == list(range(13))
+    for tile, (ctrl, range_ne, range_sw) in registers.items():
+        _, parent, own, ranges = ynk_cfgcheck.tree_fields(ctrl, range_ne, range_sw)
+        assert own == numbers[tile]
+        for port, (low, high) in ranges.items():
+            if low > high:
+                continue
+            inside = [other for other, number in numbers.items() if low <= number <= high]
+            assert len(inside) == high - low + 1 and own < low, (tile, port)
+
+
+@test
+def unroutable_shapes_take_tree():
+    mesh = Mesh()
+    for name in ("snake", "path13_split"):
+        config = build(mesh, ynk_shapes.NAMED[name](mesh))
+        assert any("tree routing" in note for note in config.notes), (name, config.notes)
+        errors = tree_errors(config)
+        assert not errors, "%s: %s" % (name, errors[:3])
+
+
+@test
+def lbdr_partition_keeps_zero_tree_registers():
+    config = ynk_cfggen.make_case("two_part")
+    assert not any(config.tree_ctrl) and not any(map(any, config.tree_num))
+
+
+@test
+def broken_range_detected():
+    # Empty the N range of the 2x2 root, so (0,1) and (1,1) are reached from nowhere
+    config = ynk_cfggen.make_case("tree_2x2")
+    config.tree_range_ne[0] = pack_ranges(EMPTY_RANGE, (3, 3))
+    errors = tree_errors(config)
+    assert any("C_REQ" in error and "in no range at the root" in error for error in errors), \
+        errors[:3]
+
+
+@test
+def wrong_parent_detected():
+    # (0,1) names its child (1,1) as its parent, so climbing heads bounce back from there
+    config = ynk_cfggen.make_case("tree_2x2")
+    config.tree_ctrl[2] = (config.tree_ctrl[2] & ~(7 << 1)) | (PORT_E << 1)
+    errors = tree_errors(config)
+    assert any("C_REQ (0, 1)" in error and "U-turn at (1, 1)" in error for error in errors), \
+        errors[:3]
+
+
+@test
+def wrong_number_detected():
+    # The table of (0,0) gives (1,0) the number of (1,1), so the head ejects at the wrong router
+    config = ynk_cfggen.make_case("tree_2x2")
+    config.tree_num[0][0] = 0x02020100
+    errors = tree_errors(config)
+    assert any("DEST_DROP" in error for error in errors), errors[:3]
+
+
+@test
+def tree_cycle_detected():
+    # Every 2x2 router sends every foreign number clockwise, so all routes arrive on a ring
+    config = ynk_cfggen.make_case("tree_2x2")
+    clockwise = {0: 0, 2: 1, 3: 2, 1: 3}
+    for tile, port in clockwise.items():
+        ranges = [EMPTY_RANGE] * 4
+        ranges[port] = (0, 63)
+        own = (config.tree_ctrl[tile] >> 4) & 63
+        config.tree_ctrl[tile] = 1 | (PORT_NONE << 1) | (own << 4)
+        config.tree_range_ne[tile] = pack_ranges(ranges[0], ranges[1])
+        config.tree_range_sw[tile] = pack_ranges(ranges[2], ranges[3])
+    errors = tree_errors(config)
+    assert any("C_REQ dependency cycle" in error for error in errors), errors[:3]
+    assert not any("C_REQ (" in error for error in errors), errors[:3]
+
+
+@test
+def disconnected_partition_reported():
+    mesh = Mesh(dead_links=[(Mesh().tile(1, 0), Mesh().tile(2, 0))])
+    try:
+        build(mesh, ynk_shapes.path13(mesh))
+    except Disconnected as error:
+        print("  reported: %s" % error)
+        return
+    raise AssertionError("a partition cut in two was built")
 
 
 def main():

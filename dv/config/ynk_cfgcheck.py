@@ -50,6 +50,43 @@ def lbdr(cur_x, cur_y, dst_x, dst_y, dst_m, bundle):
     return NONE
 
 
+# Tree routing registers as the register table gives them
+TREE_CTRL_MODE = 0
+TREE_CTRL_PARENT = 1
+TREE_CTRL_NUM = 4
+RANGE_SECOND = 16
+TREE_NUM_FIRST = 24
+TREE_NUM_COUNT = 16
+
+
+def tree_fields(ctrl, range_ne, range_sw):
+    """Mode, parent port, own number and the (low, high) range of each mesh port."""
+    ranges = {}
+    for first, second, word in ((N, E, range_ne), (S, W, range_sw)):
+        for port, shift in ((first, 0), (second, RANGE_SECOND)):
+            ranges[port] = ((word >> shift) & 63, (word >> (shift + 6)) & 63)
+    return ctrl & 1, (ctrl >> TREE_CTRL_PARENT) & 7, (ctrl >> TREE_CTRL_NUM) & 63, ranges
+
+
+def tree_port(ctrl, range_ne, range_sw, number):
+    """Output port at a tree-routed router for a destination number.
+
+    L when the number is the router's own, the one mesh port whose range holds it,
+    the parent otherwise, and NONE at the root. Two ranges that both hold it raise
+    CheckError, because the choice between them is not defined.
+    """
+    _, parent, own, ranges = tree_fields(ctrl, range_ne, range_sw)
+    if number == own:
+        return L
+    holding = [port for port in MESH if ranges[port][0] <= number <= ranges[port][1]]
+    if len(holding) > 1:
+        raise CheckError("number %d lies in the ranges of %s" % (
+            number, " and ".join(NAME[port] for port in holding)))
+    if holding:
+        return holding[0]
+    return parent if parent in MESH else NONE
+
+
 class CheckError(Exception):
     pass
 
@@ -99,6 +136,10 @@ def load_apb(path, mesh_x=None, mesh_y=None):
         if node >= mesh.tiles and node != NODE_ALL:
             continue
         name = index.get(reg)
+        if TREE_NUM_FIRST <= reg < TREE_NUM_FIRST + TREE_NUM_COUNT:
+            for tile in nodes:
+                config.tree_num[tile][reg - TREE_NUM_FIRST] = data & 0x3F3F3F3F
+            continue
         if name is None:
             raise CheckError("%s:%d: register index %d is not mapped" % (path, number, reg))
         for tile in nodes:
@@ -129,6 +170,12 @@ def apply_write(config, tile, name, data):
         config.win_limit[tile] = (config.win_limit[tile] & ~0xFFFFFFFF) | data
     elif name == "WIN_LIMIT_HI":
         config.win_limit[tile] = (config.win_limit[tile] & 0xFFFFFFFF) | (data << 32)
+    elif name == "TREE_CTRL":
+        config.tree_ctrl[tile] = data & 0x3FF
+    elif name == "TREE_RANGE_NE":
+        config.tree_range_ne[tile] = data & 0x0FFF0FFF
+    elif name == "TREE_RANGE_SW":
+        config.tree_range_sw[tile] = data & 0x0FFF0FFF
 
 
 class Checker:
@@ -156,16 +203,36 @@ class Checker:
             return None
         return other
 
+    def number_of(self, source, dest):
+        """Destination number the source NI stamps into the head."""
+        return (self.config.tree_num[source][dest // 4] >> (8 * (dest % 4))) & 63
+
     def route(self, bundles, source, dest, dst_m, part=None):
-        """Hops of one packet as (router, output port); raises CheckError on a drop."""
+        """Hops of one packet as (router, output port); raises CheckError on a drop.
+
+        Domain routes (part given) follow tree routing at every router whose TREE_CTRL
+        mode bit is set, and LBDR elsewhere.
+        """
         mesh = self.mesh
+        config = self.config
         dst_x, dst_y = mesh.coord(dest)
+        number = self.number_of(source, dest) if part is not None else 0
         here = source
         in_port = None
         hops = []
         for _ in range(4 * mesh.tiles):
             x, y = mesh.coord(here)
-            port = lbdr(x, y, dst_x, dst_y, dst_m, bundles[here])
+            if part is not None and config.tree_ctrl[here] & 1:
+                port = tree_port(config.tree_ctrl[here], config.tree_range_ne[here],
+                                 config.tree_range_sw[here], number)
+                if port == NONE:
+                    raise CheckError("number %d in no range at the root %s"
+                                     % (number, mesh.coord(here)))
+                if port == L and here != dest:
+                    raise CheckError("number %d ejects at %s, dropped as DEST_DROP"
+                                     % (number, mesh.coord(here)))
+            else:
+                port = lbdr(x, y, dst_x, dst_y, dst_m, bundles[here])
             if port == NONE:
                 raise CheckError("no permitted port at %s" % (mesh.coord(here),))
             if port == in_port:

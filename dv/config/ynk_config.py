@@ -81,6 +81,19 @@ PART_MEMBER_BIT = 4
 PART_TREE_LSB = 5
 PART_TRANSIT_BIT = 9
 
+# Tree routing registers
+TC_MODE_BIT = field_lsb("YNK_TC_MODE")
+TC_PARENT_LSB = field_lsb("YNK_TC_PARENT")
+TC_NUM_LSB = field_lsb("YNK_TC_NUM")
+TR_LO_LSB = field_lsb("YNK_TR_LO")
+TR_HI_LSB = field_lsb("YNK_TR_HI")
+TRR_SECOND_LSB = field_lsb("YNK_TRR_SECOND")
+TREE_NUM_REGS = DEFS["YNK_TREE_NUM_REGS"]
+TN_PER_REG = DEFS["YNK_TN_PER_REG"]
+TN_STRIDE = DEFS["YNK_TN_STRIDE"]
+NUM_MASK = (1 << DEFS["YNK_TNUM_W"]) - 1
+EMPTY_RANGE = (NUM_MASK, 0)
+
 # Classes
 CLS_C_REQ = DEFS["YNK_CLS_C_REQ"]
 CLS_C_SNP = DEFS["YNK_CLS_C_SNP"]
@@ -185,6 +198,10 @@ class Config:
         self.win_base = [0] * tiles
         self.win_limit = [(1 << ADDR_WIDTH) - 1] * tiles
         self.member_mask = [0] * tiles
+        self.tree_ctrl = [0] * tiles
+        self.tree_range_ne = [0] * tiles
+        self.tree_range_sw = [0] * tiles
+        self.tree_num = [[0] * TREE_NUM_REGS for _ in range(tiles)]
         self.notes = []
 
     def part_reg(self, tile):
@@ -198,6 +215,9 @@ class Config:
         self.member[tile] = bool((value >> PART_MEMBER_BIT) & 1)
         self.tree[tile] = (value >> PART_TREE_LSB) & 0xF
         self.transit[tile] = bool((value >> PART_TRANSIT_BIT) & 1)
+
+    def tree_mode(self, tile):
+        return bool((self.tree_ctrl[tile] >> TC_MODE_BIT) & 1)
 
     def partitions(self):
         """Partition ID → routers carrying it, dead routers left out."""
@@ -254,3 +274,26 @@ def reset_config(mesh, fused=()):
     mask = sum(1 << tile for tile in range(mesh.tiles) if tile not in fused)
     config.member_mask = [mask] * mesh.tiles
     return config
+
+
+def pack_range(low, high):
+    return (low << TR_LO_LSB) | (high << TR_HI_LSB)
+
+
+def pack_ranges(first, second):
+    """One TREE_RANGE word from the (low, high) ranges of its two ports."""
+    return pack_range(*first) | (pack_range(*second) << TRR_SECOND_LSB)
+
+
+def pack_tree_ctrl(parent, number):
+    return (1 << TC_MODE_BIT) | (parent << TC_PARENT_LSB) | (number << TC_NUM_LSB)
+
+
+def pack_numbers(numbers, tiles):
+    """TREE_NUM words from a tile → number map; absent tiles stay 0."""
+    words = [0] * TREE_NUM_REGS
+    for tile in range(tiles):
+        if tile in numbers:
+            index, lane = divmod(tile, TN_PER_REG)
+            words[index] |= (numbers[tile] & NUM_MASK) << (TN_STRIDE * lane)
+    return words

@@ -6,9 +6,10 @@ import random
 import numpy as np
 
 import ynk_bypass
-from ynk_config import (ADDR_WIDTH, MESH_PORTS, OPPOSITE, PORT_E, PORT_L, PORT_N, PORT_NONE,
-                        PORT_S, PORT_W, TURN, WINDOW_SHIFT, Config, default_tree, make_route,
-                        split_route, xy_route)
+from ynk_config import (ADDR_WIDTH, EMPTY_RANGE, MESH_PORTS, OPPOSITE, PORT_E, PORT_L, PORT_N,
+                        PORT_NONE, PORT_S, PORT_W, TURN, WINDOW_SHIFT, Config, default_tree,
+                        make_route, pack_numbers, pack_ranges, pack_tree_ctrl, split_route,
+                        xy_route)
 
 CYCLE_WEIGHT = 8
 CHANNELS = 256
@@ -16,7 +17,8 @@ MAX_STEPS = 60
 CANDIDATE_PATHS = 24
 DETOUR_LENGTH = 3
 DESCENT_PASSES = 3
-MAX_ROOTS = 3
+MAX_ROOTS = 1
+MAX_ROUNDS = 12
 
 OPPOSITE_PORT = np.array([OPPOSITE[port] for port in MESH_PORTS], dtype=np.int64)
 
@@ -26,6 +28,10 @@ FAIL_TEXT = {FAIL_NOPORT: "no permitted port", FAIL_UTURN: "U-turn",
 
 
 class Unroutable(Exception):
+    pass
+
+
+class Disconnected(Unroutable):
     pass
 
 
@@ -311,7 +317,7 @@ def root_order(mesh, region):
     for tile in region:
         level, _ = bfs_tree(mesh, region, tile)
         if len(level) != len(region):
-            raise Unroutable("partition is not connected")
+            raise Disconnected("partition is not connected")
         eccentricity[tile] = max(level.values())
     return sorted(region, key=lambda tile: (eccentricity[tile], tile))
 
@@ -370,7 +376,7 @@ def tree_bits(mesh, region, parent):
     return bits
 
 
-def route_partition(mesh, region, members, max_roots=MAX_ROOTS, seed=1):
+def route_partition(mesh, region, members, max_roots=MAX_ROOTS, seed=1, max_rounds=40):
     """Domain bundles and tree bits of one partition; raises Unroutable."""
     region = set(region)
     if len(region) == 1:
@@ -392,7 +398,8 @@ def route_partition(mesh, region, members, max_roots=MAX_ROOTS, seed=1):
         if not pairs:
             routes, value = routes, 0
         else:
-            routes, value, failing, cyclic, status = problem.solve(routes, seed=seed)
+            routes, value, failing, cyclic, status = problem.solve(routes, seed=seed,
+                                                                   max_rounds=max_rounds)
         if value == 0:
             return {tile: routes[tile] for tile in region}, tree_bits(mesh, region, parent), root
         last_failure = (root, failing, cyclic, status, problem)
@@ -405,6 +412,78 @@ def route_partition(mesh, region, members, max_roots=MAX_ROOTS, seed=1):
     if cyclic:
         reasons.append("dependency cycle through %d routers" % len(cyclic))
     raise Unroutable("%d pairs fail, e.g. %s" % (len(failing), "; ".join(reasons)))
+
+
+# Tree routing
+
+def tree_children(mesh, region, parent):
+    """Children of every router on the tree, in port order N, E, S, W."""
+    children = {tile: [] for tile in region}
+    for tile in region:
+        for port in (PORT_N, PORT_E, PORT_S, PORT_W):
+            other = mesh.neighbour(tile, port)
+            if other is not None and other in region and parent.get(other) == tile \
+                    and mesh.link_alive(tile, port):
+                children[tile].append((port, other))
+    return children
+
+
+def tree_partition(mesh, region, root=None):
+    """Tree-routing registers of one partition on its BFS spanning tree.
+
+    Returns the TREE_CTRL, TREE_RANGE_NE and TREE_RANGE_SW words per router, the
+    router numbers, the spanning-tree bits and the root.
+    """
+    region = set(region)
+    if root is None:
+        root = root_order(mesh, region)[0]
+    _, parent = bfs_tree(mesh, region, root)
+    if len(parent) != len(region):
+        raise Disconnected("partition is not connected")
+    children = tree_children(mesh, region, parent)
+
+    # Number in preorder, so every subtree holds one contiguous range
+    numbers = {}
+    last = {}
+    stack = [(root, False)]
+    while stack:
+        tile, done = stack.pop()
+        if done:
+            below = [last[child] for _, child in children[tile]]
+            last[tile] = max(below) if below else numbers[tile]
+            continue
+        numbers[tile] = len(numbers)
+        stack.append((tile, True))
+        for _, child in reversed(children[tile]):
+            stack.append((child, False))
+
+    # Parent port and the range behind each child port
+    registers = {}
+    for tile in region:
+        ranges = {port: EMPTY_RANGE for port in MESH_PORTS}
+        for port, child in children[tile]:
+            ranges[port] = (numbers[child], last[child])
+        up = PORT_NONE
+        for port in MESH_PORTS:
+            if parent[tile] is not None and mesh.neighbour(tile, port) == parent[tile]:
+                up = port
+        registers[tile] = (pack_tree_ctrl(up, numbers[tile]),
+                           pack_ranges(ranges[PORT_N], ranges[PORT_E]),
+                           pack_ranges(ranges[PORT_S], ranges[PORT_W]))
+    return registers, numbers, tree_bits(mesh, region, parent), root
+
+
+def tree_routes(mesh, region):
+    """Domain bundles under tree routing: connectivity only, no turns or deroute."""
+    routes = {}
+    for tile in region:
+        conn = 0
+        for port in MESH_PORTS:
+            other = mesh.neighbour(tile, port)
+            if other is not None and other in region and mesh.link_alive(tile, port):
+                conn |= 1 << port
+        routes[tile] = make_route(conn, 0)
+    return routes
 
 
 # Memory network
@@ -594,13 +673,21 @@ def window(part_id, partitioned):
     return base, base + (1 << WINDOW_SHIFT) - 1
 
 
-def build(mesh, part_of=None, fused=(), xy_domain=False):
-    """Every router's registers. part_of maps each tile to a partition ID."""
+def build(mesh, part_of=None, fused=(), xy_domain=False, tree=(), max_roots=MAX_ROOTS,
+          max_rounds=MAX_ROUNDS, memory=None, tree_roots=None):
+    """Every router's registers. part_of maps each tile to a partition ID.
+
+    A partition uses LBDR when the search routes it and tree routing otherwise.
+    tree lists partitions that take tree routing without trying LBDR, or is "all", and
+    tree_roots maps a partition to the root of its tree instead of the most central router.
+    """
     if part_of is None:
         part_of = [0] * mesh.tiles
     fused = set(fused) | set(mesh.dead_routers)
     config = Config(mesh)
-    config.mem_route, config.mrsp_route = route_memory_classes(mesh, fused)
+    if memory is None:
+        memory = route_memory_classes(mesh, fused)
+    config.mem_route, config.mrsp_route = (list(routes) for routes in memory)
     controllers = mesh.controllers()
     partitioned = len(set(part_of[tile] for tile in range(mesh.tiles)
                           if tile not in mesh.dead_routers)) > 1
@@ -615,26 +702,41 @@ def build(mesh, part_of=None, fused=(), xy_domain=False):
     failures = []
     for part_id, region in sorted(groups.items()):
         members = [tile for tile in region if tile not in fused]
+        registers = {}
         if xy_domain:
             routes = {tile: xy_route(mesh, tile) for tile in region}
-            tree = {tile: default_tree(mesh, tile) for tile in region}
+            bits = {tile: default_tree(mesh, tile) for tile in region}
         else:
             try:
-                routes, tree, root = route_partition(mesh, region, members)
-            except Unroutable as error:
+                if tree == "all" or part_id in tree:
+                    raise Unroutable("tree routing chosen")
+                routes, bits, root = route_partition(mesh, region, members, max_roots,
+                                                     max_rounds=max_rounds)
+                config.notes.append("partition %d root %s" % (part_id, mesh.coord(root)))
+            except Disconnected as error:
                 failures.append("partition %d (%d routers): %s" % (part_id, len(region), error))
                 continue
-            config.notes.append("partition %d root %s" % (part_id, mesh.coord(root)))
+            except Unroutable:
+                registers, numbers, bits, root = tree_partition(
+                    mesh, region, (tree_roots or {}).get(part_id))
+                routes = tree_routes(mesh, region)
+                table = pack_numbers(numbers, mesh.tiles)
+                config.notes.append("partition %d tree routing, root %s"
+                                    % (part_id, mesh.coord(root)))
         mask = sum(1 << tile for tile in members)
         base, limit = window(part_id, partitioned)
         for tile in region:
             config.dom_route[tile] = routes[tile]
-            config.tree[tile] = tree[tile]
+            config.tree[tile] = bits[tile]
+            if registers:
+                config.tree_ctrl[tile], config.tree_range_ne[tile], config.tree_range_sw[tile] = \
+                    registers[tile]
+                config.tree_num[tile] = list(table)
             config.member_mask[tile] = mask
             config.win_base[tile] = base
             config.win_limit[tile] = limit
     if failures:
-        raise Unroutable("; ".join(failures))
+        raise Disconnected("; ".join(failures))
     for tile in mesh.dead_routers:
         config.dom_route[tile] = make_route(0, 0)
         config.tree[tile] = 0

@@ -74,6 +74,15 @@ def path13(mesh):
     return by_rule(mesh, lambda x, y: int((x, y) in PATH13))
 
 
+def path13_split(mesh):
+    """The 13-tile path, the right half, and the 19 tiles of the left half round the path."""
+    def rule(x, y):
+        if (x, y) in PATH13:
+            return 0
+        return 1 if x >= mesh.size_x // 2 else 2
+    return by_rule(mesh, rule)
+
+
 NAMED = {
     "single": single,
     "top_right": top_right,
@@ -85,6 +94,7 @@ NAMED = {
     "t_shape": t_shape,
     "snake": snake,
     "path13": path13,
+    "path13_split": path13_split,
 }
 
 
