@@ -14,7 +14,7 @@ SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_
 # A clean clone has no build folder; the suites write their logs into it
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all lint $(addprefix lint-,$(SHIPPED)) elab test test-full coverage model formal mutants clean $(addprefix test-,$(SUITES))
+.PHONY: all lint $(addprefix lint-,$(SHIPPED)) elab test test-full sweep coverage model formal mutants clean $(addprefix test-,$(SUITES))
 
 all: lint test elab
 
@@ -118,6 +118,11 @@ test-full:
 	@$(SUITE) top8_noise -- env MESH_X=8 MESH_Y=8 KNOWN_SUITE=top8_noise NOISE=1 JOBS=$(VJOBS) \
 	  BUILD=$(BUILD)/tb_8x8_noise bash dv/tb/run.sh uniform_noise
 	@$(PYTHON) dv/test_summary.py mesh8 top8 top8_noise
+
+# Every named shape, 1,000 random partitionings and 100 of them with every single fault,
+# outside CI because it takes about an hour of processor time
+sweep:
+	@$(PYTHON) dv/config/ynk_sweep.py --jobs $(VJOBS)
 
 # Line, branch and cover-point coverage of the RTL
 coverage:

@@ -16,7 +16,7 @@ File                        Contents
 ``ynk_cfggen.py``           writes the test configurations to
                             ``dv/tests/cases``
 ``ynk_shapes.py``           named and random partitionings
-``ynk_sweep.py``            single-fault and partition-shape sweep
+``ynk_sweep.py``            partition-shape and single-fault sweep
 ``test_config.py``          self-tests
 ==========================  ===================================================
 
@@ -31,7 +31,7 @@ Command                                            Effect
 ``python3 dv/config/ynk_cfggen.py [NAME ...]``     writes and checks the test cases
 ``python3 dv/config/ynk_cfgcheck.py FILE ...``     checks APB sequences, exits
                                                    non-zero on any error
-``python3 dv/config/ynk_sweep.py``                 runs the sweep below
+``make sweep``                                     runs the full sweep below
 ``python3 dv/config/test_config.py``               runs the self-tests
 =================================================  ==================================
 
@@ -55,7 +55,21 @@ Case                       Configuration
 ``bypass_router_3_3``      router (3,3) failed, memory bypass; the domain
                            network is split into rows 0-3 and rows 4-7
 ``bypass_link_3_3_4_3``    link (3,3)-(4,3) failed, memory bypass, one partition
+``snake``                  the snake on tree routing, and the four row pieces
+                           between its rows on LBDR
+``path13``                 the 13-tile path from (1,0) and the 19 tiles round it
+                           on tree routing, and the right half on LBDR
+``path13_renum``           as ``path13`` with the path's tree rooted at (1,4),
+                           so every router of the path gets a new number
+``two_rows_2x2``           2x2 mesh, one partition per row, LBDR
+``tree_rows_2x2``          2x2 mesh, one partition per row, tree routing forced
+``tree_2x2``               2x2 mesh, one partition, tree routing forced
 =========================  ====================================================
+
+The pairs ``two_part`` and ``path13``, and ``two_rows_2x2`` and
+``tree_rows_2x2``, switch partitions between LBDR and tree routing. In each
+pair some tiles share a partition in both cases, so traffic between them can
+run across the commits.
 
 A sequence is a text file with one APB write per line, ``W <address>
 <data>`` in hexadecimal. Lines that begin with ``#`` are comments. The first
@@ -67,7 +81,9 @@ size with ``# mesh <x> <y>``, which the checker uses unless it is given a
 size. For every working router, the sequence writes these
 node registers, at ``YNK_NODE_BASE + tile * YNK_NODE_STRIDE + 4 * index``:
 MEM_ROUTE, MRSP_ROUTE, DOM_ROUTE, PART, WIN_BASE_LO/HI, WIN_LIMIT_LO/HI,
-CTRL_EN and MEMBER_LO/HI. It ends with a write of 1 to RECONF_CMD. The register offsets
+CTRL_EN, MEMBER_LO/HI, TREE_CTRL, TREE_RANGE_NE, TREE_RANGE_SW and
+TREE_NUM0 to TREE_NUM15. The tree registers are written as zeros in a
+partition on LBDR. It ends with a write of 1 to RECONF_CMD. The register offsets
 are read from the ``define`` lines of ``ynk_defs.vh``. The PART field
 positions (ID [3:0], member [4], tree [8:5], transit-only [9]) have no macro
 there and are typed into ``ynk_config.py``.
@@ -89,8 +105,7 @@ two neighbours never share a level, so no tie rule is needed. The Up*/Down*
 rule forbids a down channel followed by an up channel.
 
 The root is the router of least eccentricity inside the partition, and the
-lower tile number breaks ties. If that root does not route, the next two
-routers in the same order are tried. The initial bits are:
+lower tile number breaks ties. The initial bits are:
 
 * C: the links to neighbours of the same partition.
 * Rxy: set when the turn from x to y at the next router is allowed by
@@ -104,14 +119,49 @@ failures (one turn bit, the deroute port, or a deroute together with steering
 the next routers off the way back) and keeps the change that most lowers the
 number of failing pairs plus eight for every router on a cycle. Ties go to the
 change that carries the failing packets further, so the search can cross a
-run of equal scores. It stops after 40 changes. A turn bit that Up*/Down*
-forbids is never set.
+run of equal scores. It stops after 12 changes (``MAX_ROUNDS``), and a
+partition that is not routed by then takes tree routing. A turn bit that
+Up*/Down* forbids is never set. Every LBDR case routes within 12 changes from
+the first root. A failing search costs about a second per 10 routers and
+change, so a longer search would slow every configuration that ends on the
+tree anyway.
 
 The spanning-tree bits are the edges of the same BFS tree, so a broadcast
 follows legal Up*/Down* paths. The member bit is set for every tile that is
 neither fused nor on a failed router, and transit-only is set for a fused
 tile. The ``default`` case keeps XY on the domain network and the reset tree
 (row 0 and every column), exactly as after reset.
+
+Tree routing
+------------
+
+A partition that the LBDR search leaves unrouted uses tree routing on the
+domain network. You can also force it with ``build(..., tree="all")`` or a
+list of partition IDs, which the ``tree_*`` cases use on the 2x2 mesh, where
+LBDR routes every shape. The memory network is not affected.
+
+The tree is the BFS tree of the partition from its root, the same tree that
+sets the spanning-tree bits of PART, so broadcasts are unchanged. Every
+router of the partition, transit-only ones included, is numbered in preorder
+from the root (0), visiting children in port order N, E, S, W. Each subtree
+then holds one contiguous range of numbers.
+
+=================  ============================================================
+Register           Contents
+=================  ============================================================
+TREE_CTRL          mode 1, the port towards the parent (7 at the root), and the
+                   router's own number
+TREE_RANGE_NE/SW   per mesh port, the lowest and highest number of the subtree
+                   behind it. A port without a child holds low 63 and high 0.
+TREE_NUM0-15       in every router of the partition, the number of every router
+                   of the partition, one byte per tile. Other tiles read 0.
+DOM_ROUTE          the connectivity bits of the links inside the partition,
+                   with no turn bits and no deroute
+=================  ============================================================
+
+For example, the whole 2x2 mesh from root (0,0) numbers (0,0) 0, (0,1) 1,
+(1,1) 2 and (1,0) 3, because (0,1) is the north child of the root and (1,1)
+the east child of (0,1). The root's N range is 1 to 2 and its E range 3 to 3.
 
 Memory network
 --------------
@@ -154,6 +204,16 @@ M_REQ      every working, non-fused tile to every controller its CTRL_EN
 M_RSP      every such controller back to the tile
 =========  ================================================================
 
+At a router whose TREE_CTRL mode bit is set, a domain unicast follows the
+tree-routing rule instead of LBDR. Its number is read from the TREE_NUM table
+of the source node, as the NI stamps it. It ejects when the number is the
+router's own, and it is reported as a DEST_DROP when that router is not the
+destination. Otherwise it leaves by the one port whose range holds the
+number, or by the parent port when none does. A number in two ranges, or in
+no range at the root, is an error. The connectivity bits, the U-turn rule and
+the partition check apply as for LBDR. This model is written from the
+register table and shares no code with the configurator's tree builder.
+
 For each class it builds the channel dependency graph from the routes (an
 edge from each channel to the next one that the same packet needs) and
 reports any cycle with its channels. It also checks that each member's
@@ -165,64 +225,53 @@ makes it exit non-zero.
 Sweep results
 -------------
 
-These results come from ``python3 dv/config/ynk_sweep.py`` (200 random
-partitionings, seed 2026, two processes):
+``make sweep`` runs ``dv/config/ynk_sweep.py`` with seed 2026. It builds and
+checks every configuration below. A partition that a fault splits in two is
+counted as disconnected, because no routing can join it. For a random
+partitioning with a fault, only the partition that holds the failed router
+or link is built again and checked, with the LBDR search off
+(``--fault-rounds 0``), so that partition is on LBDR only when its initial
+Up*/Down* bits route it. A failed link between two partitions leaves the
+domain network as it is. The memory network of each fault is checked once,
+in the first row.
 
-=====================================  =====  ======  ==========
-Sweep                                  Cases  Routed  Not routed
-=====================================  =====  ======  ==========
-Single failed link, memory network     112    112     0
-Single failed router, memory network   64     40      24
-Named partition shapes                 8      6       2
-Random partitionings                   200    185     15
-=====================================  =====  ======  ==========
+SWEEP_TABLE
 
-Every link fault is bypassed. The router faults that are not bypassed are
-the routers away from the mesh edges in rows 2, 4 and 6 (x from 1 to 6) and
-the routers (1,1), (6,1), (1,3), (6,3), (1,5) and (6,5). In each case a few
-memory responses (two to six pairs) make a U-turn, and the detour sets that
-the configurator tries either keep such a U-turn or close a dependency cycle. A failed router that hosts a controller is
-bypassed with that controller disabled.
-
-The named shapes that route are the top-right 4x4 with its complement, the
-four quadrants, sixteen 2x2 blocks, the L, the U and the T (three partitions,
-because the stem splits the rest in two). The snake (four rows joined at
-alternate ends) fails, because a router needs a deroute to the east for some
-destinations and to the west for others. The 13-tile path partition fails as
-stated under `Limits`_, and so does its 51-tile complement.
-
-The 15 random partitionings that fail each have one partition (10 to 46
-routers) where the search leaves between 4 and 66 pairs with a U-turn, or in
-one case a dependency cycle. The sweep prints each of them with a sample of
-the failing pairs. The whole sweep takes about ten minutes with two
-processes.
+The full sweep took SWEEP_TIME. That is past what CI can spend, so
+``make test-config`` runs a reduced sweep with the same seed instead: the
+first 20 random partitionings, and the first of them with every single
+fault. The named shapes and the memory faults are covered there by their own
+tests.
 
 Limits
 ------
 
-The routing function has one deroute port per router, and it never looks at
-the input port. Some shapes are therefore out of reach. Note that the search
-is a heuristic, so a shape it reports as unroutable may still have bits that
-route it, but a shape is never passed without the checker's walk.
+The LBDR routing function has one deroute port per router, and it never looks
+at the input port. Some shapes are therefore out of its reach, and these take
+tree routing:
 
 * A partition where two destinations in one quadrant need different first
-  moves cannot be routed. For example, in the 13-tile path partition from
-  (1,0) with the west arm (0,0), (0,1), (0,2), (1,2) and the east arm (2,0),
-  (3,0), (3,1), (3,2), (3,3), (3,4), (2,4), (1,4), the tiles (1,2) and (1,4)
-  are both due north of (1,0) but can be reached only through W and E. The
-  sweep reports this shape.
+  moves. For example, in the 13-tile path partition from (1,0) with the west
+  arm (0,0), (0,1), (0,2), (1,2) and the east arm (2,0), (3,0), (3,1), (3,2),
+  (3,3), (3,4), (2,4), (1,4), the tiles (1,2) and (1,4) are both due north of
+  (1,0) but can be reached only through W and E.
 * A partition that needs a deroute in two directions at one router, as in
-  the snake of single rows joined at alternate ends, cannot be routed.
-* On the memory network, one bundle shared by M_REQ and M_RSP does not
-  bypass 22 single router faults. For the cases examined in full, the
-  detours that avoid every U-turn all go round the failed router in one
-  rotation and close a ring of dependencies in M_RSP, while a detour in the
-  other rotation sends some responses back the way they came, because a
-  router cannot tell a detoured packet from one that passes by. These faults
-  are bypassed with one bundle per memory class, as described below.
-* One domain partition of 63 tiles around a failed interior router is not
-  routed within the search limit, so the ``bypass_router_3_3`` case splits
-  the domain network at row 4.
+  the snake of single rows joined at alternate ends.
+
+The search is a heuristic, so a partition it hands to tree routing may still
+have LBDR bits. Tree routing sends every packet through the lowest common
+ancestor of its source and destination, so its paths can be longer than
+minimal.
+
+On the memory network, one bundle shared by M_REQ and M_RSP does not bypass
+22 single router faults. For the cases examined in full, the detours that
+avoid every U-turn all go round the failed router in one rotation and close a
+ring of dependencies in M_RSP, while a detour in the other rotation sends
+some responses back the way they came, because a router cannot tell a
+detoured packet from one that passes by. These faults are bypassed with one
+bundle per memory class, as described below. One domain partition of 63 tiles
+around a failed interior router was not routed by LBDR, so the
+``bypass_router_3_3`` case splits the domain network at row 4.
 
 Bypass of a failed router
 -------------------------

@@ -111,7 +111,9 @@ runs the configuration checker ``dv/config/ynk_cfgcheck.py`` on it at the
 mesh size of the build. The test fails if the checker fails or cannot run. The
 two-partition tests load ``two_part`` on the 8x8 mesh, where partition 1 is
 the top-right 4x4, and ``two_rows_2x2`` on the 2x2 mesh, where partition 1 is
-row 1. ``coherence`` has a case for the 8x8 mesh only. A test without a case
+row 1. ``coherence`` has a case for the 8x8 mesh only. A test that switches
+between cases names them in ``+case``, separated by commas, and each is
+checked. A test without a case
 for the mesh size fails when you name it, and is listed as not run when you
 name none.
 
@@ -295,6 +297,33 @@ Tests
        the offered flits must be taken, every message and burst must arrive
        once and in order, bit errors must have been injected, and no link
        may be reported failed.
+     - 2x2, 8x8
+   * - ``tree_pairs``, ``tree_pairs_path``
+     - Loads a case with tree-routed partitions (``snake`` and ``path13`` on
+       8x8, ``tree_2x2`` and ``tree_rows_2x2`` on 2x2). Every member sends a
+       C_REQ and a C_RSP message to every other member of its partition and
+       one snoop, which must complete against the member count. No
+       PART_DROP, CONN_DROP, NOPORT_DROP or DEST_DROP event may be logged.
+     - 2x2, 8x8
+   * - ``tree_repart``
+     - Commits a case with tree routing and then the LBDR case again, each
+       under coherence load between tiles that share a partition in both
+       cases (``two_part`` and ``path13`` on 8x8, ``two_rows_2x2`` and
+       ``tree_rows_2x2`` on 2x2). Every message must arrive once at its own
+       destination, RECONF_CYCLES must stay at 2,000 or below, and no drop
+       may be logged.
+     - 2x2, 8x8
+   * - ``tree_renumber``
+     - C_REQ messages are held in the NIs by slow receivers while an LBDR
+       case is switched to tree routing and the tree is then renumbered
+       (``two_part``, ``path13``, ``path13_renum`` on 8x8, ``two_rows_2x2``,
+       ``tree_rows_2x2``, ``tree_2x2`` on 2x2). Each message must reach its
+       own destination, and no DEST_DROP may be logged.
+     - 2x2, 8x8
+   * - ``tree_tile_reset``
+     - A tile of a tree-routed partition is reset with ``tile_rst_n``, and
+       messages to and from it are queued so that they leave in the first
+       cycles after the reset. Each must reach its own destination.
      - 2x2, 8x8
 
 Measured results

@@ -3,6 +3,7 @@
 
 import os
 import random
+import subprocess
 import sys
 import tempfile
 import traceback
@@ -300,11 +301,11 @@ def tree_subtrees_contiguous():
 
 @test
 def unroutable_shapes_take_tree():
-    mesh = Mesh()
-    for name in ("snake", "path13_split"):
-        config = build(mesh, ynk_shapes.NAMED[name](mesh))
-        assert any("tree routing" in note for note in config.notes), (name, config.notes)
-        errors = tree_errors(config)
+    # The committed cases equal the configurator's output, as checked above
+    for name, routers in (("snake", 36), ("path13", 32)):
+        mesh, config = ynk_cfgcheck.load_apb(os.path.join(ynk_cfggen.CASE_DIR, name + ".apb"))
+        assert sum(ctrl & 1 for ctrl in config.tree_ctrl) == routers, name
+        errors = ynk_cfgcheck.check(mesh, config, log=lambda text: None)
         assert not errors, "%s: %s" % (name, errors[:3])
 
 
@@ -369,6 +370,19 @@ def disconnected_partition_reported():
         print("  reported: %s" % error)
         return
     raise AssertionError("a partition cut in two was built")
+
+
+@test
+def reduced_sweep():
+    # Fixed seed, so the same 20 partitionings and one of them with every single fault.
+    # The named shapes and the memory faults have their own tests above.
+    script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "ynk_sweep.py")
+    result = subprocess.run([sys.executable, script, "--random", "20", "--with-faults", "1",
+                             "--skip-memory", "--skip-named"], capture_output=True, text=True)
+    for line in result.stdout.splitlines():
+        if not line.endswith("done"):
+            print("  " + line)
+    assert result.returncode == 0, result.stderr[-2000:]
 
 
 def main():

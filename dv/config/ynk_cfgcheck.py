@@ -68,14 +68,14 @@ def tree_fields(ctrl, range_ne, range_sw):
     return ctrl & 1, (ctrl >> TREE_CTRL_PARENT) & 7, (ctrl >> TREE_CTRL_NUM) & 63, ranges
 
 
-def tree_port(ctrl, range_ne, range_sw, number):
+def tree_port(fields, number):
     """Output port at a tree-routed router for a destination number.
 
     L when the number is the router's own, the one mesh port whose range holds it,
     the parent otherwise, and NONE at the root. Two ranges that both hold it raise
     CheckError, because the choice between them is not defined.
     """
-    _, parent, own, ranges = tree_fields(ctrl, range_ne, range_sw)
+    _, parent, own, ranges = fields
     if number == own:
         return L
     holding = [port for port in MESH if ranges[port][0] <= number <= ranges[port][1]]
@@ -187,6 +187,7 @@ class Checker:
         self.errors = []
         self.graphs = {cls: nx.DiGraph() for cls in CLASS_NAME}
         self.counts = {cls: [0, 0] for cls in CLASS_NAME}
+        self.fields = {}
 
     def alive(self, tile):
         return tile not in self.mesh.dead_routers
@@ -223,8 +224,11 @@ class Checker:
         for _ in range(4 * mesh.tiles):
             x, y = mesh.coord(here)
             if part is not None and config.tree_ctrl[here] & 1:
-                port = tree_port(config.tree_ctrl[here], config.tree_range_ne[here],
-                                 config.tree_range_sw[here], number)
+                if here not in self.fields:
+                    self.fields[here] = tree_fields(config.tree_ctrl[here],
+                                                    config.tree_range_ne[here],
+                                                    config.tree_range_sw[here])
+                port = tree_port(self.fields[here], number)
                 if port == NONE:
                     raise CheckError("number %d in no range at the root %s"
                                      % (number, mesh.coord(here)))
@@ -257,40 +261,47 @@ class Checker:
 
     def add_path(self, cls, hops):
         graph = self.graphs[cls]
-        for first, second in zip(hops, hops[1:]):
-            graph.add_edge(first, second)
-        for hop in hops:
-            graph.add_node(hop)
+        graph.add_nodes_from(hops)
+        graph.add_edges_from(zip(hops, hops[1:]))
 
-    def unicast(self, cls, bundles, source, dest, dst_m, part=None):
-        self.counts[cls][0] += 1
+    def unicast(self, classes, bundles, source, dest, dst_m, part=None):
+        """Walk one route and add it to the graph of every class that takes it."""
+        if isinstance(classes, int):
+            classes = (classes,)
+        for cls in classes:
+            self.counts[cls][0] += 1
         try:
             hops = self.route(bundles, source, dest, dst_m, part)
         except CheckError as error:
-            self.counts[cls][1] += 1
-            self.errors.append("%s %s to %s%s: %s" % (
-                CLASS_NAME[cls], self.mesh.coord(source), self.mesh.coord(dest),
-                " (M)" if dst_m else "", error))
+            for cls in classes:
+                self.counts[cls][1] += 1
+                self.errors.append("%s %s to %s%s: %s" % (
+                    CLASS_NAME[cls], self.mesh.coord(source), self.mesh.coord(dest),
+                    " (M)" if dst_m else "", error))
             return
-        self.add_path(cls, hops)
+        for cls in classes:
+            self.add_path(cls, hops)
 
     def check_domain(self):
-        config = self.config
-        for part, region in sorted(config.partitions().items()):
-            members = config.members(part)
-            mask = sum(1 << tile for tile in members)
-            for tile in members:
-                if config.member_mask[tile] != mask:
-                    self.errors.append("partition %d: member mask at %s is %016x, expected %016x"
-                                       % (part, self.mesh.coord(tile), config.member_mask[tile],
-                                          mask))
-            for source in members:
-                for dest in members:
-                    if source != dest:
-                        for cls in (CLS_C_REQ, CLS_C_RSP):
-                            self.unicast(cls, config.dom_route, source, dest, 0, part)
-                self.broadcast(part, region, source)
+        for part, region in sorted(self.config.partitions().items()):
+            self.check_partition(part, region)
         self.check_windows()
+
+    def check_partition(self, part, region):
+        config = self.config
+        members = config.members(part)
+        mask = sum(1 << tile for tile in members)
+        for tile in members:
+            if config.member_mask[tile] != mask:
+                self.errors.append("partition %d: member mask at %s is %016x, expected %016x"
+                                   % (part, self.mesh.coord(tile), config.member_mask[tile],
+                                      mask))
+        for source in members:
+            for dest in members:
+                if source != dest:
+                    # C_REQ and C_RSP follow the same route function and bits
+                    self.unicast((CLS_C_REQ, CLS_C_RSP), config.dom_route, source, dest, 0, part)
+            self.broadcast(part, region, source)
 
     def broadcast(self, part, region, source):
         """Replicate a snoop along the tree bits and confirm every member gets one copy."""

@@ -673,6 +673,41 @@ def window(part_id, partitioned):
     return base, base + (1 << WINDOW_SHIFT) - 1
 
 
+def place_partition(config, part_id, region, members, partitioned, xy_domain=False,
+                    force_tree=False, max_roots=MAX_ROOTS, max_rounds=MAX_ROUNDS, tree_root=None):
+    """Domain registers, window and member mask of one partition, written into config."""
+    mesh = config.mesh
+    registers = {}
+    if xy_domain:
+        routes = {tile: xy_route(mesh, tile) for tile in region}
+        bits = {tile: default_tree(mesh, tile) for tile in region}
+    else:
+        try:
+            if force_tree:
+                raise Unroutable("tree routing chosen")
+            routes, bits, root = route_partition(mesh, region, members, max_roots,
+                                                 max_rounds=max_rounds)
+            config.notes.append("partition %d root %s" % (part_id, mesh.coord(root)))
+        except Disconnected:
+            raise
+        except Unroutable:
+            registers, numbers, bits, root = tree_partition(mesh, region, tree_root)
+            routes = tree_routes(mesh, region)
+            table = pack_numbers(numbers, mesh.tiles)
+            config.notes.append("partition %d tree routing, root %s" % (part_id, mesh.coord(root)))
+    mask = sum(1 << tile for tile in members)
+    base, limit = window(part_id, partitioned)
+    for tile in region:
+        config.dom_route[tile] = routes[tile]
+        config.tree[tile] = bits[tile]
+        config.tree_ctrl[tile], config.tree_range_ne[tile], config.tree_range_sw[tile] = \
+            registers.get(tile, (0, 0, 0))
+        config.tree_num[tile] = list(table) if registers else [0] * len(config.tree_num[tile])
+        config.member_mask[tile] = mask
+        config.win_base[tile] = base
+        config.win_limit[tile] = limit
+
+
 def build(mesh, part_of=None, fused=(), xy_domain=False, tree=(), max_roots=MAX_ROOTS,
           max_rounds=MAX_ROUNDS, memory=None, tree_roots=None):
     """Every router's registers. part_of maps each tile to a partition ID.
@@ -702,39 +737,12 @@ def build(mesh, part_of=None, fused=(), xy_domain=False, tree=(), max_roots=MAX_
     failures = []
     for part_id, region in sorted(groups.items()):
         members = [tile for tile in region if tile not in fused]
-        registers = {}
-        if xy_domain:
-            routes = {tile: xy_route(mesh, tile) for tile in region}
-            bits = {tile: default_tree(mesh, tile) for tile in region}
-        else:
-            try:
-                if tree == "all" or part_id in tree:
-                    raise Unroutable("tree routing chosen")
-                routes, bits, root = route_partition(mesh, region, members, max_roots,
-                                                     max_rounds=max_rounds)
-                config.notes.append("partition %d root %s" % (part_id, mesh.coord(root)))
-            except Disconnected as error:
-                failures.append("partition %d (%d routers): %s" % (part_id, len(region), error))
-                continue
-            except Unroutable:
-                registers, numbers, bits, root = tree_partition(
-                    mesh, region, (tree_roots or {}).get(part_id))
-                routes = tree_routes(mesh, region)
-                table = pack_numbers(numbers, mesh.tiles)
-                config.notes.append("partition %d tree routing, root %s"
-                                    % (part_id, mesh.coord(root)))
-        mask = sum(1 << tile for tile in members)
-        base, limit = window(part_id, partitioned)
-        for tile in region:
-            config.dom_route[tile] = routes[tile]
-            config.tree[tile] = bits[tile]
-            if registers:
-                config.tree_ctrl[tile], config.tree_range_ne[tile], config.tree_range_sw[tile] = \
-                    registers[tile]
-                config.tree_num[tile] = list(table)
-            config.member_mask[tile] = mask
-            config.win_base[tile] = base
-            config.win_limit[tile] = limit
+        try:
+            place_partition(config, part_id, region, members, partitioned, xy_domain,
+                            tree == "all" or part_id in tree, max_roots, max_rounds,
+                            (tree_roots or {}).get(part_id))
+        except Disconnected as error:
+            failures.append("partition %d (%d routers): %s" % (part_id, len(region), error))
     if failures:
         raise Disconnected("; ".join(failures))
     for tile in mesh.dead_routers:

@@ -15,12 +15,13 @@ KNOWN=dv/known_failures.txt
 KNOWN_SUITE=${KNOWN_SUITE:-top}
 ALL_TESTS="smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line
 quota_two_part reconf_bcast reset_top reset_tile reset_ctrl stale_rsp partial_pkt lat_hop lat_corner uniform
-mixed_load isolation reconf_load reconf_exclude retry_repartition bcast_opposing bcast_cross uniform_noise"
+mixed_load isolation reconf_load reconf_exclude retry_repartition bcast_opposing bcast_cross uniform_noise
+tree_pairs tree_pairs_path tree_repart tree_renumber tree_tile_reset"
 
 # Configuration case each test loads, checked before the test runs
 needs_case() {
   case "$1" in
-    coherence | quota_two_part | reconf_bcast | isolation | reconf_load | retry_repartition) return 0 ;;
+    coherence | quota_two_part | reconf_bcast | isolation | reconf_load | retry_repartition | tree_*) return 0 ;;
     *) return 1 ;;
   esac
 }
@@ -34,22 +35,33 @@ case_of() {
     22:quota_two_part | 22:reconf_bcast | 22:isolation | 22:reconf_load | 22:retry_repartition)
       echo dv/tests/cases/two_rows_2x2.apb
       ;;
+    88:tree_pairs) echo dv/tests/cases/snake.apb ;;
+    88:tree_pairs_path | 88:tree_tile_reset) echo dv/tests/cases/path13.apb ;;
+    88:tree_repart) echo dv/tests/cases/two_part.apb,dv/tests/cases/path13.apb ;;
+    88:tree_renumber) echo dv/tests/cases/two_part.apb,dv/tests/cases/path13.apb,dv/tests/cases/path13_renum.apb ;;
+    22:tree_pairs | 22:tree_tile_reset) echo dv/tests/cases/tree_2x2.apb ;;
+    22:tree_pairs_path) echo dv/tests/cases/tree_rows_2x2.apb ;;
+    22:tree_repart) echo dv/tests/cases/two_rows_2x2.apb,dv/tests/cases/tree_rows_2x2.apb ;;
+    22:tree_renumber) echo dv/tests/cases/two_rows_2x2.apb,dv/tests/cases/tree_rows_2x2.apb,dv/tests/cases/tree_2x2.apb ;;
     *) echo "" ;;
   esac
 }
 
-# Check a case with the configuration checker at this mesh size
+# Check the cases of a test, comma separated, with the configuration checker at this mesh size
 check_case() {
   python3 - "$1" "$MESH_X" "$MESH_Y" <<'CHECK'
 import sys
 sys.path.insert(0, "dv/config")
 import ynk_cfgcheck
-mesh, config = ynk_cfgcheck.load_apb(sys.argv[1], int(sys.argv[2]), int(sys.argv[3]))
-errors = ynk_cfgcheck.check(mesh, config)
-for error in errors[:10]:
-    print("error: %s" % error)
-print("FAIL" if errors else "PASS", sys.argv[1])
-sys.exit(1 if errors else 0)
+failed = 0
+for path in sys.argv[1].split(","):
+    mesh, config = ynk_cfgcheck.load_apb(path, int(sys.argv[2]), int(sys.argv[3]))
+    errors = ynk_cfgcheck.check(mesh, config)
+    for error in errors[:10]:
+        print("error: %s" % error)
+    print("FAIL" if errors else "PASS", path)
+    failed += bool(errors)
+sys.exit(1 if failed else 0)
 CHECK
 }
 

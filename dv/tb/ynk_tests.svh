@@ -39,6 +39,10 @@ class tests;
       "bcast_opposing": bcast_opposing();
       "bcast_cross": bcast_cross();
       "uniform_noise": uniform_noise();
+      "tree_pairs", "tree_pairs_path": tree_pairs();
+      "tree_repart": tree_repart();
+      "tree_renumber": tree_renumber();
+      "tree_tile_reset": tree_tile_reset();
       default: e.sb.error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -1025,4 +1029,5 @@ class tests;
   endtask
 
   `include "ynk_tests_load.svh"
+  `include "ynk_tests_tree.svh"
 endclass
