@@ -48,6 +48,10 @@ class tests;
       "router_hb_stop": router_hb_stop();
       "link_fail_mid": link_fail_mid();
       "link_silent": link_silent();
+      "tree_pairs", "tree_pairs_path": tree_pairs();
+      "tree_repart": tree_repart();
+      "tree_renumber": tree_renumber();
+      "tree_tile_reset": tree_tile_reset();
       default: e.sb.error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -1035,4 +1039,5 @@ class tests;
 
   `include "ynk_tests_load.svh"
   `include "ynk_tests_fault.svh"
+  `include "ynk_tests_tree.svh"
 endclass
