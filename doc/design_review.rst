@@ -74,14 +74,15 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - A drain exclude bit per node, set on isolation and over APB, forces the
        node's idle bits true and makes its L port sink.
-     - top ``reconf_exclude`` (fails, known issue), router ``drain_exclude_sink``
+     - top ``reconf_exclude``, router ``drain_exclude_sink``, tile NI
+       ``t_drain_exclude``
    * - 8
      - A legal AR in the first cycle after reset finds no configuration, and
        an early APB write is overwritten by the defaults.
      - serious
      - Nodes reset to the defaults directly. Only the member masks are
        broadcast, and every port and PREADY wait until that is done.
-     - top ``reset_top``, configuration ``first_access``
+     - top ``reset_top`` and ``first_access``, configuration ``first_access``
    * - 9
      - The SA stage needs about 26 gate levels against 19.
      - serious

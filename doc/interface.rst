@@ -279,14 +279,19 @@ others.
 Cycle 0 is the first rising edge of ``clk`` at which ``rst_n`` is sampled
 high. Every ready output and ``s_apb_pready`` are low before cycle 64
 (``YNK_INIT_CYCLES``) while the partition member masks are broadcast, so no
-transfer completes earlier. By cycle 68 every port accepts transfers, and an
-APB transfer that started earlier has completed. Global STATUS bit 0 reads 1
-from cycle 64 on.
+transfer completes earlier. At cycle 64 AWREADY, ARREADY and every
+``s_<c>_tready`` of every tile NI are high, so a transfer that waits there
+completes at cycle 64. By cycle 68 every port accepts transfers, and an APB
+transfer that started earlier has completed. Global STATUS bit 0 reads 1 from
+cycle 64 on.
 
-After ``tile_rst_n[i]`` or ``ctrl_rst_n[k]`` is released, the NI may raise its
-ready outputs in the first cycle, and a transfer offered in that cycle is
-accepted and completes normally. The NI can hold ready low for a few cycles
-while it reloads its credits, and no maximum is specified for that wait.
+After ``tile_rst_n[i]`` is released, AWREADY, ARREADY and every
+``s_<c>_tready`` of tile NI *i* are high at the first rising edge at which
+``tile_rst_n[i]`` is sampled high, so a transfer that waits there completes at
+that edge. Its packets enter the network once the NI has reloaded its credits,
+and no maximum is specified for that wait. After ``ctrl_rst_n[k]`` is released,
+the target NI may raise its ready outputs in the first cycle, and a transfer
+offered in that cycle is accepted and completes normally.
 
 While an NI is in reset, or its tile is fused, its router does the following:
 
@@ -491,10 +496,12 @@ error message on ``m_crsp`` (header-only, TUSER[14] = 1, TUSER[15] = 0, other
 TUSER bits zero, TID and TDEST of the rejected message), and
 ``YNK_EVT_MSG_REJECT`` is logged.
 
-A message truncated by a link failure or an NI reset is delivered as the
-beats that arrived, followed by one beat with TKEEP and TDATA zero, TLAST set,
-and TUSER[14] set on top of the message's TUSER. ``YNK_EVT_TRUNCATED`` is
-logged.
+A message truncated by a link failure, an NI reset or the drain exclude bit of
+the receiving tile's router is delivered as the beats that arrived, followed
+by one beat with TKEEP and TDATA zero, TLAST set, and TUSER[14] set on top of
+the message's TUSER. ``YNK_EVT_TRUNCATED`` is logged. When the last flit that
+arrived is still buffered in the NI at a drain exclude cut, that flit becomes
+the error beat and its data is dropped.
 
 Snoops
 ~~~~~~
@@ -859,7 +866,9 @@ Global registers
      - 0x04
      - RO
      - [0] init done, [1] reconfiguration busy, [2] last reconfiguration
-       aborted, [7:4] configuration epoch (advanced at every commit). Reset 0.
+       aborted (set by an abort, cleared by the next commit, valid in the
+       first cycle bit 1 reads 0), [7:4] configuration epoch (advanced at
+       every commit). Reset 0.
    * - RECONF_CMD
      - 0x08
      - WO
@@ -867,7 +876,7 @@ Global registers
    * - DRAIN_TIMEOUT
      - 0x0C
      - RW
-     - [31:0] cycles allowed for each drain step. Reset 1024.
+     - [31:0] cycles allowed for each drain step. Reset 1536.
    * - IRQ_STATUS
      - 0x10
      - RO/W1C
@@ -1141,8 +1150,9 @@ table does not name are zero.
      - detail = step - 1
    * - 12
      - TRUNCATED
-     - a tile NI receives a coherence packet, or a target NI a request, that
-       ends with an error tail
+     - a tile NI receives a coherence packet or a memory response, or a
+       target NI a request, that ends with an error tail or is cut by drain
+       exclude
      - class, port, source tile
    * - 13
      - GRANT_RECLAIM
@@ -1223,6 +1233,12 @@ Where requests meet
        completes its entry with SLVERR, and a truncated coherence message
        is delivered with an error beat. Packets that were waiting for the
        link are dropped, and their memory entries time out.
+   * - A packet under way to a tile when its router's drain exclude bit is
+       set.
+     - The router sinks the rest of the packet, also after the bit is
+       cleared. The tile NI closes it: a coherence message is delivered with
+       an error beat, a read completes with SLVERR, and
+       ``YNK_EVT_TRUNCATED`` is logged.
    * - An APB write to a shadow register while a reconfiguration runs.
      - The write changes the shadow only. Whether the running sequence
        commits it depends on whether it completes before the commit, so

@@ -17,21 +17,15 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top`` and ``top8`` ``reconf_exclude``
-     - Drain exclude is set while the stalled tile holds the head of a
-       packet whose body still waits upstream. The L sink drops the rest of
-       that packet, but the tile NI keeps the packet open, so the next head
-       it receives fires the bound router checker. The specification has to
-       settle whether the tile NI drops a partial packet while its router is
-       excluded or a packet cut short at the start of exclusion is accepted.
-       On the 2x2 mesh the sequence also aborts with the tile excluded and
-       leaves no RECONF_ABORT record, and on the 8x8 mesh STATUS bit 2 still
-       reads 1 after the committed sequence that follows an aborted one.
+   * - ``top8`` ``reconf_exclude``
+     - Failed before the tile NI closed packets cut by drain exclude and
+       before STATUS bit 2 showed the outcome in the cycle busy clears. It
+       passes on the 2x2 mesh and has not been run again on the 8x8 mesh.
    * - ``top8`` ``reconf_load``
-     - Under the test's load the sequence aborts at step 3, because M_REQ
-       does not read idle within the 1,536-cycle drain timeout (RECONF_CYCLES
-       1,740). The same test commits in 85 cycles on the 2x2 mesh. The
-       cause has not been traced.
+     - Aborted at step 3 (RECONF_CYCLES 1,740), because a tile NI that held
+       a whole M_REQ packet in its AXI output register when the stop arrived
+       never read idle. A held packet now counts as idle. The test has not
+       been run again on the 8x8 mesh.
    * - ``top8`` ``isolation``
      - A run whose phases did not start from reset measured -4.01% with
        coherence traffic only (0.0679 alone, 0.0652 with the neighbour hot)
@@ -86,12 +80,11 @@ Missed targets
        NIs does not fit under 60,000 cells, because the NIs accept only
        256-bit flit and data widths.
    * - Reconfiguration under load within 2,000 cycles
-     - The top-level ``reconf_load`` test commits in 85 cycles on the 2x2
-       mesh and aborts at step 3 on the 8x8 mesh (failing tests above). If
-       every class is saturated toward one tile at once, no drain order fits
-       in 2,000 cycles, and the sequence aborts at its drain timeout. The
-       reset value of DRAIN_TIMEOUT (1,024 cycles) is below the worst snoop
-       step (1,449 cycles), so firmware must program at least 1,536.
+     - The top-level ``reconf_load`` test commits on the 2x2 mesh (``make
+       test-top``) and has not been run on the 8x8 mesh since the idle fix
+       (failing tests above). If every class is saturated toward one tile at
+       once, no drain order fits in 2,000 cycles, and the sequence aborts at
+       its drain timeout.
 
 Not built or not run
 --------------------

@@ -14,12 +14,14 @@ Using it
 1. Compute the new bits with the configurator and check them there.
 2. Write the shadow registers of every node that changes. A write to node 127
    reaches every router and tile NI node at once.
-3. Set DRAIN_TIMEOUT (see the budget below) and unmask IRQ_STATUS bit 2 if you
-   want the interrupt.
+3. Unmask IRQ_STATUS bit 2 if you want the interrupt. The reset value of
+   DRAIN_TIMEOUT covers every load of the budget below, so you only change it
+   to abort sooner.
 4. Write 1 to RECONF_CMD.
 5. Wait for IRQ_STATUS bit 2, or until STATUS bit 1 clears. STATUS bit 2 tells
    you whether the sequence committed or aborted, and RECONF_CYCLES how long
-   it took.
+   it took. Both bits and RECONF_CYCLES hold the outcome from the first cycle
+   in which STATUS bit 1 reads 0.
 6. Clear IRQ_STATUS bit 2.
 
 Do not write shadow registers while STATUS bit 1 is set, because a write that
@@ -83,9 +85,17 @@ then counted as drained once the AND of the idle bits of every node has been
 true for 8 consecutive cycles. A router is idle for a class when no flit of
 that class is in its input VCs or output registers and none is unacknowledged
 in its retry buffers, so a flit on a wire is never missed. A tile NI is idle
-for a class when it has no packet of that class partly injected, and for C_SNP
-also no snoop waiting for acks. A target NI is idle when it has no packet partly
-received or injected.
+for a class when it has no packet of that class partly injected and, unless
+the class is stopped, no packet of it waiting to be injected. For C_SNP it
+also needs no snoop waiting for acks. A target NI is idle when it has no
+packet partly received or injected.
+
+A packet is partly injected from the cycle its head leaves the NI until its
+tail has left. Packets that a stopped NI holds whole (messages, AXI requests
+already split into packets, resends after RETRY) do not count, because none of
+their flits is in the network. Without that rule an NI that holds a request
+when the stop arrives would never read idle, and under load the step would
+always reach its timeout.
 
 At the commit the controller broadcasts one commit word, every node copies its
 shadow registers to the active copies, and the configuration epoch in STATUS
@@ -97,10 +107,12 @@ Timeouts and aborts
 
 A step that is not drained within DRAIN_TIMEOUT cycles aborts the sequence.
 The stops and priorities are released, nothing is committed, and traffic
-resumes on the old configuration. STATUS bit 2 is set, and the log gets
-``YNK_EVT_RECONF_ABORT`` from node 127 with the step number minus one in the
-detail field. The shadow registers keep the new values, so you can start the
-sequence again.
+resumes on the old configuration. STATUS bit 2 is set, and every aborted
+sequence logs one ``YNK_EVT_RECONF_ABORT`` from node 127 with the step number
+minus one in the detail field. If the log is full, the record is counted in
+LOG_OVERFLOW like any other event. The shadow registers keep the new values,
+so you can start the sequence again. The next sequence that commits clears
+STATUS bit 2.
 
 Drain exclude
 -------------
@@ -112,6 +124,16 @@ the node's idle bits true at once and makes the router's L port, or the target
 NI's M port, sink every flit routed to it (``YNK_EVT_SINK``). The fault
 manager sets the bit of a router that it isolates, and you can set or clear it
 over APB at any time.
+
+The sink starts with the next flit granted toward the port, so a packet under
+way to the tile is cut short, and the router sinks its remaining flits even
+after the bit is cleared. The tile NI sees the bit in the same cycle as its
+router and closes the cut packet itself. It marks the last flit it holds of
+the packet as an error tail, or closes the message at once when the tile has
+already taken every flit of it. The tile gets a last beat with TUSER bit 14
+set, a cut read completes with SLVERR, and the NI logs
+``YNK_EVT_TRUNCATED``. The messages and responses that the NI held in its eject
+buffers before the cut are delivered when the tile takes them again.
 
 Drain budget
 ------------
@@ -197,9 +219,35 @@ one saturated step gives the totals below, all within the 2,000 cycles.
    * - M_RSP
      - 986
 
-Set DRAIN_TIMEOUT to at least 1,536 before you reconfigure under load. Its
-reset value of 1,024 covers every step except a saturated snoop step, which
-would abort.
+DRAIN_TIMEOUT resets to 1,536 cycles, 87 cycles above the longest step of the
+table (a saturated snoop step), so the sequence commits at every load above
+without a change by firmware.
+
+The requirements name two loads. Under uniform random traffic at 0.3 flits per
+node per cycle no domain class converges on one port, but the memory requests
+of every tile converge on eight controller ports, so the M_REQ step is taken
+at its saturated figure. The isolation load saturates the top-right 4x4
+partition with C_REQ toward (7,5). Its tree into that L port lies inside the
+16 routers of the partition, with at most 15 links and 15 tile inputs, so at
+most 30 × 5 + 15 × 2 = 180 flits wait for the port, and the step takes
+180 + 44 + 24 = 248 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 24 30
+
+   * - Load
+     - Longest step (cycles)
+     - Total (cycles)
+   * - Uniform, 0.3 flits per node per cycle, memory requests from every tile
+     - M_REQ, 831
+     - 1,378
+   * - Hot-spot C_REQ in the top-right 4x4, the rest idle
+     - C_REQ, 248
+     - 248 + 234 + 113 + 158 + 16 + 26 = 795
+   * - Both at once
+     - M_REQ, 831
+     - 248 + 234 + 831 + 158 + 16 + 26 = 1,513
 
 The budget does not hold when several classes are saturated toward one tile at
 once. The buffers toward one tile then hold up to 3 × 756 + 371 = 2,639 flits,

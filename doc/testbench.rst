@@ -258,18 +258,25 @@ Tests
        of every class that both configurations allow. A command with a
        DRAIN_TIMEOUT of 12 cycles must abort at step 1, log
        ``YNK_EVT_RECONF_ABORT`` from node 127 with detail 0 and keep the old
-       active copies and epoch. A second command with the firmware minimum
-       of 1,536 must commit under the same load with RECONF_CYCLES at most
+       active copies and epoch. A second command with the reset value of
+       1,536 must commit under the same load with RECONF_CYCLES at most
        2,000. Every message and burst must arrive once, and a snoop accepted
        around a commit must reach exactly the old or exactly the new
        membership.
      - 2x2, 8x8
    * - ``reconf_exclude``
      - One tile holds TREADY of its C_REQ stream low while other tiles send
-       to it. A reconfiguration must abort at step 1 and commit nothing.
-       With the tile's drain exclude bit set, the next one must commit and a
-       SINK event must be logged. After the bit is cleared the tile takes
-       new requests again.
+       to it. A reconfiguration with the reset DRAIN_TIMEOUT must abort at
+       step 1, log ``YNK_EVT_RECONF_ABORT`` and commit nothing. With the
+       tile's drain exclude bit set, the next one must commit, read STATUS
+       bit 2 as 0, and a SINK event must be logged. After the bit is cleared
+       the tile takes new requests again.
+     - 2x2, 8x8
+   * - ``first_access``
+     - A read and a C_REQ message wait at the ports of the last tile through
+       ``rst_n`` and then through its ``tile_rst_n``. Both must be taken at
+       cycle 64 after ``rst_n`` and at the first edge with ``tile_rst_n``
+       high, as the reset section of the interface chapter states.
      - 2x2, 8x8
    * - ``retry_repartition``
      - Controller 0 gets a quota of one entry for partition 0, which a held
@@ -345,8 +352,10 @@ second, so only some tests were run on it.
        known issues)
    * - reconfiguration under load, RECONF_CYCLES
      - 2,000
-     - 85
-     - aborted at step 3 after 1,740
+     - 85 (``reconf_load``), 110 with a stalled tile excluded
+       (``reconf_exclude``)
+     - aborted at step 3 after 1,740, before the tile NI counted a held
+       M_REQ packet as idle, and not run since
    * - uniform load with bit errors accepted, flits per node per cycle
      - 0.3
      - 0.300

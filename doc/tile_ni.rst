@@ -44,7 +44,8 @@ described in the chapter "Tile NI, AXI side".
    * - ``ynk_tni_inject``
      - Class arbiter, credit counters, output register
    * - ``ynk_tni_eject``
-     - Eject buffers of VC_DEPTH flits per class, credit return
+     - Eject buffers of VC_DEPTH flits per class, credit return, packets cut
+       by drain exclude
 
 Ports
 -----
@@ -80,6 +81,11 @@ Every stream port set ``s_<c>_*`` and ``m_<c>_*`` exists for ``c`` in
      - in
      - 1
      - Member masks broadcast after ``rst_n``, readies stay low until set
+   * - ``drain_exclude``
+     - in
+     - 1
+     - Drain exclude bit of the own router's node, seen in the same cycle as
+       the router
    * - ``cfg_route``
      - in
      - 54
@@ -373,6 +379,34 @@ A flit with ERR set closes the message. The egress sends a last beat with
 TKEEP and TDATA zero and TUSER[14] set, and logs TRUNCATED. A snoop ack or an
 ack's data that is truncated is dropped, and it is still logged.
 
+Packets cut by drain exclude
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``drain_exclude`` is set, the router sinks every flit it grants toward
+the L port, and it goes on sinking the rest of any packet that was under way
+to the NI when the bit was set. Such a packet never gets its tail. The NI
+closes it as a truncated packet, so the tile always sees whole messages and
+every memory transaction completes.
+
+The eject stage follows, per class, whether a packet is open at its input.
+Two cycles after ``drain_exclude`` is set (the router's latency from grant to
+the NI input), no more flits can arrive, and a class that is still open has
+been cut. If flits of the cut packet are still in the eject buffer, the last
+of them gets TAIL and ERR set in place, and the reader handles it as any
+truncated packet. If the reader has already taken every flit of it, the eject
+stage asks the reader to close the packet:
+
+* A stream egress sends one last beat with TKEEP and TDATA zero, TUSER[14]
+  set and TID and TDEST of the message, ahead of any later beat, and logs
+  TRUNCATED. A cut snoop ack only ends, and is logged.
+* The AXI side completes the read whose data was cut with SLVERR for its
+  missing beats, and logs TRUNCATED with the entry number in the detail
+  field. It takes no M_RSP flit until the close is done.
+
+The cut packet's data beats already delivered stay delivered, so the tile
+must treat a message that ends with TUSER[14] as lost, as it does for any
+truncated packet.
+
 Stopping a class
 ~~~~~~~~~~~~~~~~
 
@@ -380,10 +414,14 @@ When ``cfg_stop`` has a bit set, no new packet of that class starts. A packet
 already started is sent to its tail. A message held by the stop is neither
 injected nor rejected until the stop is cleared, and the tile can keep filling
 the free slot. The ``idle`` bit of a class is set when no packet of the class
-is open in the injection stage or its output register and, unless the class
-is stopped, no message of the class waits in its ingress. For C_SNP it is also
-clear while any snoop slot is waiting. The M_REQ and M_RSP bits come from the
-AXI side.
+is partly injected and, unless the class is stopped, no message of the class
+waits to be injected. A packet is partly injected from the cycle its head wins
+the injection arbiter until its tail has left the output register. A stopped
+class therefore reads idle while whole messages, AXI requests and resends of
+it wait in the NI, because none of their flits is in the network, and the
+drain can finish under load. For C_SNP the bit is also clear while any snoop
+slot waits for acks. The M_REQ and M_RSP bits come from the AXI side, with the
+same rule.
 
 Reset and fuse
 ~~~~~~~~~~~~~~
@@ -394,8 +432,10 @@ high, and ``ni_reset`` tells the router. In reset every ready is low,
 low in the same cycle, and all slots, buffers and counters are cleared. The
 AXI side masks its own AWREADY, WREADY, ARREADY, BVALID and RVALID with the
 reset, because they come from registers that keep their value in the first
-reset cycle. The first cycle after the reset ends accepts a beat if
-``init_done`` is set.
+reset cycle. Every port accepts in the first cycle that the NI is out of reset
+with ``init_done`` set, on the AXI side as on the streams. After ``rst_n`` that
+is cycle 64, and after ``tile_rst_n`` it is the first cycle with
+``tile_rst_n`` high (see the reset table of the interface chapter).
 
 The credit counters start at zero. After the reset ends they ignore credit
 returns until ``rtr_rx_empty`` is high, because those returns belong to flits
@@ -531,6 +571,9 @@ The same tests pass when every flop starts from a random value. Build with
        reload gives exactly VC_DEPTH
    * - fuse
      - A fused NI is held in reset and reads idle
+   * - drain exclude
+     - A packet cut by drain exclude, with its last flit still buffered and
+       with every flit already read, ends with one error beat and is logged
    * - block reset
      - ``rst_n`` in mid-traffic, readies low until ``init_done``, a beat taken
        in the first cycle after it, then traffic resumes

@@ -53,8 +53,9 @@ Ports
      - Own tile coordinates.
    * - ``init_done``
      - in
-     - Start-up broadcast complete. Every ready stays low until one cycle
-       after it is high.
+     - Start-up broadcast complete. Every ready is low while it is low, and
+       the ports accept in the first cycle that it is high and the NI is out
+       of reset.
    * - ``cfg_route``
      - in
      - Own router's exported bundle. The memory-network bits give the
@@ -85,17 +86,26 @@ Ports
    * - ``s_mrsp_valid``, ``s_mrsp_ready``, ``s_mrsp_flit``
      - in
      - M_RSP flits as received. The AXI side never holds them back once its
-       ports are open.
+       ports are open, except for the cycles in which it closes a cut packet.
+   * - ``s_mrsp_cut``
+     - in
+     - The eject stage reports that drain exclude cut the M_RSP packet whose
+       flits have all been taken (see the tile NI chapter). The read of that
+       packet completes with SLVERR and TRUNCATED is logged.
    * - ``idle_mreq``
      - out
-     - No M_REQ flit is presented, and either ``cfg_stop_mreq`` is set or no
-       request is waiting to be injected.
+     - No M_REQ packet is partly injected, and either ``cfg_stop_mreq`` is
+       set or no request is waiting to be injected. A whole packet loaded in
+       the output register but without its head taken is held, not partly
+       injected, because the injection stage starts no packet of a stopped
+       class.
    * - ``idle_mrsp``
      - out
-     - No M_RSP packet is partly received.
+     - No M_RSP packet is partly received or waiting to be closed.
    * - ``evt_valid``, ``evt_code``, ``evt_data``
      - out
-     - One event per cycle (``YNK_EVT_STALE_RSP``, ``YNK_EVT_TNI_TIMEOUT``).
+     - One event per cycle (``YNK_EVT_STALE_RSP``, ``YNK_EVT_TRUNCATED``,
+       ``YNK_EVT_TNI_TIMEOUT``, in that order of priority).
 
 ``idle_mrsp`` does not wait for outstanding requests to be answered, because
 the drain stops the target NIs' M_RSP injection first and would otherwise never
@@ -352,6 +362,9 @@ wrapper on a model of the register-file macro) and runs each on a fixed seed
      - a response from another epoch is dropped and logged
    * - stop
      - nothing injected while stopped, ``idle_mreq`` high
+   * - stop loaded
+     - a read loaded in the output register when the stop arrives, with the
+       port stalled, keeps ``idle_mreq`` high and goes out after the stop
    * - regulator
      - 40 reads at 1/4 flit per cycle take at least the bucket's time
    * - backpressure

@@ -14,5 +14,6 @@ bind ynk_router ynk_formal_router_chk #(
     .m_l_valid    (m_l_valid),
     .m_l_flit     (m_l_flit),
     .l_ni_reset   (l_ni_reset),
-    .l_ni_rx_empty(l_ni_rx_empty)
+    .l_ni_rx_empty(l_ni_rx_empty),
+    .cfg_drain_exclude(cfg_drain_exclude)
 );

@@ -18,7 +18,8 @@ module ynk_formal_router_chk #(
     input logic                             m_l_valid,
     input logic [`YNK_RF_W(FLIT_WIDTH)-1:0] m_l_flit,
     input logic                             l_ni_reset,
-    input logic                             l_ni_rx_empty
+    input logic                             l_ni_rx_empty,
+    input logic                             cfg_drain_exclude
 );
 
   localparam int RF_W = `YNK_RF_W(FLIT_WIDTH);
@@ -51,6 +52,7 @@ module ynk_formal_router_chk #(
 
   // NI side of the L port, which restarts at every NI reset
   logic [NUM_VC-1:0] ni_open_reg;
+  logic [NUM_VC-1:0] ni_cut_reg;
   logic ni_wait_reg;
   int ni_credit[NUM_VC];
   int ni_used[NUM_VC];
@@ -60,6 +62,7 @@ module ynk_formal_router_chk #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ni_open_reg <= '0;
+      ni_cut_reg  <= '0;
       ni_wait_reg <= 1'b0;
       for (int v = 0; v < NUM_VC; v++) begin
         ni_credit[v] <= VC_DEPTH;
@@ -73,6 +76,14 @@ module ynk_formal_router_chk #(
       else if (m_l_valid && (int'(out_cls) < NUM_VC))
         ni_open_reg[out_cls] <= !m_l_flit[`YNK_RF_TAIL];
 
+      // Drain exclude sinks the rest of a packet under way, and the NI closes it
+      if (l_ni_reset) ni_cut_reg <= '0;
+      else begin
+        if (cfg_drain_exclude) ni_cut_reg <= ni_cut_reg | ni_open_reg;
+        if (m_l_valid && m_l_flit[`YNK_RF_HEAD] && (int'(out_cls) < NUM_VC))
+          ni_cut_reg[out_cls] <= 1'b0;
+      end
+
       for (int v = 0; v < NUM_VC; v++) begin
         if (l_ni_reset) ni_credit[v] <= 0;
         else if (ni_wait_reg) ni_credit[v] <= l_ni_rx_empty ? VC_DEPTH : 0;
@@ -85,10 +96,12 @@ module ynk_formal_router_chk #(
     end
   end
 
-  // Whole packets to the NI, also after its reset
+  // Whole packets to the NI, also after its reset, except one cut short by drain exclude
   a_ni_head_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_l_valid |-> (int'(out_cls) < NUM_VC) && (m_l_flit[`YNK_RF_HEAD] == !ni_open_reg[out_cls]))
+      m_l_valid |-> (int'(out_cls) < NUM_VC) &&
+      ((m_l_flit[`YNK_RF_HEAD] == !ni_open_reg[out_cls]) ||
+       (m_l_flit[`YNK_RF_HEAD] && ni_cut_reg[out_cls])))
   else $error("L output VC %0d hands the NI a broken packet", out_cls);
 
   // NI credits never above the free space of the L input, reload included

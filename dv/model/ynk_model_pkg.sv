@@ -298,7 +298,7 @@ package ynk_model_pkg;
       end
       glob[`YNK_G_ID] = `YNK_G_ID_VALUE;
       glob[`YNK_G_STATUS] = 1;
-      glob[`YNK_G_DRAIN_TIMEOUT] = 1024;
+      glob[`YNK_G_DRAIN_TIMEOUT] = 1536;
       glob[`YNK_G_IRQ_STATUS] = 0;
       glob[`YNK_G_IRQ_MASK] = 0;
       glob[`YNK_G_LOG_COUNT] = 0;

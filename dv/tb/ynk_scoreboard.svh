@@ -217,6 +217,16 @@ class scoreboard;
         return;
       end
     end
+
+    // A message that may be lost can also arrive cut short, closed with the error flag
+    foreach (maybe_lost[index]) begin
+      if (msg.tuser[`YNK_TUSER_ERR] && maybe_lost[index].src == msg.src &&
+          maybe_lost[index].tdest == tile && maybe_lost[index].cls == cls &&
+          maybe_lost[index].tid == msg.tid && msg.data.size() <= maybe_lost[index].data.size()) begin
+        maybe_lost.delete(index);
+        return;
+      end
+    end
     if (expect_unicast.exists(key) && expect_unicast[key].size() != 0) begin
       foreach (expect_unicast[key][index]) begin
         if (!same_msg(expect_unicast[key][index], msg, 1)) continue;

@@ -39,6 +39,7 @@ class tests;
       "bcast_opposing": bcast_opposing();
       "bcast_cross": bcast_cross();
       "uniform_noise": uniform_noise();
+      "first_access": first_access();
       default: e.sb.error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -1025,4 +1026,5 @@ class tests;
   endtask
 
   `include "ynk_tests_load.svh"
+  `include "ynk_tests_reconf.svh"
 endclass

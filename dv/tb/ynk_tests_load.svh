@@ -269,7 +269,7 @@
     e.reg_check(e.node_reg(moved[0], `YNK_R_PART + (1 << `YNK_REG_ACTIVE_BIT)));
     e.cycles(400);
 
-    // Commit under the same load with the firmware minimum
+    // Commit under the same load with the reset value
     e.reg_write(`YNK_G_DRAIN_TIMEOUT, 1536);
     reconf_run(aborted, spent, waited);
     if (aborted) begin
@@ -312,7 +312,6 @@
     for (int node = 0; node < e.tiles; node++) begin
       e.reg_write(e.node_reg(node, `YNK_R_TIMEOUTS), 32'h0120_0400);
     end
-    e.reg_write(`YNK_G_DRAIN_TIMEOUT, 1536);
     reconf_run(aborted, spent, waited);
     if (!aborted) e.sb.error($sformatf("reconfiguration committed past stalled tile %0d", victim));
     else check_abort_logged(1);

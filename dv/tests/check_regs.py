@@ -69,7 +69,7 @@ YNK_X_STATUS_NI_RESET 4:4       YNK_X_STATUS_IDLE 10:6
 """
 # Reset values of the register map, by field
 SPEC_RESETS = {
-    "YNK_G_DRAIN_TIMEOUT_RESET": [("YNK_G_DRAIN_TIMEOUT_CYCLES", 1024)],
+    "YNK_G_DRAIN_TIMEOUT_RESET": [("YNK_G_DRAIN_TIMEOUT_CYCLES", 1536)],
     "YNK_G_IRQ_MASK_RESET": [("YNK_G_IRQ_LOG", 0), ("YNK_G_IRQ_OVERFLOW", 0),
                              ("YNK_G_IRQ_RECONF", 0)],
     "YNK_NODE_CTRL_RESET": [("YNK_NODE_CTRL_DRAIN_EXCLUDE", 0)],

@@ -51,7 +51,7 @@ module ynk_part_ctrl #(
   localparam [7:0] MESH_X8 = MESH_X_I[7:0];
   localparam LOG_WIDTH = 59;
   localparam [6:0] INIT_LAST = `YNK_INIT_CYCLES - 1;
-  localparam [31:0] DRAIN_TIMEOUT_RESET = 32'd1024;
+  localparam [31:0] DRAIN_TIMEOUT_RESET = 32'd1536;
 
   // APB states
   localparam [1:0] AP_IDLE = 2'd0;
@@ -346,7 +346,10 @@ module ynk_part_ctrl #(
   wire [1:0] seq_abort_step;
   wire [31:0] seq_cycles;
   wire [3:0] seq_epoch;
-  wire [2:0] irq_status = {irq_reconf_reg, irq_overflow_reg, log_not_empty};
+  // The sequencer leaves busy in the cycle its done pulse is set, so the outcome bits bypass
+  // their registers in that cycle to avoid reading the previous outcome
+  wire reconf_aborted = seq_done ? seq_aborted : reconf_aborted_reg;
+  wire [2:0] irq_status = {irq_reconf_reg || seq_done, irq_overflow_reg, log_not_empty};
   wire reconf_start = ap_global_write && (ap_gindex == G_RECONF_CMD) && s_apb_pwdata[0] && !seq_busy;
   wire log_pop = ap_global_write && (ap_gindex == G_LOG_POP);
   wire irq_clear = ap_global_write && (ap_gindex == G_IRQ_STATUS);
@@ -380,7 +383,7 @@ module ynk_part_ctrl #(
     global_rdata = 32'd0;
     case (ap_gindex)
       G_ID: global_rdata = `YNK_G_ID_VALUE;
-      G_STATUS: global_rdata = {24'd0, seq_epoch, 1'b0, reconf_aborted_reg, seq_busy, init_done};
+      G_STATUS: global_rdata = {24'd0, seq_epoch, 1'b0, reconf_aborted, seq_busy, init_done};
       G_DRAIN_TIMEOUT: global_rdata = drain_timeout_reg;
       G_IRQ_STATUS: global_rdata = {29'd0, irq_status};
       G_IRQ_MASK: global_rdata = {29'd0, irq_mask_reg};

@@ -20,6 +20,7 @@ module ynk_tile_ni #(
     input wire [`YNK_COORD_W-1:0] coord_x,
     input wire [`YNK_COORD_W-1:0] coord_y,
     input wire                    init_done,
+    input wire                    drain_exclude,
 
     // Active configuration
     input wire [    `YNK_RX_W-1:0] cfg_route,
@@ -197,6 +198,7 @@ module ynk_tile_ni #(
   wire [NUM_VC-1:0] eject_valid;
   wire [NUM_VC-1:0] eject_ready;
   wire [NUM_VC*RF_W-1:0] eject_flit;
+  wire [NUM_VC-1:0] eject_cut;
   wire [NUM_VC-1:0] inject_busy;
 
   // Local responses: three rejections and the snoop completion
@@ -316,6 +318,7 @@ module ynk_tile_ni #(
       .s_mrsp_valid  (eject_valid[`YNK_CLS_M_RSP]),
       .s_mrsp_ready  (eject_ready[`YNK_CLS_M_RSP]),
       .s_mrsp_flit   (eject_flit[`YNK_CLS_M_RSP*RF_W+:RF_W]),
+      .s_mrsp_cut    (eject_cut[`YNK_CLS_M_RSP]),
       .idle_mreq     (axi_idle_mreq),
       .idle_mrsp     (axi_idle_mrsp),
       .evt_valid     (part_evt_valid[0]),
@@ -329,8 +332,8 @@ module ynk_tile_ni #(
   assign eject_ready[`YNK_CLS_M_REQ] = 1'b0;
 
   wire unused_side_ready = side_ready[`YNK_CLS_M_RSP];
-  wire [RF_W:0] unused_mreq_eject = {
-    eject_valid[`YNK_CLS_M_REQ], eject_flit[`YNK_CLS_M_REQ*RF_W+:RF_W]
+  wire [RF_W+1:0] unused_mreq_eject = {
+    eject_valid[`YNK_CLS_M_REQ], eject_cut[`YNK_CLS_M_REQ], eject_flit[`YNK_CLS_M_REQ*RF_W+:RF_W]
   };
 
   // C_REQ ingress
@@ -534,6 +537,7 @@ module ynk_tile_ni #(
       .s_valid      (eject_valid[`YNK_CLS_C_REQ]),
       .s_ready      (eject_ready[`YNK_CLS_C_REQ]),
       .s_flit       (eject_flit[`YNK_CLS_C_REQ*RF_W+:RF_W]),
+      .s_cut        (eject_cut[`YNK_CLS_C_REQ]),
       .s_local_valid(1'b0),
       .s_local_ready(creq_unused_local_ready),
       .s_local_tid  ({`YNK_TID_W{1'b0}}),
@@ -570,6 +574,7 @@ module ynk_tile_ni #(
       .s_valid      (eject_valid[`YNK_CLS_C_SNP]),
       .s_ready      (eject_ready[`YNK_CLS_C_SNP]),
       .s_flit       (eject_flit[`YNK_CLS_C_SNP*RF_W+:RF_W]),
+      .s_cut        (eject_cut[`YNK_CLS_C_SNP]),
       .s_local_valid(1'b0),
       .s_local_ready(csnp_unused_local_ready),
       .s_local_tid  ({`YNK_TID_W{1'b0}}),
@@ -606,6 +611,7 @@ module ynk_tile_ni #(
       .s_valid      (eject_valid[`YNK_CLS_C_RSP]),
       .s_ready      (eject_ready[`YNK_CLS_C_RSP]),
       .s_flit       (eject_flit[`YNK_CLS_C_RSP*RF_W+:RF_W]),
+      .s_cut        (eject_cut[`YNK_CLS_C_RSP]),
       .s_local_valid(merged_valid),
       .s_local_ready(merged_ready),
       .s_local_tid  (merged_tid),
@@ -650,14 +656,16 @@ module ynk_tile_ni #(
       .VC_DEPTH  (VC_DEPTH),
       .BUFFERED  (EJECT_BUFFERED)
   ) u_eject (
-      .clk         (clk),
-      .rst_n       (ni_rst_n),
-      .s_rtr_valid (s_rtr_valid),
-      .s_rtr_flit  (s_rtr_flit),
-      .m_rtr_credit(m_rtr_credit),
-      .m_valid     (eject_valid),
-      .m_ready     (eject_ready),
-      .m_flit      (eject_flit)
+      .clk          (clk),
+      .rst_n        (ni_rst_n),
+      .drain_exclude(drain_exclude),
+      .s_rtr_valid  (s_rtr_valid),
+      .s_rtr_flit   (s_rtr_flit),
+      .m_rtr_credit (m_rtr_credit),
+      .m_valid      (eject_valid),
+      .m_ready      (eject_ready),
+      .m_flit       (eject_flit),
+      .m_cut        (eject_cut)
   );
 
   // Report idle per class, counting held messages only while the class runs

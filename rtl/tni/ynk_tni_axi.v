@@ -96,6 +96,7 @@ module ynk_tni_axi #(
     input  wire            s_mrsp_valid,
     output wire            s_mrsp_ready,
     input  wire [RF_W-1:0] s_mrsp_flit,
+    input  wire            s_mrsp_cut,
 
     // Drain and events
     output wire                       idle_mreq,
@@ -110,16 +111,8 @@ module ynk_tni_axi #(
   localparam HALF_W = 256;
   localparam BANK_W = HALF_W + HALF_W / 8;
 
-  // Ports open one cycle after reset and start-up both end
-  reg open_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      open_reg <= 1'b0;
-    end else begin
-      open_reg <= init_done;
-    end
-  end
+  // Open the ports in the first cycle out of reset with start-up done
+  wire ports_open = init_done && rst_n;
 
   // Close every port while in reset, since the readies and valids come from
   // registers that hold their old value in the first reset cycle
@@ -168,7 +161,7 @@ module ynk_tni_axi #(
   ) u_intake (
       .clk                (clk),
       .rst_n              (rst_n),
-      .init_done          (open_reg),
+      .init_done          (ports_open),
       .cfg_win_base       (cfg_win_base),
       .cfg_win_limit      (cfg_win_limit),
       .cfg_ctrl_en        (cfg_ctrl_en),
@@ -327,6 +320,7 @@ module ynk_tni_axi #(
   wire [         CTRL_W-1:0] act_ctrl;
   wire                       stale_valid;
   wire [`YNK_EVT_DATA_W-1:0] stale_data;
+  wire                       trunc_valid;
   wire                       pick_valid;
   wire                       pick_ready;
   wire [        ENTRY_W-1:0] pick_entry;
@@ -404,7 +398,7 @@ module ynk_tni_axi #(
       .act_resp      (act_resp),
       .act_resp_we   (act_resp_we),
       .act_ctrl      (act_ctrl),
-      .rsp_busy      (act_valid || stale_valid),
+      .rsp_busy      (act_valid || stale_valid || trunc_valid),
       .m_pick_valid  (pick_valid),
       .m_pick_ready  (pick_ready),
       .m_pick_entry  (pick_entry),
@@ -497,7 +491,7 @@ module ynk_tni_axi #(
   ) u_wdata (
       .clk           (clk),
       .rst_n         (rst_n),
-      .init_done     (open_reg),
+      .init_done     (ports_open),
       .s_item_valid  (item_valid),
       .s_item_ready  (item_ready),
       .s_item_entry  (item_entry),
@@ -601,13 +595,14 @@ module ynk_tni_axi #(
   ) u_rsp (
       .clk          (clk),
       .rst_n        (rst_n),
-      .init_done    (open_reg),
+      .init_done    (ports_open),
       .coord_x      (coord_x),
       .coord_y      (coord_y),
       .cfg_epoch    (cfg_epoch),
       .s_mrsp_valid (s_mrsp_valid),
       .s_mrsp_ready (mrsp_ready_core),
       .s_mrsp_flit  (s_mrsp_flit),
+      .s_mrsp_cut   (s_mrsp_cut),
       .lookup_entry (lookup_entry),
       .lookup_gen   (lookup_gen),
       .lookup_sent  (lookup_sent),
@@ -624,6 +619,7 @@ module ynk_tni_axi #(
       .ram_wr_data  (rsp_wr_data),
       .stale_valid  (stale_valid),
       .stale_data   (stale_data),
+      .trunc_valid  (trunc_valid),
       .idle         (rsp_idle)
   );
 
@@ -671,13 +667,16 @@ module ynk_tni_axi #(
     if (!rst_n) begin
       evt_valid_reg <= 1'b0;
     end else begin
-      evt_valid_reg <= stale_valid || timeout_valid;
+      evt_valid_reg <= stale_valid || trunc_valid || timeout_valid;
     end
   end
 
   always @(posedge clk) begin
     if (stale_valid) begin
       evt_code_reg <= `YNK_EVT_STALE_RSP;
+      evt_data_reg <= stale_data;
+    end else if (trunc_valid) begin
+      evt_code_reg <= `YNK_EVT_TRUNCATED;
       evt_data_reg <= stale_data;
     end else if (timeout_valid) begin
       evt_code_reg <= `YNK_EVT_TNI_TIMEOUT;

@@ -399,8 +399,12 @@ module ynk_tni_axi_inject #(
   end
 
   assign m_mreq_valid = cur_valid_reg;
-  assign m_mreq_flit = {flit_payload, flit_ctrl};
+  assign m_mreq_flit  = {flit_payload, flit_ctrl};
 
-  assign idle = !cur_valid_reg && (cfg_stop_mreq || (!next_valid_reg && !inflight_reg && !pend_any));
+  // Count a packet loaded but not started as held, so a stopped class reads idle under load
+  wire cur_started = cur_valid_reg && (cur_index_reg != 2'd0);
+
+  assign idle = !cur_started &&
+      (cfg_stop_mreq || (!cur_valid_reg && !next_valid_reg && !inflight_reg && !pend_any));
 
 endmodule

@@ -23,6 +23,7 @@ module ynk_tni_axi_rsp #(
     input  wire            s_mrsp_valid,
     output wire            s_mrsp_ready,
     input  wire [RF_W-1:0] s_mrsp_flit,
+    input  wire            s_mrsp_cut,
 
     // Entry lookup by tag
     output wire [ENTRY_W-1:0] lookup_entry,
@@ -47,6 +48,7 @@ module ynk_tni_axi_rsp #(
     // Dropped response
     output reg                        stale_valid,
     output wire [`YNK_EVT_DATA_W-1:0] stale_data,
+    output wire                       trunc_valid,
 
     output wire idle
 );
@@ -58,22 +60,24 @@ module ynk_tni_axi_rsp #(
   localparam integer HALF_CTRL_INT = MESH_Y / 2;
   localparam [CTRL_W-1:0] HALF_CTRL = HALF_CTRL_INT[CTRL_W-1:0];
 
-  // Input register, responses are never back-pressured
-  reg            in_valid_reg;
-  reg [RF_W-1:0] in_flit_reg;
+  // Input register. Responses are held back only while a cut packet is closed.
+  reg             in_valid_reg;
+  reg  [RF_W-1:0] in_flit_reg;
+  reg             cut_pending_reg;
+  wire            in_take = s_mrsp_valid && init_done && !cut_pending_reg;
 
-  assign s_mrsp_ready = init_done;
+  assign s_mrsp_ready = init_done && !cut_pending_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       in_valid_reg <= 1'b0;
     end else begin
-      in_valid_reg <= s_mrsp_valid && init_done;
+      in_valid_reg <= in_take;
     end
   end
 
   always @(posedge clk) begin
-    if (s_mrsp_valid && init_done) begin
+    if (in_take) begin
       in_flit_reg <= s_mrsp_flit;
     end
   end
@@ -117,11 +121,27 @@ module ynk_tni_axi_rsp #(
   wire               data_valid = in_valid_reg && !is_head;
   wire               data_ok = data_valid && context_ok_reg;
 
+  // Close a packet cut short by drain exclude once its last flit has been taken in
+  wire               cut_close = cut_pending_reg && !in_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cut_pending_reg <= 1'b0;
+    end else if (s_mrsp_cut) begin
+      cut_pending_reg <= 1'b1;
+    end else if (cut_close) begin
+      cut_pending_reg <= 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       context_active_reg <= 1'b0;
       context_ok_reg     <= 1'b0;
       context_second_reg <= 1'b0;
+    end else if (cut_close) begin
+      context_active_reg <= 1'b0;
+      context_ok_reg     <= 1'b0;
     end else if (head_valid) begin
       context_active_reg <= !is_tail;
       context_ok_reg     <= !is_tail && tag_ok && (op == `YNK_OP_RDATA);
@@ -188,18 +208,28 @@ module ynk_tni_axi_rsp #(
         act_resp = `YNK_RESP_SLVERR;
         act_resp_we = 1'b1;
       end
+    end else if (cut_close && context_ok_reg) begin
+      act_valid = 1'b1;
+      act_kind = ACT_DONE;
+      act_entry_pick = context_entry_reg;
+      act_resp = `YNK_RESP_SLVERR;
+      act_resp_we = 1'b1;
     end
   end
+
+  assign trunc_valid = cut_close && context_active_reg;
 
   assign act_entry = act_entry_pick;
 
   // Controller that sent a grant, from its coordinates
-  assign act_ctrl  = (src_x != {`YNK_COORD_W{1'b0}}) ? HALF_CTRL + (src_y >> 1) : (src_y >> 1);
+  assign act_ctrl = (src_x != {`YNK_COORD_W{1'b0}}) ? HALF_CTRL + (src_y >> 1) : (src_y >> 1);
 
   // Event record of a dropped response
   wire [`YNK_TILE_W-1:0] src_tile = src_y * MESH_X[`YNK_TILE_W-1:0] + {3'd0, src_x};
   wire [`YNK_TILE_W-1:0] own_tile = coord_y * MESH_X[`YNK_TILE_W-1:0] + {3'd0, coord_x};
   reg [`YNK_EVT_DATA_W-1:0] stale_record;
+  wire [ENTRY_W+5:0] context_entry_wide = {6'd0, context_entry_reg};
+  wire unused_entry_high = ^context_entry_wide[ENTRY_W+5:6];
 
   always @(*) begin
     stale_record = {`YNK_EVT_DATA_W{1'b0}};
@@ -207,11 +237,11 @@ module ynk_tni_axi_rsp #(
     stale_record[`YNK_ED_PORT] = `YNK_PORT_L;
     stale_record[`YNK_ED_SRC] = src_tile;
     stale_record[`YNK_ED_DST] = own_tile;
-    stale_record[`YNK_ED_DETAIL] = tag;
+    stale_record[`YNK_ED_DETAIL] = trunc_valid ? context_entry_wide[5:0] : tag;
   end
 
   assign stale_data = stale_record;
 
-  assign idle = !in_valid_reg && !context_active_reg;
+  assign idle = !in_valid_reg && !context_active_reg && !cut_pending_reg;
 
 endmodule

@@ -17,6 +17,7 @@ module ynk_tni_stream_out #(
     input  wire                             s_valid,
     output wire                             s_ready,
     input  wire [`YNK_RF_W(FLIT_WIDTH)-1:0] s_flit,
+    input  wire                             s_cut,
     // Header-only messages made in this NI
     input  wire                             s_local_valid,
     output wire                             s_local_ready,
@@ -55,6 +56,8 @@ module ynk_tni_stream_out #(
   reg  [           `YNK_TILE_W-1:0] hdr_src_reg;
   reg  [                KEEP_W-1:0] hdr_keep0_reg;
   reg  [                KEEP_W-1:0] hdr_keep1_reg;
+  reg  [        `YNK_CLS_WIDTH-1:0] hdr_cls_reg;
+  reg                               cut_pending_reg;
 
   // Output register
   reg                               out_valid_reg;
@@ -88,6 +91,8 @@ module ynk_tni_stream_out #(
   wire                              flit_sunk;
   wire                              flit_take;
   wire                              beat_load;
+  wire                              cut_close;
+  wire                              cut_beat;
 
   reg  [            DATA_WIDTH-1:0] beat_data;
   reg  [                KEEP_W-1:0] beat_keep;
@@ -111,6 +116,7 @@ module ynk_tni_stream_out #(
   assign flit_src = src_tile_wide[`YNK_TILE_W-1:0];
 
   wire unused_flit_bits = ^{
+    s_flit[`YNK_RF_DST_NUM],
     s_flit[`YNK_RF_LA_PORT],
     s_flit[`YNK_RF_BCAST],
     s_flit[`YNK_RF_PART],
@@ -127,9 +133,14 @@ module ynk_tni_stream_out #(
   assign hdr_keep0 = payload[`YNK_HC_KEEP0];
   assign hdr_keep1 = payload[`YNK_HC_KEEP1];
 
-  // Insert local messages between network messages
+  // Close a message cut short by drain exclude ahead of anything else
   assign out_free = !out_valid_reg || m_tready;
-  assign pick_local = (LOCAL != 0) && s_local_valid && !in_msg_reg && (prefer_local_reg || !s_valid);
+  assign cut_beat = cut_pending_reg && in_msg_reg && !sink_reg;
+  assign cut_close = cut_pending_reg && (out_free || !cut_beat);
+
+  // Insert local messages between network messages
+  assign pick_local = (LOCAL != 0) && s_local_valid && !in_msg_reg && !cut_pending_reg &&
+      (prefer_local_reg || !s_valid);
   assign local_take = pick_local && out_free;
   assign s_local_ready = local_take;
 
@@ -137,9 +148,9 @@ module ynk_tni_stream_out #(
   assign hdr_store = flit_head && !flit_tail && !flit_ack;
   assign flit_sunk = flit_ack || (!flit_head && sink_reg) || hdr_store;
   assign flit_to_tile = !flit_sunk;
-  assign flit_take = s_valid && !pick_local && (flit_sunk || out_free);
+  assign flit_take = s_valid && !pick_local && !cut_pending_reg && (flit_sunk || out_free);
   assign s_ready = flit_take;
-  assign beat_load = local_take || (flit_take && flit_to_tile);
+  assign beat_load = local_take || (flit_take && flit_to_tile) || (cut_close && cut_beat);
 
   always @(*) begin
     beat_data  = {DATA_WIDTH{1'b0}};
@@ -148,7 +159,9 @@ module ynk_tni_stream_out #(
     beat_tid   = hdr_tid_reg;
     beat_tdest = hdr_src_reg;
     beat_tuser = hdr_tuser_reg;
-    if (pick_local) begin
+    if (cut_pending_reg) begin
+      beat_tuser[`YNK_TUSER_ERR] = 1'b1;
+    end else if (pick_local) begin
       beat_tid   = s_local_tid;
       beat_tdest = s_local_tdest;
       beat_tuser = s_local_tuser;
@@ -161,7 +174,7 @@ module ynk_tni_stream_out #(
       beat_keep = second_beat_reg ? hdr_keep1_reg : hdr_keep0_reg;
       beat_last = flit_tail;
     end
-    if (!pick_local && flit_err) begin
+    if (!pick_local && !cut_pending_reg && flit_err) begin
       beat_tuser[`YNK_TUSER_ERR] = 1'b1;
     end
   end
@@ -195,6 +208,7 @@ module ynk_tni_stream_out #(
       hdr_src_reg   <= flit_src;
       hdr_keep0_reg <= hdr_keep0[KEEP_W-1:0];
       hdr_keep1_reg <= hdr_keep1[KEEP_W-1:0];
+      hdr_cls_reg   <= s_flit[`YNK_RF_CLS];
     end
   end
 
@@ -205,8 +219,17 @@ module ynk_tni_stream_out #(
       sink_reg         <= 1'b0;
       second_beat_reg  <= 1'b0;
       prefer_local_reg <= 1'b0;
+      cut_pending_reg  <= 1'b0;
     end else begin
-      if (flit_take) begin
+      if (s_cut) begin
+        cut_pending_reg <= 1'b1;
+      end else if (cut_close) begin
+        cut_pending_reg <= 1'b0;
+      end
+      if (cut_close) begin
+        in_msg_reg <= 1'b0;
+        sink_reg   <= 1'b0;
+      end else if (flit_take) begin
         if (flit_tail || flit_err) begin
           in_msg_reg <= 1'b0;
           sink_reg   <= 1'b0;
@@ -239,9 +262,9 @@ module ynk_tni_stream_out #(
   assign m_ack_src = flit_src;
 
   // Log truncated packets
-  assign evt_valid = flit_take && flit_err;
-  assign evt_data = {
-    6'd0, own_tile_wide[`YNK_TILE_W-1:0], flit_src, `YNK_PORT_L, s_flit[`YNK_RF_CLS]
-  };
+  assign evt_valid = (flit_take && flit_err) || (cut_close && in_msg_reg);
+  assign evt_data = cut_pending_reg ?
+      {6'd0, own_tile_wide[`YNK_TILE_W-1:0], hdr_src_reg, `YNK_PORT_L, hdr_cls_reg} :
+      {6'd0, own_tile_wide[`YNK_TILE_W-1:0], flit_src, `YNK_PORT_L, s_flit[`YNK_RF_CLS]};
 
 endmodule

@@ -364,6 +364,7 @@ module ynk_noc_top #(
           .coord_x       (TILE_X[`YNK_COORD_W-1:0]),
           .coord_y       (TILE_Y[`YNK_COORD_W-1:0]),
           .init_done     (init_done),
+          .drain_exclude (rt_drain_exclude[tile]),
           .cfg_route     (rt_export[tile*`YNK_RX_W+:`YNK_RX_W]),
           .cfg_part      (tni_part[tile*4+:4]),
           .cfg_win_base  (tni_win_base[tile*ADDR_WIDTH+:ADDR_WIDTH]),

@@ -344,7 +344,7 @@ module tb_cfg;
     end
     expect_read(`YNK_G_ID, `YNK_G_ID_VALUE, "ID");
     expect_read(`YNK_G_STATUS, 32'h1, "STATUS");
-    expect_read(`YNK_G_DRAIN_TIMEOUT, 1024, "DRAIN_TIMEOUT");
+    expect_read(`YNK_G_DRAIN_TIMEOUT, 1536, "DRAIN_TIMEOUT");
     expect_read(`YNK_G_IRQ_STATUS, 0, "IRQ_STATUS");
     expect_read(`YNK_G_IRQ_MASK, 0, "IRQ_MASK");
     expect_read(`YNK_G_LOG_COUNT, 0, "LOG_COUNT");
@@ -365,7 +365,7 @@ module tb_cfg;
     expect_error(1'b1, node_addr(7, `YNK_R_TOKEN), 4'h7, "partial strobe");
     expect_read(node_addr(7, `YNK_R_TOKEN), 0, "partial strobe wrote nothing");
     expect_error(1'b1, `YNK_G_DRAIN_TIMEOUT, 4'h0, "zero strobe global");
-    expect_read(`YNK_G_DRAIN_TIMEOUT, 1024, "zero strobe wrote nothing");
+    expect_read(`YNK_G_DRAIN_TIMEOUT, 1536, "zero strobe wrote nothing");
     expect_error(1'b0, 20'h0003c, 4'h0, "unmapped global");
     expect_error(1'b0, 20'h00100, 4'h0, "unmapped global page");
     expect_error(1'b0, 20'h20000, 4'h0, "beyond node space");

@@ -39,6 +39,7 @@ module ynk_tile_ni_tb;
   logic tile_rst_n;
   logic fuse;
   logic init_done;
+  logic drain_exclude = 1'b0;
   logic [`YNK_RX_W-1:0] cfg_route;
   logic [NT-1:0] cfg_member;
   logic [31:0] cfg_timeouts;
@@ -93,6 +94,7 @@ module ynk_tile_ni_tb;
       .coord_x       (3'(OWN_X)),
       .coord_y       (3'(OWN_Y)),
       .init_done     (init_done),
+      .drain_exclude (drain_exclude),
       .cfg_route     (cfg_route),
       .cfg_part      (4'd0),
       .cfg_win_base  ('0),
@@ -616,6 +618,37 @@ module ynk_tile_ni_tb;
     end
   endfunction
 
+  // Head and first data flit of a two-beat message, whose tail drain exclude cuts off. With
+  // held set the data flit is still buffered at the cut and becomes the error beat.
+  function automatic void net_send_cut(int cls, int sx, int sy, logic [15:0] tid, bit held);
+    flit_t f;
+    beat_t b;
+    logic [KW-1:0] keep0;
+    logic [DW-1:0] data0;
+    keep0 = KW'({$urandom});
+    data0 = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    f = make_ctrl(cls, 1, 0, OWN_X, OWN_Y, sx, sy, cls == C_SNP, 3'd4);
+    f = with_header(f, `YNK_OP_MSG, 2, tid, 16'h0021, 6'(OWN_TILE), keep0, KW'({$urandom}), tid);
+    ej_q[cls].push_back(f);
+    f = make_ctrl(cls, 0, 0, OWN_X, OWN_Y, sx, sy, cls == C_SNP, 3'd4);
+    f[CW+:DW] = data0;
+    ej_q[cls].push_back(f);
+    b = '0;
+    b.tid = tid;
+    b.tdest = 6'(sy * MX + sx);
+    b.tuser = 16'h0021;
+    if (!held) begin
+      b.data = data0;
+      b.keep = keep0;
+      exp_out[cls].push_back(b);
+    end
+    b.data = '0;
+    b.keep = '0;
+    b.last = 1;
+    b.tuser[14] = 1'b1;
+    exp_out[cls].push_back(b);
+  endfunction
+
   // Snoop ack from another tile, as the network delivers it
   function automatic void net_ack(int src, logic [15:0] tag);
     net_send(C_RSP, src % MX, src / MX, 0, `YNK_OP_SNOOP_ACK, tag, 16'h8000, 0);
@@ -1102,6 +1135,36 @@ module ynk_tile_ni_tb;
     report("block reset in mid-traffic", e);
   endtask
 
+  // Drain exclude cuts a packet with its last flit buffered, then one already read
+  task automatic t_drain_exclude();
+    int e, trunc;
+    e = errors;
+    trunc = evt_count[`YNK_EVT_TRUNCATED];
+    p_tready = 0;
+    net_send(C_REQ, 2, 1, 0, `YNK_OP_MSG, 16'h6000, 16'h0011, 0);
+    net_send_cut(C_REQ, 1, 0, 16'h6001, 1);
+    while (ej_q[C_REQ].size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    drain_exclude <= 1'b1;
+    repeat (6) @(posedge clk);
+    drain_exclude <= 1'b0;
+    p_tready = 100;
+    wait_done(1000);
+
+    net_send_cut(C_REQ, 0, 1, 16'h6002, 0);
+    while (ej_q[C_REQ].size() > 0) @(posedge clk);
+    repeat (8) @(posedge clk);
+    drain_exclude <= 1'b1;
+    repeat (6) @(posedge clk);
+    drain_exclude <= 1'b0;
+    wait_done(1000);
+
+    net_send(C_REQ, 1, 1, 2, `YNK_OP_MSG, 16'h6003, 16'h0012, 0);
+    wait_done(1000);
+    if (evt_count[`YNK_EVT_TRUNCATED] - trunc != 2) fail("cut packets not logged as TRUNCATED");
+    report("packets cut by drain exclude closed with the error flag", e);
+  endtask
+
   task automatic t_eject_pressure();
     int e;
     e = errors;
@@ -1422,6 +1485,7 @@ module ynk_tile_ni_tb;
     t_snoop_timeout();
     t_stale_ack();
     t_truncated();
+    t_drain_exclude();
     t_event_lost();
     t_throughput();
     t_backpressure();

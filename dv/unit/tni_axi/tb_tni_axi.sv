@@ -147,6 +147,7 @@ module tb_tni_axi;
       .s_mrsp_valid  (mrsp_valid),
       .s_mrsp_ready  (mrsp_ready),
       .s_mrsp_flit   (mrsp_flit),
+      .s_mrsp_cut    (1'b0),
       .idle_mreq     (idle_mreq),
       .idle_mrsp     (idle_mrsp),
       .evt_valid     (evt_valid),

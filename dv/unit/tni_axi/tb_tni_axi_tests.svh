@@ -427,6 +427,29 @@
     finish_test("stop");
   endtask
 
+  // A packet loaded before the stop waits whole, as the injection stage holds its head, and the
+  // class reads idle
+  task automatic t_stop_loaded();
+    int start_count;
+    $display("stop loaded: M_REQ stopped with a whole packet waiting for the port");
+    mreq_stall = 100;
+    start_count = mreq_packets;
+    axi_read(3, MEM_BASE + 40'h6e00, 1, 5, 1);
+    for (int k = 0; k < 200 && !mreq_valid; k++) wait_cycles(1);
+    if (!mreq_valid) error("read never reached the M_REQ port");
+    cfg_stop_mreq = 1;
+    for (int k = 0; k < 60; k++) begin
+      wait_cycles(1);
+      if (!idle_mreq) error("idle_mreq low with only a whole packet held by the stop");
+    end
+    if (mreq_packets != start_count) error("held packet injected while stopped");
+    cfg_stop_mreq = 0;
+    mreq_stall = 0;
+    drain();
+    if (mreq_packets != start_count + 1) error("held packet not injected after the stop");
+    finish_test("stop loaded");
+  endtask
+
   // Token bucket bounds the request rate
   task automatic t_regulator();
     longint start;
@@ -526,6 +549,7 @@
     t_same_id_stream();
     t_stale_epoch();
     t_stop();
+    t_stop_loaded();
     t_regulator();
     t_random("backpressure", 300, 50, 50, 0, 0);
     t_random("random", 800, 10, 20, 10, 1);
