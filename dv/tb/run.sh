@@ -17,7 +17,8 @@ ALL_TESTS="smoke regs bursts errors coherence snoop backpressure device_order tw
 quota_two_part reconf_bcast reset_top reset_tile reset_ctrl stale_rsp partial_pkt lat_hop lat_corner uniform
 mixed_load isolation reconf_load reconf_exclude retry_repartition bcast_opposing bcast_cross uniform_noise
 fault_log garbage fuse_one fuse_two router_dead router_dead_edge router_hb_stop link_fail_mid link_silent
-tree_pairs tree_pairs_path tree_repart tree_renumber tree_tile_reset"
+tree_pairs tree_pairs_path tree_repart tree_renumber tree_tile_reset
+first_access"
 
 # Configuration case each test loads, checked before the test runs
 needs_case() {

@@ -52,6 +52,7 @@ class tests;
       "tree_repart": tree_repart();
       "tree_renumber": tree_renumber();
       "tree_tile_reset": tree_tile_reset();
+      "first_access": first_access();
       default: e.sb.error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -1040,4 +1041,5 @@ class tests;
   `include "ynk_tests_load.svh"
   `include "ynk_tests_fault.svh"
   `include "ynk_tests_tree.svh"
+  `include "ynk_tests_reconf.svh"
 endclass
