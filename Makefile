@@ -104,8 +104,9 @@ test-tni_axi:
 test-top:
 	@$(SUITE) top -- env MESH_X=2 MESH_Y=2 JOBS=$(VJOBS) BUILD=$(BUILD)/tb_2x2 bash dv/tb/run.sh
 
+# The 2x2 links carry about 2,000 flits each in the window, so they get one bit error per 2,000
 test-top_noise:
-	@$(SUITE) top_noise -- env MESH_X=2 MESH_Y=2 KNOWN_SUITE=top_noise NOISE=1 JOBS=$(VJOBS) \
+	@$(SUITE) top_noise -- env MESH_X=2 MESH_Y=2 KNOWN_SUITE=top_noise NOISE=1 NOISE_PERIOD=2000 JOBS=$(VJOBS) \
 	  BUILD=$(BUILD)/tb_2x2_noise bash dv/tb/run.sh uniform_noise
 
 # Full-size runs, outside CI because the 8x8 builds take tens of minutes

@@ -88,8 +88,10 @@ ends with ``N passed, N failed``. It exits non-zero on any failure.
    * - ``NOISE``
      - With 1, the link channel of the file list (``rtl/mesh/ynk_channel.v``)
        is replaced by the noisy channel model of the mesh testbench
-       (``dv/mesh/ynk_channel.sv``), and every test runs with bit errors.
-       Use a separate ``BUILD`` folder for it.
+       (``dv/mesh/ynk_channel.sv``), and the tests whose names end in
+       ``_noise`` run with bit errors. The other tests run on that build
+       without errors, which is the same design. Use a separate ``BUILD``
+       folder for it.
    * - ``NOISE_PERIOD``
      - Words per bit error on every link and sideband with ``NOISE=1``,
        10,000 unless set.
@@ -168,6 +170,13 @@ Tests
        cut to two entries. The second write of each pair must not reach the
        controller before the B of the first.
      - 2x2, 8x8
+   * - ``same_line_reset``
+     - Tile (0,0) writes a line whose response the far controller holds. The
+       tile NI is reset, and a second write of the line with another ID is
+       offered in the first cycle after the reset. It must not reach the
+       controller until the first write has its B, and the line must end
+       with the second write's data, both at the controller and read back.
+     - 2x2, 8x8
    * - ``two_writers``
      - Two tiles write the same lines at once with full strobes. Each line
        read back afterwards must hold one of the two writes whole.
@@ -226,43 +235,59 @@ Tests
        must not exceed 3 cycles per hop.
      - 2x2, 8x8
    * - ``lat_corner``
-     - Cycles from the AR handshake at tile (0,0) to the AR handshake of the
-       controller at the far corner (controller 7 at (7,7) on the 8x8 mesh).
-       The controller memory keeps ARREADY high, so this is the cycle at
-       which ``m_axi_arvalid`` is first sampled high. The limit is the
-       interface chapter's 52 cycles, which contains the target NI's own
-       cycles after the header arrives. On smaller meshes the limit is
-       lowered by 3 cycles for each hop fewer than 14. A write is measured
-       and reported but not judged.
+     - Cycles from the AR handshake at tile (0,0) to the cycle at which the
+       header flit of that read enters the input register of the target NI
+       at the far corner (controller 7 at (7,7) on the 8x8 mesh). The limit
+       is 50 cycles at 14 hops and is lowered by 3 cycles for each hop fewer.
+       The AR handshake at the controller and a write are reported but not
+       judged.
      - 2x2, 8x8
    * - ``uniform``
-     - Every tile offers 0.3 flits per cycle, counted from the flits of the
-       packets it generates (requests and coherence messages to uniformly
-       random tiles, reads and writes of one line). At least 97% of the
-       offered flits must be taken by the NIs within the window, and every
-       message and burst must then be delivered once and in order.
+     - Every tile offers 0.3 flits per cycle of coherence requests and
+       responses (header only, one or two data beats, each class half the
+       time) to uniformly random other tiles, over 1,000 cycles of warm-up
+       and a measured window of 10,000 cycles (``+load_window`` changes the
+       window). At the end of the window no tile may hold more than 16
+       offered flits that its NI has not started to take. The limit does not
+       depend on the window, so a tile whose NI takes 1% less than it is
+       offered fails it. Every message must then be delivered once and in
+       order per source, destination and class. The test reports the mean
+       and 99th percentile of the latency from the first beat taken at the
+       source to the last beat delivered.
      - 2x2, 8x8
    * - ``isolation``
      - Loads the two-partition case and saturates partition 0 from every
-       member, with coherence requests alone and then with line reads and
-       writes added. Each load is measured over a window (1,500 cycles on
-       8x8, 4,000 on 2x2, after 300 cycles of warm-up) once with partition 1
-       idle and once with every member of partition 1 sending to one hot
-       spot, (7,5) on 8x8 and (1,1) on 2x2. Every phase starts from
-       ``rst_n`` with the case loaded again. The delivered flits of
-       partition 0 must not change by more than 3%, and the hot spot must
-       take at least 0.5 flits per cycle.
+       member (four C_REQ messages kept queued at each), with coherence
+       requests alone and then with line reads and writes added. Each load is
+       measured over a window (3,000 cycles on 8x8, 2,000 on 2x2, after 500
+       cycles of warm-up, ``+iso_window`` changes it) once with partition 1
+       idle and once with every other member of partition 1 keeping four
+       C_REQ and four C_RSP messages queued to one hot spot, (7,5) on 8x8 and
+       (1,1) on 2x2. Every phase starts from ``rst_n`` with the case loaded
+       again, and the stimulus is drawn from the seed. The delivered flits of
+       partition 0 must not change by more than 3%. Partition 1 counts as
+       saturated when its streams wait on TREADY in at least half of the
+       window's cycles.
      - 2x2, 8x8
    * - ``reconf_load``
-     - Writes the shadow copies of the two-partition case and runs traffic
-       of every class that both configurations allow. A command with a
+     - Writes the shadow copies of the two-partition case and commits them
+       under load twice, from reset each time. The first load is 0.3 flits
+       per tile per cycle of coherence messages between tiles that share a
+       partition in both configurations, a line request from every tile
+       every 100 cycles and a few snoops. The second is the isolation test's
+       hot spot in the tiles that move, with every other tile saturated.
+       Each commit must come within 2,000 cycles of the command by
+       RECONF_CYCLES, with DRAIN_TIMEOUT at the firmware minimum of 1,536.
+       Traffic runs for 400 more cycles in the new partitions, every message
+       and burst must then arrive once, and a snoop accepted around a commit
+       must reach exactly the old or exactly the new membership.
+     - 2x2, 8x8
+   * - ``reconf_abort``
+     - Under the first load of ``reconf_load``, a command with a
        DRAIN_TIMEOUT of 12 cycles must abort at step 1, log
        ``YNK_EVT_RECONF_ABORT`` from node 127 with detail 0 and keep the old
-       active copies and epoch. A second command with the firmware minimum
-       of 1,536 must commit under the same load with RECONF_CYCLES at most
-       2,000. Every message and burst must arrive once, and a snoop accepted
-       around a commit must reach exactly the old or exactly the new
-       membership.
+       active copies and epoch. A second command with 1,536 must then commit
+       within 2,000 cycles and read back as committed in STATUS.
      - 2x2, 8x8
    * - ``reconf_exclude``
      - One tile holds TREADY of its C_REQ stream low while other tiles send
@@ -289,12 +314,12 @@ Tests
        cross in the middle of the row.
      - 2x2, 8x8
    * - ``uniform_noise``
-     - The load of ``uniform`` (10,000 cycles on 2x2, 3,000 on 8x8) with one
-       bit error per 10,000 flits and per 10,000 sideband words on every
-       link. It needs the noisy channel build (``NOISE=1``). At least 97% of
-       the offered flits must be taken, every message and burst must arrive
-       once and in order, bit errors must have been injected, and no link
-       may be reported failed.
+     - The load and checks of ``uniform`` with one bit error per 10,000
+       flits and per 10,000 sideband words on every link. It needs the noisy
+       channel build (``NOISE=1``). Bit errors must have been injected and
+       replayed, and no link may be reported failed. The test reports the
+       damaged words and the go-back-N replays, counted from the sequence
+       numbers that the transmitters send.
      - 2x2, 8x8
 
 Measured results

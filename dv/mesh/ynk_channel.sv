@@ -7,6 +7,8 @@ package ynk_channel_stats_pkg;
   longint unsigned flit_flips = 0;
   longint unsigned sb_words = 0;
   longint unsigned sb_flips = 0;
+  longint unsigned replays = 0;
+  longint unsigned replayed_flits = 0;
 endpackage
 
 module ynk_channel #(
@@ -75,6 +77,25 @@ module ynk_channel #(
         ynk_channel_stats_pkg::flit_words++;
         if (flip != '0) ynk_channel_stats_pkg::flit_flips++;
       end
+    end
+  end
+
+  // Count go-back-N replays from the sequence numbers sent, before any damage. A flit whose
+  // number is not the next new one was sent before, and a jump back starts a replay.
+  logic [`YNK_SEQ_W-1:0] fresh_seq;
+  logic [`YNK_SEQ_W-1:0] last_seq;
+  bit sent_any = 0;
+
+  always @(posedge clk) begin
+    if (!SIDEBAND && s_data[`YNK_LF_VALID]) begin
+      if (!sent_any || s_data[`YNK_LF_SEQ] == fresh_seq) begin
+        fresh_seq <= s_data[`YNK_LF_SEQ] + 1'b1;
+      end else begin
+        ynk_channel_stats_pkg::replayed_flits++;
+        if (s_data[`YNK_LF_SEQ] != last_seq + 1'b1) ynk_channel_stats_pkg::replays++;
+      end
+      last_seq <= s_data[`YNK_LF_SEQ];
+      sent_any <= 1;
     end
   end
 

@@ -13,14 +13,14 @@ RTL_LIST=${RTL_LIST:-rtl/ynk_noc_top.f}
 BUILD=${BUILD:-build/tb_${MESH_X}x${MESH_Y}}
 KNOWN=dv/known_failures.txt
 KNOWN_SUITE=${KNOWN_SUITE:-top}
-ALL_TESTS="smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line
+ALL_TESTS="smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line same_line_reset
 quota_two_part reconf_bcast reset_top reset_tile reset_ctrl stale_rsp partial_pkt lat_hop lat_corner uniform
-mixed_load isolation reconf_load reconf_exclude retry_repartition bcast_opposing bcast_cross uniform_noise"
+mixed_load isolation reconf_load reconf_abort reconf_exclude retry_repartition bcast_opposing bcast_cross uniform_noise"
 
 # Configuration case each test loads, checked before the test runs
 needs_case() {
   case "$1" in
-    coherence | quota_two_part | reconf_bcast | isolation | reconf_load | retry_repartition) return 0 ;;
+    coherence | quota_two_part | reconf_bcast | isolation | reconf_load | reconf_abort | retry_repartition) return 0 ;;
     *) return 1 ;;
   esac
 }
@@ -28,10 +28,10 @@ needs_case() {
 case_of() {
   case "$MESH_X$MESH_Y:$1" in
     88:coherence) echo dv/tests/cases/four_quadrants.apb ;;
-    88:quota_two_part | 88:reconf_bcast | 88:isolation | 88:reconf_load | 88:retry_repartition)
+    88:quota_two_part | 88:reconf_bcast | 88:isolation | 88:reconf_load | 88:reconf_abort | 88:retry_repartition)
       echo dv/tests/cases/two_part.apb
       ;;
-    22:quota_two_part | 22:reconf_bcast | 22:isolation | 22:reconf_load | 22:retry_repartition)
+    22:quota_two_part | 22:reconf_bcast | 22:isolation | 22:reconf_load | 22:reconf_abort | 22:retry_repartition)
       echo dv/tests/cases/two_rows_2x2.apb
       ;;
     *) echo "" ;;
@@ -117,7 +117,7 @@ for name in "${tests[@]}"; do
 
   # Check the configuration before it is loaded
   cfg=$(case_of "$name")
-  [ "${NOISE:-0}" = 1 ] && args+=(+ynk_flit_err="$NOISE_PERIOD" +ynk_sb_err="$NOISE_PERIOD")
+  [ "${NOISE:-0}" = 1 ] && [[ $name == *_noise ]] && args+=(+ynk_flit_err="$NOISE_PERIOD" +ynk_sb_err="$NOISE_PERIOD")
   if needs_case "$name" && [ -z "$cfg" ]; then
     echo "  no configuration case for the ${MESH_X}x${MESH_Y} mesh"
     ok=0
@@ -133,7 +133,7 @@ for name in "${tests[@]}"; do
   if [ $ok -eq 1 ]; then
     timeout "$TEST_TIMEOUT" "$BUILD/ynk_tb" "${args[@]}" >"$log" 2>&1
     status=$?
-    grep -E "ERROR|%Error|cycles per hop|cycles, budget|offered|first access|change .*limit|damaged" "$log" | head -8 | sed 's/^/  /'
+    grep -E "ERROR|%Error|cycles per hop|cycles, budget|offered|first access|change .*limit|damaged|backlog|replays|latency of|by RECONF_CYCLES" "$log" | head -12 | sed 's/^/  /'
     if [ $status -ne 0 ] || ! grep -q "^PASS: $name" "$log"; then ok=0; fi
     [ $status -eq 124 ] && echo "  timed out after $TEST_TIMEOUT s"
   fi

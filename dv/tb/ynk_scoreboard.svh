@@ -46,6 +46,11 @@ class scoreboard;
   longint flits_delivered;
   longint flits_sent;
 
+  // Unicast latency samples, first beat accepted to last beat delivered
+  bit keep_latency;
+  longint latency_sent[$];
+  longint latency[$];
+
   function new(ref_model model_in);
     model = model_in;
   endfunction
@@ -204,6 +209,10 @@ class scoreboard;
     if (expect_unicast.exists(key) && expect_unicast[key].size() != 0) begin
       if (same_msg(expect_unicast[key][0], msg, 1)) begin
         msg.send_cycle = expect_unicast[key][0].send_cycle;
+        if (keep_latency) begin
+          latency_sent.push_back(msg.send_cycle);
+          latency.push_back(msg.recv_cycle - msg.send_cycle);
+        end
         void'(expect_unicast[key].pop_front());
         return;
       end
@@ -355,6 +364,25 @@ class scoreboard;
       return;
     end
     error($sformatf("tile %0d got an error message, none expected, %s", tile, msg.show()));
+  endfunction
+
+  // Mean and 99th percentile of the samples sent inside a window
+  function void latency_stats(longint first, longint last, output int count, output real mean,
+                              output longint p99);
+    longint window[$];
+    real sum = 0;
+    foreach (latency[index]) begin
+      if (latency_sent[index] < first || latency_sent[index] > last) continue;
+      window.push_back(latency[index]);
+      sum += latency[index];
+    end
+    count = window.size();
+    mean = 0;
+    p99 = 0;
+    if (count == 0) return;
+    window.sort();
+    mean = sum / count;
+    p99 = window[(count * 99 + 99) / 100 - 1];
   endfunction
 
   // Messages to or from a reset tile may be sunk

@@ -26,6 +26,7 @@ class tests;
       "regs": regs();
       "two_writers": two_writers();
       "same_line": same_line();
+      "same_line_reset": same_line_reset();
       "quota_two_part": quota_two_part();
       "reconf_bcast": reconf_bcast();
       "lat_hop": lat_hop();
@@ -34,6 +35,7 @@ class tests;
       "mixed_load": mixed_load();
       "isolation": isolation();
       "reconf_load": reconf_load();
+      "reconf_abort": reconf_abort();
       "reconf_exclude": reconf_exclude();
       "retry_repartition": retry_repartition();
       "bcast_opposing": bcast_opposing();
@@ -727,115 +729,6 @@ class tests;
           e.sb.error($sformatf("corner latency %0d cycles over the budget of %0d", header, budget));
       end
     end
-  endtask
-
-  // Offer 0.3 flits per node per cycle for a window, a share of the draws as line requests
-  task offer_load(int window, int memory_percent, output longint offered, output longint accepted);
-    real credit[64];
-    longint start;
-    axis_msg msgs[$];
-    axi_burst reqs[$];
-    offered  = 0;
-    accepted = 0;
-    start    = ynk_tb_cycle;
-    for (int cycle = 0; cycle < window; cycle++) begin
-      for (int tile = 0; tile < e.tiles; tile++) begin
-        credit[tile] += 0.3;
-        while (credit[tile] > 0.0) begin
-          if ($urandom_range(99) < memory_percent) begin
-            axi_burst req = e.burst(
-                tile,
-                $urandom_range(
-                    1
-                ),
-                e.region(
-                    tile
-                ) + ($urandom_range(
-                    1023
-                ) << 6),
-                1,
-                5,
-                `YNK_BURST_INCR,
-                $urandom_range(
-                    3)
-            );
-            int flits = req.write ? 3 : 1;
-            credit[tile] -= flits;
-            offered += flits;
-            reqs.push_back(req);
-            e.submit(req);
-          end else begin
-            int beats = $urandom_range(2);
-            axis_msg msg = e.message(
-                tile,
-                $urandom_range(
-                    1
-                ) ? `YNK_CLS_C_REQ : `YNK_CLS_C_RSP,
-                (tile + 1 + $urandom_range(
-                    e.tiles - 2
-                )) % e.tiles,
-                beats == 0 ? 1 : beats,
-                beats == 0
-            );
-            credit[tile] -= msg.flits();
-            offered += msg.flits();
-            msgs.push_back(msg);
-            e.send(msg);
-          end
-        end
-      end
-      e.cycles(1);
-    end
-
-    // Accepted means taken by its NI inside the window
-    foreach (reqs[index]) begin
-      if (reqs[index].addr_cycle > 0 && reqs[index].addr_cycle <= start + window)
-        accepted += reqs[index].write ? 3 : 1;
-    end
-    foreach (msgs[index]) begin
-      if (msgs[index].send_cycle > 0 && msgs[index].send_cycle <= start + window)
-        accepted += msgs[index].flits();
-    end
-  endtask
-
-  // Check the offered rate and full acceptance of one load window
-  function void check_load(string what, int window, longint offered, longint accepted,
-                           longint delivered);
-    real rate = real'(offered) / (window * e.tiles);
-    $display("[%0d] %s: offered %.3f, accepted %.3f, delivered %.3f flits per node per cycle",
-             ynk_tb_cycle, what, rate, real'(accepted) / (window * e.tiles),
-             real'(delivered) / (window * e.tiles));
-    if (rate < 0.2999) e.sb.error($sformatf("offered load %.3f below 0.3", rate));
-    if (accepted < offered * 0.97)
-      e.sb.error($sformatf("only %0d of %0d offered flits accepted in the window", accepted, offered
-                 ));
-  endfunction
-
-  // Uniform random load of 0.3 flits per node per cycle, every tile to every other tile
-  task uniform();
-    int window = (e.tiles > 4) ? 1500 : 3000;
-    longint offered;
-    longint accepted;
-    longint delivered_before;
-    e.knobs(0, 0, 0, 0);
-    delivered_before = e.sb.flits_delivered;
-    offer_load(window, 0, offered, accepted);
-    check_load("uniform", window, offered, accepted, e.sb.flits_delivered - delivered_before);
-    e.drain(40000);
-  endtask
-
-  // The same load with a fifth of the draws as line requests to the edge controllers.
-  // This is a hot-spot pattern, because every request ends in column 0 or the last column.
-  task mixed_load();
-    int window = (e.tiles > 4) ? 1500 : 3000;
-    longint offered;
-    longint accepted;
-    longint delivered_before;
-    e.knobs(0, 0, 0, 0);
-    delivered_before = e.sb.flits_delivered;
-    offer_load(window, 20, offered, accepted);
-    check_load("mixed", window, offered, accepted, e.sb.flits_delivered - delivered_before);
-    e.drain(40000);
   endtask
 
   // Line of a burst as the tile wrote it, full strobes

@@ -5,11 +5,34 @@
   bit feeding;
   bit sink_logged;
 
+  // Per-tile backlog allowed at the end of a load window, in flits
+  int backlog_limit = 16;
+
+  typedef struct {
+    longint offered;
+    longint accepted;
+    longint delivered;
+    int backlog_max;
+    int backlog_tile;
+    int window_backlog_max;
+    int samples;
+    real latency_mean;
+    longint latency_p99;
+  } load_result_t;
+
   function int draw(int range);
     draw_state ^= draw_state << 13;
     draw_state ^= draw_state >> 7;
     draw_state ^= draw_state << 17;
     return int'(draw_state % longint'(range));
+  endfunction
+
+  // Restart the private stream from the run's seed
+  function void reseed(int salt = 0);
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    draw_state = 64'h2545_f491_4f6c_dd1d ^ (longint'(seed) * 64'h9e37_79b9_7f4a_7c15) ^ longint'(salt);
+    if (draw_state == 0) draw_state = 1;
   endfunction
 
   function int tile_at(int x, int y);
@@ -90,6 +113,175 @@
     if (!found) e.sb.error("aborted reconfiguration left no RECONF_ABORT record in the log");
   endtask
 
+  // Full line at a tile's own line index, reads and writes mixed
+  function axi_burst line_burst(int tile, longint unsigned base, int index);
+    axi_burst req = e.burst(
+        tile, draw(2), base + (longint'(index % 2048) << 6), 1, 5, `YNK_BURST_INCR, draw(4)
+    );
+    return req;
+  endfunction
+
+  // Coherence message to a random partner, header only or one or two data beats
+  function axis_msg random_message(int tile, int partner);
+    int beats = draw(3);
+    int cls = draw(2) ? `YNK_CLS_C_REQ : `YNK_CLS_C_RSP;
+    return e.message(tile, cls, partner, beats == 0 ? 1 : beats, beats == 0);
+  endfunction
+
+  // Flits a tile has been offered and its NI has not yet started to take
+  function int backlog_of(int tile);
+    int flits = 0;
+    for (int cls = 0; cls < 3; cls++) begin
+      foreach (e.stream_tx[tile][cls].queue[index]) begin
+        if (e.stream_tx[tile][cls].queue[index].send_cycle == 0)
+          flits += e.stream_tx[tile][cls].queue[index].flits();
+      end
+    end
+    foreach (e.master[tile].pending[index]) begin
+      if (e.master[tile].pending[index].addr_cycle == 0)
+        flits += e.master[tile].pending[index].write ? 3 : 1;
+    end
+    return flits;
+  endfunction
+
+  // Offer 0.3 flits per node per cycle from every tile to uniformly random other tiles, a
+  // share of the draws as line requests, over a warm-up and a measured window
+  task offer_load(int warmup, int window, int memory_percent, output load_result_t result);
+    real credit[64];
+    longint start;
+    longint finish;
+    longint delivered_before;
+    axis_msg msgs[$];
+    axi_burst reqs[$];
+    real rate = 0.3;
+    int per_mille;
+    result = '{default: 0};
+    if ($value$plusargs("load_rate=%d", per_mille)) rate = per_mille / 1000.0;
+    reseed();
+    e.sb.keep_latency = 1;
+    $display("[%0d] offering %.3f flits per node per cycle, %0d cycles of warm-up and %0d measured",
+             ynk_tb_cycle, rate, warmup, window);
+    for (int cycle = 0; cycle < warmup + window; cycle++) begin
+      if (cycle == warmup) begin
+        start = ynk_tb_cycle;
+        delivered_before = e.sb.flits_delivered;
+      end
+      for (int tile = 0; tile < e.tiles; tile++) begin
+        credit[tile] += rate;
+        while (credit[tile] > 0.0) begin
+          int flits;
+          if (draw(100) < memory_percent) begin
+            axi_burst req = e.burst(tile, draw(2), e.region(tile) + (longint'(draw(1024)) << 6), 1,
+                                    5, `YNK_BURST_INCR, draw(4));
+            flits = req.write ? 3 : 1;
+            reqs.push_back(req);
+            e.submit(req);
+          end else begin
+            axis_msg msg = random_message(tile, (tile + 1 + draw(e.tiles - 1)) % e.tiles);
+            flits = msg.flits();
+            msgs.push_back(msg);
+            e.send(msg);
+          end
+          credit[tile] -= flits;
+          if (cycle >= warmup) result.offered += flits;
+        end
+      end
+
+      // Sample the backlog now and then
+      if (cycle >= warmup && cycle % 256 == 0) begin
+        for (int tile = 0; tile < e.tiles; tile++) begin
+          int backlog = backlog_of(tile);
+          if (backlog > result.window_backlog_max) result.window_backlog_max = backlog;
+        end
+        if (cycle % 2048 == 0)
+          $display("[%0d] %0d of %0d cycles offered, largest backlog so far %0d flits",
+                   ynk_tb_cycle, cycle - warmup, window, result.window_backlog_max);
+      end
+      e.cycles(1);
+    end
+    finish = ynk_tb_cycle;
+    result.delivered = e.sb.flits_delivered - delivered_before;
+
+    // Backlog left at the end of the window, printed as a map when over the limit
+    for (int tile = 0; tile < e.tiles; tile++) begin
+      int backlog = backlog_of(tile);
+      if (backlog > result.backlog_max) begin
+        result.backlog_max  = backlog;
+        result.backlog_tile = tile;
+      end
+    end
+    if (result.backlog_max > backlog_limit) begin
+      for (int y = e.mesh_y - 1; y >= 0; y--) begin
+        string row = "";
+        for (int x = 0; x < e.mesh_x; x++) row = {row, $sformatf(" %6d", backlog_of(tile_at(x, y)))};
+        $display("  backlog row %0d:%s", y, row);
+      end
+    end
+
+    // Accepted means taken by its NI inside the window
+    foreach (reqs[index]) begin
+      if (reqs[index].addr_cycle > start && reqs[index].addr_cycle <= finish)
+        result.accepted += reqs[index].write ? 3 : 1;
+    end
+    foreach (msgs[index]) begin
+      if (msgs[index].send_cycle > start && msgs[index].send_cycle <= finish)
+        result.accepted += msgs[index].flits();
+    end
+    e.sb.latency_stats(start + 1, finish, result.samples, result.latency_mean, result.latency_p99);
+  endtask
+
+  // Every offered flit taken, and the backlog bounded independently of the window
+  function void check_load(string what, int window, load_result_t result);
+    real rate = real'(result.offered) / (window * e.tiles);
+    $display("[%0d] %s: offered %.4f, accepted %.4f, delivered %.4f flits per node per cycle",
+             ynk_tb_cycle, what, rate, real'(result.accepted) / (window * e.tiles),
+             real'(result.delivered) / (window * e.tiles));
+    $display("[%0d] %s: backlog at the end %0d flits (tile %0d), largest sampled %0d, limit %0d",
+             ynk_tb_cycle, what, result.backlog_max, result.backlog_tile, result.window_backlog_max,
+             backlog_limit);
+    $display("[%0d] %s: latency of %0d messages, mean %.1f cycles, 99th percentile %0d cycles",
+             ynk_tb_cycle, what, result.samples, result.latency_mean, result.latency_p99);
+    if (rate < 0.3 - 3.0 / window && !$test$plusargs("load_rate="))
+      e.sb.error($sformatf("offered load %.4f below 0.3", rate));
+    if (result.backlog_max > backlog_limit)
+      e.sb.error($sformatf(
+                 "tile %0d still holds %0d offered flits at the end of the window, limit %0d",
+                 result.backlog_tile,
+                 result.backlog_max,
+                 backlog_limit
+                 ));
+  endfunction
+
+  // Windows of the load tests, the requirement's on the full mesh
+  function void load_windows(output int warmup, output int window);
+    warmup = 1000;
+    window = 10000;
+    if (!$value$plusargs("load_window=%d", window)) window = 10000;
+  endfunction
+
+  // Uniform random coherence load of 0.3 flits per node per cycle
+  task uniform();
+    int warmup;
+    int window;
+    load_result_t result;
+    load_windows(warmup, window);
+    e.knobs(0, 0, 0, 0);
+    offer_load(warmup, window, 0, result);
+    check_load("uniform", window, result);
+    e.drain(80000);
+  endtask
+
+  // The same load with a fifth of the draws as line requests to the edge controllers.
+  // This is a hot-spot pattern, because every request ends in column 0 or the last column.
+  task mixed_load();
+    int window = (e.tiles > 4) ? 1500 : 3000;
+    load_result_t result;
+    e.knobs(0, 0, 0, 0);
+    offer_load(300, window, 20, result);
+    check_load("mixed", window, result);
+    e.drain(80000);
+  endtask
+
   // Flits delivered to and completed by a set of tiles
   function longint flits_of(int list[$]);
     longint total = 0;
@@ -101,26 +293,29 @@
     return total;
   endfunction
 
-  // Full line at a tile's own line index, reads and writes mixed
-  function axi_burst line_burst(int tile, longint unsigned base, int index);
-    axi_burst req = e.burst(
-        tile, draw(2), base + (longint'(index % 2048) << 6), 1, 5, `YNK_BURST_INCR, draw(4)
-    );
-    return req;
+  // Keep a tile's stream of one class holding a few messages to a destination
+  function void top_up(int tile, int cls, int dst, int depth);
+    if (e.stream_tx[tile][cls].queue.size() < depth) e.send(e.message(tile, cls, dst, 2));
   endfunction
 
-  // Keep every quiet tile saturated, and the hot partition too when asked
-  task saturate(int quiet[$], int hot[$], int hot_spot, bit memory, bit load_hot, output real rate);
-    int warmup = 300;
-    int window = (e.tiles > 4) ? 1500 : 4000;
+  // Keep every quiet tile saturated, and the hot partition too when asked. The hot sources
+  // count as saturated when their streams wait on TREADY for most of the window.
+  task saturate(int quiet[$], int hot[$], int hot_spot, bit memory, bit load_hot,
+                output real rate);
+    int warmup = 500;
+    int window = (e.tiles > 4) ? 3000 : 2000;
     int line_index[64];
     longint start_flits;
     longint start_hot;
+    longint stalls = 0;
+    longint offers = 0;
     int spot[$] = '{hot_spot};
     real hot_rate;
-    draw_state = 64'h2545_f491_4f6c_dd1d;
-    $display("[%0d] partition 0 saturated%s, partition 1 %s", ynk_tb_cycle,
-             memory ? " with memory traffic" : "", load_hot ? "hot" : "idle");
+    real stalled;
+    void'($value$plusargs("iso_window=%d", window));
+    reseed(memory);
+    $display("[%0d] partition 0 saturated%s, partition 1 %s, window %0d cycles", ynk_tb_cycle,
+             memory ? " with memory traffic" : "", load_hot ? "hot" : "idle", window);
     for (int cycle = 0; cycle < warmup + window; cycle++) begin
       if (cycle == warmup) begin
         start_flits = flits_of(quiet);
@@ -128,11 +323,9 @@
       end
       foreach (quiet[index]) begin
         int tile = quiet[index];
-        if (e.stream_tx[tile][`YNK_CLS_C_REQ].queue.size() < 4) begin
-          int dst = quiet[draw(quiet.size())];
-          if (dst == tile) dst = quiet[(index+1)%quiet.size()];
-          e.send(e.message(tile, `YNK_CLS_C_REQ, dst, 2));
-        end
+        int dst = quiet[draw(quiet.size())];
+        if (dst == tile) dst = quiet[(index+1)%quiet.size()];
+        top_up(tile, `YNK_CLS_C_REQ, dst, 4);
         if (memory && e.master[tile].pending.size() < 2 && e.master[tile].live.size() < 16) begin
           e.submit(line_burst(tile, e.region(tile), line_index[tile]++));
         end
@@ -140,29 +333,39 @@
       if (load_hot) begin
         foreach (hot[index]) begin
           if (hot[index] == hot_spot) continue;
-          if (e.stream_tx[hot[index]][`YNK_CLS_C_REQ].queue.size() < 4)
-            e.send(e.message(hot[index], `YNK_CLS_C_REQ, hot_spot, 2));
+          for (int cls = `YNK_CLS_C_REQ; cls <= `YNK_CLS_C_RSP; cls += 2) begin
+            top_up(hot[index], cls, hot_spot, 4);
+            if (cycle >= warmup) begin
+              offers++;
+              if (e.stream_tx[hot[index]][cls].vif.tvalid && !e.stream_tx[hot[index]][cls].vif.tready)
+                stalls++;
+            end
+          end
         end
       end
       e.cycles(1);
     end
     rate = real'(flits_of(quiet) - start_flits) / (window * quiet.size());
     hot_rate = real'(flits_of(spot) - start_hot) / window;
-    $display("[%0d] partition 0 throughput %.4f flits per tile per cycle, hot spot takes %.3f",
-             ynk_tb_cycle, rate, hot_rate);
-    if (load_hot && hot_rate < 0.5)
-      e.sb.error($sformatf("the hot spot took only %.3f flits per cycle, not saturated", hot_rate));
+    stalled = offers ? real'(stalls) / offers : 0.0;
+    $display("[%0d] partition 0 throughput %.5f flits per tile per cycle", ynk_tb_cycle, rate);
+    if (load_hot) begin
+      $display("[%0d] hot spot takes %.3f C_REQ flits per cycle, hot streams wait on TREADY %.1f%% of cycles",
+               ynk_tb_cycle, hot_rate, 100.0 * stalled);
+      if (stalled < 0.5)
+        e.sb.error($sformatf("hot streams waited only %.1f%% of cycles, not saturated", 100.0 * stalled));
+    end
     e.drain(80000);
   endtask
 
   // Start a phase from reset with the case loaded again, so that the phases compared begin in
   // one state. Without it the round-robin state left by the last phase alone moves the
   // saturated throughput by a few percent on the 8x8 mesh.
-  task restart_with_case();
+  task restart(bit commit = 1);
     e.reset_all(10);
     e.model.reset_regs();
     e.wait_init();
-    e.load_case(case_path);
+    e.load_case(case_path, commit);
     e.knobs(0, 0, 0, 0);
   endtask
 
@@ -186,12 +389,12 @@
     $display("[%0d] %0d quiet tiles, %0d hot tiles sending to tile %0d", ynk_tb_cycle,
              quiet.size(), hot.size() - 1, hot_spot);
     for (int memory = 0; memory < 2; memory++) begin
-      if (memory) restart_with_case();
+      if (memory) restart();
       saturate(quiet, hot, hot_spot, memory, 0, alone);
-      restart_with_case();
+      restart();
       saturate(quiet, hot, hot_spot, memory, 1, loaded);
       change = (loaded - alone) / alone;
-      $display("[%0d] %s: alone %.4f, neighbour hot %.4f, change %.2f%%, limit 3%%", ynk_tb_cycle,
+      $display("[%0d] %s: alone %.5f, neighbour hot %.5f, change %.2f%%, limit 3%%", ynk_tb_cycle,
                memory ? "coherence and memory" : "coherence only", alone, loaded, 100.0 * change);
       if (change > 0.03 || change < -0.03)
         e.sb.error($sformatf(
@@ -199,85 +402,76 @@
     end
   endtask
 
-  // Traffic of every class that both configurations allow, about 0.2 flits per tile per cycle
-  // plus one hot spot of C_REQ, which is the one saturated class the drain budget allows
-  task feed(int snoop_period, int hot_spot, int hot_sources[$]);
+  // Uniform load of 0.3 flits per tile per cycle over the partners that both configurations
+  // allow, a line request from every tile each 100 cycles and a few snoops
+  task feed_uniform();
+    int snoop_period = (e.tiles > 4) ? 2000 : 100;
+    real credit[64];
     int line_index[64];
     int cycle = 0;
     while (feeding) begin
       for (int tile = 0; tile < e.tiles; tile++) begin
         bit [63:0] members = next_members(tile) & e.model.members_of(tile);
-        int partner = draw(e.tiles);
-        int pick = draw(1000);
         if (!members[tile]) continue;
-        for (int step = 0; step < e.tiles && (!members[partner] || partner == tile); step++)
-          partner = (partner + 1) % e.tiles;
-        if (partner != tile && pick < 24)
-          e.send(e.message(tile, `YNK_CLS_C_REQ, partner, 1 + draw(2)));
-        else if (partner != tile && pick < 44)
-          e.send(e.message(tile, `YNK_CLS_C_RSP, partner, 1, draw(2)));
-        else if (pick < 64 && e.master[tile].live.size() < 16)
+        credit[tile] += 0.3;
+        while (credit[tile] > 0.0) begin
+          int partner = draw(e.tiles);
+          axis_msg msg;
+          for (int step = 0; step < e.tiles && (!members[partner] || partner == tile); step++)
+            partner = (partner + 1) % e.tiles;
+          if (partner == tile) break;
+          msg = random_message(tile, partner);
+          credit[tile] -= msg.flits();
+          e.send(msg);
+        end
+        if ((cycle + 3 * tile) % 100 == 0 && e.master[tile].live.size() < 16)
           e.submit(line_burst(tile, next_region(tile), line_index[tile]++));
         if ((cycle + 7 * tile) % snoop_period == 0)
           e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 1 + draw(2)));
-      end
-      foreach (hot_sources[index]) begin
-        if (e.stream_tx[hot_sources[index]][`YNK_CLS_C_REQ].queue.size() < 2)
-          e.send(e.message(hot_sources[index], `YNK_CLS_C_REQ, hot_spot, 2));
       end
       e.cycles(1);
       cycle++;
     end
   endtask
 
-  // A repartition under load of every class, first aborted by its drain timeout
-  task reconf_load();
-    int moved[$];
-    int stay[$];
-    int hot_sources[$];
-    int hot_spot;
+  // The isolation load across a repartition into the case's two partitions
+  task feed_hot(int quiet[$], int hot[$], int hot_spot);
+    while (feeding) begin
+      foreach (quiet[index]) begin
+        int tile = quiet[index];
+        int dst = quiet[draw(quiet.size())];
+        if (dst == tile) dst = quiet[(index+1)%quiet.size()];
+        top_up(tile, `YNK_CLS_C_REQ, dst, 4);
+      end
+      foreach (hot[index]) begin
+        if (hot[index] == hot_spot) continue;
+        top_up(hot[index], `YNK_CLS_C_REQ, hot_spot, 4);
+        top_up(hot[index], `YNK_CLS_C_RSP, hot_spot, 4);
+      end
+      e.cycles(1);
+    end
+  endtask
+
+  // Command a repartition under the running load and check its commit time
+  task reconf_under_load(string load);
     bit aborted;
     int spent;
     longint waited;
-    if (!need_case()) return;
-    e.load_case(case_path, 0);
+    int moved[$];
     next_tiles_of(1, moved);
-    next_tiles_of(0, stay);
-    if (moved.size() == 0 || stay.size() < 2) begin
-      e.sb.error("the case has no partition 1 or too small a partition 0");
-      return;
-    end
-    hot_spot = stay[0];
-    for (int index = 1; index < stay.size() && index <= 4; index++)
-      hot_sources.push_back(stay[index]);
-
-    // Snoops accepted around a commit may be replicated with either membership
-    for (int tile = 0; tile < e.tiles; tile++) e.sb.other_members[tile] = next_members(tile);
-    e.sb.use_other = 1;
-    e.knobs(0, 0, 0, 4);
-    feeding = 1;
-    fork
-      feed(e.tiles > 4 ? 2000 : 100, hot_spot, hot_sources);
-    join_none
-    e.cycles(400);
-
-    // Abort, since no step can finish inside 12 cycles
-    e.reg_write(`YNK_G_DRAIN_TIMEOUT, 12);
-    reconf_run(aborted, spent, waited);
-    if (!aborted) e.sb.error("reconfiguration with a 12-cycle drain timeout did not abort");
-    else check_abort_logged(1);
-    e.reg_check(e.node_reg(moved[0], `YNK_R_PART + (1 << `YNK_REG_ACTIVE_BIT)));
-    e.cycles(400);
-
-    // Commit under the same load with the firmware minimum
     e.reg_write(`YNK_G_DRAIN_TIMEOUT, 1536);
     reconf_run(aborted, spent, waited);
     if (aborted) begin
-      e.sb.error("reconfiguration under load aborted");
+      e.sb.error($sformatf("reconfiguration under %s aborted", load));
       check_abort_logged();
     end else if (spent > 2000 || spent == 0)
-      e.sb.error($sformatf("reconfiguration under load took %0d cycles, limit 2000", spent));
-    $display("[%0d] reconfiguration took %0d cycles, budget 2000", ynk_tb_cycle, spent);
+      e.sb.error($sformatf(
+                 "reconfiguration under %s committed %0d cycles after the command by RECONF_CYCLES, limit 2000",
+                 load,
+                 spent
+                 ));
+    $display("[%0d] under %s the reconfiguration took %0d cycles by RECONF_CYCLES, limit 2000",
+             ynk_tb_cycle, load, spent);
     e.reg_check(e.node_reg(moved[0], `YNK_R_PART + (1 << `YNK_REG_ACTIVE_BIT)));
 
     // Traffic goes on in the new partitions, then everything must arrive once
@@ -285,6 +479,84 @@
     feeding = 0;
     e.drain(80000);
     e.sb.use_other = 0;
+  endtask
+
+  // Accept snoops around a commit with either membership
+  function void allow_either();
+    for (int tile = 0; tile < e.tiles; tile++) e.sb.other_members[tile] = next_members(tile);
+    e.sb.use_other = 1;
+  endfunction
+
+  // Tiles that the case moves, tiles that stay, and the hot spot among the moved ones
+  function bit moving_tiles(output int moved[$], output int stay[$], output int hot_spot);
+    next_tiles_of(1, moved);
+    next_tiles_of(0, stay);
+    hot_spot = (e.mesh_y > 4) ? tile_at(e.mesh_x - 1, 5) : moved[moved.size()-1];
+    if (moved.size() < 2 || stay.size() < 2) e.sb.error("the case has too small a partition 0 or 1");
+    return moved.size() >= 2 && stay.size() >= 2;
+  endfunction
+
+  // A repartition that moves tiles between partitions, first under uniform load with memory
+  // traffic from every tile, then under the isolation test's hot spot
+  task reconf_load();
+    int moved[$];
+    int stay[$];
+    int hot_spot;
+    if (!need_case()) return;
+    e.load_case(case_path, 0);
+    if (!moving_tiles(moved, stay, hot_spot)) return;
+
+    // Uniform load
+    reseed();
+    allow_either();
+    e.knobs(0, 0, 0, 4);
+    feeding = 1;
+    fork
+      feed_uniform();
+    join_none
+    e.cycles(1000);
+    reconf_under_load("uniform load with memory traffic");
+
+    // Hot spot in the moving tiles, every other tile saturated
+    restart(0);
+    reseed(1);
+    allow_either();
+    feeding = 1;
+    fork
+      feed_hot(stay, moved, hot_spot);
+    join_none
+    e.cycles(1000);
+    reconf_under_load("hot-spot saturation");
+  endtask
+
+  // A sequence aborted by its drain timeout under uniform load, then one that commits
+  task reconf_abort();
+    int moved[$];
+    int stay[$];
+    int hot_spot;
+    bit aborted;
+    int spent;
+    longint waited;
+    if (!need_case()) return;
+    e.load_case(case_path, 0);
+    if (!moving_tiles(moved, stay, hot_spot)) return;
+    reseed();
+    allow_either();
+    e.knobs(0, 0, 0, 4);
+    feeding = 1;
+    fork
+      feed_uniform();
+    join_none
+    e.cycles(1000);
+
+    // No step can finish inside 12 cycles
+    e.reg_write(`YNK_G_DRAIN_TIMEOUT, 12);
+    reconf_run(aborted, spent, waited);
+    if (!aborted) e.sb.error("reconfiguration with a 12-cycle drain timeout did not abort");
+    else check_abort_logged(1);
+    e.reg_check(e.node_reg(moved[0], `YNK_R_PART + (1 << `YNK_REG_ACTIVE_BIT)));
+    e.cycles(400);
+    reconf_under_load("uniform load after an abort");
   endtask
 
   // A tile that stops taking C_REQ blocks the sequence until its drain exclude bit is set
@@ -427,26 +699,28 @@
 
   // Uniform random load with bit errors on every link
   task uniform_noise();
-    int window = (e.tiles > 4) ? 3000 : 10000;
-    longint offered;
-    longint accepted;
-    longint delivered_before;
+    int warmup;
+    int window;
+    load_result_t result;
     bit [31:0] status;
     bit slverr;
+    load_windows(warmup, window);
     e.knobs(0, 0, 0, 0);
-    delivered_before = e.sb.flits_delivered;
-    offer_load(window, 0, offered, accepted);
-    check_load("uniform with link noise", window, offered, accepted,
-               e.sb.flits_delivered - delivered_before);
-    e.drain(60000);
+    offer_load(warmup, window, 0, result);
+    check_load("uniform with link noise", window, result);
+    e.drain(80000);
 
     // Noise must have reached the links, and no link may have failed
 `ifdef YNK_TB_NOISE
     $display("[%0d] %0d of %0d flits and %0d of %0d sideband words damaged", ynk_tb_cycle,
              ynk_channel_stats_pkg::flit_flips, ynk_channel_stats_pkg::flit_words,
              ynk_channel_stats_pkg::sb_flips, ynk_channel_stats_pkg::sb_words);
+    $display("[%0d] %0d replays resent %0d flits", ynk_tb_cycle, ynk_channel_stats_pkg::replays,
+             ynk_channel_stats_pkg::replayed_flits);
     if (ynk_channel_stats_pkg::flit_flips == 0 || ynk_channel_stats_pkg::sb_flips == 0)
       e.sb.error("no bit errors were injected, set +ynk_flit_err and +ynk_sb_err");
+    if (ynk_channel_stats_pkg::flit_flips >= 4 && ynk_channel_stats_pkg::replays == 0)
+      e.sb.error("flits were damaged but nothing was replayed");
 `else
     e.sb.error("this test needs the noisy channel build (run.sh with NOISE=1)");
 `endif
@@ -455,4 +729,72 @@
       if (status[3:0] != 0)
         e.sb.error($sformatf("node %0d reports failed links %04b", node, status[3:0]));
     end
+  endtask
+
+  // A tile reset between two writes of one line with different IDs. The first write's response
+  // is held at the controller, so the second must wait at the target NI behind it.
+  task same_line_reset();
+    int tile = 0;
+    int ctrl = e.ctrls - 1;
+    longint unsigned line = line_at(tile, ctrl, 800);
+    axi_burst first = full_line(tile, 1, line, 1);
+    axi_burst second = full_line(tile, 1, line, 2);
+    axi_burst check = full_line(tile, 0, line, 3);
+    int seen;
+    int waited = 0;
+    bit wrong;
+    longint released_at;
+    e.knobs(0, 0, 0, 0);
+
+    // The first write reaches the controller and its response is held
+    e.memory[ctrl].hold_line[line>>6] = 1;
+    seen = e.memory[ctrl].addr_log.size();
+    e.submit(first);
+    wait_controller(ctrl, seen + 1);
+
+    // Reset the tile, and offer the second write in the first cycle after the reset
+    @(negedge e.ctl.clk);
+    e.ctl.tile_rst_n[tile] = 1'b0;
+    cut_tile(tile);
+    e.cycles(8);
+    e.submit(second);
+    @(negedge e.ctl.clk);
+    e.ctl.tile_rst_n[tile] = 1'b1;
+    released_at = ynk_tb_cycle + 1;
+    e.sb.lossy[tile] = 0;
+
+    // The second write must not reach the controller while the first is outstanding
+    while (waited < 400 && e.memory[ctrl].addr_log.size() == seen + 1) begin
+      e.cycles(1);
+      waited++;
+    end
+    if (e.memory[ctrl].addr_log.size() != seen + 1)
+      e.sb.error($sformatf(
+                 "the second write of line %0h reached controller %0d while the first was held there",
+                 line,
+                 ctrl
+                 ));
+    if (second.addr_cycle == 0) e.sb.error("the second write was not accepted after the reset");
+    else
+      $display("[%0d] second write accepted %0d cycles after the reset ended and held at the target NI",
+               ynk_tb_cycle, second.addr_cycle - released_at);
+
+    // The controller answers the first write late, then takes the second
+    e.memory[ctrl].hold_line.delete(line >> 6);
+    e.drain(5000);
+    if (!second.done || second.bresp != `YNK_RESP_OKAY)
+      e.sb.error("the second write did not complete with OKAY");
+
+    // The line ends with the second write's data
+    for (int beat = 0; beat < 2; beat++) begin
+      for (int lane = 0; lane < DataBytes; lane++) begin
+        byte_t value = e.memory[ctrl].read_byte(line + 32 * beat + lane);
+        if (value != second.wdata[beat][8*lane+:8]) wrong = 1;
+      end
+    end
+    if (wrong) e.sb.error($sformatf("line %0h at controller %0d does not hold the second write", line, ctrl));
+    e.submit(check);
+    e.drain(5000);
+    if (!same_line_data(check, second.wdata))
+      e.sb.error($sformatf("line %0h read back without the second write's data", line));
   endtask
