@@ -174,7 +174,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - The target NI holds a request until every earlier request to its line
        has its B or last R.
-     - top ``same_line_reset`` (not yet run), target NI ``same_line``
+     - top ``same_line_reset``, target NI ``same_line``
    * - 22
      - Draining C_REQ behind memory traffic moves 630 flits at 0.3 flit per
        cycle through one L port, beyond 2,000 cycles.

@@ -27,19 +27,26 @@ Failing tests
        On the 2x2 mesh the sequence also aborts with the tile excluded and
        leaves no RECONF_ABORT record, and on the 8x8 mesh STATUS bit 2 still
        reads 1 after the committed sequence that follows an aborted one.
+   * - ``top`` and ``top8`` ``reconf_abort``
+     - Under the uniform load of ``reconf_load``, a command with a 12-cycle
+       drain timeout aborts and logs RECONF_ABORT as it should. The next
+       command, with DRAIN_TIMEOUT 1,536, commits after 77 cycles on the 2x2
+       mesh (the epoch advances and the active copies change), but STATUS bit
+       2 still reads 1, so firmware would take the commit for an abort. The
+       test has not been run on the 8x8 mesh.
    * - ``top8`` ``reconf_load``
-     - Under the test's load the sequence aborts at step 3, because M_REQ
-       does not read idle within the 1,536-cycle drain timeout (RECONF_CYCLES
-       1,740). The same test commits in 85 cycles on the 2x2 mesh. The
-       cause has not been traced.
+     - An earlier form of the test aborted at step 3 on the 8x8 mesh,
+       because M_REQ did not read idle within the 1,536-cycle drain timeout
+       (RECONF_CYCLES 1,740). The current form, with the uniform 0.3 load and
+       then the isolation hot spot, commits in 83 and 81 cycles on the 2x2
+       mesh and has not been run on the 8x8 mesh.
    * - ``top8`` ``isolation``
      - A run whose phases did not start from reset measured -4.01% with
        coherence traffic only (0.0679 alone, 0.0652 with the neighbour hot)
-       and -1.76% with memory traffic added. The two partitions share no
-       router on the domain network, so that spread comes from the state each
-       phase started in, and the test now resets and reloads the case before
-       every phase. That form passes on the 2x2 mesh and has not been run on
-       the 8x8 mesh.
+       and -1.76% with memory traffic added. The test now resets and reloads
+       the case before every phase and draws its stimulus from the seed. That
+       form passes on the 2x2 mesh and has not been run on the 8x8 mesh, so
+       the spread over seeds is not known yet.
    * - ``top8`` ``mixed_load``
      - The uniform load with a fifth of its draws as line requests to the
        eight edge controllers accepted 0.202 of 0.301 flits per node per
@@ -62,13 +69,13 @@ Missed targets
    * - Uniform random traffic at 0.3 flits per node per cycle accepted in
        full, with one bit error per 10,000 flits
      - ``uniform`` and ``uniform_noise`` pass on the 2x2 top level (``make
-       test``). On the 8x8 top level (``make test-full``) they have not been
-       run with tile-to-tile traffic. The earlier form of both tests included
-       the memory mix of ``mixed_load`` and accepted 0.204 (0.179 with bit
-       errors), with no flit lost, duplicated or reordered. The random test of
-       the mesh testbench starts a packet only when an endpoint's queue is
-       empty, so it offers about 0.16 flits per endpoint per cycle and does not
-       measure the full load.
+       test``) with 1,000 cycles of warm-up, a 10,000-cycle window and at
+       most 16 flits left waiting per tile. They have not been run on the
+       8x8 top level (``make test-full``) in this form. An earlier form with
+       the memory mix of ``mixed_load`` accepted 0.204 there (0.179 with bit
+       errors). The random test of the mesh testbench starts a packet only
+       when an endpoint's queue is empty, so it offers about 0.16 flits per
+       endpoint per cycle and does not measure the full load.
    * - 480 MHz at the slow corner
      - ``make synth-router-m1`` meets the clock on register-to-register
        paths (+0.06 ns) and misses it by 0.40 ns on paths from the L and M
@@ -86,12 +93,13 @@ Missed targets
        NIs does not fit under 60,000 cells, because the NIs accept only
        256-bit flit and data widths.
    * - Reconfiguration under load within 2,000 cycles
-     - The top-level ``reconf_load`` test commits in 85 cycles on the 2x2
-       mesh and aborts at step 3 on the 8x8 mesh (failing tests above). If
-       every class is saturated toward one tile at once, no drain order fits
-       in 2,000 cycles, and the sequence aborts at its drain timeout. The
-       reset value of DRAIN_TIMEOUT (1,024 cycles) is below the worst snoop
-       step (1,449 cycles), so firmware must program at least 1,536.
+     - ``reconf_load`` commits in 83 cycles under the uniform load and in 81
+       under the hot spot on the 2x2 mesh, and has not been run on the 8x8
+       mesh in this form (failing tests above). If every class is saturated
+       toward one tile at once, no drain order fits in 2,000 cycles, and the
+       sequence aborts at its drain timeout. The reset value of
+       DRAIN_TIMEOUT (1,024 cycles) is below the worst snoop step (1,449
+       cycles), so firmware must program at least 1,536.
 
 Not built or not run
 --------------------
@@ -105,7 +113,7 @@ Not built or not run
   tests on 4x4. ``make test-full`` runs both at 8x8 and is not part of CI.
   The top-level test ``coherence`` loads an 8x8 configuration case and runs
   only there. The other tests that load a case use ``two_rows_2x2`` on the
-  2x2 mesh. The top-level test ``same_line_reset`` is not written.
+  2x2 mesh.
 * Formal proofs are bounded: the link pair to depth 15, clean-link latency to
   depth 20, the single router to depth 10 and the router with NI resets to
   depth 8. Unbounded runs with abc pdr did not converge. They leave out

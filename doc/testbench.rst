@@ -358,21 +358,25 @@ second, so only some tests were run on it.
      - 52 at 14 hops
      - AR to header 13 at 2 hops (limit 14)
      - AR to header 49 (limit 50), AR to AR 54
-   * - uniform load accepted, flits per node per cycle
+   * - uniform load accepted, flits per node per cycle, 10,000-cycle
+       window
      - 0.3
-     - 0.300
-     - 0.202
+     - 0.300, at most 3 flits waiting per tile, latency mean 11.7 and 99th
+       percentile 18 cycles
+     - not run in this form (0.202 with the earlier memory mix)
    * - partition 0 saturation throughput change, partition 1 hot
        (coherence only, then with memory traffic)
      - 3% at most
-     - 0.00%, 0.00%
-     - -4.01%, -1.76%, in a run without the reset between phases (see
-       known issues)
-   * - reconfiguration under load, RECONF_CYCLES
+     - 0.00%, 0.00% (seed 1)
+     - not run in this form (-4.01% and -1.76% without the reset between
+       phases, see known issues)
+   * - reconfiguration under load, RECONF_CYCLES (uniform load, then hot
+       spot)
      - 2,000
-     - 85
-     - aborted at step 3 after 1,740
+     - 83, 81
+     - not run in this form (an earlier form aborted at step 3 after 1,740)
    * - uniform load with bit errors accepted, flits per node per cycle
      - 0.3
-     - 0.300
-     - 0.179
+     - 0.300 at one error per 2,000 words, 15 replays, latency mean 11.7
+       and 99th percentile 18 cycles
+     - not run in this form (0.179 with the earlier memory mix)
