@@ -267,7 +267,9 @@ Tests
        again, and the stimulus is drawn from the seed. The delivered flits of
        partition 0 must not change by more than 3%. Partition 1 counts as
        saturated when its streams wait on TREADY in at least half of the
-       window's cycles.
+       window's cycles. Run it with at least three values of ``SEED`` to see
+       the spread of the figure with partition 1 idle, which must stay well
+       below 1% for the change to mean anything.
      - 2x2, 8x8
    * - ``reconf_load``
      - Writes the shadow copies of the two-partition case and commits them
