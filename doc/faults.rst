@@ -124,7 +124,8 @@ The link layer's own testbench covers bit errors, replays and the failure
 rules of one link (see the link chapter). The top-level tests below cover
 every behaviour of this chapter through the ports of ``ynk_noc_top``, with the
 reference model and scoreboard checking each transaction. They run on the 2x2
-mesh in ``make test`` and on the 8x8 mesh in ``make test-full``.
+mesh in ``make test`` and on the 8x8 mesh in ``make test-full``. So far they
+have been run on the 2x2 mesh only.
 
 Faults are injected by the testbench, never by the design. The bound module
 ``ynk_fault_inject`` (``dv/tb/ynk_fault_inject.sv``) forces the link channels
@@ -190,6 +191,14 @@ at the top of that file.
      - As ``fuse_one`` with tiles (0,1) and (1,1) fused on 8x8, and (0,1) and
        (1,0) on 2x2. Tile (0,1) hosts controller 0, which stays in service.
      - none (reset values)
+   * - ``fuse_commit``
+     - Four reads of tile (2,2) on 8x8, (1,0) on 2x2, wait at controller 0
+       while a commit makes the tile transit only and leaves it out of every
+       member mask. STATUS bit 4 of its node must read 1, the responses
+       released afterwards must be sunk at its router and logged as
+       ``SINK`` of class M_RSP, a message addressed to it must be rejected,
+       and the other tiles must reach every member and every controller.
+     - none
    * - ``garbage``
      - Loads the two-partition case. One tile sends messages to a tile of
        the other partition, three-beat messages, header-only messages with a
@@ -212,6 +221,31 @@ at the top of that file.
      - none
 
 A CRC error on the last flit of a replay while the retry buffer wraps is
-covered by the link test ``replay_wrap``. A fused tile with responses still
-outstanding to it is not tested, because the straps must not change while
-``rst_n`` is high and no test yet sets the transit-only bit at a commit.
+covered by the link test ``replay_wrap``. Partitions other than the default
+one are not tested with fused tiles.
+
+The 2x2 runs (``make test-top``, seed 1) gave these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Measurement
+     - Test
+     - 2x2 mesh
+   * - Router death to the interrupt, cycles
+     - ``router_dead``
+     - 270
+   * - Router death to the committed bypass, cycles
+     - ``router_dead``
+     - 1,005
+   * - First damaged body flit to the interrupt, cycles
+     - ``link_fail_mid``
+     - 45
+   * - Sideband loss to the interrupt, cycles
+     - ``link_silent``
+     - 271
+   * - Load accepted with one and with two tiles fused, flits per live
+       node per cycle
+     - ``fuse_one``, ``fuse_two``
+     - 0.300, 0.300

@@ -54,12 +54,20 @@ Failing tests
      - A router is stopped under load on the 2x2 mesh, either whole (its
        flits and NI outputs stop and its sideband words freeze with the
        heartbeat bit stuck) or by its heartbeat alone. Each neighbour logs
-       ``LINK_FAIL`` on the facing port about 255 cycles later, and no node
-       logs ``NBR_DEAD``, which the fault chapter requires of every
+       ``LINK_FAIL`` on the facing port about 255 cycles later and counts one
+       event in EVENT_LOST, and no node logs ``NBR_DEAD``, which the fault
+       chapter requires of every
        neighbour when a router's heartbeat stops. Everything else these
        tests check passes: the drain exclude bit, the interrupt, the bypass
        committed under load and the traffic around the router. They have not
        been run on the 8x8 mesh.
+
+   * - ``top`` ``fuse_commit``
+     - A commit sets the transit-only bit of tile (1,0) while four of its
+       reads wait at controller 0. STATUS bit 4 of its node then reads 0,
+       and the released reads come back on the tile's AXI port instead of
+       being sunk and logged as ``SINK``. The fault chapter says a tile
+       whose transit-only bit becomes active at a commit is out of service.
 
 Missed targets
 --------------
@@ -117,6 +125,10 @@ Not built or not run
   The top-level test ``coherence`` loads an 8x8 configuration case and runs
   only there. The other tests that load a case use ``two_rows_2x2`` on the
   2x2 mesh. The top-level test ``same_line_reset`` is not written.
+* The fault tests of the fault chapter have been run on the 2x2 top level
+  only. Their 8x8 cases exist (``bypass_router_3_3``, ``bypass_router_7_5``,
+  ``bypass_link_3_3_4_3`` and ``two_part``), and no case yet combines fused
+  tiles with a partitioning other than the default one.
 * Formal proofs are bounded: the link pair to depth 15, clean-link latency to
   depth 20, the single router to depth 10 and the router with NI resets to
   depth 8. Unbounded runs with abc pdr did not converge. They leave out

@@ -16,7 +16,7 @@ KNOWN_SUITE=${KNOWN_SUITE:-top}
 ALL_TESTS="smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line
 quota_two_part reconf_bcast reset_top reset_tile reset_ctrl stale_rsp partial_pkt lat_hop lat_corner uniform
 mixed_load isolation reconf_load reconf_exclude retry_repartition bcast_opposing bcast_cross uniform_noise
-fault_log garbage fuse_one fuse_two router_dead router_dead_edge router_hb_stop link_fail_mid link_silent"
+fault_log garbage fuse_one fuse_two fuse_commit router_dead router_dead_edge router_hb_stop link_fail_mid link_silent"
 
 # Configuration case each test loads, checked before the test runs
 needs_case() {

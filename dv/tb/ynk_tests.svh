@@ -43,6 +43,7 @@ class tests;
       "garbage": garbage();
       "fuse_one": fuse_one();
       "fuse_two": fuse_two();
+      "fuse_commit": fuse_commit();
       "router_dead": router_dead();
       "router_dead_edge": router_dead_edge();
       "router_hb_stop": router_hb_stop();

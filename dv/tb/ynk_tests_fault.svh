@@ -569,6 +569,64 @@
     fused_run(fused);
   endtask
 
+  // A tile taken out of service at a commit while reads of it wait at a controller
+  task fuse_commit();
+    int victim = (e.tiles > 4) ? tile_at(2, 2) : tile_at(1, 0);
+    int ctrl = 0;
+    int seen = e.memory[ctrl].addr_log.size();
+    int live[$];
+    int sunk;
+    bit [63:0] members;
+    bit [31:0] part;
+    bit [31:0] status;
+    bit slverr;
+    log_entry_t entries[$];
+    e.knobs(0, 0, 0, 0);
+    quiet_irq();
+
+    // Reads of the tile held at the controller
+    for (int count = 0; count < 4; count++) begin
+      axi_burst req = full_line(victim, 0, line_at(victim, ctrl, 300 + count), count);
+      e.memory[ctrl].hold_line[req.addr>>6] = 1;
+      e.submit(req);
+    end
+    wait_controller(ctrl, seen + 4);
+
+    // Make the tile transit only and leave it out of every member mask
+    members = e.model.members_of(victim) & ~(64'd1 << victim);
+    for (int node = 0; node < e.tiles; node++) begin
+      e.reg_write(e.node_reg(node, `YNK_R_MEMBER_LO), members[31:0]);
+      e.reg_write(e.node_reg(node, `YNK_R_MEMBER_HI), members[63:32]);
+    end
+    part = e.model.active[victim][`YNK_R_PART];
+    part[`YNK_PART_MEMBER] = 0;
+    part[`YNK_PART_TRANSIT] = 1;
+    e.reg_write(e.node_reg(victim, `YNK_R_PART), part);
+    e.master[victim].clear(0);
+    e.sb.lossy[victim] = 1;
+    e.reconfigure();
+    e.reg_read(e.node_reg(victim, `YNK_R_STATUS), status, slverr);
+    if (!status[4]) e.sb.error("STATUS bit 4 of the transit-only tile reads 0");
+
+    // The responses still outstanding to the tile are sunk at its router
+    e.memory[ctrl].hold_line.delete();
+    e.cycles(400);
+    pop_log(entries);
+    sunk = count_entries(entries, `YNK_EVT_SINK, victim, `YNK_PORT_L);
+    $display("[%0d] %0d SINK records at node %0d for 4 responses", ynk_tb_cycle, sunk, victim);
+    if (sunk == 0) e.sb.error("no response to the transit-only tile was logged as sunk");
+    foreach (entries[index]) begin
+      if (entries[index].data[27:24] == `YNK_EVT_SINK &&
+          entries[index].data[`YNK_ED_CLS] != `YNK_CLS_M_RSP)
+        e.sb.error($sformatf("SINK record %s is not of class M_RSP", show_entry(entries[index])));
+    end
+
+    // The other tiles go on, and nothing is addressed to the tile any more
+    for (int tile = 0; tile < e.tiles; tile++) if (tile != victim) live.push_back(tile);
+    e.send(e.message(live[0], `YNK_CLS_C_REQ, victim, 1));
+    after_bypass(live);
+  endtask
+
   // Dead router
   // ------------------------------------------------------------------------------------------
 
