@@ -50,6 +50,43 @@ def lbdr(cur_x, cur_y, dst_x, dst_y, dst_m, bundle):
     return NONE
 
 
+# Tree routing registers as the register table gives them
+TREE_CTRL_MODE = 0
+TREE_CTRL_PARENT = 1
+TREE_CTRL_NUM = 4
+RANGE_SECOND = 16
+TREE_NUM_FIRST = 24
+TREE_NUM_COUNT = 16
+
+
+def tree_fields(ctrl, range_ne, range_sw):
+    """Mode, parent port, own number and the (low, high) range of each mesh port."""
+    ranges = {}
+    for first, second, word in ((N, E, range_ne), (S, W, range_sw)):
+        for port, shift in ((first, 0), (second, RANGE_SECOND)):
+            ranges[port] = ((word >> shift) & 63, (word >> (shift + 6)) & 63)
+    return ctrl & 1, (ctrl >> TREE_CTRL_PARENT) & 7, (ctrl >> TREE_CTRL_NUM) & 63, ranges
+
+
+def tree_port(fields, number):
+    """Output port at a tree-routed router for a destination number.
+
+    L when the number is the router's own, the one mesh port whose range holds it,
+    the parent otherwise, and NONE at the root. Two ranges that both hold it raise
+    CheckError, because the choice between them is not defined.
+    """
+    _, parent, own, ranges = fields
+    if number == own:
+        return L
+    holding = [port for port in MESH if ranges[port][0] <= number <= ranges[port][1]]
+    if len(holding) > 1:
+        raise CheckError("number %d lies in the ranges of %s" % (
+            number, " and ".join(NAME[port] for port in holding)))
+    if holding:
+        return holding[0]
+    return parent if parent in MESH else NONE
+
+
 class CheckError(Exception):
     pass
 
@@ -99,6 +136,10 @@ def load_apb(path, mesh_x=None, mesh_y=None):
         if node >= mesh.tiles and node != NODE_ALL:
             continue
         name = index.get(reg)
+        if TREE_NUM_FIRST <= reg < TREE_NUM_FIRST + TREE_NUM_COUNT:
+            for tile in nodes:
+                config.tree_num[tile][reg - TREE_NUM_FIRST] = data & 0x3F3F3F3F
+            continue
         if name is None:
             raise CheckError("%s:%d: register index %d is not mapped" % (path, number, reg))
         for tile in nodes:
@@ -129,6 +170,12 @@ def apply_write(config, tile, name, data):
         config.win_limit[tile] = (config.win_limit[tile] & ~0xFFFFFFFF) | data
     elif name == "WIN_LIMIT_HI":
         config.win_limit[tile] = (config.win_limit[tile] & 0xFFFFFFFF) | (data << 32)
+    elif name == "TREE_CTRL":
+        config.tree_ctrl[tile] = data & 0x3FF
+    elif name == "TREE_RANGE_NE":
+        config.tree_range_ne[tile] = data & 0x0FFF0FFF
+    elif name == "TREE_RANGE_SW":
+        config.tree_range_sw[tile] = data & 0x0FFF0FFF
 
 
 class Checker:
@@ -140,6 +187,7 @@ class Checker:
         self.errors = []
         self.graphs = {cls: nx.DiGraph() for cls in CLASS_NAME}
         self.counts = {cls: [0, 0] for cls in CLASS_NAME}
+        self.fields = {}
 
     def alive(self, tile):
         return tile not in self.mesh.dead_routers
@@ -156,16 +204,39 @@ class Checker:
             return None
         return other
 
+    def number_of(self, source, dest):
+        """Destination number the source NI stamps into the head."""
+        return (self.config.tree_num[source][dest // 4] >> (8 * (dest % 4))) & 63
+
     def route(self, bundles, source, dest, dst_m, part=None):
-        """Hops of one packet as (router, output port); raises CheckError on a drop."""
+        """Hops of one packet as (router, output port); raises CheckError on a drop.
+
+        Domain routes (part given) follow tree routing at every router whose TREE_CTRL
+        mode bit is set, and LBDR elsewhere.
+        """
         mesh = self.mesh
+        config = self.config
         dst_x, dst_y = mesh.coord(dest)
+        number = self.number_of(source, dest) if part is not None else 0
         here = source
         in_port = None
         hops = []
         for _ in range(4 * mesh.tiles):
             x, y = mesh.coord(here)
-            port = lbdr(x, y, dst_x, dst_y, dst_m, bundles[here])
+            if part is not None and config.tree_ctrl[here] & 1:
+                if here not in self.fields:
+                    self.fields[here] = tree_fields(config.tree_ctrl[here],
+                                                    config.tree_range_ne[here],
+                                                    config.tree_range_sw[here])
+                port = tree_port(self.fields[here], number)
+                if port == NONE:
+                    raise CheckError("number %d in no range at the root %s"
+                                     % (number, mesh.coord(here)))
+                if port == L and here != dest:
+                    raise CheckError("number %d ejects at %s, dropped as DEST_DROP"
+                                     % (number, mesh.coord(here)))
+            else:
+                port = lbdr(x, y, dst_x, dst_y, dst_m, bundles[here])
             if port == NONE:
                 raise CheckError("no permitted port at %s" % (mesh.coord(here),))
             if port == in_port:
@@ -190,40 +261,47 @@ class Checker:
 
     def add_path(self, cls, hops):
         graph = self.graphs[cls]
-        for first, second in zip(hops, hops[1:]):
-            graph.add_edge(first, second)
-        for hop in hops:
-            graph.add_node(hop)
+        graph.add_nodes_from(hops)
+        graph.add_edges_from(zip(hops, hops[1:]))
 
-    def unicast(self, cls, bundles, source, dest, dst_m, part=None):
-        self.counts[cls][0] += 1
+    def unicast(self, classes, bundles, source, dest, dst_m, part=None):
+        """Walk one route and add it to the graph of every class that takes it."""
+        if isinstance(classes, int):
+            classes = (classes,)
+        for cls in classes:
+            self.counts[cls][0] += 1
         try:
             hops = self.route(bundles, source, dest, dst_m, part)
         except CheckError as error:
-            self.counts[cls][1] += 1
-            self.errors.append("%s %s to %s%s: %s" % (
-                CLASS_NAME[cls], self.mesh.coord(source), self.mesh.coord(dest),
-                " (M)" if dst_m else "", error))
+            for cls in classes:
+                self.counts[cls][1] += 1
+                self.errors.append("%s %s to %s%s: %s" % (
+                    CLASS_NAME[cls], self.mesh.coord(source), self.mesh.coord(dest),
+                    " (M)" if dst_m else "", error))
             return
-        self.add_path(cls, hops)
+        for cls in classes:
+            self.add_path(cls, hops)
 
     def check_domain(self):
-        config = self.config
-        for part, region in sorted(config.partitions().items()):
-            members = config.members(part)
-            mask = sum(1 << tile for tile in members)
-            for tile in members:
-                if config.member_mask[tile] != mask:
-                    self.errors.append("partition %d: member mask at %s is %016x, expected %016x"
-                                       % (part, self.mesh.coord(tile), config.member_mask[tile],
-                                          mask))
-            for source in members:
-                for dest in members:
-                    if source != dest:
-                        for cls in (CLS_C_REQ, CLS_C_RSP):
-                            self.unicast(cls, config.dom_route, source, dest, 0, part)
-                self.broadcast(part, region, source)
+        for part, region in sorted(self.config.partitions().items()):
+            self.check_partition(part, region)
         self.check_windows()
+
+    def check_partition(self, part, region):
+        config = self.config
+        members = config.members(part)
+        mask = sum(1 << tile for tile in members)
+        for tile in members:
+            if config.member_mask[tile] != mask:
+                self.errors.append("partition %d: member mask at %s is %016x, expected %016x"
+                                   % (part, self.mesh.coord(tile), config.member_mask[tile],
+                                      mask))
+        for source in members:
+            for dest in members:
+                if source != dest:
+                    # C_REQ and C_RSP follow the same route function and bits
+                    self.unicast((CLS_C_REQ, CLS_C_RSP), config.dom_route, source, dest, 0, part)
+            self.broadcast(part, region, source)
 
     def broadcast(self, part, region, source):
         """Replicate a snoop along the tree bits and confirm every member gets one copy."""
