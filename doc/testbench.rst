@@ -88,10 +88,8 @@ ends with ``N passed, N failed``. It exits non-zero on any failure.
    * - ``NOISE``
      - With 1, the link channel of the file list (``rtl/mesh/ynk_channel.v``)
        is replaced by the noisy channel model of the mesh testbench
-       (``dv/mesh/ynk_channel.sv``), and the tests whose names end in
-       ``_noise`` run with bit errors. The other tests run on that build
-       without errors, which is the same design. Use a separate ``BUILD``
-       folder for it.
+       (``dv/mesh/ynk_channel.sv``), and every test runs with bit errors.
+       Use a separate ``BUILD`` folder for it.
    * - ``NOISE_PERIOD``
      - Words per bit error on every link and sideband with ``NOISE=1``,
        10,000 unless set.

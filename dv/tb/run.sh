@@ -139,7 +139,7 @@ for name in "${tests[@]}"; do
 
   # Check the configuration before it is loaded
   cfg=$(case_of "$name")
-  [ "${NOISE:-0}" = 1 ] && [[ $name == *_noise ]] && args+=(+ynk_flit_err="$NOISE_PERIOD" +ynk_sb_err="$NOISE_PERIOD")
+  [ "${NOISE:-0}" = 1 ] && args+=(+ynk_flit_err="$NOISE_PERIOD" +ynk_sb_err="$NOISE_PERIOD")
   if needs_case "$name" && [ -z "$cfg" ]; then
     echo "  no configuration case for the ${MESH_X}x${MESH_Y} mesh"
     ok=0
