@@ -106,7 +106,7 @@ test-top:
 
 test-top_noise:
 	@$(SUITE) top_noise -- env MESH_X=2 MESH_Y=2 KNOWN_SUITE=top_noise NOISE=1 JOBS=$(VJOBS) \
-	  BUILD=$(BUILD)/tb_2x2_noise bash dv/tb/run.sh uniform_noise
+	  BUILD=$(BUILD)/tb_2x2_noise bash dv/tb/run.sh uniform_noise reset_split
 
 # Full-size runs, outside CI because the 8x8 builds take tens of minutes
 test-full:

@@ -2,10 +2,14 @@ Configuration system and fault log
 ==================================
 
 The configuration system holds every routing bit, window, quota and timer of
-the mesh. It is built as ``ynk_cfg_fabric``, which contains the partition and
-reconfiguration controller (``ynk_part_ctrl``), one configuration node per
-router and tile NI (``ynk_cfg_node``), one node per target NI
-(``ynk_xni_node``), and the registered trees between them. The register map
+the mesh. It consists of the partition and reconfiguration controller
+(``ynk_part_ctrl``), one configuration node per router and tile NI
+(``ynk_cfg_node``), one node per target NI (``ynk_xni_node``), and the
+registered trees between them. In the block, ``ynk_cfg_tree`` holds the
+controller, the trees and the target NI nodes, and each router and tile NI
+node sits in its tile (``ynk_tile``) next to the router and NI it configures.
+``ynk_cfg_fabric`` puts the tree and all the tile nodes together for the unit
+testbench and for synthesis of the configuration system alone. The register map
 and the event codes are given in the interface chapter. This chapter explains
 how the blocks use them.
 
@@ -36,8 +40,11 @@ node that is set while the node holds an event record.
 
    * - Module
      - Contents
+   * - ``ynk_cfg_tree``
+     - the controller, the tree stages and the target NI nodes, with one
+       tree word per row and the answers of the tile nodes as ports
    * - ``ynk_cfg_fabric``
-     - the controller, the tree stages and every node
+     - ``ynk_cfg_tree`` and every router and tile NI node
    * - ``ynk_part_ctrl``
      - APB4 slave, global registers, tree issue, member broadcast, fault
        manager
@@ -74,6 +81,9 @@ T is MESH_X × MESH_Y and K is MESH_Y. Node i of a flattened bus is at
    * - ``tile_rst_n``
      - T
      - tile NI resets, each assertion advances that tile's reset epoch
+   * - ``xni_reset``
+     - K
+     - target NI k is in reset, read back as its STATUS bit 4
    * - ``s_apb_*``
      - 
      - APB4 slave (PADDR 20 bits, data 32 bits)

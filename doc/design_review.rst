@@ -191,3 +191,12 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - RETRY and GRANT messages leave the target NI through one queue in the
        order they were decided.
      - target NI tests at 8 entries (``make test-xni_small``)
+   * - 26
+     - A response split by a replay has its tail held upstream when a short
+       reset of the destination NI ends, so the NI could see a tail without a
+       head.
+     - minor
+     - The sink finishes the packet that owned the output VC when the reset
+       began, and the NI and its router port take the reset from one
+       register, so they enter and leave it on the same edge.
+     - top ``reset_split`` (noisy channel build), router ``ni_reset`` proof

@@ -250,7 +250,8 @@ APB4 slave
 Resets
 ------
 
-All three resets are synchronous and active low. ``rst_n`` overrides the
+All three resets are synchronous and active low, and they may change only
+as other inputs do, within the input delay of the SDC. ``rst_n`` overrides the
 others.
 
 .. list-table::
@@ -267,14 +268,15 @@ others.
        output is low.
    * - ``tile_rst_n[i]``
      - Resets tile NI *i* alone. Its AXI and stream outputs are low while it is
-       asserted, and its outstanding transactions, held requests and snoops are
+       in reset, and its outstanding transactions, held requests and snoops are
        abandoned without a response. The configuration node of tile *i* keeps
-       every register, and its reset epoch advances by one (modulo 16) at the
-       cycle the reset is asserted.
+       every register, and its reset epoch advances by one (modulo 16) at each
+       reset.
    * - ``ctrl_rst_n[k]``
-     - Resets target NI *k*. Its ``m_axi`` outputs are low while it is
-       asserted, and its entries, grant state and queued RETRY messages are
-       lost. The testbench resets controller *k* with the same signal.
+     - Resets target NI *k*. Its ``m_axi`` outputs are low while it is in
+       reset, and its entries, grant state and queued RETRY messages are
+       lost. STATUS bit 4 of target NI node *k* reads 1 while it is in reset.
+       The testbench resets controller *k* with the same signal.
 
 Cycle 0 is the first rising edge of ``clk`` at which ``rst_n`` is sampled
 high. Every ready output and ``s_apb_pready`` are low before cycle 64
@@ -283,10 +285,48 @@ transfer completes earlier. By cycle 68 every port accepts transfers, and an
 APB transfer that started earlier has completed. Global STATUS bit 0 reads 1
 from cycle 64 on.
 
-After ``tile_rst_n[i]`` or ``ctrl_rst_n[k]`` is released, the NI may raise its
-ready outputs in the first cycle, and a transfer offered in that cycle is
-accepted and completes normally. The NI can hold ready low for a few cycles
-while it reloads its credits, and no maximum is specified for that wait.
+NI reset timing
+~~~~~~~~~~~~~~~
+
+Each tile has one register that holds its NI in reset. It is set by
+``tile_rst_n[i]`` low or by the fuse strap, and it drives the NI and the L port
+of its router alike, so both enter and leave the reset on the same edge. Each
+target NI has the same register for ``ctrl_rst_n[k]``, which drives the NI, the
+M port of its router and STATUS bit 4 of its node. The pins are synchronous,
+so the register is a single flop and not a synchronizer.
+
+The table counts rising edges of ``clk``. Edge 0 is the first edge at which
+the pin is sampled low, and edge R is the first edge at which it is sampled
+high again, so a reset pin held low for N cycles gives R = N.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Edge
+     - What is seen at the ports
+   * - 0
+     - The reset register is set. A transfer that completes at this edge was
+       taken before the reset, and it is abandoned with the others.
+   * - 0 to R
+     - Every ready output of the NI is low, so no transfer completes at
+       edges 1 to R.
+   * - 1
+     - The NI takes its reset values, and every valid output of the NI is
+       low from here until the reset ends. From this edge on, the router
+       takes no flit from the NI and drops every flit it had offered to it.
+   * - R
+     - The reset register clears. The NI still takes its reset values at
+       this edge.
+   * - R + 1
+     - The first edge at which the NI can complete a transfer. A transfer
+       offered in the cycle before it is accepted and completes normally.
+       The NI can hold ready low for a few more cycles while it reloads its
+       credits, and no maximum is specified for that wait.
+
+A reset of one cycle is enough. After ``rst_n`` the NI reset registers clear at
+cycle 0 unless their pins are low, so the NIs leave reset one cycle after the
+routers, well inside the broadcast time.
 
 While an NI is in reset, or its tile is fused, its router does the following:
 
@@ -296,6 +336,11 @@ While an NI is in reset, or its tile is fused, its router does the following:
   under way to it, and logs ``YNK_EVT_SINK`` for each sunk packet.
 * It clears the member bit it exports, so broadcasts are no longer replicated
   to the tile.
+
+Because the sink finishes the packet that owned the output VC when the reset
+began, a packet cut by the reset never reaches the NI without its head, even
+when its last flits arrive after the reset ends. The first flit of every
+class that reaches the NI after a reset is a head.
 
 A fused tile's NI is held in reset for as long as ``rst_n`` is high. Its
 router stays in service for transit.

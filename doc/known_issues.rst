@@ -76,9 +76,11 @@ Missed targets
        ``l_ni_reset``, forms the L input's request, crosses an output arbiter
        and ends in another input's credit return and the sideband register of
        its link receiver. That figure was measured with ``l_ni_reset`` and
-       ``mp_ni_reset`` registered ahead of the L and M sink. The register was
-       removed again, because it let a packet reach the NI without its head,
-       so the port figure of the current RTL has not been measured. The tile
+       ``mp_ni_reset`` registered ahead of the L and M sink only. Each NI
+       reset is now registered once at the tile (``ynk_tile``) or at the
+       target NI, and that register drives both the NI and the router port,
+       so the router sees a flop on these pins. The router has not been
+       timed again with the new inputs. The tile
        NI and the target NI meet the clock. The router without the M port and
        the configuration fabric have not been timed.
    * - ``make pnr``
@@ -121,8 +123,6 @@ Not built or not run
   Yosys elaborates every instance as its own module, and the 8x8 mesh alone
   ran for over ten minutes without finishing. The 2x2 top holds every module
   kind and the same generate loops. ``make lint`` checks the 8x8 top.
-* The target NI node's STATUS bit 4 (NI in reset) always reads 0, because the
-  fabric has no input for the target NI reset.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
   which can interleave with a broadcast that takes the VC in the same cycle.
   The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the

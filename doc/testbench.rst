@@ -97,6 +97,31 @@ ends with ``N passed, N failed``. It exits non-zero on any failure.
      - Bound checkers to compile, every ``dv/bind/*.sv`` unless set. An
        empty value leaves them out, so that you can see past a failing
        checker while you debug. A run without them is not a passing run.
+   * - ``LIGHT_OPT``
+     - With 1, the C++ model is compiled with ``-O1`` (``OPT_FAST`` and
+       ``OPT_GLOBAL``) and its construction code with ``-O0``
+       (``OPT_SLOW``) instead of the Verilator default ``-Os``. It is 1
+       unless set for meshes of more than 16 tiles and 0 for smaller ones.
+
+Building the 8x8 bench
+~~~~~~~~~~~~~~~~~~~~~~
+
+The design is a grid of ``ynk_tile`` instances, each holding a router, its
+tile NI and its configuration node. Almost all of the 8x8 build time goes to
+compiling the C++ model, so the 8x8 build uses ``LIGHT_OPT``. Run it alone,
+because it needs most of the machine:
+
+.. code-block:: sh
+
+   MESH_X=8 MESH_Y=8 JOBS=6 dv/tb/run.sh smoke
+
+The build time and peak memory of the 8x8 build with ``LIGHT_OPT`` have not
+been measured yet.
+
+Verilator hierarchical blocks on ``ynk_tile`` were tried and are not used,
+because every block is verilated with the whole file list, and the timed tasks
+of the testbench package stop a block library from being built with
+``--timing``.
 
 Every test runs with assertions on, with the bound checkers of ``dv/bind``
 compiled in, and from a random initial state (``+verilator+rand+reset+2``). A
@@ -208,6 +233,23 @@ Tests
        every other burst must be exact, and reads sent after the reset must
        be served.
      - 2x2, 8x8
+   * - ``reset_status``
+     - STATUS of a tile node and of a target NI node, read before, during
+       and after ``tile_rst_n`` and ``ctrl_rst_n`` of that tile and
+       controller. Bit 4 must read 1 only while the reset is held, and a
+       line read through both NIs must complete after it.
+     - 2x2, 8x8
+   * - ``reset_split``
+     - 120 resets of tile 0 lasting one, two and three cycles while line
+       reads from both controllers return to it, with flit errors on every
+       link one word in 150 so that replays split the three-flit responses.
+       The link error threshold is turned off for it (LINK_CFG), because
+       errors this dense would fail the links. The bound tile checker
+       asserts that the first flit of each class into an NI after its reset
+       is a head. At least one reset must cut a packet open at the NI, a
+       read after the last reset must complete, and no link may be reported
+       failed. It needs the noisy channel build (``NOISE=1``).
+     - 2x2 (``make test-top_noise``)
    * - ``stale_rsp``
      - A read whose response is held at the controller across a reset of
        its tile. A new read with the same ID is sent after the reset, the old

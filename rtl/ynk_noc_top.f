@@ -12,7 +12,6 @@ rtl/router/ynk_crossbar.v
 rtl/router/ynk_output_unit.v
 rtl/router/ynk_router.v
 rtl/mesh/ynk_channel.v
-rtl/mesh/ynk_mesh.v
 rtl/common/ynk_ram_1r1w.v
 rtl/xni/ynk_rr_pick.v
 rtl/cfg/ynk_cfg_down_stage.v
@@ -22,7 +21,7 @@ rtl/cfg/ynk_reconf_seq.v
 rtl/cfg/ynk_part_ctrl.v
 rtl/cfg/ynk_cfg_node.v
 rtl/cfg/ynk_xni_node.v
-rtl/cfg/ynk_cfg_fabric.v
+rtl/cfg/ynk_cfg_tree.v
 rtl/xni/ynk_xni_table.v
 rtl/xni/ynk_xni_wdata.v
 rtl/xni/ynk_xni_pack.v
@@ -44,4 +43,5 @@ rtl/tni/ynk_tni_bcast.v
 rtl/tni/ynk_tni_inject.v
 rtl/tni/ynk_tni_eject.v
 rtl/tni/ynk_tile_ni.v
+rtl/top/ynk_tile.v
 rtl/top/ynk_noc_top.v

@@ -14,7 +14,7 @@ BUILD=${BUILD:-build/tb_${MESH_X}x${MESH_Y}}
 KNOWN=dv/known_failures.txt
 KNOWN_SUITE=${KNOWN_SUITE:-top}
 ALL_TESTS="smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line
-quota_two_part reconf_bcast reset_top reset_tile reset_ctrl stale_rsp partial_pkt lat_hop lat_corner uniform
+quota_two_part reconf_bcast reset_top reset_tile reset_ctrl reset_status reset_split stale_rsp partial_pkt lat_hop lat_corner uniform
 mixed_load isolation reconf_load reconf_exclude retry_repartition bcast_opposing bcast_cross uniform_noise"
 
 # Configuration case each test loads, checked before the test runs
@@ -60,7 +60,7 @@ if [ ${#tests[@]} -eq 0 ]; then
   for name in $ALL_TESTS; do
     if needs_case "$name" && [ -z "$(case_of "$name")" ]; then
       echo "not run on the ${MESH_X}x${MESH_Y} mesh: $name (no configuration case for this size)"
-    elif [ "$name" = uniform_noise ] && [ "${NOISE:-0}" != 1 ]; then
+    elif [ "$name" = uniform_noise -o "$name" = reset_split ] && [ "${NOISE:-0}" != 1 ]; then
       echo "not run: $name (needs the noisy channel build, NOISE=1)"
     else
       tests+=("$name")
@@ -93,9 +93,17 @@ if [ "${NOISE:-0}" = 1 ]; then
   fi
   noise_flags=(-DYNK_TB_NOISE)
 fi
+# Compile meshes above 4x4 with lighter C++ optimization, which keeps the 8x8 build within
+# 15 minutes and 12 GB. The run-once construction code gets none.
+opt_flags=()
+LIGHT_OPT=${LIGHT_OPT:-$([ $((MESH_X * MESH_Y)) -gt 16 ] && echo 1 || echo 0)}
+if [ "$LIGHT_OPT" = 1 ]; then
+  echo "  with C++ optimization -O1, and -O0 for construction code"
+  opt_flags=(-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1)
+fi
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -Wno-TIMESCALEMOD -Wno-lint -Wno-style \
   -fno-inline -Irtl/include -Idv/tb -Idv/bind -j "$JOBS" -GMESH_X="$MESH_X" -GMESH_Y="$MESH_Y" ${VFLAGS:-} \
-  "${noise_flags[@]}" --top-module ynk_tb_top -Mdir "$BUILD" -o ynk_tb \
+  "${opt_flags[@]}" "${noise_flags[@]}" --top-module ynk_tb_top -Mdir "$BUILD" -o ynk_tb \
   -f "$rtl_list" dv/model/ynk_model_pkg.sv dv/tb/ynk_tb_if.sv dv/tb/ynk_tb_pkg.sv $bind_files \
   dv/tb/ynk_tb_top.sv >"$BUILD/build.log" 2>&1; then
   grep -E "%Error" "$BUILD/build.log" | head -20
@@ -117,7 +125,10 @@ for name in "${tests[@]}"; do
 
   # Check the configuration before it is loaded
   cfg=$(case_of "$name")
-  [ "${NOISE:-0}" = 1 ] && args+=(+ynk_flit_err="$NOISE_PERIOD" +ynk_sb_err="$NOISE_PERIOD")
+  # Split packets by replays often enough for the short resets to meet them
+  flit_period=$NOISE_PERIOD
+  [ "$name" = reset_split ] && flit_period=${SPLIT_NOISE_PERIOD:-150}
+  [ "${NOISE:-0}" = 1 ] && args+=(+ynk_flit_err="$flit_period" +ynk_sb_err="$NOISE_PERIOD")
   if needs_case "$name" && [ -z "$cfg" ]; then
     echo "  no configuration case for the ${MESH_X}x${MESH_Y} mesh"
     ok=0

@@ -16,6 +16,7 @@ class env;
   longint release_cycle;
   longint first_accept_cycle = -1;
   int next_tid;
+  bit tile_reset_seen[64];
 
   function new(int mesh_x_in, int mesh_y_in);
     mesh_x = mesh_x_in;
@@ -63,7 +64,9 @@ class env;
     if (global_hold && apb.vif.psel && apb.vif.penable && apb.vif.pready)
       sb.error("APB access completed before the member masks were broadcast");
     for (int tile = 0; tile < tiles; tile++) begin
-      bit hold = global_hold || !ctl.tile_rst_n[tile] || ctl.fuse_disable[tile];
+      // The NI registers its reset pin, so it is in reset from the edge after the pin
+      bit hold = global_hold || tile_reset_seen[tile] || ctl.fuse_disable[tile];
+      tile_reset_seen[tile] = !ctl.tile_rst_n[tile];
       master[tile].step(hold);
       for (int cls = 0; cls < 3; cls++) begin
         stream_tx[tile][cls].step(hold);

@@ -96,6 +96,15 @@ module ynk_tb_top #(
   assign tile_rx[i*3+code].tdest = m_``cls``_tdest[i*6+:6]; \
   assign tile_rx[i*3+code].tuser = m_``cls``_tuser[i*16+:16];
 
+  // Each NI reset is registered once in the block, so an NI stays in reset one edge
+  // after its pin is released
+  logic [Tiles-1:0] tile_in_reset;
+  logic [Ctrls-1:0] ctrl_in_reset;
+  always @(posedge clk) begin
+    tile_in_reset <= ctl.rst_n ? ~ctl.tile_rst_n[Tiles-1:0] : '1;
+    ctrl_in_reset <= ctl.rst_n ? ~ctl.ctrl_rst_n[Ctrls-1:0] : '1;
+  end
+
   genvar i;
   generate
     for (i = 0; i < Tiles; i++) begin : g_tile
@@ -155,7 +164,7 @@ module ynk_tb_top #(
 
       // Responses hold steady until taken, and stop while the NI is in reset
       a_b_stable :
-      assert property (@(posedge clk) disable iff (!ctl.rst_n || !ctl.tile_rst_n[i])
+      assert property (@(posedge clk) disable iff (!ctl.rst_n || !ctl.tile_rst_n[i] || tile_in_reset[i])
         s_axi_bvalid[i] && !s_axi_bready[i] |=> s_axi_bvalid[i] &&
         $stable(
           s_axi_bid[i*IdW+:IdW]
@@ -163,7 +172,7 @@ module ynk_tb_top #(
           s_axi_bresp[i*2+:2]
       ));
       a_r_stable :
-      assert property (@(posedge clk) disable iff (!ctl.rst_n || !ctl.tile_rst_n[i])
+      assert property (@(posedge clk) disable iff (!ctl.rst_n || !ctl.tile_rst_n[i] || tile_in_reset[i])
         s_axi_rvalid[i] && !s_axi_rready[i] |=> s_axi_rvalid[i] &&
         $stable(
           s_axi_rid[i*IdW+:IdW]
@@ -173,7 +182,7 @@ module ynk_tb_top #(
           s_axi_rlast[i]
       ));
       a_msg_stable :
-      assert property (@(posedge clk) disable iff (!ctl.rst_n || !ctl.tile_rst_n[i])
+      assert property (@(posedge clk) disable iff (!ctl.rst_n || !ctl.tile_rst_n[i] || tile_in_reset[i])
         m_creq_tvalid[i] && !m_creq_tready[i] |=> m_creq_tvalid[i] &&
         $stable(
           m_creq_tdata[i*DataW+:DataW]
@@ -181,8 +190,8 @@ module ynk_tb_top #(
           m_creq_tid[i*16+:16]
       ));
       a_quiet_in_reset :
-      assert property (@(posedge clk) !ctl.tile_rst_n[i] && $past(
-          !ctl.tile_rst_n[i]
+      assert property (@(posedge clk) $past(
+          !ctl.tile_rst_n[i], 2
       ) |-> !s_axi_bvalid[i] && !s_axi_rvalid[i] && !m_creq_tvalid[i] && !m_csnp_tvalid[i] &&
           !m_crsp_tvalid[i]);
     end
@@ -232,7 +241,7 @@ module ynk_tb_top #(
 
       // Requests hold steady until taken, and none leave a target NI in reset
       a_aw_stable :
-      assert property (@(posedge clk) disable iff (!ctl.rst_n || !ctl.ctrl_rst_n[i])
+      assert property (@(posedge clk) disable iff (!ctl.rst_n || !ctl.ctrl_rst_n[i] || ctrl_in_reset[i])
         m_axi_awvalid[i] && !m_axi_awready[i] |=> m_axi_awvalid[i] &&
         $stable(
           m_axi_awaddr[i*AddrW+:AddrW]
@@ -240,7 +249,7 @@ module ynk_tb_top #(
           m_axi_awlen[i*8+:8]
       ));
       a_ar_stable :
-      assert property (@(posedge clk) disable iff (!ctl.rst_n || !ctl.ctrl_rst_n[i])
+      assert property (@(posedge clk) disable iff (!ctl.rst_n || !ctl.ctrl_rst_n[i] || ctrl_in_reset[i])
         m_axi_arvalid[i] && !m_axi_arready[i] |=> m_axi_arvalid[i] &&
         $stable(
           m_axi_araddr[i*AddrW+:AddrW]
@@ -248,7 +257,7 @@ module ynk_tb_top #(
           m_axi_arlen[i*8+:8]
       ));
       a_w_stable :
-      assert property (@(posedge clk) disable iff (!ctl.rst_n || !ctl.ctrl_rst_n[i])
+      assert property (@(posedge clk) disable iff (!ctl.rst_n || !ctl.ctrl_rst_n[i] || ctrl_in_reset[i])
         m_axi_wvalid[i] && !m_axi_wready[i] |=> m_axi_wvalid[i] &&
         $stable(
           m_axi_wdata[i*DataW+:DataW]
@@ -256,8 +265,8 @@ module ynk_tb_top #(
           m_axi_wstrb[i*StrbW+:StrbW]
       ));
       a_quiet_in_reset :
-      assert property (@(posedge clk) !ctl.ctrl_rst_n[i] && $past(
-          !ctl.ctrl_rst_n[i]
+      assert property (@(posedge clk) $past(
+          !ctl.ctrl_rst_n[i], 2
       ) |-> !m_axi_awvalid[i] && !m_axi_arvalid[i] && !m_axi_wvalid[i]);
     end
   endgenerate

@@ -20,6 +20,8 @@ class tests;
       "reset_top": reset_top();
       "reset_tile": reset_tile();
       "reset_ctrl": reset_ctrl();
+      "reset_status": reset_status();
+      "reset_split": reset_split();
       "stale_rsp": stale_rsp();
       "partial_pkt": partial_pkt();
       "device_order": device_order();
@@ -396,14 +398,17 @@ class tests;
     check_first(read, write, released_at);
   endtask
 
-  // A tile reset cuts the tile's own traffic, and traffic to it may be sunk
-  function void cut_tile(int tile);
+  // A tile reset cuts the tile's own traffic, and traffic to it may be sunk. The agent
+  // is cut one edge after the pin falls, when its NI enters reset, so that no request
+  // is withdrawn before the NI stops watching it.
+  task cut_tile(int tile);
+    @(negedge e.ctl.clk);
     e.master[tile].clear(1);
     for (int cls = 0; cls < 3; cls++) e.stream_tx[tile][cls].clear();
     e.sb.lossy[tile] = 1;
     e.sb.cut_tile(tile);
     e.model.ni_epoch[tile]++;
-  endfunction
+  endtask
 
   // A controller reset while requests are outstanding to it
   task reset_ctrl();
@@ -437,6 +442,90 @@ class tests;
       e.submit(req);
     end
     e.drain(60000);
+  endtask
+
+  // STATUS bit 4 of the NI nodes follows tile_rst_n and ctrl_rst_n
+  task reset_status();
+    int tile = e.tiles - 1;
+    int ctrl = e.ctrls - 1;
+    int xni_node = `YNK_NODE_XNI_BASE + ctrl;
+    bit [31:0] status;
+    bit slverr;
+
+    // Read both nodes out of reset, in reset and out of reset again
+    for (int phase = 0; phase < 3; phase++) begin
+      bit held = (phase == 1);
+      $display("[%0d] STATUS with tile %0d and controller %0d %s", ynk_tb_cycle, tile, ctrl,
+               held ? "in reset" : "out of reset");
+      if (phase == 1) begin
+        @(negedge e.ctl.clk);
+        e.ctl.tile_rst_n[tile] = 1'b0;
+        e.ctl.ctrl_rst_n[ctrl] = 1'b0;
+        cut_tile(tile);
+      end else if (phase == 2) begin
+        @(negedge e.ctl.clk);
+        e.ctl.tile_rst_n[tile] = 1'b1;
+        e.ctl.ctrl_rst_n[ctrl] = 1'b1;
+        e.sb.lossy[tile] = 0;
+      end
+      e.cycles(2);
+      e.reg_read(e.node_reg(xni_node, `YNK_X_STATUS), status, slverr);
+      if (slverr || status[4] != held)
+        e.sb.error($sformatf("target NI %0d STATUS %08h, bit 4 expected %0d", ctrl, status, held));
+      e.reg_read(e.node_reg(tile, `YNK_R_STATUS), status, slverr);
+      if (slverr || status[4] != held)
+        e.sb.error($sformatf("tile %0d STATUS %08h, bit 4 expected %0d", tile, status, held));
+    end
+
+    // Both NIs serve a line read right after the reset
+    e.submit(e.burst(tile, 0, line_at(tile, ctrl, 400), 1, 5, `YNK_BURST_INCR));
+    e.drain(20000);
+  endtask
+
+  // Resets of one to three cycles while line reads return to the tile across link replays.
+  // The bound tile checker asserts that the first flit into the NI after each reset is a head.
+  task reset_split();
+    int victim = 0;
+    int rounds = 120;
+    bit [31:0] status;
+    bit slverr;
+
+    // Turn the link error threshold off, because errors this dense would fail the links
+    e.reg_write(e.node_reg(`YNK_NODE_ALL, `YNK_R_LINK_CFG), 32'h2040_4000);
+    e.knobs(0, 0, 0, 2);
+    for (int round = 0; round < rounds; round++) begin
+      int length = 1 + round % 3;
+      for (int count = 0; count < 6; count++) begin
+        e.submit(e.burst(victim, 0, line_at(victim, count % e.ctrls, 500 + round * 6 + count), 1, 5,
+                         `YNK_BURST_INCR, count % 4));
+      end
+      e.cycles(16 + $urandom_range(0, 24));
+      @(negedge e.ctl.clk);
+      e.ctl.tile_rst_n[victim] = 1'b0;
+      cut_tile(victim);
+      repeat (length - 1) @(negedge e.ctl.clk);
+      e.ctl.tile_rst_n[victim] = 1'b1;
+      e.sb.lossy[victim] = 0;
+    end
+    e.drain(60000);
+
+    // The case must have been hit, and the tile must still work
+    $display("[%0d] %0d short resets cut an open packet, %0d were followed by a head",
+             ynk_tb_cycle, ynk_tile_chk_pkg::short_resets_open,
+             ynk_tile_chk_pkg::heads_after_short_reset);
+    if (ynk_tile_chk_pkg::short_resets_open == 0)
+      e.sb.error("no short reset met a packet split at the NI");
+`ifdef YNK_TB_NOISE
+    if (ynk_channel_stats_pkg::flit_flips == 0) e.sb.error("no bit errors were injected");
+`else
+    e.sb.error("this test needs the noisy channel build (run.sh with NOISE=1)");
+`endif
+    e.submit(e.burst(victim, 0, line_at(victim, 0, 1400), 1, 5, `YNK_BURST_INCR));
+    e.drain(20000);
+    for (int node = 0; node < e.tiles; node++) begin
+      e.reg_read(e.node_reg(node, `YNK_R_STATUS), status, slverr);
+      if (status[3:0] != 0) e.sb.error($sformatf("node %0d reports failed links %b", node, status[3:0]));
+    end
   endtask
 
   function void mark_ctrl(axi_burst req, int ctrl);

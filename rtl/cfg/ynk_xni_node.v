@@ -8,6 +8,7 @@ module ynk_xni_node #(
     input wire rst_n,
 
     input wire [`YNK_NODE_W-1:0] node_id,
+    input wire                   xni_reset,
 
     // Tree word in, read data and status out
     input  wire [  `YNK_CT_W-1:0] s_ct_word,
@@ -118,7 +119,10 @@ module ynk_xni_node #(
     end else begin
       case (ct_index)
         `YNK_X_GRANT_TIMEOUT: rd_word[15:0] = grant_timeout_reg;
-        `YNK_X_STATUS: rd_word[10:6] = xni_idle;
+        `YNK_X_STATUS: begin
+          rd_word[4] = xni_reset;
+          rd_word[10:6] = xni_idle;
+        end
         `YNK_X_EVENT: rd_word = {3'd0, evt_data_reg, evt_code_reg, evt_valid_reg};
         `YNK_X_EVENT_LOST: rd_word[LOST_WIDTH-1:0] = evt_lost_reg;
         `YNK_X_NODE_CTRL: rd_word[0] = drain_exclude_reg;

@@ -178,82 +178,66 @@ module ynk_noc_top #(
 
   localparam TILES = MESH_X * MESH_Y;
   localparam CTRLS = MESH_Y;
+  localparam HALF_CTRL = CTRLS / 2;
   localparam RF_W = `YNK_RF_W(FLIT_WIDTH);
+  localparam LF_W = `YNK_LF_W(FLIT_WIDTH);
+  localparam SB_W = `YNK_SB_W;
+  localparam RX_W = `YNK_RX_W;
+  localparam CT_W = `YNK_CT_W;
+  localparam NUM_DIRS = `YNK_NUM_MESH_PORTS;
   localparam NUM_VC = `YNK_NUM_VC;
   localparam EVT_CODE_W = `YNK_EVT_CODE_W;
   localparam EVT_DATA_W = `YNK_EVT_DATA_W;
 
-  // Configuration fabric outputs
-  wire                        init_done;
-  wire [ TILES*`YNK_RX_W-1:0] rt_cfg_route;
-  wire [ TILES*`YNK_LC_W-1:0] rt_cfg_link;
-  wire [           TILES-1:0] rt_drain_exclude;
-  wire [          NUM_VC-1:0] drain_prio;
-  wire [         TILES*4-1:0] tni_part;
-  wire [TILES*ADDR_WIDTH-1:0] tni_win_base;
-  wire [TILES*ADDR_WIDTH-1:0] tni_win_limit;
-  wire [     TILES*CTRLS-1:0] tni_ctrl_en;
-  wire [     TILES*TILES-1:0] tni_member;
-  wire [        TILES*32-1:0] tni_token;
-  wire [        TILES*32-1:0] tni_timeouts;
-  wire [         TILES*4-1:0] tni_epoch;
-  wire [          NUM_VC-1:0] tni_stop;
-  wire [     CTRLS*16*16-1:0] xni_quota;
-  wire [        CTRLS*16-1:0] xni_grant_timeout;
-  wire [           CTRLS-1:0] xni_drain_exclude;
-  wire [          NUM_VC-1:0] xni_stop;
+  // Configuration trees
+  wire                           init_done;
+  wire [        MESH_Y*CT_W-1:0] row_word;
+  wire [              TILES-1:0] node_rd_valid;
+  wire [           TILES*32-1:0] node_rd_data;
+  wire [       TILES*NUM_VC-1:0] node_idle;
+  wire [              TILES-1:0] node_pending;
+  wire [             NUM_VC-1:0] drain_prio;
+  wire [             NUM_VC-1:0] tni_stop;
+  wire [        CTRLS*16*16-1:0] xni_quota;
+  wire [           CTRLS*16-1:0] xni_grant_timeout;
+  wire [              CTRLS-1:0] xni_drain_exclude;
+  wire [             NUM_VC-1:0] xni_stop;
 
-  // Mesh status
-  wire [ TILES*`YNK_RX_W-1:0] rt_export;
-  wire [    TILES*NUM_VC-1:0] rt_idle;
-  wire [           TILES-1:0] rt_evt_valid;
-  wire [TILES*EVT_CODE_W-1:0] rt_evt_code;
-  wire [TILES*EVT_DATA_W-1:0] rt_evt_data;
-  wire [           TILES-1:0] rt_evt_lost;
-  wire [         TILES*4-1:0] rt_link_failed;
-
-  // Tile NI to router
-  wire [           TILES-1:0] l_in_valid;
-  wire [      TILES*RF_W-1:0] l_in_flit;
-  wire [    TILES*NUM_VC-1:0] l_in_credit;
-  wire [           TILES-1:0] l_out_valid;
-  wire [      TILES*RF_W-1:0] l_out_flit;
-  wire [    TILES*NUM_VC-1:0] l_out_credit;
-  wire [           TILES-1:0] l_ni_reset;
-  wire [           TILES-1:0] l_ni_rx_empty;
-  wire [    TILES*NUM_VC-1:0] tni_idle;
-  wire [           TILES-1:0] tni_evt_valid;
-  wire [TILES*EVT_CODE_W-1:0] tni_evt_code;
-  wire [TILES*EVT_DATA_W-1:0] tni_evt_data;
-  wire [           TILES-1:0] tni_evt_lost;
+  // Router links, tile i direction d at [(i*NUM_DIRS+d)*W +: W]
+  /* verilator lint_off UNUSEDSIGNAL */  // outputs that face the die edge are open
+  wire [TILES*NUM_DIRS*LF_W-1:0] flit_out;
+  wire [TILES*NUM_DIRS*LF_W-1:0] flit_in;
+  wire [TILES*NUM_DIRS*SB_W-1:0] sb_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TILES*NUM_DIRS*SB_W-1:0] sb_in;
+  wire [TILES*NUM_DIRS*RX_W-1:0] nbr_export;
+  wire [         TILES*RX_W-1:0] rt_export;
 
   // Target NI to router
-  wire [           CTRLS-1:0] mp_in_valid;
-  wire [      CTRLS*RF_W-1:0] mp_in_flit;
-  wire [    CTRLS*NUM_VC-1:0] mp_in_credit;
-  wire [           CTRLS-1:0] mp_out_valid;
-  wire [      CTRLS*RF_W-1:0] mp_out_flit;
-  wire [    CTRLS*NUM_VC-1:0] mp_out_credit;
-  wire [           CTRLS-1:0] mp_ni_reset;
-  wire [           CTRLS-1:0] xni_reset;
-  wire [           CTRLS-1:0] mp_ni_rx_empty;
-  wire [    CTRLS*NUM_VC-1:0] xni_idle;
-  wire [           CTRLS-1:0] xni_evt_valid;
-  wire [CTRLS*EVT_CODE_W-1:0] xni_evt_code;
-  wire [CTRLS*EVT_DATA_W-1:0] xni_evt_data;
-  wire [           CTRLS-1:0] xni_evt_lost;
+  wire [              CTRLS-1:0] mp_in_valid;
+  wire [         CTRLS*RF_W-1:0] mp_in_flit;
+  wire [       CTRLS*NUM_VC-1:0] mp_in_credit;
+  wire [              CTRLS-1:0] mp_out_valid;
+  wire [         CTRLS*RF_W-1:0] mp_out_flit;
+  wire [       CTRLS*NUM_VC-1:0] mp_out_credit;
+  wire [              CTRLS-1:0] mp_ni_reset;
+  wire [              CTRLS-1:0] mp_ni_rx_empty;
+  wire [              CTRLS-1:0] xni_reset;
+  wire [       CTRLS*NUM_VC-1:0] xni_idle;
+  wire [              CTRLS-1:0] xni_evt_valid;
+  wire [   CTRLS*EVT_CODE_W-1:0] xni_evt_code;
+  wire [   CTRLS*EVT_DATA_W-1:0] xni_evt_data;
+  wire [              CTRLS-1:0] xni_evt_lost;
 
-  // Configuration, controller and fault log
-  ynk_cfg_fabric #(
+  // Controller, trees and target NI nodes
+  ynk_cfg_tree #(
       .MESH_X     (MESH_X),
       .MESH_Y     (MESH_Y),
-      .ADDR_WIDTH (ADDR_WIDTH),
       .XNI_ENTRIES(XNI_ENTRIES)
   ) u_cfg (
       .clk              (clk),
       .rst_n            (rst_n),
       .fuse             (fuse_disable),
-      .tile_rst_n       (tile_rst_n),
       .s_apb_psel       (s_apb_psel),
       .s_apb_penable    (s_apb_penable),
       .s_apb_pwrite     (s_apb_pwrite),
@@ -266,30 +250,14 @@ module ynk_noc_top #(
       .s_apb_pslverr    (s_apb_pslverr),
       .irq              (irq),
       .init_done        (init_done),
-      .rt_cfg_route     (rt_cfg_route),
-      .rt_cfg_link      (rt_cfg_link),
-      .rt_drain_exclude (rt_drain_exclude),
+      .m_row_word       (row_word),
+      .s_node_rd_valid  (node_rd_valid),
+      .s_node_rd_data   (node_rd_data),
+      .s_node_idle      (node_idle),
+      .s_node_pending   (node_pending),
       .rt_drain_prio    (drain_prio),
-      .rt_idle          (rt_idle),
-      .rt_link_failed   (rt_link_failed),
-      .rt_evt_valid     (rt_evt_valid),
-      .rt_evt_code      (rt_evt_code),
-      .rt_evt_data      (rt_evt_data),
-      .rt_evt_lost      (rt_evt_lost),
-      .tni_part         (tni_part),
-      .tni_win_base     (tni_win_base),
-      .tni_win_limit    (tni_win_limit),
-      .tni_ctrl_en      (tni_ctrl_en),
-      .tni_member       (tni_member),
-      .tni_token        (tni_token),
-      .tni_timeouts     (tni_timeouts),
-      .tni_epoch        (tni_epoch),
       .tni_stop         (tni_stop),
-      .tni_idle         (tni_idle),
-      .tni_evt_valid    (tni_evt_valid),
-      .tni_evt_code     (tni_evt_code),
-      .tni_evt_data     (tni_evt_data),
-      .tni_evt_lost     (tni_evt_lost),
+      .xni_reset        (xni_reset),
       .xni_quota        (xni_quota),
       .xni_grant_timeout(xni_grant_timeout),
       .xni_drain_exclude(xni_drain_exclude),
@@ -301,180 +269,219 @@ module ynk_noc_top #(
       .xni_evt_lost     (xni_evt_lost)
   );
 
-  // Router mesh
-  ynk_mesh #(
-      .MESH_X     (MESH_X),
-      .MESH_Y     (MESH_Y),
-      .FLIT_WIDTH (FLIT_WIDTH),
-      .VC_DEPTH   (VC_DEPTH),
-      .RETRY_DEPTH(RETRY_DEPTH)
-  ) u_mesh (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_route        (rt_cfg_route),
-      .cfg_link         (rt_cfg_link),
-      .cfg_drain_exclude(rt_drain_exclude),
-      .cfg_drain_prio   ({TILES{drain_prio}}),
-      .rt_export        (rt_export),
-      .s_l_valid        (l_in_valid),
-      .s_l_flit         (l_in_flit),
-      .m_l_credit       (l_in_credit),
-      .m_l_valid        (l_out_valid),
-      .m_l_flit         (l_out_flit),
-      .s_l_credit       (l_out_credit),
-      .l_ni_reset       (l_ni_reset),
-      .l_ni_rx_empty    (l_ni_rx_empty),
-      .s_mp_valid       (mp_in_valid),
-      .s_mp_flit        (mp_in_flit),
-      .m_mp_credit      (mp_in_credit),
-      .m_mp_valid       (mp_out_valid),
-      .m_mp_flit        (mp_out_flit),
-      .s_mp_credit      (mp_out_credit),
-      .mp_ni_reset      (mp_ni_reset),
-      .mp_ni_rx_empty   (mp_ni_rx_empty),
-      .idle             (rt_idle),
-      .evt_valid        (rt_evt_valid),
-      .evt_code         (rt_evt_code),
-      .evt_data         (rt_evt_data),
-      .evt_lost         (rt_evt_lost),
-      .link_failed      (rt_link_failed)
-  );
-
-  // Tile network interfaces
-  genvar tile;
+  // Tiles and the links between them
+  genvar x;
+  genvar y;
+  genvar dir;
   generate
-    for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
-      localparam integer TILE_X = tile % MESH_X;
-      localparam integer TILE_Y = tile / MESH_X;
+    for (y = 0; y < MESH_Y; y = y + 1) begin : g_row
+      for (x = 0; x < MESH_X; x = x + 1) begin : g_col
+        localparam TILE = y * MESH_X + x;
+        localparam [`YNK_COORD_W-1:0] COORD_X = x;
+        localparam [`YNK_COORD_W-1:0] COORD_Y = y;
+        localparam integer NODE_ID = TILE;
+        localparam IS_CTRL = (y % 2 == 1) && ((x == 0) || (x == MESH_X - 1));
+        localparam CTRL = (x == 0) ? (y - 1) / 2 : HALF_CTRL + (y - 1) / 2;
 
-      ynk_tile_ni #(
-          .FLIT_WIDTH  (FLIT_WIDTH),
-          .DATA_WIDTH  (DATA_WIDTH),
-          .ADDR_WIDTH  (ADDR_WIDTH),
-          .AXI_ID_WIDTH(AXI_ID_WIDTH),
-          .TNI_ENTRIES (TNI_ENTRIES),
-          .VC_DEPTH    (VC_DEPTH),
-          .MESH_X      (MESH_X),
-          .MESH_Y      (MESH_Y)
-      ) u_tile_ni (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .tile_rst_n    (tile_rst_n[tile]),
-          .fuse          (fuse_disable[tile]),
-          .coord_x       (TILE_X[`YNK_COORD_W-1:0]),
-          .coord_y       (TILE_Y[`YNK_COORD_W-1:0]),
-          .init_done     (init_done),
-          .cfg_route     (rt_export[tile*`YNK_RX_W+:`YNK_RX_W]),
-          .cfg_part      (tni_part[tile*4+:4]),
-          .cfg_win_base  (tni_win_base[tile*ADDR_WIDTH+:ADDR_WIDTH]),
-          .cfg_win_limit (tni_win_limit[tile*ADDR_WIDTH+:ADDR_WIDTH]),
-          .cfg_ctrl_en   (tni_ctrl_en[tile*CTRLS+:CTRLS]),
-          .cfg_member    (tni_member[tile*TILES+:TILES]),
-          .cfg_token     (tni_token[tile*32+:32]),
-          .cfg_timeouts  (tni_timeouts[tile*32+:32]),
-          .cfg_epoch     (tni_epoch[tile*4+:4]),
-          .cfg_stop      (tni_stop),
-          .s_axi_awvalid (s_axi_awvalid[tile]),
-          .s_axi_awready (s_axi_awready[tile]),
-          .s_axi_awid    (s_axi_awid[tile*AXI_ID_WIDTH+:AXI_ID_WIDTH]),
-          .s_axi_awaddr  (s_axi_awaddr[tile*ADDR_WIDTH+:ADDR_WIDTH]),
-          .s_axi_awlen   (s_axi_awlen[tile*8+:8]),
-          .s_axi_awsize  (s_axi_awsize[tile*3+:3]),
-          .s_axi_awburst (s_axi_awburst[tile*2+:2]),
-          .s_axi_awlock  (s_axi_awlock[tile]),
-          .s_axi_awcache (s_axi_awcache[tile*4+:4]),
-          .s_axi_awprot  (s_axi_awprot[tile*3+:3]),
-          .s_axi_awqos   (s_axi_awqos[tile*4+:4]),
-          .s_axi_awregion(s_axi_awregion[tile*4+:4]),
-          .s_axi_wvalid  (s_axi_wvalid[tile]),
-          .s_axi_wready  (s_axi_wready[tile]),
-          .s_axi_wdata   (s_axi_wdata[tile*DATA_WIDTH+:DATA_WIDTH]),
-          .s_axi_wstrb   (s_axi_wstrb[tile*DATA_WIDTH/8+:DATA_WIDTH/8]),
-          .s_axi_wlast   (s_axi_wlast[tile]),
-          .s_axi_bvalid  (s_axi_bvalid[tile]),
-          .s_axi_bready  (s_axi_bready[tile]),
-          .s_axi_bid     (s_axi_bid[tile*AXI_ID_WIDTH+:AXI_ID_WIDTH]),
-          .s_axi_bresp   (s_axi_bresp[tile*2+:2]),
-          .s_axi_arvalid (s_axi_arvalid[tile]),
-          .s_axi_arready (s_axi_arready[tile]),
-          .s_axi_arid    (s_axi_arid[tile*AXI_ID_WIDTH+:AXI_ID_WIDTH]),
-          .s_axi_araddr  (s_axi_araddr[tile*ADDR_WIDTH+:ADDR_WIDTH]),
-          .s_axi_arlen   (s_axi_arlen[tile*8+:8]),
-          .s_axi_arsize  (s_axi_arsize[tile*3+:3]),
-          .s_axi_arburst (s_axi_arburst[tile*2+:2]),
-          .s_axi_arlock  (s_axi_arlock[tile]),
-          .s_axi_arcache (s_axi_arcache[tile*4+:4]),
-          .s_axi_arprot  (s_axi_arprot[tile*3+:3]),
-          .s_axi_arqos   (s_axi_arqos[tile*4+:4]),
-          .s_axi_arregion(s_axi_arregion[tile*4+:4]),
-          .s_axi_rvalid  (s_axi_rvalid[tile]),
-          .s_axi_rready  (s_axi_rready[tile]),
-          .s_axi_rid     (s_axi_rid[tile*AXI_ID_WIDTH+:AXI_ID_WIDTH]),
-          .s_axi_rdata   (s_axi_rdata[tile*DATA_WIDTH+:DATA_WIDTH]),
-          .s_axi_rresp   (s_axi_rresp[tile*2+:2]),
-          .s_axi_rlast   (s_axi_rlast[tile]),
-          .s_creq_tvalid (s_creq_tvalid[tile]),
-          .s_creq_tready (s_creq_tready[tile]),
-          .s_creq_tdata  (s_creq_tdata[tile*DATA_WIDTH+:DATA_WIDTH]),
-          .s_creq_tkeep  (s_creq_tkeep[tile*DATA_WIDTH/8+:DATA_WIDTH/8]),
-          .s_creq_tlast  (s_creq_tlast[tile]),
-          .s_creq_tid    (s_creq_tid[tile*`YNK_TID_W+:`YNK_TID_W]),
-          .s_creq_tdest  (s_creq_tdest[tile*`YNK_TILE_W+:`YNK_TILE_W]),
-          .s_creq_tuser  (s_creq_tuser[tile*`YNK_TUSER_W+:`YNK_TUSER_W]),
-          .m_creq_tvalid (m_creq_tvalid[tile]),
-          .m_creq_tready (m_creq_tready[tile]),
-          .m_creq_tdata  (m_creq_tdata[tile*DATA_WIDTH+:DATA_WIDTH]),
-          .m_creq_tkeep  (m_creq_tkeep[tile*DATA_WIDTH/8+:DATA_WIDTH/8]),
-          .m_creq_tlast  (m_creq_tlast[tile]),
-          .m_creq_tid    (m_creq_tid[tile*`YNK_TID_W+:`YNK_TID_W]),
-          .m_creq_tdest  (m_creq_tdest[tile*`YNK_TILE_W+:`YNK_TILE_W]),
-          .m_creq_tuser  (m_creq_tuser[tile*`YNK_TUSER_W+:`YNK_TUSER_W]),
-          .s_csnp_tvalid (s_csnp_tvalid[tile]),
-          .s_csnp_tready (s_csnp_tready[tile]),
-          .s_csnp_tdata  (s_csnp_tdata[tile*DATA_WIDTH+:DATA_WIDTH]),
-          .s_csnp_tkeep  (s_csnp_tkeep[tile*DATA_WIDTH/8+:DATA_WIDTH/8]),
-          .s_csnp_tlast  (s_csnp_tlast[tile]),
-          .s_csnp_tid    (s_csnp_tid[tile*`YNK_TID_W+:`YNK_TID_W]),
-          .s_csnp_tdest  (s_csnp_tdest[tile*`YNK_TILE_W+:`YNK_TILE_W]),
-          .s_csnp_tuser  (s_csnp_tuser[tile*`YNK_TUSER_W+:`YNK_TUSER_W]),
-          .m_csnp_tvalid (m_csnp_tvalid[tile]),
-          .m_csnp_tready (m_csnp_tready[tile]),
-          .m_csnp_tdata  (m_csnp_tdata[tile*DATA_WIDTH+:DATA_WIDTH]),
-          .m_csnp_tkeep  (m_csnp_tkeep[tile*DATA_WIDTH/8+:DATA_WIDTH/8]),
-          .m_csnp_tlast  (m_csnp_tlast[tile]),
-          .m_csnp_tid    (m_csnp_tid[tile*`YNK_TID_W+:`YNK_TID_W]),
-          .m_csnp_tdest  (m_csnp_tdest[tile*`YNK_TILE_W+:`YNK_TILE_W]),
-          .m_csnp_tuser  (m_csnp_tuser[tile*`YNK_TUSER_W+:`YNK_TUSER_W]),
-          .s_crsp_tvalid (s_crsp_tvalid[tile]),
-          .s_crsp_tready (s_crsp_tready[tile]),
-          .s_crsp_tdata  (s_crsp_tdata[tile*DATA_WIDTH+:DATA_WIDTH]),
-          .s_crsp_tkeep  (s_crsp_tkeep[tile*DATA_WIDTH/8+:DATA_WIDTH/8]),
-          .s_crsp_tlast  (s_crsp_tlast[tile]),
-          .s_crsp_tid    (s_crsp_tid[tile*`YNK_TID_W+:`YNK_TID_W]),
-          .s_crsp_tdest  (s_crsp_tdest[tile*`YNK_TILE_W+:`YNK_TILE_W]),
-          .s_crsp_tuser  (s_crsp_tuser[tile*`YNK_TUSER_W+:`YNK_TUSER_W]),
-          .m_crsp_tvalid (m_crsp_tvalid[tile]),
-          .m_crsp_tready (m_crsp_tready[tile]),
-          .m_crsp_tdata  (m_crsp_tdata[tile*DATA_WIDTH+:DATA_WIDTH]),
-          .m_crsp_tkeep  (m_crsp_tkeep[tile*DATA_WIDTH/8+:DATA_WIDTH/8]),
-          .m_crsp_tlast  (m_crsp_tlast[tile]),
-          .m_crsp_tid    (m_crsp_tid[tile*`YNK_TID_W+:`YNK_TID_W]),
-          .m_crsp_tdest  (m_crsp_tdest[tile*`YNK_TILE_W+:`YNK_TILE_W]),
-          .m_crsp_tuser  (m_crsp_tuser[tile*`YNK_TUSER_W+:`YNK_TUSER_W]),
-          .m_rtr_valid   (l_in_valid[tile]),
-          .m_rtr_flit    (l_in_flit[tile*RF_W+:RF_W]),
-          .s_rtr_credit  (l_in_credit[tile*NUM_VC+:NUM_VC]),
-          .s_rtr_valid   (l_out_valid[tile]),
-          .s_rtr_flit    (l_out_flit[tile*RF_W+:RF_W]),
-          .m_rtr_credit  (l_out_credit[tile*NUM_VC+:NUM_VC]),
-          .ni_reset      (l_ni_reset[tile]),
-          .rtr_rx_empty  (l_ni_rx_empty[tile]),
-          .idle          (tni_idle[tile*NUM_VC+:NUM_VC]),
-          .evt_valid     (tni_evt_valid[tile]),
-          .evt_code      (tni_evt_code[tile*EVT_CODE_W+:EVT_CODE_W]),
-          .evt_data      (tni_evt_data[tile*EVT_DATA_W+:EVT_DATA_W]),
-          .evt_lost      (tni_evt_lost[tile])
-      );
+        // Neighbours by port code
+        localparam [NUM_DIRS-1:0] PRESENT = {x > 0, y > 0, x < MESH_X - 1, y < MESH_Y - 1};
+        localparam NBR_N = (y + 1) * MESH_X + x;
+        localparam NBR_E = y * MESH_X + x + 1;
+        localparam NBR_S = (y - 1) * MESH_X + x;
+        localparam NBR_W = y * MESH_X + x - 1;
+
+        // Links, each built from its transmitting end
+        for (dir = 0; dir < NUM_DIRS; dir = dir + 1) begin : g_dir
+          localparam NBR = (dir == `YNK_DIR_N) ? NBR_N :
+              (dir == `YNK_DIR_E) ? NBR_E : (dir == `YNK_DIR_S) ? NBR_S : NBR_W;
+          localparam OPPOSITE = (dir + 2) % NUM_DIRS;
+          localparam OUT = TILE * NUM_DIRS + dir;
+          localparam BACK = NBR * NUM_DIRS + OPPOSITE;
+
+          if (PRESENT[dir]) begin : g_link
+            ynk_channel #(
+                .WIDTH(LF_W)
+            ) u_flit_channel (
+                .clk   (clk),
+                .s_data(flit_out[OUT*LF_W+:LF_W]),
+                .m_data(flit_in[BACK*LF_W+:LF_W])
+            );
+
+            ynk_channel #(
+                .WIDTH(SB_W)
+            ) u_sb_channel (
+                .clk   (clk),
+                .s_data(sb_out[BACK*SB_W+:SB_W]),
+                .m_data(sb_in[OUT*SB_W+:SB_W])
+            );
+
+            assign nbr_export[OUT*RX_W+:RX_W] = rt_export[NBR*RX_W+:RX_W];
+          end else begin : g_edge
+            assign flit_in[OUT*LF_W+:LF_W] = {LF_W{1'b0}};
+            assign sb_in[OUT*SB_W+:SB_W] = {SB_W{1'b0}};
+            assign nbr_export[OUT*RX_W+:RX_W] = {RX_W{1'b0}};
+          end
+        end
+
+        // Target NI port, only where a controller sits
+        wire mp_valid_in;
+        wire [RF_W-1:0] mp_flit_in;
+        wire [NUM_VC-1:0] mp_credit_in;
+        wire mp_reset_in;
+        /* verilator lint_off UNUSEDSIGNAL */  // open on a tile without a controller
+        wire [NUM_VC-1:0] mp_credit_out;
+        wire mp_valid_out;
+        wire [RF_W-1:0] mp_flit_out;
+        wire mp_rx_empty_out;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        if (IS_CTRL) begin : g_ctrl
+          assign mp_valid_in = mp_in_valid[CTRL];
+          assign mp_flit_in = mp_in_flit[CTRL*RF_W+:RF_W];
+          assign mp_credit_in = mp_out_credit[CTRL*NUM_VC+:NUM_VC];
+          assign mp_reset_in = mp_ni_reset[CTRL];
+          assign mp_in_credit[CTRL*NUM_VC+:NUM_VC] = mp_credit_out;
+          assign mp_out_valid[CTRL] = mp_valid_out;
+          assign mp_out_flit[CTRL*RF_W+:RF_W] = mp_flit_out;
+          assign mp_ni_rx_empty[CTRL] = mp_rx_empty_out;
+        end else begin : g_no_ctrl
+          assign mp_valid_in  = 1'b0;
+          assign mp_flit_in   = {RF_W{1'b0}};
+          assign mp_credit_in = {NUM_VC{1'b0}};
+          assign mp_reset_in  = 1'b1;
+        end
+
+        ynk_tile #(
+            .MESH_X      (MESH_X),
+            .MESH_Y      (MESH_Y),
+            .FLIT_WIDTH  (FLIT_WIDTH),
+            .DATA_WIDTH  (DATA_WIDTH),
+            .ADDR_WIDTH  (ADDR_WIDTH),
+            .AXI_ID_WIDTH(AXI_ID_WIDTH),
+            .VC_DEPTH    (VC_DEPTH),
+            .RETRY_DEPTH (RETRY_DEPTH),
+            .TNI_ENTRIES (TNI_ENTRIES),
+            .HAS_M       (IS_CTRL ? 1 : 0)
+        ) u_tile (
+            .clk           (clk),
+            .rst_n         (rst_n),
+            .tile_rst_n    (tile_rst_n[TILE]),
+            .fuse          (fuse_disable[TILE]),
+            .coord_x       (COORD_X),
+            .coord_y       (COORD_Y),
+            .node_id       (NODE_ID[`YNK_NODE_W-1:0]),
+            .link_present  (PRESENT),
+            .init_done     (init_done),
+            .s_ct_word     (row_word[y*CT_W+:CT_W]),
+            .m_rd_valid    (node_rd_valid[TILE]),
+            .m_rd_data     (node_rd_data[TILE*32+:32]),
+            .node_idle     (node_idle[TILE*NUM_VC+:NUM_VC]),
+            .node_pending  (node_pending[TILE]),
+            .cfg_drain_prio(drain_prio),
+            .cfg_stop      (tni_stop),
+            .rt_export     (rt_export[TILE*RX_W+:RX_W]),
+            .nbr_export    (nbr_export[TILE*NUM_DIRS*RX_W+:NUM_DIRS*RX_W]),
+            .m_link_flit   (flit_out[TILE*NUM_DIRS*LF_W+:NUM_DIRS*LF_W]),
+            .s_link_sb     (sb_in[TILE*NUM_DIRS*SB_W+:NUM_DIRS*SB_W]),
+            .s_link_flit   (flit_in[TILE*NUM_DIRS*LF_W+:NUM_DIRS*LF_W]),
+            .m_link_sb     (sb_out[TILE*NUM_DIRS*SB_W+:NUM_DIRS*SB_W]),
+            .s_mp_valid    (mp_valid_in),
+            .s_mp_flit     (mp_flit_in),
+            .m_mp_credit   (mp_credit_out),
+            .m_mp_valid    (mp_valid_out),
+            .m_mp_flit     (mp_flit_out),
+            .s_mp_credit   (mp_credit_in),
+            .mp_ni_reset   (mp_reset_in),
+            .mp_ni_rx_empty(mp_rx_empty_out),
+            .s_axi_awvalid (s_axi_awvalid[TILE]),
+            .s_axi_awready (s_axi_awready[TILE]),
+            .s_axi_awid    (s_axi_awid[TILE*AXI_ID_WIDTH+:AXI_ID_WIDTH]),
+            .s_axi_awaddr  (s_axi_awaddr[TILE*ADDR_WIDTH+:ADDR_WIDTH]),
+            .s_axi_awlen   (s_axi_awlen[TILE*8+:8]),
+            .s_axi_awsize  (s_axi_awsize[TILE*3+:3]),
+            .s_axi_awburst (s_axi_awburst[TILE*2+:2]),
+            .s_axi_awlock  (s_axi_awlock[TILE]),
+            .s_axi_awcache (s_axi_awcache[TILE*4+:4]),
+            .s_axi_awprot  (s_axi_awprot[TILE*3+:3]),
+            .s_axi_awqos   (s_axi_awqos[TILE*4+:4]),
+            .s_axi_awregion(s_axi_awregion[TILE*4+:4]),
+            .s_axi_wvalid  (s_axi_wvalid[TILE]),
+            .s_axi_wready  (s_axi_wready[TILE]),
+            .s_axi_wdata   (s_axi_wdata[TILE*DATA_WIDTH+:DATA_WIDTH]),
+            .s_axi_wstrb   (s_axi_wstrb[TILE*DATA_WIDTH/8+:DATA_WIDTH/8]),
+            .s_axi_wlast   (s_axi_wlast[TILE]),
+            .s_axi_bvalid  (s_axi_bvalid[TILE]),
+            .s_axi_bready  (s_axi_bready[TILE]),
+            .s_axi_bid     (s_axi_bid[TILE*AXI_ID_WIDTH+:AXI_ID_WIDTH]),
+            .s_axi_bresp   (s_axi_bresp[TILE*2+:2]),
+            .s_axi_arvalid (s_axi_arvalid[TILE]),
+            .s_axi_arready (s_axi_arready[TILE]),
+            .s_axi_arid    (s_axi_arid[TILE*AXI_ID_WIDTH+:AXI_ID_WIDTH]),
+            .s_axi_araddr  (s_axi_araddr[TILE*ADDR_WIDTH+:ADDR_WIDTH]),
+            .s_axi_arlen   (s_axi_arlen[TILE*8+:8]),
+            .s_axi_arsize  (s_axi_arsize[TILE*3+:3]),
+            .s_axi_arburst (s_axi_arburst[TILE*2+:2]),
+            .s_axi_arlock  (s_axi_arlock[TILE]),
+            .s_axi_arcache (s_axi_arcache[TILE*4+:4]),
+            .s_axi_arprot  (s_axi_arprot[TILE*3+:3]),
+            .s_axi_arqos   (s_axi_arqos[TILE*4+:4]),
+            .s_axi_arregion(s_axi_arregion[TILE*4+:4]),
+            .s_axi_rvalid  (s_axi_rvalid[TILE]),
+            .s_axi_rready  (s_axi_rready[TILE]),
+            .s_axi_rid     (s_axi_rid[TILE*AXI_ID_WIDTH+:AXI_ID_WIDTH]),
+            .s_axi_rdata   (s_axi_rdata[TILE*DATA_WIDTH+:DATA_WIDTH]),
+            .s_axi_rresp   (s_axi_rresp[TILE*2+:2]),
+            .s_axi_rlast   (s_axi_rlast[TILE]),
+            .s_creq_tvalid (s_creq_tvalid[TILE]),
+            .s_creq_tready (s_creq_tready[TILE]),
+            .s_creq_tdata  (s_creq_tdata[TILE*DATA_WIDTH+:DATA_WIDTH]),
+            .s_creq_tkeep  (s_creq_tkeep[TILE*DATA_WIDTH/8+:DATA_WIDTH/8]),
+            .s_creq_tlast  (s_creq_tlast[TILE]),
+            .s_creq_tid    (s_creq_tid[TILE*`YNK_TID_W+:`YNK_TID_W]),
+            .s_creq_tdest  (s_creq_tdest[TILE*`YNK_TILE_W+:`YNK_TILE_W]),
+            .s_creq_tuser  (s_creq_tuser[TILE*`YNK_TUSER_W+:`YNK_TUSER_W]),
+            .m_creq_tvalid (m_creq_tvalid[TILE]),
+            .m_creq_tready (m_creq_tready[TILE]),
+            .m_creq_tdata  (m_creq_tdata[TILE*DATA_WIDTH+:DATA_WIDTH]),
+            .m_creq_tkeep  (m_creq_tkeep[TILE*DATA_WIDTH/8+:DATA_WIDTH/8]),
+            .m_creq_tlast  (m_creq_tlast[TILE]),
+            .m_creq_tid    (m_creq_tid[TILE*`YNK_TID_W+:`YNK_TID_W]),
+            .m_creq_tdest  (m_creq_tdest[TILE*`YNK_TILE_W+:`YNK_TILE_W]),
+            .m_creq_tuser  (m_creq_tuser[TILE*`YNK_TUSER_W+:`YNK_TUSER_W]),
+            .s_csnp_tvalid (s_csnp_tvalid[TILE]),
+            .s_csnp_tready (s_csnp_tready[TILE]),
+            .s_csnp_tdata  (s_csnp_tdata[TILE*DATA_WIDTH+:DATA_WIDTH]),
+            .s_csnp_tkeep  (s_csnp_tkeep[TILE*DATA_WIDTH/8+:DATA_WIDTH/8]),
+            .s_csnp_tlast  (s_csnp_tlast[TILE]),
+            .s_csnp_tid    (s_csnp_tid[TILE*`YNK_TID_W+:`YNK_TID_W]),
+            .s_csnp_tdest  (s_csnp_tdest[TILE*`YNK_TILE_W+:`YNK_TILE_W]),
+            .s_csnp_tuser  (s_csnp_tuser[TILE*`YNK_TUSER_W+:`YNK_TUSER_W]),
+            .m_csnp_tvalid (m_csnp_tvalid[TILE]),
+            .m_csnp_tready (m_csnp_tready[TILE]),
+            .m_csnp_tdata  (m_csnp_tdata[TILE*DATA_WIDTH+:DATA_WIDTH]),
+            .m_csnp_tkeep  (m_csnp_tkeep[TILE*DATA_WIDTH/8+:DATA_WIDTH/8]),
+            .m_csnp_tlast  (m_csnp_tlast[TILE]),
+            .m_csnp_tid    (m_csnp_tid[TILE*`YNK_TID_W+:`YNK_TID_W]),
+            .m_csnp_tdest  (m_csnp_tdest[TILE*`YNK_TILE_W+:`YNK_TILE_W]),
+            .m_csnp_tuser  (m_csnp_tuser[TILE*`YNK_TUSER_W+:`YNK_TUSER_W]),
+            .s_crsp_tvalid (s_crsp_tvalid[TILE]),
+            .s_crsp_tready (s_crsp_tready[TILE]),
+            .s_crsp_tdata  (s_crsp_tdata[TILE*DATA_WIDTH+:DATA_WIDTH]),
+            .s_crsp_tkeep  (s_crsp_tkeep[TILE*DATA_WIDTH/8+:DATA_WIDTH/8]),
+            .s_crsp_tlast  (s_crsp_tlast[TILE]),
+            .s_crsp_tid    (s_crsp_tid[TILE*`YNK_TID_W+:`YNK_TID_W]),
+            .s_crsp_tdest  (s_crsp_tdest[TILE*`YNK_TILE_W+:`YNK_TILE_W]),
+            .s_crsp_tuser  (s_crsp_tuser[TILE*`YNK_TUSER_W+:`YNK_TUSER_W]),
+            .m_crsp_tvalid (m_crsp_tvalid[TILE]),
+            .m_crsp_tready (m_crsp_tready[TILE]),
+            .m_crsp_tdata  (m_crsp_tdata[TILE*DATA_WIDTH+:DATA_WIDTH]),
+            .m_crsp_tkeep  (m_crsp_tkeep[TILE*DATA_WIDTH/8+:DATA_WIDTH/8]),
+            .m_crsp_tlast  (m_crsp_tlast[TILE]),
+            .m_crsp_tid    (m_crsp_tid[TILE*`YNK_TID_W+:`YNK_TID_W]),
+            .m_crsp_tdest  (m_crsp_tdest[TILE*`YNK_TILE_W+:`YNK_TILE_W]),
+            .m_crsp_tuser  (m_crsp_tuser[TILE*`YNK_TUSER_W+:`YNK_TUSER_W])
+        );
+      end
     end
   endgenerate
 
@@ -485,6 +492,20 @@ module ynk_noc_top #(
       localparam integer CTRL_X = (ctrl < CTRLS / 2) ? 0 : MESH_X - 1;
       localparam integer CTRL_Y = 2 * (ctrl % (CTRLS / 2)) + 1;
       localparam CTRL_TILE = CTRL_Y * MESH_X + CTRL_X;
+
+      // Register the controller reset once for the target NI, its router port and its node
+      reg ctrl_reset_reg;
+      always @(posedge clk) begin
+        if (!rst_n) ctrl_reset_reg <= 1'b1;
+        else ctrl_reset_reg <= !ctrl_rst_n[ctrl];
+      end
+
+      assign xni_reset[ctrl] = ctrl_reset_reg;
+
+      // The NI reset output repeats the registered reset, so it is left open
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire target_ni_reset;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       ynk_target_ni #(
           .FLIT_WIDTH (FLIT_WIDTH),
@@ -498,11 +519,11 @@ module ynk_noc_top #(
       ) u_target_ni (
           .clk              (clk),
           .rst_n            (rst_n),
-          .ctrl_rst_n       (ctrl_rst_n[ctrl]),
+          .ctrl_rst_n       (!ctrl_reset_reg),
           .coord_x          (CTRL_X[`YNK_COORD_W-1:0]),
           .coord_y          (CTRL_Y[`YNK_COORD_W-1:0]),
           .init_done        (init_done),
-          .cfg_route        (rt_export[CTRL_TILE*`YNK_RX_W+:`YNK_RX_W]),
+          .cfg_route        (rt_export[CTRL_TILE*RX_W+:RX_W]),
           .cfg_quota        (xni_quota[ctrl*256+:256]),
           .cfg_grant_timeout(xni_grant_timeout[ctrl*16+:16]),
           .cfg_stop         (xni_stop),
@@ -551,7 +572,7 @@ module ynk_noc_top #(
           .s_rtr_valid      (mp_out_valid[ctrl]),
           .s_rtr_flit       (mp_out_flit[ctrl*RF_W+:RF_W]),
           .m_rtr_credit     (mp_out_credit[ctrl*NUM_VC+:NUM_VC]),
-          .ni_reset         (xni_reset[ctrl]),
+          .ni_reset         (target_ni_reset),
           .rtr_rx_empty     (mp_ni_rx_empty[ctrl]),
           .idle             (xni_idle[ctrl*NUM_VC+:NUM_VC]),
           .evt_valid        (xni_evt_valid[ctrl]),

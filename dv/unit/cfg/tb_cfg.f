@@ -7,6 +7,7 @@ rtl/cfg/ynk_reconf_seq.v
 rtl/cfg/ynk_part_ctrl.v
 rtl/cfg/ynk_cfg_node.v
 rtl/cfg/ynk_xni_node.v
+rtl/cfg/ynk_cfg_tree.v
 rtl/cfg/ynk_cfg_fabric.v
 dv/bind/ynk_cfg_chk.sv
 dv/bind/ynk_cfg_bind.sv
