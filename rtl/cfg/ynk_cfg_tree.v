@@ -25,11 +25,11 @@ module ynk_cfg_tree #(
     output wire                       init_done,
 
     // Router and tile nodes, one tree word per row
-    output wire [       MESH_Y*`YNK_CT_W-1:0] m_row_word,
-    input  wire [              MESH_X*MESH_Y-1:0] s_node_rd_valid,
-    input  wire [           MESH_X*MESH_Y*32-1:0] s_node_rd_data,
+    output wire [         MESH_Y*`YNK_CT_W-1:0] m_row_word,
+    input  wire [            MESH_X*MESH_Y-1:0] s_node_rd_valid,
+    input  wire [         MESH_X*MESH_Y*32-1:0] s_node_rd_data,
     input  wire [MESH_X*MESH_Y*`YNK_NUM_VC-1:0] s_node_idle,
-    input  wire [              MESH_X*MESH_Y-1:0] s_node_pending,
+    input  wire [            MESH_X*MESH_Y-1:0] s_node_pending,
     output wire [              `YNK_NUM_VC-1:0] rt_drain_prio,
     output wire [              `YNK_NUM_VC-1:0] tni_stop,
 
