@@ -50,6 +50,17 @@ Failing tests
        flits per node per cycle. It is a hot-spot pattern, not the uniform
        traffic of the requirement, which ``uniform`` offers.
 
+   * - ``top`` ``router_dead``, ``router_dead_edge`` and ``router_hb_stop``
+     - A router is stopped under load on the 2x2 mesh, either whole (its
+       flits and NI outputs stop and its sideband words freeze with the
+       heartbeat bit stuck) or by its heartbeat alone. Each neighbour logs
+       ``LINK_FAIL`` on the facing port about 255 cycles later, and no node
+       logs ``NBR_DEAD``, which the fault chapter requires of every
+       neighbour when a router's heartbeat stops. Everything else these
+       tests check passes: the drain exclude bit, the interrupt, the bypass
+       committed under load and the traffic around the router. They have not
+       been run on the 8x8 mesh.
+
 Missed targets
 --------------
 
@@ -99,8 +110,10 @@ Not built or not run
 --------------------
 
 * Partition shapes that one deroute port per router cannot route, such as the
-  13-tile path from (1,0), the snake, and 15 of 200 random partitionings. The
-  configurator reports each one. In the ``bypass_router_3_3`` case the domain
+  13-tile path from (1,0), the snake, and 15 of 200 random partitionings, use
+  tree routing. The routers, the configuration nodes and the tile NI carry it
+  and their unit tests cover it, but no top-level test has loaded a
+  tree-routed partition yet. In the ``bypass_router_3_3`` case the domain
   network is split into two partitions (rows 0 to 3 and 4 to 7).
 * The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
   to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh

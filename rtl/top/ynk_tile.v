@@ -195,6 +195,10 @@ module ynk_tile #(
   wire [                   31:0] tni_token;
   wire [                   31:0] tni_timeouts;
   wire [                    3:0] tni_epoch;
+  wire [        `YNK_TILE_W-1:0] tni_req_tile;
+  wire [        `YNK_TNUM_W-1:0] tni_req_num;
+  wire [        `YNK_TILE_W-1:0] tni_rsp_tile;
+  wire [        `YNK_TNUM_W-1:0] tni_rsp_num;
   wire [             NUM_VC-1:0] tni_idle;
   wire                           tni_evt_valid;
   wire [    `YNK_EVT_CODE_W-1:0] tni_evt_code;
@@ -250,6 +254,10 @@ module ynk_tile #(
       .tni_token       (tni_token),
       .tni_timeouts    (tni_timeouts),
       .tni_epoch       (tni_epoch),
+      .tni_req_tile    (tni_req_tile),
+      .tni_req_num     (tni_req_num),
+      .tni_rsp_tile    (tni_rsp_tile),
+      .tni_rsp_num     (tni_rsp_num),
       .tni_idle        (tni_idle),
       .tni_evt_valid   (tni_evt_valid),
       .tni_evt_code    (tni_evt_code),
@@ -331,6 +339,10 @@ module ynk_tile #(
       .cfg_timeouts  (tni_timeouts),
       .cfg_epoch     (tni_epoch),
       .cfg_stop      (cfg_stop),
+      .tree_req_tile (tni_req_tile),
+      .tree_req_num  (tni_req_num),
+      .tree_rsp_tile (tni_rsp_tile),
+      .tree_rsp_num  (tni_rsp_num),
       .s_axi_awvalid (s_axi_awvalid),
       .s_axi_awready (s_axi_awready),
       .s_axi_awid    (s_axi_awid),
