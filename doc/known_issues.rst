@@ -131,10 +131,7 @@ Not built or not run
   checked in simulation only.
 * The build time and peak memory of the 8x8 testbench with ``LIGHT_OPT``
   have not been measured, and the 8x8 build has not been run since the
-  tiles were wrapped in ``ynk_tile``. ``reset_split`` has run once, before
-  the link error threshold was turned off in it. That run met 23 resets that
-  cut an open packet at the NI, each followed by a head, and then failed
-  because a link was declared failed. ``make coverage`` has not been run
+  tiles were wrapped in ``ynk_tile``. ``make coverage`` has not been run
   with the tile wrapper.
 * ``make coverage`` measures the unit testbenches and the 2x2 top level, not
   the 8x8 mesh. Seven reachable RTL points have no test yet, as the

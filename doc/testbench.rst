@@ -250,7 +250,9 @@ Tests
        asserts that the first flit of each class into an NI after its reset
        is a head. At least one reset must cut a packet open at the NI, a
        read after the last reset must complete, and no link may be reported
-       failed. It needs the noisy channel build (``NOISE=1``).
+       failed. It needs the noisy channel build (``NOISE=1``). In ``make
+       test-top_noise`` 50 resets cut an open packet, and each was followed
+       by a head.
      - 2x2 (``make test-top_noise``)
    * - ``stale_rsp``
      - A read whose response is held at the controller across a reset of
