@@ -214,3 +214,12 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - The table lives in the tile's configuration node, which only ``rst_n``
        resets.
      - configuration ``tree_regs`` (table kept until a commit changes it)
+   * - 26
+     - A response split by a replay has its tail held upstream when a short
+       reset of the destination NI ends, so the NI could see a tail without a
+       head.
+     - minor
+     - The sink finishes the packet that owned the output VC when the reset
+       began, and the NI and its router port take the reset from one
+       register, so they enter and leave it on the same edge.
+     - top ``reset_split`` (noisy channel build), router ``ni_reset`` proof

@@ -2,9 +2,9 @@
 `include "ynk_defs.vh"
 
 // Instance paths of the design, the only place the testbench names them
-`define YNK_FAULT_MESH ynk_tb_top.dut.u_mesh
+`define YNK_FAULT_MESH ynk_tb_top.dut
 `define YNK_FAULT_LINK(y, x, d) `YNK_FAULT_MESH.g_row[y].g_col[x].g_dir[d].g_link
-`define YNK_FAULT_TNI(t) ynk_tb_top.dut.g_tile[t].u_tile_ni
+`define YNK_FAULT_TNI(y, x) ynk_tb_top.dut.g_row[y].g_col[x].u_tile.u_tile_ni
 `define YNK_FAULT_XNI(k) ynk_tb_top.dut.g_ctrl[k].u_target_ni
 
 package ynk_fault_pkg;
@@ -54,8 +54,8 @@ module ynk_fault_inject #(
         // Silence the router's L and M outputs, its NIs then see neither flits nor credits
         always @(negedge clk) begin
           if (ynk_fault_pkg::port_kill[Tile]) begin
-            force `YNK_FAULT_TNI(Tile).s_rtr_valid = 1'b0;
-            force `YNK_FAULT_TNI(Tile).s_rtr_credit = '0;
+            force `YNK_FAULT_TNI(y, x).s_rtr_valid = 1'b0;
+            force `YNK_FAULT_TNI(y, x).s_rtr_credit = '0;
           end
         end
 
