@@ -55,6 +55,11 @@ output other than the clock has a maximum delay of 30% of the period
 (625 ps) and a minimum delay of 20 ps. Before placement the reset ports are
 false paths, because reset is not yet buffered.
 
+The router's ``l_ni_reset`` and ``mp_ni_reset`` inputs are the one exception.
+They carry a maximum input delay of 90 ps, about the clock-to-output delay of
+a flop at the slow corner, because the tile drives each of them straight from
+the register that also resets the NI.
+
 The router VC buffers are flop arrays by design, because the input unit
 reads the head of every VC in the same cycle, which a 1R1W macro cannot do.
 One input unit holds 7,075 bits, so the router configs raise
@@ -75,7 +80,7 @@ or ends at a port.
 Unit                         Cells     Flops   Register   Port       Target
                                                slack (ns) slack (ns)
 ============================ ========= ======= ========== ========== =====================
-ynk_router, HAS_M 1          353,749   58,610  +0.06      -0.40      ``synth-router-m1``
+ynk_router, HAS_M 1          363,209   60,005  +0.07      -0.40      ``synth-router-m1``
 ynk_tile_ni                  134,454   23,019  +0.56      +0.33      ``synth-tile-ni``
 ynk_target_ni, CTRL_INDEX 0  267,899   44,362  +0.19      +0.02      ``synth-target-ni``
 ============================ ========= ======= ========== ========== =====================
@@ -90,8 +95,14 @@ stage was restructured (see below). Total negative slack went from
 -958 ns to -258 ns, all of it on paths that start at a port. The "After"
 run also registered ``l_ni_reset`` and ``mp_ni_reset`` ahead of the L and M
 sink and reload. That register was taken out again, because a packet whose
-head the late sink dropped reached the NI without it, so the port figure
-of the RTL as it stands has not been measured.
+head the late sink dropped reached the NI without it.
+
+The router row of the first table is ``make synth-router-m1`` on the RTL as
+it stands, timed before the 90 ps delay on the NI resets was added. Its
+worst port path starts at ``mp_ni_reset``. The same netlist timed with that
+delay has its worst port path at ``s_l_valid``, at -0.35 ns, which forms the
+L input's request and ends in another input's credit return. The other
+groups give +0.86 ns (register to output) and +0.67 ns (input to output).
 
 ================================= ========== ==========
 Path group                        Before     After

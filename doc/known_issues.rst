@@ -71,16 +71,14 @@ Missed targets
        measure the full load.
    * - 480 MHz at the slow corner
      - ``make synth-router-m1`` meets the clock on register-to-register
-       paths (+0.06 ns) and misses it by 0.40 ns on paths from the L and M
-       ports, which carry a 625 ps input delay. The worst of them starts at
-       ``l_ni_reset``, forms the L input's request, crosses an output arbiter
-       and ends in another input's credit return and the sideband register of
-       its link receiver. That figure was measured with ``l_ni_reset`` and
-       ``mp_ni_reset`` registered ahead of the L and M sink. The register was
-       removed again, because it let a packet reach the NI without its head,
-       so the port figure of the current RTL has not been measured. The tile
-       NI and the target NI meet the clock. The router without the M port and
-       the configuration fabric have not been timed.
+       paths by +0.07 ns, short of the 0.15 ns wanted before placement, and
+       misses it by 0.40 ns on paths from the L and M ports. With the NI
+       resets timed as register outputs the worst port path starts at
+       ``s_l_valid`` (-0.35 ns), forms the L input's request, crosses an
+       output arbiter and ends in another input's credit return and the
+       sideband register of its link receiver. The tile NI and the target NI
+       meet the clock. The router without the M port and the configuration
+       fabric have not been timed.
    * - ``make pnr``
      - Not run. The reduced router is 59,349 cells. The 2x2 mesh with its
        NIs does not fit under 60,000 cells, because the NIs accept only

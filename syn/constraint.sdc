@@ -11,3 +11,11 @@ set_input_delay -max [expr {$clk_period * $io_fraction}] -clock clk $data_inputs
 set_input_delay -min 20 -clock clk $data_inputs
 set_output_delay -max [expr {$clk_period * $io_fraction}] -clock clk [all_outputs]
 set_output_delay -min 20 -clock clk [all_outputs]
+
+# The tile registers each NI reset once and drives the NI and its router port
+# from that flop, so these two inputs carry a clock-to-output delay instead of
+# the port budget.
+set ni_resets [get_ports -quiet {l_ni_reset mp_ni_reset}]
+if {[llength $ni_resets]} {
+  set_input_delay -max 90 -clock clk $ni_resets
+}
