@@ -25,7 +25,7 @@ tile NI resends it after a GRANT.
    * - ``ynk_xni_wdata``
      - write data RAM (two halves of the line) and the W channel
    * - ``ynk_xni_pack``
-     - response packets, read data RAM (one bank per byte lane)
+     - response packets, read data merge stage and RAMs
    * - ``ynk_xni_grant``
      - waiting tiles, grant slots and their timers
    * - ``ynk_rr_pick``
@@ -125,8 +125,8 @@ number, the burst is INCR with the request's own size, length and address,
 and AxLOCK is 0. The W engine reads one beat per cycle from the write data
 RAM and sets WSTRB to the header strobes of the beat's own byte lanes. W beats
 follow the AW order and may run ahead of their AW handshake. RREADY and
-BREADY are high outside reset. Each R beat is written into the read data RAM
-at its own byte lanes, so narrow beats and beats of different IDs can be
+BREADY are high outside reset. Each R beat is merged into the half line of its
+entry (see below), so narrow beats and beats of different IDs can be
 interleaved in any order. The entry keeps the worst RRESP of its burst. The
 last R beat or the B response completes the entry.
 
@@ -139,6 +139,42 @@ of its own. The first hop (LA_PORT) comes from ``ynk_lbdr`` with the MRSP bits
 of the host router. RETRY and GRANT messages wait in one queue of their own,
 and the NI alternates between that queue and the completed entries at packet
 boundaries.
+
+Read data store
+---------------
+
+Read data is held in three ``ynk_ram_1r1w`` RAMs of XNI_ENTRIES rows of 256
+bits, each row one half line of one entry. The packer reads the lower-half and
+upper-half RAMs, and the merge stage reads the merge RAM, which holds the half
+that each entry's beats most recently wrote. At full size each RAM maps to four
+``fakeregfile_64x64`` macros. The macros are written without a write mask, so
+every write carries a whole half line.
+
+A narrow beat (AxSIZE below 5) fills only some byte lanes of a half, so the
+merge stage rebuilds the half before it writes it. In the cycle of the R
+handshake the table works out three lane masks from the entry's beat address
+and size, and the merge RAM is read at the entry.
+
+* Beat lanes are the bytes of the beat, from the beat address to the end of
+  its aligned size.
+* Keep lanes are the lanes of the half below the beat address. Every beat of an
+  INCR burst after the first starts on its aligned address, so these are the
+  bytes of earlier beats in the half. The first beat of a burst keeps nothing.
+* All other lanes are zero.
+
+In the next cycle the merged half is written to the merge RAM and to the
+lower-half or upper-half RAM. The beats of one ID arrive in address order, so
+a half is complete once the last beat that touches it is written, and the bytes
+that no beat touches read as zero. When a beat follows one of its own ID in the
+next cycle, its merge RAM read happens at the same edge as that beat's write,
+so the merge takes the previous merged half from a register instead of the RAM.
+One beat is merged every cycle, and RREADY stays high.
+
+An entry is marked complete at the edge of its last R handshake, one edge
+before its last half is written. The packer picks completed entries through a
+register and reads the RAM no earlier than two edges after completion, so it
+always sees the last half. A read that is answered without being issued (a
+truncated request) sends data flits of zero.
 
 Same-line order
 ---------------
@@ -219,13 +255,12 @@ different IDs. Expected read data comes from a reference memory that is
 updated in the order the requests are sent. The slave asserts that no two
 bursts to one line are open at once and that WSTRB stays inside each beat. The
 bound checker ``ynk_xni_chk`` asserts credit use, packet framing, AXI
-stability, bursts inside a line, and that the partition counts equal the held
-entries plus the live grants.
+stability, bursts inside a line, that the partition counts equal the held
+entries plus the live grants, and that the packer never reads a half in the
+cycle it is written. Every RDATA flit is checked byte by byte, including the
+zero bytes that no beat touched.
 
-.. code-block:: sh
-
-   verilator --binary --timing --assert -Wno-fatal -j 2 -f dv/unit/xni/tb_xni.f \
-     --top-module tb_xni -Mdir build/xni -o tb_xni && build/xni/tb_xni
+You run the full-size testbench with ``make test-xni``.
 
 .. list-table::
    :header-rows: 1
@@ -268,13 +303,18 @@ entries plus the live grants.
      - controller reset under traffic, stray credits ignored, a request in
        the first cycle after the reset
      - pass
+   * - rsp_bundle
+     - first hop of responses taken from a YX M_RSP bundle
+     - pass
+   * - narrow_reads
+     - 800 requests back to back, mostly narrow reads on 48 lines, with an R
+       beat offered almost every cycle and beats of one ID following each
+       other directly or one beat apart. Every beat must be taken at once,
+       and at full size no RDATA packet may pause between its flits.
+     - pass
 
 The same testbench also runs a reduced configuration with 8 entries and 2-flit
-buffers, where the quota and reservation figures shrink to fit. All 9 tests
+buffers, where the quota and reservation figures shrink to fit. All 12 tests
 pass there too.
 
-.. code-block:: sh
-
-   verilator --binary --timing --assert -Wno-fatal -j 2 -f dv/unit/xni/tb_xni.f \
-     --top-module tb_xni -GXNI_ENTRIES=8 -GVC_DEPTH=2 -Mdir build/xni_small -o tb_xni \
-     && build/xni_small/tb_xni
+You run it with ``make test-xni_small``.

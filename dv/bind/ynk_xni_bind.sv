@@ -39,5 +39,9 @@ bind ynk_target_ni ynk_xni_chk #(
     .reclaim_valid  (reclaim_valid),
     .accept         (accept),
     .refuse         (refuse),
-    .cooldown_reg   (cooldown_reg)
+    .cooldown_reg   (cooldown_reg),
+    .pack_rd_en     (u_pack.rd_en),
+    .pack_rd_index  (u_pack.rd_index),
+    .merge_valid    (u_pack.mg_valid_reg),
+    .merge_index    (u_pack.mg_index_reg)
 );

@@ -44,7 +44,13 @@ module ynk_xni_chk #(
     input logic                   reclaim_valid,
     input logic                   accept,
     input logic                   refuse,
-    input logic                   cooldown_reg
+    input logic                   cooldown_reg,
+
+    // Read data store
+    input logic                           pack_rd_en,
+    input logic [$clog2(XNI_ENTRIES)-1:0] pack_rd_index,
+    input logic                           merge_valid,
+    input logic [$clog2(XNI_ENTRIES)-1:0] merge_index
 );
 
   int busy_count;
@@ -110,5 +116,11 @@ module ynk_xni_chk #(
   assert property (@(posedge clk) disable iff (!rst_int_n) !(accept && refuse));
   a_cooldown :
   assert property (@(posedge clk) disable iff (!rst_int_n) cooldown_reg |-> !accept);
+
+
+  // The packer reads an entry only after its last beat is merged
+  a_read_after_merge :
+  assert property (@(posedge clk) disable iff (!rst_int_n)
+      !(pack_rd_en && merge_valid && pack_rd_index == merge_index));
 
 endmodule

@@ -474,8 +474,10 @@ module ynk_target_ni #(
   wire [2:0] wq_size;
   wire [7:0] wq_len;
   wire rw_valid;
-  wire [ID_WIDTH:0] rw_row;
+  wire [ID_WIDTH-1:0] rw_index;
+  wire rw_half;
   wire [31:0] rw_lanes;
+  wire [31:0] rw_keep;
   wire [DATA_WIDTH-1:0] rw_data;
   wire [ID_WIDTH-1:0] read_index;
   wire [5:0] read_offset;
@@ -485,6 +487,7 @@ module ynk_target_ni #(
   wire [ROUTE_WIDTH-1:0] read_route;
   wire [13:0] read_tag;
   wire [1:0] read_resp;
+  wire read_err;
   wire [ADDR_WIDTH-1:0] read_addr;
 
   ynk_xni_table #(
@@ -523,6 +526,7 @@ module ynk_target_ni #(
       .read_route(read_route),
       .read_tag(read_tag),
       .read_resp(read_resp),
+      .read_err(read_err),
       .read_addr(read_addr),
       .wq_valid(wq_valid),
       .wq_ready(wq_ready),
@@ -531,8 +535,10 @@ module ynk_target_ni #(
       .wq_size(wq_size),
       .wq_len(wq_len),
       .rw_valid(rw_valid),
-      .rw_row(rw_row),
+      .rw_index(rw_index),
+      .rw_half(rw_half),
       .rw_lanes(rw_lanes),
+      .rw_keep(rw_keep),
       .rw_data(rw_data),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
@@ -616,8 +622,10 @@ module ynk_target_ni #(
       .send_ok(send_ok),
       .stop(cfg_stop[`YNK_CLS_M_RSP]),
       .rw_valid(rw_valid),
-      .rw_row(rw_row),
+      .rw_index(rw_index),
+      .rw_half(rw_half),
       .rw_lanes(rw_lanes),
+      .rw_keep(rw_keep),
       .rw_data(rw_data),
       .done_mask(done_mask),
       .read_index(read_index),
@@ -628,6 +636,7 @@ module ynk_target_ni #(
       .read_route(read_route),
       .read_tag(read_tag),
       .read_resp(read_resp),
+      .read_err(read_err),
       .read_addr(read_addr),
       .free_valid(entry_free_valid),
       .free_index(entry_free_index),

@@ -19,8 +19,10 @@ module ynk_xni_pack #(
 
     // Read data from the AXI R channel
     input wire                  rw_valid,
-    input wire [    ID_WIDTH:0] rw_row,
+    input wire [  ID_WIDTH-1:0] rw_index,
+    input wire                  rw_half,
     input wire [          31:0] rw_lanes,
+    input wire [          31:0] rw_keep,
     input wire [DATA_WIDTH-1:0] rw_data,
 
     // Completed entries
@@ -33,6 +35,7 @@ module ynk_xni_pack #(
     input  wire [            9:0] read_route,
     input  wire [           13:0] read_tag,
     input  wire [            1:0] read_resp,
+    input  wire                   read_err,
     input  wire [ ADDR_WIDTH-1:0] read_addr,
     output wire                   free_valid,
     output wire [   ID_WIDTH-1:0] free_index,
@@ -69,6 +72,7 @@ module ynk_xni_pack #(
   reg [ID_WIDTH-1:0] pk_index_reg;
   reg pk_half_reg;
   reg pk_last_half_reg;
+  reg pk_zero_reg;
   reg [`YNK_RF_CTRL_W-1:0] pk_ctrl_reg;
 
   reg [ID_WIDTH-1:0] pick_last_reg;
@@ -178,12 +182,12 @@ module ynk_xni_pack #(
     end
   end
 
-  // Data flit from the read data RAM
+  // Data flit from the read data RAM, zero for a read that was never issued
   wire [DATA_WIDTH-1:0] ram_data;
   reg  [FLIT_WIDTH-1:0] data_payload;
   always @(*) begin
     data_payload = {FLIT_WIDTH{1'b0}};
-    data_payload[DATA_WIDTH-1:0] = ram_data;
+    if (!pk_zero_reg) data_payload[DATA_WIDTH-1:0] = ram_data;
   end
   reg [`YNK_RF_CTRL_W-1:0] data_ctrl;
   always @(*) begin
@@ -195,7 +199,8 @@ module ynk_xni_pack #(
   wire send_data = pk_busy_reg && send_ok;
   wire data_last = pk_half_reg == pk_last_half_reg;
   wire rd_en = (start_entry && entry_rdata) || (send_data && !data_last);
-  wire [ID_WIDTH:0] rd_row = start_entry ? {pick_index_reg, first_half} : {pk_index_reg, 1'b1};
+  wire [ID_WIDTH-1:0] rd_index = start_entry ? pick_index_reg : pk_index_reg;
+  wire rd_half = start_entry ? first_half : 1'b1;
 
   assign read_index = pick_index_reg;
   assign free_valid = (start_entry && !entry_rdata) || (send_data && data_last);
@@ -212,6 +217,7 @@ module ynk_xni_pack #(
       pk_index_reg <= {ID_WIDTH{1'b0}};
       pk_half_reg <= 1'b0;
       pk_last_half_reg <= 1'b0;
+      pk_zero_reg <= 1'b0;
       pk_ctrl_reg <= {`YNK_RF_CTRL_W{1'b0}};
       turn_reg <= 1'b0;
       m_valid <= 1'b0;
@@ -235,6 +241,7 @@ module ynk_xni_pack #(
           pk_index_reg <= pick_index_reg;
           pk_half_reg <= first_half;
           pk_last_half_reg <= last_half;
+          pk_zero_reg <= read_err;
           pk_ctrl_reg <= hdr_ctrl;
         end
       end
@@ -253,24 +260,100 @@ module ynk_xni_pack #(
     else if (send_data) m_flit <= {data_payload, data_ctrl};
   end
 
-  // Read data RAM, one bank per byte lane so narrow beats merge
-  genvar lane;
-  generate
-    for (lane = 0; lane < 32; lane = lane + 1) begin : g_lane
-      ynk_ram_1r1w #(
-          .WIDTH (8),
-          .DEPTH (2 * XNI_ENTRIES),
-          .ADDR_W(ID_WIDTH + 1)
-      ) u_ram (
-          .clk(clk),
-          .wr_en(rw_valid && rw_lanes[lane]),
-          .wr_addr(rw_row),
-          .wr_data(rw_data[lane*8+:8]),
-          .rd_en(rd_en),
-          .rd_addr(rd_row),
-          .rd_data(ram_data[lane*8+:8])
-      );
+  // Merge stage, one R beat per cycle
+  reg mg_valid_reg;
+  reg [ID_WIDTH-1:0] mg_index_reg;
+  reg mg_half_reg;
+  reg [31:0] mg_lanes_reg;
+  reg [31:0] mg_keep_reg;
+  reg [DATA_WIDTH-1:0] mg_data_reg;
+  reg mg_bypass_reg;
+  reg [DATA_WIDTH-1:0] mg_last_row_reg;
+  reg rd_half_reg;
+
+  // A beat read the merge RAM in the same edge as the previous beat's write, so a
+  // beat right behind one of its own ID takes the earlier row from the register.
+  wire [DATA_WIDTH-1:0] merge_ram_row;
+  wire [DATA_WIDTH-1:0] merge_prior = mg_bypass_reg ? mg_last_row_reg : merge_ram_row;
+  reg [DATA_WIDTH-1:0] merge_row;
+  integer lane;
+  always @(*) begin
+    for (lane = 0; lane < 32; lane = lane + 1) begin
+      if (mg_lanes_reg[lane]) merge_row[lane*8+:8] = mg_data_reg[lane*8+:8];
+      else if (mg_keep_reg[lane]) merge_row[lane*8+:8] = merge_prior[lane*8+:8];
+      else merge_row[lane*8+:8] = 8'd0;
     end
-  endgenerate
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mg_valid_reg  <= 1'b0;
+      mg_bypass_reg <= 1'b0;
+    end else begin
+      mg_valid_reg  <= rw_valid;
+      mg_bypass_reg <= rw_valid && mg_valid_reg && (mg_index_reg == rw_index);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rw_valid) begin
+      mg_index_reg <= rw_index;
+      mg_half_reg  <= rw_half;
+      mg_lanes_reg <= rw_lanes;
+      mg_keep_reg  <= rw_keep;
+      mg_data_reg  <= rw_data;
+    end
+    if (mg_valid_reg) mg_last_row_reg <= merge_row;
+    if (rd_en) rd_half_reg <= rd_half;
+  end
+
+  // Latest half of each entry, read by the merge stage only
+  ynk_ram_1r1w #(
+      .WIDTH (DATA_WIDTH),
+      .DEPTH (XNI_ENTRIES),
+      .ADDR_W(ID_WIDTH)
+  ) u_ram_merge (
+      .clk(clk),
+      .wr_en(mg_valid_reg),
+      .wr_addr(mg_index_reg),
+      .wr_data(merge_row),
+      .rd_en(rw_valid),
+      .rd_addr(rw_index),
+      .rd_data(merge_ram_row)
+  );
+
+  // Read data halves, lower and upper, read by the packer
+  wire [DATA_WIDTH-1:0] ram_low;
+  wire [DATA_WIDTH-1:0] ram_high;
+
+  ynk_ram_1r1w #(
+      .WIDTH (DATA_WIDTH),
+      .DEPTH (XNI_ENTRIES),
+      .ADDR_W(ID_WIDTH)
+  ) u_ram_low (
+      .clk(clk),
+      .wr_en(mg_valid_reg && !mg_half_reg),
+      .wr_addr(mg_index_reg),
+      .wr_data(merge_row),
+      .rd_en(rd_en),
+      .rd_addr(rd_index),
+      .rd_data(ram_low)
+  );
+
+  ynk_ram_1r1w #(
+      .WIDTH (DATA_WIDTH),
+      .DEPTH (XNI_ENTRIES),
+      .ADDR_W(ID_WIDTH)
+  ) u_ram_high (
+      .clk(clk),
+      .wr_en(mg_valid_reg && mg_half_reg),
+      .wr_addr(mg_index_reg),
+      .wr_data(merge_row),
+      .rd_en(rd_en),
+      .rd_addr(rd_index),
+      .rd_data(ram_high)
+  );
+
+  assign ram_data = rd_half_reg ? ram_high : ram_low;
 
 endmodule

@@ -46,6 +46,7 @@ module ynk_xni_table #(
     output wire [           9:0] read_route,
     output wire [          13:0] read_tag,
     output wire [           1:0] read_resp,
+    output wire                  read_err,
     output wire [ADDR_WIDTH-1:0] read_addr,
 
     // Write data engine
@@ -58,8 +59,10 @@ module ynk_xni_table #(
 
     // Read data into the response RAM
     output wire                  rw_valid,
-    output wire [    ID_WIDTH:0] rw_row,
+    output wire [  ID_WIDTH-1:0] rw_index,
+    output wire                  rw_half,
     output wire [          31:0] rw_lanes,
+    output wire [          31:0] rw_keep,
     output wire [DATA_WIDTH-1:0] rw_data,
 
     // AXI4 write address
@@ -128,6 +131,7 @@ module ynk_xni_table #(
   reg [ID_WIDTH-1:0] dep_index_reg[0:E-1];
   reg [E-1:0] tail_reg;
   reg [E-1:0] err_reg;
+  reg [E-1:0] rfirst_reg;
 
   // Request fields, written at allocation
   reg [LINE_WIDTH-1:0] line_reg[0:E-1];
@@ -204,14 +208,18 @@ module ynk_xni_table #(
   wire [5:0] r_next = r_aligned + r_size_bytes;
   wire [31:0] r_lane_upper = ({32{1'b1}} >> (6'd32 - {1'b0, r_size_bytes[5:0]}));
   wire [31:0] r_lanes = (r_lane_upper << r_aligned[4:0]) & ({32{1'b1}} << r_addr[4:0]);
+  wire r_first = rfirst_reg[m_axi_rid];
   wire [1:0] r_resp_old = resp_reg[m_axi_rid];
   wire [1:0] r_resp_new = (m_axi_rresp > r_resp_old) ? m_axi_rresp : r_resp_old;
   wire r_last = r_fire && m_axi_rlast;
   wire b_fire = m_axi_bvalid && m_axi_bready;
 
+  // Keep the bytes of earlier beats in the half, below this beat's own lanes
   assign rw_valid = r_fire;
-  assign rw_row   = {m_axi_rid, r_addr[5]};
+  assign rw_index = m_axi_rid;
+  assign rw_half  = r_addr[5];
   assign rw_lanes = r_lanes;
+  assign rw_keep  = r_first ? 32'd0 : ~({32{1'b1}} << r_addr[4:0]);
   assign rw_data  = m_axi_rdata;
 
   // Completions release same-line successors
@@ -255,6 +263,7 @@ module ynk_xni_table #(
       dep_valid_reg <= {E{1'b0}};
       tail_reg <= {E{1'b0}};
       err_reg <= {E{1'b0}};
+      rfirst_reg <= {E{1'b0}};
       iss_valid_reg <= 1'b0;
       iss_index_reg <= {ID_WIDTH{1'b0}};
       pick_last_reg <= {ID_WIDTH{1'b1}};
@@ -288,6 +297,10 @@ module ynk_xni_table #(
         iss_index_reg <= pick_index;
         pick_last_reg <= pick_index;
       end
+
+      // First R beat of a read
+      if (iss_to_ar) rfirst_reg[iss_index_reg] <= 1'b1;
+      if (r_fire) rfirst_reg[m_axi_rid] <= 1'b0;
 
       // Completion
       if (iss_to_err) state_reg[iss_index_reg] <= ST_DONE;
@@ -387,6 +400,7 @@ module ynk_xni_table #(
   assign read_route = route_reg[read_index];
   assign read_tag = tag_reg[read_index];
   assign read_resp = resp_reg[read_index];
+  assign read_err = err_reg[read_index];
   assign read_addr = {line_reg[read_index], offset_reg[read_index]};
 
 endmodule

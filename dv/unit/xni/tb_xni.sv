@@ -340,9 +340,13 @@ module tb_xni #(
     return id;
   endfunction
 
-  // Random request in_beat one line
+  // Random request in one line
   function automatic int random_request(int tile, bit write, longint line);
-    int size = $urandom % 6;
+    return sized_request(tile, write, line, $urandom % 6);
+  endfunction
+
+  // Random offset and length for a given beat size
+  function automatic int sized_request(int tile, bit write, longint line, int size);
     int bytes = 1 << size;
     int offset = ($urandom % 64) & ~(bytes - 1);
     int max_beats = (64 - offset) / bytes;
@@ -434,6 +438,20 @@ module tb_xni #(
             end
           end
         end
+
+        // Bytes that no beat touched read as zero, whatever the response
+        if (rx_packet.size() == 2 + last_half - first_half) begin
+          for (int half = first_half; half <= last_half; half++) begin
+            flit_t flit = rx_packet[1+half-first_half];
+            for (int b = 0; b < 32; b++) begin
+              if (!r.covered[half*32+b]) begin
+                check(flit[PL+8*b+:8] == 8'd0, $sformatf(
+                      "untouched byte %0d of %h size %0d len %0d: got %02h", half * 32 + b,
+                      r.addr, r.size, r.len, flit[PL+8*b+:8]));
+              end
+            end
+          end
+        end
       end
       reqs[id].done = 1;
       req_by_key.delete(tile * 64 + tag);
@@ -469,6 +487,12 @@ module tb_xni #(
   int axi_issued = 0;
   longint issued_addr[$];
   int rbeat_owner = -1;
+  bit r_interleave = 0;
+  int r_offered = 0;
+  int r_taken = 0;
+  int r_same_id = 0;
+  int r_same_id_gap = 0;
+  int r_id_hist[2] = '{-1, -1};
 
   function automatic void accept_addr(bit write, int id, longint addr, int size, int len,
                                       int burst);
@@ -578,6 +602,8 @@ module tb_xni #(
   // Cycle process, driven at the falling edge
   // ---------------------------------------------------------------------------
   int tx_credit = VC_DEPTH;
+  bit fast_credits = 0;
+  bit stream_check = 0;
   int b_job = -1;
   int r_job = -1;
   int tx_gap_pct = 10;
@@ -593,7 +619,8 @@ module tb_xni #(
       if (m_rtr_flit[`YNK_RF_HEAD]) rsp_heads++;
       check(router_credit_used < VC_DEPTH, "M_RSP flit without a credit");
       router_credit_used++;
-      credit_pending.push_back(cycle + 1 + ($urandom % 6));
+      if (fast_credits) credit_pending.push_back(cycle + 1);
+      else credit_pending.push_back(cycle + 1 + ($urandom % 6));
       rx_packet.push_back(m_rtr_flit);
       check(rx_packet[0][`YNK_RF_HEAD] && (rx_packet.size() == 1 || !m_rtr_flit[`YNK_RF_HEAD]),
             "M_RSP packet framing");
@@ -601,6 +628,9 @@ module tb_xni #(
         handle_response();
         rx_packet.delete();
       end
+    end
+    if (stream_check && !m_rtr_valid && rx_packet.size() > 0) begin
+      check(0, "gap inside an M_RSP packet");
     end
     s_rtr_credit = '0;
     if (credit_pending.size() > 0 && credit_pending[0] <= cycle) begin
@@ -666,8 +696,28 @@ module tb_xni #(
 
     // Read data, switching bursts between beats at random
     if (r_job >= 0 && $urandom % 4 == 0) r_job = -1;
+
+    // Switch more often, and return to the burst of two beats ago
+    if (r_interleave) begin
+      if (r_job >= 0 && $urandom % 2 == 0) r_job = -1;
+      if (r_job < 0 && r_id_hist[1] >= 0 && jobs.exists(r_id_hist[1])) begin
+        if ($urandom % 2 == 0) r_job = r_id_hist[1];
+      end
+    end
     if (r_job < 0 && (!slave_hold || slave_release > 0)) r_job = pick_job(1'b0);
     rvalid = r_job >= 0;
+
+    // Count beats that follow one of their own ID one or two cycles later
+    if (rvalid && rready) begin
+      if (r_id_hist[0] == r_job) r_same_id++;
+      else if (r_id_hist[1] == r_job) r_same_id_gap++;
+    end
+    r_id_hist[1] = r_id_hist[0];
+    r_id_hist[0] = (rvalid && rready) ? r_job : -1;
+    if (rvalid) begin
+      r_offered++;
+      if (rready) r_taken++;
+    end
     if (rvalid) begin
       r_addr = beat_addr(jobs[r_job].addr, jobs[r_job].size, jobs[r_job].beat);
       r_line = jobs[r_job].addr & ~64'd63;
@@ -1066,6 +1116,49 @@ module tb_xni #(
     finish_test("rsp_bundle");
   endtask
 
+  // Narrow beats fill only some byte lanes of a half. A merge that drops the bytes of
+  // earlier beats, or writes lanes outside the beat, shows in the data or the zero check.
+  task automatic test_narrow_reads();
+    int offered_start = r_offered;
+    int taken_start = r_taken;
+    int same_start = r_same_id;
+    int gap_start = r_same_id_gap;
+    int start = cycle;
+    int gap_saved = tx_gap_pct;
+    $display("test narrow_reads: narrow and back-to-back reads, R beats of many IDs interleaved");
+    cfg_quota = {16{16'h0040}};
+    slave_latency = 2;
+    r_interleave = 1;
+    fast_credits = 1;
+    tx_gap_pct = 0;
+    stream_check = VC_DEPTH >= 4;
+    for (int n = 0; n < 800; n++) begin
+      int tile = 24 + n % 8;
+      longint line = 64'h9000_0000 + longint'($urandom % 48) * 64;
+      int size = (n % 6 == 5) ? 5 : $urandom % 5;
+      if (free_tag(tile) < 0) begin
+        wait_cycles(10);
+        continue;
+      end
+      void'(sized_request(tile, n % 8 == 7, line, size));
+      send_request(next_req_id - 1, 1'b0);
+      while (outstanding >= MAX_OUT) @(negedge clk);
+    end
+    wait_drain(50000, "narrow_reads");
+    $display("  %0d R beats in %0d cycles, %0d right behind their own ID, %0d one beat later",
+             r_taken - taken_start, cycle - start, r_same_id - same_start,
+             r_same_id_gap - gap_start);
+    check(r_taken - taken_start == r_offered - offered_start, "R beat offered and not taken");
+    check(r_same_id - same_start >= 100, "too few beats right behind their own ID");
+    check(r_same_id_gap - gap_start >= 100, "too few beats one beat behind their own ID");
+    stream_check = 0;
+    fast_credits = 0;
+    r_interleave = 0;
+    slave_latency = 20;
+    tx_gap_pct = gap_saved;
+    finish_test("narrow_reads");
+  endtask
+
   initial begin
     void'($urandom(32'h5eed_0001));
     $display("target NI with %0d entries and %0d-flit buffers", XNI_ENTRIES, VC_DEPTH);
@@ -1085,6 +1178,7 @@ module tb_xni #(
     test_stop();
     test_ctrl_reset();
     test_rsp_bundle();
+    test_narrow_reads();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
