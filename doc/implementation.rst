@@ -151,13 +151,19 @@ Tile NI
    one cell.
 
 Target NI
-   The worst register path starts at the packer's ``read_index``, looks up
-   the entry in the request table, and returns to the packer as the read
-   row of the read data RAM. It ends at a read register of one byte lane
-   after the 128-entry read multiplexer. The worst port path is the same
-   read, started at ``init_done``. The read data RAM is built as 32
-   byte-lane arrays of 1,024 bits each, so it stays in flops (32,768 bits
-   in all). The write data RAMs map to 10 ``fakeregfile_64x64`` macros.
+   The figures in the table were measured while the read data RAM was
+   still 32 byte-lane arrays in flops (32,768 bits). Its worst register
+   path then started at the packer's ``read_index``, looked up the entry in
+   the request table, and ended at a read register of one byte lane after
+   the 128-entry read multiplexer. The worst port path was the same read,
+   started at ``init_done``. The read data now sits in three 64-row RAMs
+   of 256 bits behind ``ynk_ram_1r1w`` (see the target NI chapter), which
+   map to 12 ``fakeregfile_64x64`` macros beside the 10 of the write data
+   RAMs. The packer's read row reaches only the macro address pins, and
+   the merge stage runs from the macro output through one bypass mux and
+   the lane merge to the macro write data. ``make synth-target-ni`` has
+   not completed on this RTL yet, so its cells, flops and slack are not
+   measured.
 
 Layout
 ------

@@ -79,8 +79,10 @@ Missed targets
        ``mp_ni_reset`` registered ahead of the L and M sink. The register was
        removed again, because it let a packet reach the NI without its head,
        so the port figure of the current RTL has not been measured. The tile
-       NI and the target NI meet the clock. The router without the M port and
-       the configuration fabric have not been timed.
+       NI met the clock when it was last timed. The target NI met it with its
+       read data in flops and has not been timed since that data moved to
+       register-file macros. The router without the M port and the
+       configuration fabric have not been timed.
    * - ``make pnr``
      - Not run. The reduced router is 59,349 cells. The 2x2 mesh with its
        NIs does not fit under 60,000 cells, because the NIs accept only
