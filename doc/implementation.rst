@@ -77,7 +77,7 @@ Unit                         Cells     Flops   Register   Port       Target
 ============================ ========= ======= ========== ========== =====================
 ynk_router, HAS_M 1          353,749   58,610  +0.06      -0.40      ``synth-router-m1``
 ynk_tile_ni                  134,454   23,019  +0.56      +0.33      ``synth-tile-ni``
-ynk_target_ni, CTRL_INDEX 0  267,899   44,362  +0.19      +0.02      ``synth-target-ni``
+ynk_target_ni, CTRL_INDEX 0  93,076    12,031  +0.58      +0.10      ``synth-target-ni``
 ============================ ========= ======= ========== ========== =====================
 
 The router without the M port (``synth-router-m0``) and the configuration
@@ -151,19 +151,14 @@ Tile NI
    one cell.
 
 Target NI
-   The figures in the table were measured while the read data RAM was
-   still 32 byte-lane arrays in flops (32,768 bits). Its worst register
-   path then started at the packer's ``read_index``, looked up the entry in
-   the request table, and ended at a read register of one byte lane after
-   the 128-entry read multiplexer. The worst port path was the same read,
-   started at ``init_done``. The read data now sits in three 64-row RAMs
-   of 256 bits behind ``ynk_ram_1r1w`` (see the target NI chapter), which
-   map to 12 ``fakeregfile_64x64`` macros beside the 10 of the write data
-   RAMs. The packer's read row reaches only the macro address pins, and
-   the merge stage runs from the macro output through one bypass mux and
-   the lane merge to the macro write data. ``make synth-target-ni`` has
-   not completed on this RTL yet, so its cells, flops and slack are not
-   measured.
+   The read data sits in three 64-row RAMs of 256 bits behind
+   ``ynk_ram_1r1w`` (see the target NI chapter), so the unit holds 22
+   ``fakeregfile_64x64`` macros, 12 for read data and 10 for write data.
+   With the read data in flops (32,768 bits) it was 267,899 cells and
+   44,362 flops. The worst register path and the worst port path both end
+   in the grant unit's wait counts. The register path starts at a
+   partition count, and the port path starts at ``cfg_quota`` with its
+   625 ps input delay.
 
 Layout
 ------

@@ -79,9 +79,8 @@ Missed targets
        ``mp_ni_reset`` registered ahead of the L and M sink. The register was
        removed again, because it let a packet reach the NI without its head,
        so the port figure of the current RTL has not been measured. The tile
-       NI met the clock when it was last timed. The target NI met it with its
-       read data in flops and has not been timed since that data moved to
-       register-file macros. The router without the M port and the
+       NI met the clock when it was last timed, and the target NI meets it
+       (``make synth-target-ni``). The router without the M port and the
        configuration fabric have not been timed.
    * - ``make pnr``
      - Not run. The reduced router is 59,349 cells. The 2x2 mesh with its
