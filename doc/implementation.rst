@@ -82,7 +82,7 @@ Unit                         Cells     Flops   Register   Port       Target
 ============================ ========= ======= ========== ========== =====================
 ynk_router, HAS_M 1          363,209   60,005  +0.07      -0.40      ``synth-router-m1``
 ynk_tile_ni                  134,454   23,019  +0.56      +0.33      ``synth-tile-ni``
-ynk_target_ni, CTRL_INDEX 0  267,899   44,362  +0.19      +0.02      ``synth-target-ni``
+ynk_target_ni, CTRL_INDEX 0  93,076    12,031  +0.58      +0.10      ``synth-target-ni``
 ============================ ========= ======= ========== ========== =====================
 
 The router without the M port (``synth-router-m0``) and the configuration
@@ -162,13 +162,14 @@ Tile NI
    one cell.
 
 Target NI
-   The worst register path starts at the packer's ``read_index``, looks up
-   the entry in the request table, and returns to the packer as the read
-   row of the read data RAM. It ends at a read register of one byte lane
-   after the 128-entry read multiplexer. The worst port path is the same
-   read, started at ``init_done``. The read data RAM is built as 32
-   byte-lane arrays of 1,024 bits each, so it stays in flops (32,768 bits
-   in all). The write data RAMs map to 10 ``fakeregfile_64x64`` macros.
+   The read data sits in three 64-row RAMs of 256 bits behind
+   ``ynk_ram_1r1w`` (see the target NI chapter), so the unit holds 22
+   ``fakeregfile_64x64`` macros, 12 for read data and 10 for write data.
+   With the read data in flops (32,768 bits) it was 267,899 cells and
+   44,362 flops. The worst register path and the worst port path both end
+   in the grant unit's wait counts. The register path starts at a
+   partition count, and the port path starts at ``cfg_quota`` with its
+   625 ps input delay.
 
 Layout
 ------

@@ -95,9 +95,11 @@ Missed targets
        resets timed as register outputs the worst port path starts at
        ``s_l_valid`` (-0.35 ns), forms the L input's request, crosses an
        output arbiter and ends in another input's credit return and the
-       sideband register of its link receiver. The tile NI and the target NI
-       meet the clock. The router without the M port and the configuration
-       fabric have not been timed.
+       sideband register of its link receiver. The target NI meets the clock
+       (``make synth-target-ni``: +0.58 ns register to register, +0.10 ns
+       from ports). The tile NI met it when it was last timed, on older RTL.
+       The router without the M port, the configuration fabric and the tile
+       have not been timed.
    * - ``make pnr``
      - Not run. The reduced router is 59,349 cells. The 2x2 mesh with its
        NIs does not fit under 60,000 cells, because the NIs accept only
