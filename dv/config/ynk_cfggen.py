@@ -8,7 +8,7 @@ import sys
 import ynk_cfgcheck
 import ynk_shapes
 from ynk_config import NODE_BASE, NODE_STRIDE, RECONF_CMD, REG, REPO_ROOT, TREE_NUM_REGS, Mesh
-from ynk_configurator import Unroutable, build
+from ynk_configurator import MAX_ROOTS, MAX_ROUNDS, Unroutable, build
 
 CASE_DIR = os.path.join(REPO_ROOT, "dv", "tests", "cases")
 
@@ -25,6 +25,8 @@ CASES = {
     "bypass_router_3_3": (ynk_shapes.row_halves, ((3, 3),), (), False),
     # Needs one memory bundle per class
     "bypass_router_1_3": (ynk_shapes.row_halves, ((1, 3),), (), False),
+    # Controller 6 goes with its router, so the case disables it in CTRL_EN
+    "bypass_router_7_5": (ynk_shapes.single, ((7, 5),), (), False),
     "bypass_link_3_3_4_3": (ynk_shapes.single, (), (((3, 3), (4, 3)),), False),
     "snake": (ynk_shapes.snake, (), (), False),
     "path13": (ynk_shapes.path13_split, (), (), False),
@@ -36,6 +38,10 @@ CASES = {
 
 # Tree roots other than the most central router, as partition → (x, y)
 TREE_ROOTS = {"path13_renum": {0: (1, 4)}}
+
+# LBDR search as (roots, changes) where the default search hands the partition to tree
+# routing but a longer one routes it
+LBDR_SEARCH = {"bypass_router_7_5": (3, 40)}
 
 # Cases on a mesh other than 8x8
 MESH_SIZE = {"two_rows_2x2": (2, 2), "tree_2x2": (2, 2), "tree_rows_2x2": (2, 2)}
@@ -108,8 +114,10 @@ def make_case(name):
     mesh = Mesh(size_x, size_y, dead_routers=[plain.tile(*coord) for coord in routers],
                 dead_links=[(plain.tile(*first), plain.tile(*second)) for first, second in links])
     roots = {part: plain.tile(*coord) for part, coord in TREE_ROOTS.get(name, {}).items()}
+    max_roots, max_rounds = LBDR_SEARCH.get(name, (MAX_ROOTS, MAX_ROUNDS))
     return build(mesh, shape(mesh), xy_domain=domain is True,
-                 tree="all" if domain == "tree" else (), tree_roots=roots)
+                 tree="all" if domain == "tree" else (), tree_roots=roots, max_roots=max_roots,
+                 max_rounds=max_rounds)
 
 
 def main():

@@ -43,6 +43,15 @@ class tests;
       "tree_repart": tree_repart();
       "tree_renumber": tree_renumber();
       "tree_tile_reset": tree_tile_reset();
+      "fault_log": fault_log();
+      "garbage": garbage();
+      "fuse_one": fuse_one();
+      "fuse_two": fuse_two();
+      "router_dead": router_dead();
+      "router_dead_edge": router_dead_edge();
+      "router_hb_stop": router_hb_stop();
+      "link_fail_mid": link_fail_mid();
+      "link_silent": link_silent();
       default: e.sb.error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -1030,4 +1039,5 @@ class tests;
 
   `include "ynk_tests_load.svh"
   `include "ynk_tests_tree.svh"
+  `include "ynk_tests_fault.svh"
 endclass
