@@ -17,29 +17,29 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top`` and ``top8`` ``reconf_exclude``
-     - Drain exclude is set while the stalled tile holds the head of a
-       packet whose body still waits upstream. The L sink drops the rest of
-       that packet, but the tile NI keeps the packet open, so the next head
-       it receives fires the bound router checker. The specification has to
-       settle whether the tile NI drops a partial packet while its router is
-       excluded or a packet cut short at the start of exclusion is accepted.
-       On the 2x2 mesh the sequence also aborts with the tile excluded and
-       leaves no RECONF_ABORT record, and on the 8x8 mesh STATUS bit 2 still
-       reads 1 after the committed sequence that follows an aborted one.
+   * - ``top8`` ``reconf_exclude``
+     - Failed before the tile NI closed packets cut by drain exclude and
+       before STATUS bit 2 showed the outcome in the cycle busy clears. It
+       passes on the 2x2 mesh and has not been run again on the 8x8 mesh.
    * - ``top8`` ``reconf_load``
-     - Under the test's load the sequence aborts at step 3, because M_REQ
-       does not read idle within the 1,536-cycle drain timeout (RECONF_CYCLES
-       1,740). The same test commits in 85 cycles on the 2x2 mesh. The
-       cause has not been traced.
+     - Aborted at step 3 (RECONF_CYCLES 1,740), because a tile NI that held
+       a whole M_REQ packet in its AXI output register when the stop arrived
+       never read idle. A held packet now counts as idle. The test has not
+       been run again on the 8x8 mesh.
+   * - ``top`` and ``top8`` ``reconf_abort``
+     - Under the uniform load of ``reconf_load``, a command with a 12-cycle
+       drain timeout aborts and logs RECONF_ABORT as it should. The next
+       command, with DRAIN_TIMEOUT 1,536, commits after 77 cycles on the 2x2
+       mesh (the epoch advances and the active copies change), but STATUS bit
+       2 still reads 1, so firmware would take the commit for an abort. The
+       test has not been run on the 8x8 mesh.
    * - ``top8`` ``isolation``
      - A run whose phases did not start from reset measured -4.01% with
        coherence traffic only (0.0679 alone, 0.0652 with the neighbour hot)
-       and -1.76% with memory traffic added. The two partitions share no
-       router on the domain network, so that spread comes from the state each
-       phase started in, and the test now resets and reloads the case before
-       every phase. That form passes on the 2x2 mesh and has not been run on
-       the 8x8 mesh.
+       and -1.76% with memory traffic added. The test now resets and reloads
+       the case before every phase and draws its stimulus from the seed. That
+       form passes on the 2x2 mesh and has not been run on the 8x8 mesh, so
+       the spread over seeds is not known yet.
    * - ``top8`` ``mixed_load``
      - The uniform load with a fifth of its draws as line requests to the
        eight edge controllers accepted 0.202 of 0.301 flits per node per
@@ -73,13 +73,13 @@ Missed targets
    * - Uniform random traffic at 0.3 flits per node per cycle accepted in
        full, with one bit error per 10,000 flits
      - ``uniform`` and ``uniform_noise`` pass on the 2x2 top level (``make
-       test``). On the 8x8 top level (``make test-full``) they have not been
-       run with tile-to-tile traffic. The earlier form of both tests included
-       the memory mix of ``mixed_load`` and accepted 0.204 (0.179 with bit
-       errors), with no flit lost, duplicated or reordered. The random test of
-       the mesh testbench starts a packet only when an endpoint's queue is
-       empty, so it offers about 0.16 flits per endpoint per cycle and does not
-       measure the full load.
+       test``) with 1,000 cycles of warm-up, a 10,000-cycle window and at
+       most 16 flits left waiting per tile. They have not been run on the
+       8x8 top level (``make test-full``) in this form. An earlier form with
+       the memory mix of ``mixed_load`` accepted 0.204 there (0.179 with bit
+       errors). The random test of the mesh testbench starts a packet only
+       when an endpoint's queue is empty, so it offers about 0.16 flits per
+       endpoint per cycle and does not measure the full load.
    * - 480 MHz at the slow corner
      - ``make synth-router-m1`` meets the clock on register-to-register
        paths (+0.06 ns) and misses it by 0.40 ns on paths from the L and M
@@ -97,26 +97,27 @@ Missed targets
        NIs does not fit under 60,000 cells, because the NIs accept only
        256-bit flit and data widths.
    * - Reconfiguration under load within 2,000 cycles
-     - The top-level ``reconf_load`` test commits in 85 cycles on the 2x2
-       mesh and aborts at step 3 on the 8x8 mesh (failing tests above). If
+     - ``reconf_load`` commits in 83 cycles under the uniform load and in 81
+       under the hot spot on the 2x2 mesh (``make test-top``), and has not
+       been run on the 8x8 mesh since the idle fix (failing tests above). If
        every class is saturated toward one tile at once, no drain order fits
-       in 2,000 cycles, and the sequence aborts at its drain timeout. The
-       reset value of DRAIN_TIMEOUT (1,024 cycles) is below the worst snoop
-       step (1,449 cycles), so firmware must program at least 1,536.
+       in 2,000 cycles, and the sequence aborts at its drain timeout.
 
 Not built or not run
 --------------------
 
 * Partition shapes that one deroute port per router cannot route, such as the
-  13-tile path from (1,0), the snake, and 15 of 200 random partitionings. The
-  configurator reports each one. In the ``bypass_router_3_3`` case the domain
+  13-tile path from (1,0), the snake, and 15 of 200 random partitionings, use
+  tree routing. The routers, the configuration nodes and the tile NI carry it
+  and their unit tests cover it, but no top-level test has loaded a
+  tree-routed partition yet. In the ``bypass_router_3_3`` case the domain
   network is split into two partitions (rows 0 to 3 and 4 to 7).
 * The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
   to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh
   tests on 4x4. ``make test-full`` runs both at 8x8 and is not part of CI.
   The top-level test ``coherence`` loads an 8x8 configuration case and runs
   only there. The other tests that load a case use ``two_rows_2x2`` on the
-  2x2 mesh. The top-level test ``same_line_reset`` is not written.
+  2x2 mesh.
 * Formal proofs are bounded: the link pair to depth 15, clean-link latency to
   depth 20, the single router to depth 10 and the router with NI resets to
   depth 8. Unbounded runs with abc pdr did not converge. They leave out

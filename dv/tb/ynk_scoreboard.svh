@@ -48,6 +48,11 @@ class scoreboard;
   int truncated;
   int rejected_lost;
 
+  // Unicast latency samples, first beat accepted to last beat delivered
+  bit keep_latency;
+  longint latency_sent[$];
+  longint latency[$];
+
   function new(ref_model model_in);
     model = model_in;
   endfunction
@@ -206,6 +211,10 @@ class scoreboard;
     if (expect_unicast.exists(key) && expect_unicast[key].size() != 0) begin
       if (same_msg(expect_unicast[key][0], msg, 1)) begin
         msg.send_cycle = expect_unicast[key][0].send_cycle;
+        if (keep_latency) begin
+          latency_sent.push_back(msg.send_cycle);
+          latency.push_back(msg.recv_cycle - msg.send_cycle);
+        end
         void'(expect_unicast[key].pop_front());
         return;
       end
@@ -220,6 +229,16 @@ class scoreboard;
       end
     end
     if (truncated_seen(tile, cls, msg)) return;
+
+    // A message that may be lost can also arrive cut short, closed with the error flag
+    foreach (maybe_lost[index]) begin
+      if (msg.tuser[`YNK_TUSER_ERR] && maybe_lost[index].src == msg.src &&
+          maybe_lost[index].tdest == tile && maybe_lost[index].cls == cls &&
+          maybe_lost[index].tid == msg.tid && msg.data.size() <= maybe_lost[index].data.size()) begin
+        maybe_lost.delete(index);
+        return;
+      end
+    end
     if (expect_unicast.exists(key) && expect_unicast[key].size() != 0) begin
       foreach (expect_unicast[key][index]) begin
         if (!same_msg(expect_unicast[key][index], msg, 1)) continue;
@@ -397,6 +416,25 @@ class scoreboard;
       return;
     end
     error($sformatf("tile %0d got an error message, none expected, %s", tile, msg.show()));
+  endfunction
+
+  // Mean and 99th percentile of the samples sent inside a window
+  function void latency_stats(longint first, longint last, output int count, output real mean,
+                              output longint p99);
+    longint window[$];
+    real sum = 0;
+    foreach (latency[index]) begin
+      if (latency_sent[index] < first || latency_sent[index] > last) continue;
+      window.push_back(latency[index]);
+      sum += latency[index];
+    end
+    count = window.size();
+    mean = 0;
+    p99 = 0;
+    if (count == 0) return;
+    window.sort();
+    mean = sum / count;
+    p99 = window[(count * 99 + 99) / 100 - 1];
   endfunction
 
   // Messages to or from a reset tile may be sunk

@@ -20,6 +20,7 @@ module ynk_tile_ni #(
     input wire [`YNK_COORD_W-1:0] coord_x,
     input wire [`YNK_COORD_W-1:0] coord_y,
     input wire                    init_done,
+    input wire                    drain_exclude,
 
     // Active configuration
     input wire [    `YNK_RX_W-1:0] cfg_route,
@@ -32,6 +33,12 @@ module ynk_tile_ni #(
     input wire [             31:0] cfg_timeouts,
     input wire [              3:0] cfg_epoch,
     input wire [  `YNK_NUM_VC-1:0] cfg_stop,
+
+    // Tree number lookup in the node's active table
+    output wire [`YNK_TILE_W-1:0] tree_req_tile,
+    input  wire [`YNK_TNUM_W-1:0] tree_req_num,
+    output wire [`YNK_TILE_W-1:0] tree_rsp_tile,
+    input  wire [`YNK_TNUM_W-1:0] tree_rsp_num,
 
     // AXI4 write address
     input  wire                    s_axi_awvalid,
@@ -197,6 +204,7 @@ module ynk_tile_ni #(
   wire [NUM_VC-1:0] eject_valid;
   wire [NUM_VC-1:0] eject_ready;
   wire [NUM_VC*RF_W-1:0] eject_flit;
+  wire [NUM_VC-1:0] eject_cut;
   wire [NUM_VC-1:0] inject_busy;
 
   // Local responses: three rejections and the snoop completion
@@ -246,6 +254,7 @@ module ynk_tile_ni #(
   wire [`YNK_TILE_W-1:0] csnp_unused_ack_src;
   wire creq_unused_local_ready;
   wire csnp_unused_local_ready;
+  wire [`YNK_TILE_W-1:0] csnp_unused_tree_tile;
 
   // AXI side
   ynk_tni_axi #(
@@ -316,6 +325,7 @@ module ynk_tile_ni #(
       .s_mrsp_valid  (eject_valid[`YNK_CLS_M_RSP]),
       .s_mrsp_ready  (eject_ready[`YNK_CLS_M_RSP]),
       .s_mrsp_flit   (eject_flit[`YNK_CLS_M_RSP*RF_W+:RF_W]),
+      .s_mrsp_cut    (eject_cut[`YNK_CLS_M_RSP]),
       .idle_mreq     (axi_idle_mreq),
       .idle_mrsp     (axi_idle_mrsp),
       .evt_valid     (part_evt_valid[0]),
@@ -329,8 +339,8 @@ module ynk_tile_ni #(
   assign eject_ready[`YNK_CLS_M_REQ] = 1'b0;
 
   wire unused_side_ready = side_ready[`YNK_CLS_M_RSP];
-  wire [RF_W:0] unused_mreq_eject = {
-    eject_valid[`YNK_CLS_M_REQ], eject_flit[`YNK_CLS_M_REQ*RF_W+:RF_W]
+  wire [RF_W+1:0] unused_mreq_eject = {
+    eject_valid[`YNK_CLS_M_REQ], eject_cut[`YNK_CLS_M_REQ], eject_flit[`YNK_CLS_M_REQ*RF_W+:RF_W]
   };
 
   // C_REQ ingress
@@ -348,9 +358,15 @@ module ynk_tile_ni #(
       .coord_x      (coord_x),
       .coord_y      (coord_y),
       .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
+      .cfg_tmode    (cfg_route[`YNK_RX_TMODE]),
+      .cfg_tparent  (cfg_route[`YNK_RX_TPARENT]),
+      .cfg_tnum     (cfg_route[`YNK_RX_TNUM]),
+      .cfg_trange   (cfg_route[`YNK_RX_TRANGE]),
       .cfg_part     (cfg_part),
       .cfg_member   (cfg_member),
       .cfg_stop     (cfg_stop[`YNK_CLS_C_REQ]),
+      .tree_tile    (tree_req_tile),
+      .tree_num     (tree_req_num),
       .s_tvalid     (s_creq_tvalid),
       .s_tready     (s_creq_tready),
       .s_tdata      (s_creq_tdata),
@@ -391,9 +407,15 @@ module ynk_tile_ni #(
       .coord_x      (coord_x),
       .coord_y      (coord_y),
       .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
+      .cfg_tmode    (cfg_route[`YNK_RX_TMODE]),
+      .cfg_tparent  (cfg_route[`YNK_RX_TPARENT]),
+      .cfg_tnum     (cfg_route[`YNK_RX_TNUM]),
+      .cfg_trange   (cfg_route[`YNK_RX_TRANGE]),
       .cfg_part     (cfg_part),
       .cfg_member   (cfg_member),
       .cfg_stop     (cfg_stop[`YNK_CLS_C_SNP]),
+      .tree_tile    (csnp_unused_tree_tile),
+      .tree_num     ({`YNK_TNUM_W{1'b0}}),
       .s_tvalid     (s_csnp_tvalid),
       .s_tready     (s_csnp_tready),
       .s_tdata      (s_csnp_tdata),
@@ -434,9 +456,15 @@ module ynk_tile_ni #(
       .coord_x      (coord_x),
       .coord_y      (coord_y),
       .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
+      .cfg_tmode    (cfg_route[`YNK_RX_TMODE]),
+      .cfg_tparent  (cfg_route[`YNK_RX_TPARENT]),
+      .cfg_tnum     (cfg_route[`YNK_RX_TNUM]),
+      .cfg_trange   (cfg_route[`YNK_RX_TRANGE]),
       .cfg_part     (cfg_part),
       .cfg_member   (cfg_member),
       .cfg_stop     (cfg_stop[`YNK_CLS_C_RSP]),
+      .tree_tile    (tree_rsp_tile),
+      .tree_num     (tree_rsp_num),
       .s_tvalid     (s_crsp_tvalid),
       .s_tready     (s_crsp_tready),
       .s_tdata      (s_crsp_tdata),
@@ -534,6 +562,7 @@ module ynk_tile_ni #(
       .s_valid      (eject_valid[`YNK_CLS_C_REQ]),
       .s_ready      (eject_ready[`YNK_CLS_C_REQ]),
       .s_flit       (eject_flit[`YNK_CLS_C_REQ*RF_W+:RF_W]),
+      .s_cut        (eject_cut[`YNK_CLS_C_REQ]),
       .s_local_valid(1'b0),
       .s_local_ready(creq_unused_local_ready),
       .s_local_tid  ({`YNK_TID_W{1'b0}}),
@@ -570,6 +599,7 @@ module ynk_tile_ni #(
       .s_valid      (eject_valid[`YNK_CLS_C_SNP]),
       .s_ready      (eject_ready[`YNK_CLS_C_SNP]),
       .s_flit       (eject_flit[`YNK_CLS_C_SNP*RF_W+:RF_W]),
+      .s_cut        (eject_cut[`YNK_CLS_C_SNP]),
       .s_local_valid(1'b0),
       .s_local_ready(csnp_unused_local_ready),
       .s_local_tid  ({`YNK_TID_W{1'b0}}),
@@ -606,6 +636,7 @@ module ynk_tile_ni #(
       .s_valid      (eject_valid[`YNK_CLS_C_RSP]),
       .s_ready      (eject_ready[`YNK_CLS_C_RSP]),
       .s_flit       (eject_flit[`YNK_CLS_C_RSP*RF_W+:RF_W]),
+      .s_cut        (eject_cut[`YNK_CLS_C_RSP]),
       .s_local_valid(merged_valid),
       .s_local_ready(merged_ready),
       .s_local_tid  (merged_tid),
@@ -650,14 +681,16 @@ module ynk_tile_ni #(
       .VC_DEPTH  (VC_DEPTH),
       .BUFFERED  (EJECT_BUFFERED)
   ) u_eject (
-      .clk         (clk),
-      .rst_n       (ni_rst_n),
-      .s_rtr_valid (s_rtr_valid),
-      .s_rtr_flit  (s_rtr_flit),
-      .m_rtr_credit(m_rtr_credit),
-      .m_valid     (eject_valid),
-      .m_ready     (eject_ready),
-      .m_flit      (eject_flit)
+      .clk          (clk),
+      .rst_n        (ni_rst_n),
+      .drain_exclude(drain_exclude),
+      .s_rtr_valid  (s_rtr_valid),
+      .s_rtr_flit   (s_rtr_flit),
+      .m_rtr_credit (m_rtr_credit),
+      .m_valid      (eject_valid),
+      .m_ready      (eject_ready),
+      .m_flit       (eject_flit),
+      .m_cut        (eject_cut)
   );
 
   // Report idle per class, counting held messages only while the class runs
