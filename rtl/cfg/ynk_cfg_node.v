@@ -386,14 +386,14 @@ module ynk_cfg_node #(
   wire [31:0] event_word = {3'd0, evt_data_reg, evt_code_reg, evt_valid_reg};
 
   // Read mux
-  function [31:0] range_read;
-    input [RANGE_WIDTH-1:0] ranges;
-    begin
-      range_read = 32'd0;
-      range_read[`YNK_TRR_FIRST] = ranges[`YNK_TR_W-1:0];
-      range_read[`YNK_TRR_SECOND] = ranges[RANGE_WIDTH-1:`YNK_TR_W];
-    end
-  endfunction
+  wire [RANGE_WIDTH-1:0] range_ne_pick = ct_both ? range_ne_active_reg : range_ne_shadow_reg;
+  wire [RANGE_WIDTH-1:0] range_sw_pick = ct_both ? range_sw_active_reg : range_sw_shadow_reg;
+  wire [31:0] range_ne_word = {
+    4'd0, range_ne_pick[RANGE_WIDTH-1:`YNK_TR_W], 4'd0, range_ne_pick[`YNK_TR_W-1:0]
+  };
+  wire [31:0] range_sw_word = {
+    4'd0, range_sw_pick[RANGE_WIDTH-1:`YNK_TR_W], 4'd0, range_sw_pick[`YNK_TR_W-1:0]
+  };
 
   reg [31:0] rd_word;
   always @(*) begin
@@ -419,10 +419,8 @@ module ynk_cfg_node #(
       `YNK_R_EVENT_LOST: rd_word[LOST_WIDTH-1:0] = evt_lost_reg;
       `YNK_R_MRSP_ROUTE: rd_word[`YNK_NR_W-1:0] = ct_both ? mrsp_active_reg : mrsp_shadow_reg;
       `YNK_R_TREE_CTRL: rd_word[TCTRL_WIDTH-1:0] = ct_both ? tctrl_active_reg : tctrl_shadow_reg;
-      `YNK_R_TREE_RANGE_NE:
-      rd_word = range_read(ct_both ? range_ne_active_reg : range_ne_shadow_reg);
-      `YNK_R_TREE_RANGE_SW:
-      rd_word = range_read(ct_both ? range_sw_active_reg : range_sw_shadow_reg);
+      `YNK_R_TREE_RANGE_NE: rd_word = range_ne_word;
+      `YNK_R_TREE_RANGE_SW: rd_word = range_sw_word;
       default: rd_word = num_hit ? (ct_both ? num_active_word : num_shadow_word) : 32'd0;
     endcase
   end
