@@ -291,8 +291,9 @@ NI reset timing
 ~~~~~~~~~~~~~~~
 
 Each tile has one register that holds its NI in reset. It is set by
-``tile_rst_n[i]`` low or by the fuse strap, and it drives the NI and the L port
-of its router alike, so both enter and leave the reset on the same edge. Each
+``tile_rst_n[i]`` low, by the fuse strap or by an active PART transit-only
+bit, and it drives the NI, the L port of its router and STATUS bit 4 of its
+node alike, so all three enter and leave the reset on the same edge. Each
 target NI has the same register for ``ctrl_rst_n[k]``, which drives the NI, the
 M port of its router and STATUS bit 4 of its node. The pins are synchronous,
 so the register is a single flop and not a synchronizer.
@@ -1083,9 +1084,12 @@ Router and tile NI node registers
 
 A node holds one event record. The fault manager reads pending records into
 the fault log, so EVENT normally reads 0. A record that you read over APB is
-cleared and does not reach the log. An event that arrives while the record is
-full is counted in EVENT_LOST instead, and so is a tile NI event that arrives
-in the same cycle as a router event.
+cleared and does not reach the log. A router event waits in its router until
+the record is free, with one waiting event per source (port, link and
+neighbour), so a link failure and the death of the neighbour behind it are both
+logged. A router event that finds its source's waiting place taken, and a tile
+NI event that arrives while the record is full or in the same cycle as a router
+event, are counted in EVENT_LOST instead.
 
 LINK_CFG and ARB_CFG set the links and arbiters of the node's own router. A
 threshold or timeout of 0 disables that check.

@@ -346,8 +346,9 @@ Tests
    * - ``first_access``
      - A read and a C_REQ message wait at the ports of the last tile through
        ``rst_n`` and then through its ``tile_rst_n``. Both must be taken at
-       cycle 64 after ``rst_n`` and at the first edge with ``tile_rst_n``
-       high, as the reset section of the interface chapter states.
+       cycle 64 after ``rst_n`` and at the edge after the first one with
+       ``tile_rst_n`` high (edge R + 1 of the NI reset table in the interface
+       chapter).
      - 2x2, 8x8
    * - ``retry_repartition``
      - Controller 0 gets a quota of one entry for partition 0, which a held

@@ -453,8 +453,10 @@ AXI side masks its own AWREADY, WREADY, ARREADY, BVALID and RVALID with the
 reset, because they come from registers that keep their value in the first
 reset cycle. Every port accepts in the first cycle that the NI is out of reset
 with ``init_done`` set, on the AXI side as on the streams. After ``rst_n`` that
-is cycle 64, and after ``tile_rst_n`` it is the first cycle with
-``tile_rst_n`` high (see the reset table of the interface chapter).
+is cycle 64. The NI's ``tile_rst_n`` input comes from the tile's NI reset
+register, so after the ``tile_rst_n`` pin of the block it is the cycle after
+the first one with the pin high (edge R + 1 of the reset table in the
+interface chapter).
 
 The credit counters start at zero. After the reset ends they ignore credit
 returns until ``rtr_rx_empty`` is high, because those returns belong to flits

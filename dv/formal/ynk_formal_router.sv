@@ -144,6 +144,7 @@ module ynk_formal_router #(
       .mp_ni_rx_empty   (mp_ni_rx_empty),
       .idle             (idle),
       .evt_valid        (evt_valid),
+      .evt_ready        (1'b1),
       .evt_code         (evt_code),
       .evt_data         (evt_data),
       .evt_lost         (evt_lost),

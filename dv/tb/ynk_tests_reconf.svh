@@ -38,7 +38,7 @@
     e.drain(20000);
     check_taken_at("rst_n", read, msg, released_at + `YNK_INIT_CYCLES);
 
-    // One tile, taken at the first edge with tile_rst_n high
+    // One tile, taken at the first edge after the one with tile_rst_n high
     $display("[%0d] tile_rst_n of tile %0d with a read and a message waiting", ynk_tb_cycle, tile);
     @(negedge e.ctl.clk);
     e.ctl.tile_rst_n[tile] = 1'b0;
@@ -54,5 +54,7 @@
     released_at = ynk_tb_cycle + 1;
     e.sb.lossy[tile] = 0;
     e.drain(20000);
-    check_taken_at("tile_rst_n", read, msg, released_at);
+
+    // The NI reset register clears at edge R, so edge R + 1 is the first that can complete
+    check_taken_at("tile_rst_n", read, msg, released_at + 1);
   endtask

@@ -30,6 +30,7 @@ module ynk_cfg_node #(
     input  wire [    `YNK_NUM_VC-1:0] rt_idle,
     input  wire [                3:0] rt_link_failed,
     input  wire                       rt_evt_valid,
+    output wire                       rt_evt_ready,
     input  wire [`YNK_EVT_CODE_W-1:0] rt_evt_code,
     input  wire [`YNK_EVT_DATA_W-1:0] rt_evt_data,
     input  wire                       rt_evt_lost,
@@ -43,6 +44,7 @@ module ynk_cfg_node #(
     output wire [               31:0] tni_token,
     output wire [               31:0] tni_timeouts,
     output wire [                3:0] tni_epoch,
+    output wire                       tni_transit,
     input  wire [    `YNK_TILE_W-1:0] tni_req_tile,
     output wire [    `YNK_TNUM_W-1:0] tni_req_num,
     input  wire [    `YNK_TILE_W-1:0] tni_rsp_tile,
@@ -346,8 +348,10 @@ module ynk_cfg_node #(
   wire rd_lost = rd_hit && (ct_index == `YNK_R_EVENT_LOST) && !ct_both;
   wire evt_slot_free = !evt_valid_reg || rd_event;
   wire evt_take_rt = rt_evt_valid && evt_slot_free;
+  assign rt_evt_ready = evt_slot_free;
   wire evt_take_tni = tni_evt_valid && evt_slot_free && !rt_evt_valid;
-  wire [1:0] evt_dropped = {tni_evt_valid && !evt_take_tni, rt_evt_valid && !evt_take_rt};
+  // Router events wait for the slot, tile NI events are counted when they miss it
+  wire [1:0] evt_dropped = {tni_evt_valid && !evt_take_tni, 1'b0};
   wire [1:0] evt_source_lost = {tni_evt_lost, rt_evt_lost};
   wire [2:0] lost_add = {2'd0, evt_dropped[0]} + {2'd0, evt_dropped[1]} +
       {2'd0, evt_source_lost[0]} + {2'd0, evt_source_lost[1]};
@@ -464,5 +468,6 @@ module ynk_cfg_node #(
   assign tni_token = token_active_reg;
   assign tni_timeouts = timeouts_active_reg;
   assign tni_epoch = epoch_reg;
+  assign tni_transit = part_active_reg[PART_TRANSIT_BIT];
 
 endmodule

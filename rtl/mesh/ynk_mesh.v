@@ -186,6 +186,7 @@ module ynk_mesh #(
             .mp_ni_rx_empty   (mp_rx_empty_out),
             .idle             (idle[TILE*NUM_VC+:NUM_VC]),
             .evt_valid        (evt_valid[TILE]),
+            .evt_ready        (1'b1),
             .evt_code         (evt_code[TILE*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W]),
             .evt_data         (evt_data[TILE*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W]),
             .evt_lost         (evt_lost[TILE]),

@@ -52,6 +52,7 @@ module ynk_router #(
     // Drain, events and faults
     output wire [        `YNK_NUM_VC-1:0] idle,
     output wire                           evt_valid,
+    input  wire                           evt_ready,
     output wire [    `YNK_EVT_CODE_W-1:0] evt_code,
     output wire [    `YNK_EVT_DATA_W-1:0] evt_data,
     output wire                           evt_lost,
@@ -491,6 +492,11 @@ module ynk_router #(
   reg  [NUM_SRC-1:0] pend_valid_reg;
   reg  [  EVT_W-1:0] pend_event_reg [0:NUM_SRC-1];
   wire [NUM_SRC-1:0] take;
+  wire [NUM_SRC-1:0] evt_gnt;
+  reg evt_valid_reg;
+
+  // Hold the output event until the node takes it
+  wire evt_out_free = !evt_valid_reg || evt_ready;
 
   ynk_rr_arb #(
       .NUM_REQ(NUM_SRC)
@@ -498,9 +504,11 @@ module ynk_router #(
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (pend_valid_reg),
-      .advance(1'b1),
-      .gnt    (take)
+      .advance(evt_out_free),
+      .gnt    (evt_gnt)
   );
+
+  assign take = evt_gnt & {NUM_SRC{evt_out_free}};
 
   reg [EVT_W-1:0] taken_event;
   always @(*) begin : taken_select
@@ -524,7 +532,6 @@ module ynk_router #(
     end
   end
 
-  reg evt_valid_reg;
   reg [EVT_W-1:0] evt_reg;
   reg [LOST_W-1:0] lost_debt_reg;
   reg [LOST_W-1:0] lost_debt_sum;
@@ -543,8 +550,10 @@ module ynk_router #(
       lost_debt_reg <= {LOST_W{1'b0}};
     end else begin
       pend_valid_reg <= (pend_valid_reg & ~take) | src_valid;
-      evt_valid_reg <= |take;
-      evt_reg <= taken_event;
+      if (evt_out_free) begin
+        evt_valid_reg <= |take;
+        evt_reg <= taken_event;
+      end
       lost_debt_reg <= lost_debt_sum - {{(LOST_W - 1) {1'b0}}, lost_debt_reg != {LOST_W{1'b0}}};
     end
   end

@@ -168,11 +168,13 @@ module ynk_tile #(
   localparam NUM_VC = `YNK_NUM_VC;
 
   // Register the NI reset once for the NI, its router port and its node. The pins are
-  // synchronous, so no synchronizer is needed, and rst_n holds the NI in reset as well.
-  reg ni_reset_reg;
+  // synchronous, so no synchronizer is needed, and rst_n or an active transit-only bit
+  // holds the NI in reset as well.
+  wire tni_transit;
+  reg  ni_reset_reg;
   always @(posedge clk) begin
     if (!rst_n) ni_reset_reg <= 1'b1;
-    else ni_reset_reg <= !tile_rst_n || fuse;
+    else ni_reset_reg <= !tile_rst_n || fuse || tni_transit;
   end
 
   // Router configuration and status
@@ -181,6 +183,7 @@ module ynk_tile #(
   wire                           cfg_drain_exclude;
   wire [             NUM_VC-1:0] rt_idle;
   wire                           rt_evt_valid;
+  wire                           rt_evt_ready;
   wire [    `YNK_EVT_CODE_W-1:0] rt_evt_code;
   wire [    `YNK_EVT_DATA_W-1:0] rt_evt_data;
   wire                           rt_evt_lost;
@@ -243,6 +246,7 @@ module ynk_tile #(
       .rt_idle         (rt_idle),
       .rt_link_failed  (rt_link_failed),
       .rt_evt_valid    (rt_evt_valid),
+      .rt_evt_ready    (rt_evt_ready),
       .rt_evt_code     (rt_evt_code),
       .rt_evt_data     (rt_evt_data),
       .rt_evt_lost     (rt_evt_lost),
@@ -254,6 +258,7 @@ module ynk_tile #(
       .tni_token       (tni_token),
       .tni_timeouts    (tni_timeouts),
       .tni_epoch       (tni_epoch),
+      .tni_transit     (tni_transit),
       .tni_req_tile    (tni_req_tile),
       .tni_req_num     (tni_req_num),
       .tni_rsp_tile    (tni_rsp_tile),
@@ -305,6 +310,7 @@ module ynk_tile #(
       .mp_ni_rx_empty   (mp_ni_rx_empty),
       .idle             (rt_idle),
       .evt_valid        (rt_evt_valid),
+      .evt_ready        (rt_evt_ready),
       .evt_code         (rt_evt_code),
       .evt_data         (rt_evt_data),
       .evt_lost         (rt_evt_lost),

@@ -33,6 +33,7 @@ module tb_cfg;
   logic [T*VC-1:0] rt_idle = '1;
   logic [T*4-1:0] rt_link_failed = '0;
   logic [T-1:0] rt_evt_valid = '0;
+  wire [T-1:0] rt_evt_ready;
   logic [T*4-1:0] rt_evt_code = '0;
   logic [T*24-1:0] rt_evt_data = '0;
   logic [T-1:0] rt_evt_lost = '0;
@@ -100,6 +101,7 @@ module tb_cfg;
       .rt_idle(rt_idle),
       .rt_link_failed(rt_link_failed),
       .rt_evt_valid(rt_evt_valid),
+      .rt_evt_ready(rt_evt_ready),
       .rt_evt_code(rt_evt_code),
       .rt_evt_data(rt_evt_data),
       .rt_evt_lost(rt_evt_lost),
@@ -448,11 +450,16 @@ module tb_cfg;
     finish_test("epoch");
   endtask
 
-  // Drive one router event
+  // Drive one router event and hold it until the node takes it
   task automatic raise_event(int node, logic [3:0] code, logic [23:0] data);
+    @(posedge clk);
     rt_evt_valid[node] <= 1'b1;
     rt_evt_code[node*4+:4] <= code;
     rt_evt_data[node*24+:24] <= data;
+
+    // Ready settles after the edge, so sample it half a cycle before the next one
+    @(negedge clk);
+    while (!rt_evt_ready[node]) @(negedge clk);
     @(posedge clk);
     rt_evt_valid[node] <= 1'b0;
   endtask
@@ -654,18 +661,22 @@ module tb_cfg;
   // Test: a second router event while the record is full
   task automatic test_event_overrun();
     logic [31:0] data_word, info_word;
-    $display("test event_overrun: two router events at node 33 on consecutive cycles");
+    $display("test event_overrun: two router events at node 33, the second waits for the record");
     raise_event(33, `YNK_EVT_PART_DROP, 24'h00_0a01);
     raise_event(33, `YNK_EVT_NOPORT_DROP, 24'h00_0b02);
-    repeat (40) @(posedge clk);
-    expect_read(`YNK_G_LOG_COUNT, 1, "one record logged");
+    repeat (80) @(posedge clk);
+    expect_read(`YNK_G_LOG_COUNT, 2, "both records logged");
     apb_read(`YNK_G_LOG_DATA, data_word);
     apb_read(`YNK_G_LOG_INFO, info_word);
     check(data_word == {4'd0, `YNK_EVT_PART_DROP, 24'h00_0a01}, $sformatf(
-          "kept record %08h, the first event expected", data_word));
+          "first record %08h, the first event expected", data_word));
     check(info_word[31] && info_word[30:24] == 33, "record from node 33");
     apb_write(`YNK_G_LOG_POP, 1);
-    expect_read(node_addr(33, `YNK_R_EVENT_LOST), 1, "second event counted lost");
+    apb_read(`YNK_G_LOG_DATA, data_word);
+    check(data_word == {4'd0, `YNK_EVT_NOPORT_DROP, 24'h00_0b02}, $sformatf(
+          "second record %08h, the second event expected", data_word));
+    apb_write(`YNK_G_LOG_POP, 1);
+    expect_read(node_addr(33, `YNK_R_EVENT_LOST), 0, "nothing lost");
     expect_read(`YNK_G_LOG_COUNT, 0, "log empty");
     finish_test("event_overrun");
   endtask
