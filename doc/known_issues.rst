@@ -26,13 +26,8 @@ Failing tests
        a whole M_REQ packet in its AXI output register when the stop arrived
        never read idle. A held packet now counts as idle. The test has not
        been run again on the 8x8 mesh.
-   * - ``top`` and ``top8`` ``reconf_abort``
-     - Under the uniform load of ``reconf_load``, a command with a 12-cycle
-       drain timeout aborts and logs RECONF_ABORT as it should. The next
-       command, with DRAIN_TIMEOUT 1,536, commits after 77 cycles on the 2x2
-       mesh (the epoch advances and the active copies change), but STATUS bit
-       2 still reads 1, so firmware would take the commit for an abort. The
-       test has not been run on the 8x8 mesh.
+   * - ``top8`` ``reconf_abort``
+     - Passes on the 2x2 mesh and has not been run on the 8x8 mesh.
    * - ``top8`` ``isolation``
      - A run whose phases did not start from reset measured -4.01% with
        coherence traffic only (0.0679 alone, 0.0652 with the neighbour hot)
@@ -49,25 +44,6 @@ Failing tests
        coherence, 0.09 M_RSP). This mix saturates the edge columns from 0.26
        flits per node per cycle. It is a hot-spot pattern, not the uniform
        traffic of the requirement, which ``uniform`` offers.
-
-   * - ``top`` ``router_dead``, ``router_dead_edge`` and ``router_hb_stop``
-     - A router is stopped under load on the 2x2 mesh, either whole (its
-       flits and NI outputs stop and its sideband words freeze with the
-       heartbeat bit stuck) or by its heartbeat alone. Each neighbour logs
-       ``LINK_FAIL`` on the facing port about 255 cycles later and counts one
-       event in EVENT_LOST, and no node logs ``NBR_DEAD``, which the fault
-       chapter requires of every
-       neighbour when a router's heartbeat stops. Everything else these
-       tests check passes: the drain exclude bit, the interrupt, the bypass
-       committed under load and the traffic around the router. They have not
-       been run on the 8x8 mesh.
-
-   * - ``top`` ``fuse_commit``
-     - A commit sets the transit-only bit of tile (1,0) while four of its
-       reads wait at controller 0. STATUS bit 4 of its node then reads 0,
-       and the released reads come back on the tile's AXI port instead of
-       being sunk and logged as ``SINK``. The fault chapter says a tile
-       whose transit-only bit becomes active at a commit is out of service.
 
 Missed targets
 --------------
@@ -115,11 +91,14 @@ Not built or not run
 --------------------
 
 * Partition shapes that one deroute port per router cannot route, such as the
-  13-tile path from (1,0), the snake, and 15 of 200 random partitionings, use
-  tree routing. The routers, the configuration nodes and the tile NI carry it
-  and their unit tests cover it, but no top-level test has loaded a
-  tree-routed partition yet. In the ``bypass_router_3_3`` case the domain
-  network is split into two partitions (rows 0 to 3 and 4 to 7).
+  13-tile path from (1,0) and the snake, use tree routing. The tree-routing
+  top-level tests (``tree_pairs``, ``tree_pairs_path``, ``tree_repart``,
+  ``tree_renumber``, ``tree_tile_reset``) run on the 2x2 top level in ``make
+  test`` and have not been run on the 8x8 top level. The sweep of ``make
+  sweep`` with 100 partitionings combined with every single fault has not
+  been run to its end (10 of 100 were run, see the configurator chapter).
+  In the ``bypass_router_3_3`` case the domain network is split into two
+  partitions (rows 0 to 3 and 4 to 7).
 * The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
   to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh
   tests on 4x4. ``make test-full`` runs both at 8x8 and is not part of CI.
@@ -127,7 +106,7 @@ Not built or not run
   only there. The other tests that load a case use ``two_rows_2x2`` on the
   2x2 mesh.
 * The fault tests of the fault chapter have been run on the 2x2 top level
-  only. Their 8x8 cases exist (``bypass_router_3_3``, ``bypass_router_7_5``,
+  only (``make test-top``). Their 8x8 cases exist (``bypass_router_3_3``, ``bypass_router_7_5``,
   ``bypass_link_3_3_4_3`` and ``two_part``), and no case yet combines fused
   tiles with a partitioning other than the default one.
 * Formal proofs are bounded: the link pair to depth 15, clean-link latency to

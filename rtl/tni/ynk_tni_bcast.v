@@ -91,14 +91,11 @@ module ynk_tni_bcast #(
     expect_sum = partial[0];
   end
 
+  // Keep counting through an NI reset, because the member mask survives it and a
+  // snoop taken in the first cycle after the reset must see the full count
   always @(posedge clk) begin
-    if (!rst_n) begin
-      group_count_reg <= {(GROUPS * GROUP_CNT_W) {1'b0}};
-      expect_reg      <= {COUNT_W{1'b0}};
-    end else begin
-      group_count_reg <= group_count;
-      expect_reg      <= expect_sum;
-    end
+    group_count_reg <= group_count;
+    expect_reg      <= expect_sum;
   end
 
   // Slot state
