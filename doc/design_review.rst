@@ -165,7 +165,8 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        destination's number.
      - router ``tree_ranges_parent_and_eject``, ``tree_root_no_range``,
        ``tree_corner_*``, ``tree_random_seed_*``, configurator
-       ``path_shape_unroutable``
+       ``path_shape_unroutable``, top ``tree_pairs``, ``tree_pairs_path``,
+       ``tree_repart``
    * - 20
      - One corrupted heartbeat starts a replay, and each replayed copy behind
        the expected sequence starts a new episode, for ever.
@@ -205,15 +206,17 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - The tile NI looks the number up when it loads the head for injection.
        A router ejects a tree-routed head only where the destination
        coordinates are its own, and drops and logs DEST_DROP otherwise.
-     - tile NI ``numbers looked up after a renumbering``, router
-       ``tree_dest_mismatch_dropped``, ``tree_mode_switch``
+     - top ``tree_renumber``, tile NI ``numbers looked up after a
+       renumbering``, router ``tree_dest_mismatch_dropped``,
+       ``tree_mode_switch``
    * - 25
      - A tile NI reset would clear a number table held in the NI, and its
        messages would then eject at the tile numbered 0.
      - serious
      - The table lives in the tile's configuration node, which only ``rst_n``
        resets.
-     - configuration ``tree_regs`` (table kept until a commit changes it)
+     - top ``tree_tile_reset``, configuration ``tree_regs`` (table kept until
+       a commit changes it)
    * - 26
      - A response split by a replay has its tail held upstream when a short
        reset of the destination NI ends, so the NI could see a tail without a
