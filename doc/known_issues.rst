@@ -56,14 +56,16 @@ Missed targets
      - Status
    * - Uniform random traffic at 0.3 flits per node per cycle accepted in
        full, with one bit error per 10,000 flits
-     - ``uniform`` and ``uniform_noise`` pass on the 2x2 top level (``make
-       test``) with 1,000 cycles of warm-up, a 10,000-cycle window and at
-       most 16 flits left waiting per tile. They have not been run on the
-       8x8 top level (``make test-full``) in this form. An earlier form with
-       the memory mix of ``mixed_load`` accepted 0.204 there (0.179 with bit
-       errors). The random test of the mesh testbench starts a packet only
-       when an endpoint's queue is empty, so it offers about 0.16 flits per
-       endpoint per cycle and does not measure the full load.
+     - Without bit errors the target is met on the 8x8 top level (``make
+       test-full``, ``uniform``: 0.3000 offered and accepted over a
+       10,000-cycle window after 1,000 cycles of warm-up, 1 flit left
+       waiting). The form with bit errors, ``uniform_noise``, has not been
+       run on the 8x8 top level. On the 2x2 top level it passes at one error
+       per 2,000 words (``make test-top_noise``), because a 2x2 link carries
+       too few flits in the window for one error per 10,000. The random test
+       of the mesh testbench starts a packet only when an endpoint's queue
+       is empty, so it offers about 0.16 flits per endpoint per cycle and
+       does not measure the full load.
    * - 480 MHz at the slow corner
      - ``make synth-router-m1`` meets the clock on register-to-register
        paths by +0.07 ns, short of the 0.15 ns wanted before placement, and
@@ -117,10 +119,10 @@ Not built or not run
   router, drain exclusion, the router's M, N, S and W ports, and the 2x2
   mesh, whose proof is not written. The recovery bound after link damage is
   checked in simulation only.
-* The build time and peak memory of the 8x8 testbench with ``LIGHT_OPT``
-  have not been measured, and the 8x8 build has not been run since the
-  tiles were wrapped in ``ynk_tile``. ``make coverage`` has not been run
-  with the tile wrapper.
+* The 8x8 top-level build takes about 14 minutes with ``LIGHT_OPT`` and six
+  jobs (see the testbench chapter), so ``make test-full`` stays outside CI.
+  Verilator hierarchical blocks, which would cut it further, do not build
+  with the timed tasks of the testbench package.
 * ``make coverage`` measures the unit testbenches and the 2x2 top level, not
   the 8x8 mesh. Seven reachable RTL points have no test yet, as the
   verification plan lists.

@@ -306,7 +306,7 @@ The seconds of each row below are its run, or its proof for the waived row.
      - killed
      - 0
    * - M17
-     - ``ynk_link_tx.v:252``
+     - ``ynk_link_tx.v:255``
      - control
      - constant_step
      - link

@@ -115,8 +115,11 @@ because it needs most of the machine:
 
    MESH_X=8 MESH_Y=8 JOBS=6 dv/tb/run.sh smoke
 
-The build time and peak memory of the 8x8 build with ``LIGHT_OPT`` have not
-been measured yet.
+With ``LIGHT_OPT`` and ``JOBS=6`` the 8x8 build took 823 s (Verilator 370 s
+to convert and 436 s to compile the C++ model) on an 8-core machine while
+other builds ran, and Verilator itself peaked at 4.4 GB. The C++ compile jobs
+were not measured together. This is the build of the top-level suite of
+``make test-full``.
 
 Verilator hierarchical blocks on ``ynk_tile`` were tried and are not used,
 because every block is verilated with the whole file list, and the timed tasks
