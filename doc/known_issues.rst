@@ -22,10 +22,13 @@ Failing tests
        before STATUS bit 2 showed the outcome in the cycle busy clears. It
        passes on the 2x2 mesh and has not been run again on the 8x8 mesh.
    * - ``top8`` ``reconf_load``
-     - Aborted at step 3 (RECONF_CYCLES 1,740), because a tile NI that held
-       a whole M_REQ packet in its AXI output register when the stop arrived
-       never read idle. A held packet now counts as idle. The test has not
-       been run again on the 8x8 mesh.
+     - An earlier form aborted at step 3 (RECONF_CYCLES 1,740), because a
+       tile NI that held a whole M_REQ packet in its AXI output register when
+       the stop arrived never read idle. A held packet now counts as idle. On
+       the current RTL the 8x8 run reached the 1,500-second wall-clock limit
+       of ``dv/tb/run.sh`` before it gave a verdict (loading the case and the
+       two loads are slow to simulate at 8x8), so the commit time at 8x8 is
+       not known. It passes on the 2x2 mesh.
    * - ``top8`` ``reconf_abort``
      - Passes on the 2x2 mesh and has not been run on the 8x8 mesh.
    * - ``top8`` ``isolation``
@@ -84,10 +87,10 @@ Missed targets
        256-bit flit and data widths.
    * - Reconfiguration under load within 2,000 cycles
      - ``reconf_load`` commits in 83 cycles under the uniform load and in 81
-       under the hot spot on the 2x2 mesh (``make test-top``), and has not
-       been run on the 8x8 mesh since the idle fix (failing tests above). If
-       every class is saturated toward one tile at once, no drain order fits
-       in 2,000 cycles, and the sequence aborts at its drain timeout.
+       under the hot spot on the 2x2 mesh (``make test-top``). On the 8x8
+       mesh it has not given a verdict yet (failing tests above). If every
+       class is saturated toward one tile at once, no drain order fits in
+       2,000 cycles, and the sequence aborts at its drain timeout.
 
 Not built or not run
 --------------------
