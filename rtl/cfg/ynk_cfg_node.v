@@ -351,10 +351,8 @@ module ynk_cfg_node #(
   assign rt_evt_ready = evt_slot_free;
   wire evt_take_tni = tni_evt_valid && evt_slot_free && !rt_evt_valid;
   // Router events wait for the slot, tile NI events are counted when they miss it
-  wire [1:0] evt_dropped = {tni_evt_valid && !evt_take_tni, 1'b0};
-  wire [1:0] evt_source_lost = {tni_evt_lost, rt_evt_lost};
-  wire [2:0] lost_add = {2'd0, evt_dropped[0]} + {2'd0, evt_dropped[1]} +
-      {2'd0, evt_source_lost[0]} + {2'd0, evt_source_lost[1]};
+  wire tni_dropped = tni_evt_valid && !evt_take_tni;
+  wire [2:0] lost_add = {2'd0, tni_dropped} + {2'd0, tni_evt_lost} + {2'd0, rt_evt_lost};
   wire [LOST_WIDTH:0] lost_sum = (rd_lost ? {(LOST_WIDTH + 1) {1'b0}} : {1'b0, evt_lost_reg}) +
       {{(LOST_WIDTH - 2) {1'b0}}, lost_add};
 
