@@ -109,15 +109,20 @@ test-top_noise:
 	@$(SUITE) top_noise -- env MESH_X=2 MESH_Y=2 KNOWN_SUITE=top_noise NOISE=1 NOISE_PERIOD=2000 JOBS=$(VJOBS) \
 	  BUILD=$(BUILD)/tb_2x2_noise bash dv/tb/run.sh uniform_noise reset_split
 
-# Full-size runs, outside CI because the 8x8 builds take tens of minutes
+# Full-size runs, outside CI because the 8x8 builds take tens of minutes. The 8x8 tests run
+# TJOBS at a time, and the reconfiguration tests need about an hour each of simulation there.
+TJOBS           ?= 4
+TEST_TIMEOUT_8X8 ?= 7200
 test-full:
 	@$(SUITE) mesh8 -- bash -c "$(MESH_RUN) -Mdir $(BUILD)/mesh8 -o tb_mesh > $(BUILD)/mesh8.log 2>&1 \
 	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 \
 	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000"
-	@$(SUITE) top8 -- env MESH_X=8 MESH_Y=8 KNOWN_SUITE=top8 JOBS=$(VJOBS) BUILD=$(BUILD)/tb_8x8 \
+	@$(SUITE) top8 -- env MESH_X=8 MESH_Y=8 KNOWN_SUITE=top8 JOBS=$(VJOBS) TEST_JOBS=$(TJOBS) \
+	  TEST_TIMEOUT=$(TEST_TIMEOUT_8X8) BUILD=$(BUILD)/tb_8x8 \
 	  bash dv/tb/run.sh
-	@$(SUITE) top8_noise -- env MESH_X=8 MESH_Y=8 KNOWN_SUITE=top8_noise NOISE=1 JOBS=$(VJOBS) \
-	  BUILD=$(BUILD)/tb_8x8_noise bash dv/tb/run.sh uniform_noise
+	@$(SUITE) top8_noise -- env MESH_X=8 MESH_Y=8 KNOWN_SUITE=top8_noise NOISE=1 JOBS=$(VJOBS) TEST_JOBS=2 \
+	  TEST_TIMEOUT=$(TEST_TIMEOUT_8X8) \
+	  BUILD=$(BUILD)/tb_8x8_noise bash dv/tb/run.sh uniform_noise reset_split
 	@$(PYTHON) dv/test_summary.py mesh8 top8 top8_noise
 
 # Every named shape, 1,000 random partitionings and 100 of them with every single fault,

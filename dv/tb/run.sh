@@ -134,16 +134,12 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -Wno-TIMESCALEMO
   exit 1
 fi
 
-passed=0
-failed=0
-known=0
-for name in "${tests[@]}"; do
-  log="$BUILD/$name.log"
-  reason=$(grep -E "^$KNOWN_SUITE:$name " "$KNOWN" 2>/dev/null | cut -d' ' -f2-)
-  args=(+test="$name" +seed="$SEED" +verilator+seed+"$SEED" +verilator+rand+reset+2)
+# Run one test and leave its verdict in $BUILD/$name.verdict
+run_one() {
+  local name=$1 log="$BUILD/$1.log" cfg flit_period status ok=1
+  local args=(+test="$name" +seed="$SEED" +verilator+seed+"$SEED" +verilator+rand+reset+2)
   [ -n "${COVER_DIR:-}" ] && args+=(+verilator+coverage+file+"$COVER_DIR/top_$name.dat")
-  ok=1
-  echo "running $name"
+  rm -f "$BUILD/$name.verdict"
 
   # Check the configuration before it is loaded
   cfg=$(case_of "$name")
@@ -170,8 +166,35 @@ for name in "${tests[@]}"; do
     if [ $status -ne 0 ] || ! grep -q "^PASS: $name" "$log"; then ok=0; fi
     [ $status -eq 124 ] && echo "  timed out after $TEST_TIMEOUT s"
   fi
+  echo $ok >"$BUILD/$name.verdict"
+}
 
-  if [ $ok -eq 1 ]; then
+# Run TEST_JOBS tests at a time, each reporting when it ends
+TEST_JOBS=${TEST_JOBS:-1}
+running=0
+for name in "${tests[@]}"; do
+  echo "running $name"
+  if [ "$TEST_JOBS" -le 1 ]; then
+    run_one "$name"
+  else
+    (run_one "$name" >"$BUILD/$name.summary" 2>&1; echo "finished $name"; cat "$BUILD/$name.summary") &
+    running=$((running + 1))
+    if [ $running -ge "$TEST_JOBS" ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+  fi
+done
+wait
+
+# Count the verdicts, a missing one as a failure
+passed=0
+failed=0
+known=0
+for name in "${tests[@]}"; do
+  reason=$(grep -E "^$KNOWN_SUITE:$name " "$KNOWN" 2>/dev/null | cut -d' ' -f2-)
+  ok=$(cat "$BUILD/$name.verdict" 2>/dev/null || echo 0)
+  if [ "$ok" = 1 ]; then
     passed=$((passed + 1))
     echo "PASS: $name"
     [ -n "$reason" ] && echo "  $name passes but is listed in $KNOWN"
