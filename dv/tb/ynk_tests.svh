@@ -718,6 +718,8 @@ class tests;
     e.reg_write(`YNK_G_TIMESTAMP + 4, 32'h1);
     e.reg_check(`YNK_G_TIMESTAMP + 4);
     e.reg_check(e.node_reg(list[0], 20));
+    e.reg_check(e.node_reg(list[0], 22));
+    e.reg_check(e.node_reg(list[0], `YNK_R_TREE_NUM0 + `YNK_TREE_NUM_REGS));
     e.reg_check(e.node_reg(100, 0));
     e.reg_check(e.node_reg(`YNK_NODE_XNI_BASE, 25));
 
