@@ -14,7 +14,7 @@ SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_
 # A clean clone has no build folder; the suites write their logs into it
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all lint $(addprefix lint-,$(SHIPPED)) elab test test-full sweep coverage model formal mutants clean $(addprefix test-,$(SUITES))
+.PHONY: all lint $(addprefix lint-,$(SHIPPED)) elab test test-full test-full-mesh test-full-top test-full-noise sweep coverage model formal mutants clean $(addprefix test-,$(SUITES))
 
 all: lint test elab
 
@@ -113,17 +113,27 @@ test-top_noise:
 # TJOBS at a time, and the reconfiguration tests need about an hour each of simulation there.
 TJOBS           ?= 4
 TEST_TIMEOUT_8X8 ?= 7200
+# The parts run one after another, and the summary gives the verdict of all three
 test-full:
+	-@$(MAKE) --no-print-directory test-full-mesh
+	-@$(MAKE) --no-print-directory test-full-top
+	-@$(MAKE) --no-print-directory test-full-noise
+	@$(PYTHON) dv/test_summary.py mesh8 top8 top8_noise
+
+test-full-mesh:
 	@$(SUITE) mesh8 -- bash -c "$(MESH_RUN) -Mdir $(BUILD)/mesh8 -o tb_mesh > $(BUILD)/mesh8.log 2>&1 \
 	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 \
 	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000"
+
+test-full-top:
 	@$(SUITE) top8 -- env MESH_X=8 MESH_Y=8 KNOWN_SUITE=top8 JOBS=$(VJOBS) TEST_JOBS=$(TJOBS) \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT_8X8) BUILD=$(BUILD)/tb_8x8 \
 	  bash dv/tb/run.sh
+
+test-full-noise:
 	@$(SUITE) top8_noise -- env MESH_X=8 MESH_Y=8 KNOWN_SUITE=top8_noise NOISE=1 JOBS=$(VJOBS) TEST_JOBS=2 \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT_8X8) \
 	  BUILD=$(BUILD)/tb_8x8_noise bash dv/tb/run.sh uniform_noise reset_split
-	@$(PYTHON) dv/test_summary.py mesh8 top8 top8_noise
 
 # Every named shape, 1,000 random partitionings and 100 of them with every single fault,
 # outside CI because it takes about an hour of processor time
