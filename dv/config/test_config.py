@@ -12,6 +12,7 @@ import numpy as np
 
 import ynk_cfgcheck
 import ynk_cfggen
+import ynk_configurator
 import ynk_shapes
 from ynk_config import (DEFS, PORT_E, PORT_N, PORT_S, PORT_W, Mesh, make_route, reset_config,
                         xy_route)
@@ -57,6 +58,36 @@ def port_tables_agree():
                 dx, dy = mesh.coord(dest)
                 expected = ynk_cfgcheck.lbdr(x, y, dx, dy, 0, routes[router])
                 assert table[router, dest] == expected, (router, dest)
+
+
+@test
+def loop_stop_matches_full_walk():
+    # Random bundles send some packets round loops. A walk that stops once every packet
+    # left is in a loop must return what a walk to the step limit returns.
+    mesh = Mesh()
+    rng = random.Random(11)
+    pairs = [(source, dest, 0, source % 2) for source in range(mesh.tiles)
+             for dest in range(0, mesh.tiles, 3) if source != dest]
+    looping = 0
+    for _ in range(40):
+        routes = []
+        for tile in range(mesh.tiles):
+            conn = sum(1 << port for port in (PORT_N, PORT_E, PORT_S, PORT_W)
+                       if mesh.neighbour(tile, port) is not None and rng.random() < 0.9)
+            routes.append(make_route(conn, rng.randrange(256), rng.choice([0, 1, 2, 3, 7])))
+        problem = Problem(mesh, range(mesh.tiles), pairs)
+        short = problem.walk(routes) + (problem.hops,)
+        saved = ynk_configurator.LOOP_CHECK
+        ynk_configurator.LOOP_CHECK = ynk_configurator.MAX_STEPS + 1
+        try:
+            full = problem.walk(routes) + (problem.hops,)
+        finally:
+            ynk_configurator.LOOP_CHECK = saved
+        for first, second in zip(short, full):
+            assert first.shape == second.shape and (first == second).all()
+        looping += int((full[0] == ynk_configurator.FAIL_LOOP).any())
+    print("  %d of 40 bundle sets had looping packets" % looping)
+    assert looping
 
 
 @test

@@ -2,6 +2,7 @@
 # Channel dependency and connectivity check of a routing configuration
 
 import argparse
+import functools
 import sys
 
 import networkx as nx
@@ -19,6 +20,7 @@ NAME = {N: "N", E: "E", S: "S", W: "W", L: "L", M: "M", NONE: "none"}
 R_NE, R_NW, R_EN, R_ES, R_SE, R_SW, R_WN, R_WS = range(4, 12)
 
 
+@functools.lru_cache(maxsize=1 << 16)
 def lbdr(cur_x, cur_y, dst_x, dst_y, dst_m, bundle):
     """Output port at (cur_x, cur_y) for a destination, written from the contract text."""
     def bit(index):
@@ -89,6 +91,26 @@ def tree_port(fields, number):
 
 class CheckError(Exception):
     pass
+
+
+def acyclic(edges):
+    """True when the dependencies (channel, channel) admit a topological order."""
+    successors = {}
+    indegree = {}
+    for first, second in edges:
+        successors.setdefault(first, []).append(second)
+        indegree[second] = indegree.get(second, 0) + 1
+        indegree.setdefault(first, 0)
+    ready = [channel for channel, count in indegree.items() if count == 0]
+    done = 0
+    while ready:
+        channel = ready.pop()
+        done += 1
+        for other in successors.get(channel, ()):
+            indegree[other] -= 1
+            if indegree[other] == 0:
+                ready.append(other)
+    return done == len(indegree)
 
 
 def load_apb(path, mesh_x=None, mesh_y=None):
@@ -185,15 +207,34 @@ class Checker:
         self.mesh = mesh
         self.config = config
         self.errors = []
-        self.graphs = {cls: nx.DiGraph() for cls in CLASS_NAME}
         self.counts = {cls: [0, 0] for cls in CLASS_NAME}
         self.fields = {}
+        self.tree_ports = {}
+
+        # Channels and dependencies in order of first use, so a graph built from them
+        # lists nodes and successors as adding them one route at a time would
+        self.channels = {cls: {} for cls in CLASS_NAME}
+        self.dependencies = {cls: {} for cls in CLASS_NAME}
+
+        # Tabulate coordinates and the router behind each mesh port
+        self.coords = [mesh.coord(tile) for tile in range(mesh.tiles)]
+        self.links = [[self.find_step(tile, port) for port in MESH] for tile in range(mesh.tiles)]
+
+    def graph(self, cls):
+        """Dependency graph of one class."""
+        graph = nx.DiGraph()
+        graph.add_nodes_from(self.channels[cls])
+        graph.add_edges_from(self.dependencies[cls])
+        return graph
+
+    @property
+    def graphs(self):
+        return {cls: self.graph(cls) for cls in CLASS_NAME}
 
     def alive(self, tile):
         return tile not in self.mesh.dead_routers
 
-    def step(self, tile, port):
-        """Next router through a mesh port, or None if there is no working link."""
+    def find_step(self, tile, port):
         x, y = self.mesh.coord(tile)
         x += {E: 1, W: -1}.get(port, 0)
         y += {N: 1, S: -1}.get(port, 0)
@@ -203,6 +244,10 @@ class Checker:
         if not self.alive(other) or frozenset((tile, other)) in self.mesh.dead_links:
             return None
         return other
+
+    def step(self, tile, port):
+        """Next router through a mesh port, or None if there is no working link."""
+        return self.links[tile][port]
 
     def number_of(self, source, dest):
         """Destination number the source NI stamps into the head."""
@@ -216,19 +261,24 @@ class Checker:
         """
         mesh = self.mesh
         config = self.config
-        dst_x, dst_y = mesh.coord(dest)
+        coords = self.coords
+        links = self.links
+        dst_x, dst_y = coords[dest]
         number = self.number_of(source, dest) if part is not None else 0
         here = source
         in_port = None
         hops = []
         for _ in range(4 * mesh.tiles):
-            x, y = mesh.coord(here)
+            x, y = coords[here]
             if part is not None and config.tree_ctrl[here] & 1:
-                if here not in self.fields:
-                    self.fields[here] = tree_fields(config.tree_ctrl[here],
-                                                    config.tree_range_ne[here],
-                                                    config.tree_range_sw[here])
-                port = tree_port(self.fields[here], number)
+                port = self.tree_ports.get((here, number))
+                if port is None:
+                    if here not in self.fields:
+                        self.fields[here] = tree_fields(config.tree_ctrl[here],
+                                                        config.tree_range_ne[here],
+                                                        config.tree_range_sw[here])
+                    port = tree_port(self.fields[here], number)
+                    self.tree_ports[(here, number)] = port
                 if port == NONE:
                     raise CheckError("number %d in no range at the root %s"
                                      % (number, mesh.coord(here)))
@@ -248,11 +298,11 @@ class Checker:
             if not (bundles[here] >> port) & 1:
                 raise CheckError("port %s at %s has its connectivity bit clear"
                                  % (NAME[port], mesh.coord(here)))
-            nxt = self.step(here, port)
+            nxt = links[here][port]
             if nxt is None:
                 raise CheckError("port %s at %s leads to no working router"
                                  % (NAME[port], mesh.coord(here)))
-            if part is not None and self.config.part[nxt] != part:
+            if part is not None and config.part[nxt] != part:
                 raise CheckError("leaves partition %d into %s" % (part, mesh.coord(nxt)))
             hops.append((here, port))
             in_port = REVERSE[port]
@@ -260,9 +310,8 @@ class Checker:
         raise CheckError("loops")
 
     def add_path(self, cls, hops):
-        graph = self.graphs[cls]
-        graph.add_nodes_from(hops)
-        graph.add_edges_from(zip(hops, hops[1:]))
+        self.channels[cls].update(dict.fromkeys(hops))
+        self.dependencies[cls].update(dict.fromkeys(zip(hops, hops[1:])))
 
     def unicast(self, classes, bundles, source, dest, dst_m, part=None):
         """Walk one route and add it to the graph of every class that takes it."""
@@ -333,9 +382,9 @@ class Checker:
                     failure = "tree edge %s-%s is one-sided" % (mesh.coord(here), mesh.coord(nxt))
                     break
                 channel = (here, port)
-                self.graphs[CLS_C_SNP].add_node(channel)
+                self.channels[CLS_C_SNP].setdefault(channel)
                 if in_channel is not None:
-                    self.graphs[CLS_C_SNP].add_edge(in_channel, channel)
+                    self.dependencies[CLS_C_SNP].setdefault((in_channel, channel))
                 pending.append((nxt, REVERSE[port], channel))
         if failure is None:
             missing = [tile for tile in config.members(part) if tile not in received]
@@ -380,9 +429,12 @@ class Checker:
                 self.unicast(CLS_M_RSP, config.mrsp_route, host, tile, 0)
 
     def check_cycles(self):
-        for cls, graph in self.graphs.items():
+        for cls in CLASS_NAME:
+            # Search with networkx only when a topological sort leaves channels over
+            if acyclic(self.dependencies[cls]):
+                continue
             try:
-                cycle = nx.find_cycle(graph)
+                cycle = nx.find_cycle(self.graph(cls))
             except nx.NetworkXNoCycle:
                 continue
             text = " -> ".join("%s%s" % (self.mesh.coord(tile), NAME[port]) for (tile, port), _ in cycle)
@@ -400,8 +452,8 @@ def check(mesh, config, log=print):
     checker.run()
     for cls, (total, failed) in sorted(checker.counts.items()):
         log("  %-5s %5d routes, %d failed, %d channels, %d dependencies" % (
-            CLASS_NAME[cls], total, failed, checker.graphs[cls].number_of_nodes(),
-            checker.graphs[cls].number_of_edges()))
+            CLASS_NAME[cls], total, failed, len(checker.channels[cls]),
+            len(checker.dependencies[cls])))
     return checker.errors
 
 

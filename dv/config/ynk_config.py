@@ -126,14 +126,19 @@ class Mesh:
         self.dead_routers = frozenset(dead_routers)
         self.dead_links = frozenset(frozenset(link) for link in dead_links)
 
+        # Tabulate neighbours and live links, which the searches ask for most
+        self.neighbours = [{port: self.find_neighbour(tile, port) for port in MESH_PORTS}
+                           for tile in range(self.tiles)]
+        self.live = [{port: self.find_link(tile, port) for port in MESH_PORTS}
+                     for tile in range(self.tiles)]
+
     def coord(self, tile):
         return tile % self.size_x, tile // self.size_x
 
     def tile(self, x, y):
         return y * self.size_x + x
 
-    def neighbour(self, tile, port):
-        """Tile through a mesh port, or None past the edge."""
+    def find_neighbour(self, tile, port):
         x, y = self.coord(tile)
         step_x, step_y = STEP[port]
         x, y = x + step_x, y + step_y
@@ -141,11 +146,18 @@ class Mesh:
             return self.tile(x, y)
         return None
 
-    def link_alive(self, tile, port):
-        other = self.neighbour(tile, port)
+    def find_link(self, tile, port):
+        other = self.find_neighbour(tile, port)
         if other is None or tile in self.dead_routers or other in self.dead_routers:
             return False
         return frozenset((tile, other)) not in self.dead_links
+
+    def neighbour(self, tile, port):
+        """Tile through a mesh port, or None past the edge."""
+        return self.neighbours[tile][port]
+
+    def link_alive(self, tile, port):
+        return self.live[tile][port]
 
     def controllers(self):
         """Controller k → hosting tile, at the contract's positions."""

@@ -14,11 +14,13 @@ from ynk_config import (ADDR_WIDTH, EMPTY_RANGE, MESH_PORTS, OPPOSITE, PORT_E, P
 CYCLE_WEIGHT = 8
 CHANNELS = 256
 MAX_STEPS = 60
+LOOP_CHECK = 16
 CANDIDATE_PATHS = 24
 DETOUR_LENGTH = 3
 DESCENT_PASSES = 3
 MAX_ROOTS = 1
 MAX_ROUNDS = 12
+ROOT_ORDER_CACHE = 256
 
 OPPOSITE_PORT = np.array([OPPOSITE[port] for port in MESH_PORTS], dtype=np.int64)
 
@@ -33,6 +35,10 @@ class Unroutable(Exception):
 
 class Disconnected(Unroutable):
     pass
+
+
+# Root orders by mesh and region, because the tree builder asks again after a failed search
+ROOT_ORDERS = {}
 
 
 def cycle_core(sources, targets):
@@ -130,6 +136,10 @@ class Problem:
         visited = [pos.copy()]
         pos_before = pos.copy()
         edges = []
+        checkpoint = np.full(count, -1, dtype=np.int64)
+        checkpoint_row = np.zeros(count, dtype=np.int64)
+        period = np.zeros(count, dtype=np.int64)
+        looping = np.zeros(count, dtype=bool)
         for _ in range(MAX_STEPS):
             active = status < 0
             if not active.any():
@@ -164,6 +174,30 @@ class Problem:
             pos[index] = nxt
             prev_port[index] = port
             visited.append(pos.copy())
+
+            # Find packets back in an earlier state, at checkpoints on powers of two
+            row = len(visited) - 1
+            if row < LOOP_CHECK:
+                continue
+            live = status < 0
+            state = pos * 4 + prev_port
+            repeat = live & ~looping & (state == checkpoint)
+            looping |= repeat
+            period[repeat] = row - checkpoint_row[repeat]
+            if row & (row - 1) == 0:
+                fresh = live & ~looping
+                checkpoint[fresh] = state[fresh]
+                checkpoint_row[fresh] = row
+
+            # Stop once every packet still moving is in a loop, and repeat each loop's
+            # positions up to the last step, so the paths read as after a full walk
+            if live.any() and looping[live].all():
+                steps = np.arange(row + 1, MAX_STEPS + 1)[:, None]
+                rows = np.where(live[None, :],
+                                checkpoint_row + (steps - checkpoint_row) % np.maximum(period, 1),
+                                row)
+                visited.extend(np.array(visited)[rows, np.arange(count)])
+                break
         status[status < 0] = FAIL_LOOP
         self.hops = np.where(status == FAIL_LOOP, 0, hops)
         edges = np.unique(np.concatenate(edges)) if edges else np.zeros(0, dtype=np.int64)
@@ -265,8 +299,10 @@ class Problem:
             value, failing, cyclic, visited, status = self.score(routes)
             if value < best[0]:
                 best = (value, list(routes))
-        routes = best[1]
-        value, failing, cyclic, visited, status = self.score(routes)
+        # Score the best bundles again only when the search has moved on from them
+        if best[1] != routes:
+            routes = best[1]
+            value, failing, cyclic, visited, status = self.score(routes)
         return routes, value[0], failing, cyclic, status
 
 
@@ -313,6 +349,20 @@ def bfs_tree(mesh, region, root):
 
 def root_order(mesh, region):
     """Region routers by eccentricity inside the region, then tile number."""
+    key = (mesh.size_x, mesh.size_y, mesh.dead_routers, mesh.dead_links, frozenset(region))
+    if key not in ROOT_ORDERS:
+        if len(ROOT_ORDERS) >= ROOT_ORDER_CACHE:
+            ROOT_ORDERS.clear()
+        try:
+            ROOT_ORDERS[key] = find_root_order(mesh, region)
+        except Disconnected as error:
+            ROOT_ORDERS[key] = error
+    if isinstance(ROOT_ORDERS[key], Disconnected):
+        raise Disconnected(str(ROOT_ORDERS[key]))
+    return list(ROOT_ORDERS[key])
+
+
+def find_root_order(mesh, region):
     eccentricity = {}
     for tile in region:
         level, _ = bfs_tree(mesh, region, tile)

@@ -77,6 +77,16 @@ def shape_case(item):
     return name, outcome, reason, trees
 
 
+def clone(config):
+    """Copy of a configuration whose register lists can be changed on their own."""
+    other = copy.copy(config)
+    for name, value in vars(config).items():
+        if isinstance(value, list):
+            setattr(other, name, [list(item) if isinstance(item, list) else item
+                                  for item in value])
+    return other
+
+
 def partitioning_faults(item):
     """One partitioning with every single fault; only the partition that holds it is redone.
 
@@ -97,7 +107,7 @@ def partitioning_faults(item):
         mesh = fault_mesh(kind, element)
         tile = element[0] if kind == "link" else element
         part = part_of[tile]
-        config = copy.deepcopy(base)
+        config = clone(base)
         config.mesh = mesh
         config.notes = []
         region = [other for other in range(mesh.tiles)
