@@ -126,7 +126,7 @@ test-full:
 	@$(PYTHON) dv/test_summary.py mesh8 top8 top8_noise
 
 # Every named shape, 1,000 random partitionings and 100 of them with every single fault,
-# outside CI because it takes about an hour of processor time
+# outside CI because it takes about 17 minutes with two processes
 sweep:
 	@$(PYTHON) dv/config/ynk_sweep.py --jobs $(VJOBS)
 

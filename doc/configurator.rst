@@ -235,29 +235,29 @@ Up*/Down* bits route it. A failed link between two partitions leaves the
 domain network as it is. The memory network of each fault is checked once,
 in the first row.
 
-================================================  =====  ======  =====  ============  ==========
-Sweep                                             Cases  Routed  Tree   Disconnected  Not routed
-================================================  =====  ======  =====  ============  ==========
-Single failed link or router, memory network      176    176     0      0             0
-Named partition shapes                            9      9       5      0             0
-Random partitionings, 2 to 16 partitions          1000   1000    71     0             0
-Random partitioning 0 with each single fault      176    166     122    10            0
-================================================  =====  ======  =====  ============  ==========
+=================================================  =====  ======  ====  ============  ==========  ========
+Sweep                                              Cases  Routed  Tree  Disconnected  Not routed  Time (s)
+=================================================  =====  ======  ====  ============  ==========  ========
+Single failed link or router, memory network       176    176     0     0             0           39
+Named partition shapes                             9      9       5     0             0           37
+Random partitionings, 2 to 16 partitions           1000   1000    71    0             0           459
+First 100 random partitionings with each fault     17600  14893   5576  2707          0           481
+=================================================  =====  ======  ====  ============  ==========  ========
 
-The Tree column counts partitions on tree routing. In the named shapes these
-are the snake, the 13-tile path with its 51-tile complement, and the path
-again beside the 19 tiles round it (``path13_split``). The first three rows
-come from ``python3 dv/config/ynk_sweep.py --jobs 3``, the command of ``make
-sweep``, and the last from the reduced sweep of ``make test-config``. The sweep of the first 100 random partitionings with every
-single fault was started and did not finish in the time available, so its
-figures are not given here.
+The figures come from ``make sweep VJOBS=2``, which runs ``python3
+dv/config/ynk_sweep.py --jobs 2``. It took 17 minutes of wall-clock time on
+a shared 8-core machine, and the Time column gives each part's share. The
+Tree column counts partitions on tree routing. In the named shapes these are
+the snake, the 13-tile path with its 51-tile complement, and the path again
+beside the 19 tiles round it (``path13_split``). In the last row it counts the
+cases whose rebuilt partition is on tree routing. No configuration was left
+unrouted.
 
-The random partitionings alone took 76 minutes with three processes on a
-shared machine, and the reduced sweep about two minutes. That is past what CI
-can spend, so ``make test-config`` runs a reduced sweep with the same seed instead: the
-first 20 random partitionings, and the first of them with every single
-fault. The named shapes and the memory faults are covered there by their own
-tests.
+The full sweep is too long for CI, so ``make test-config`` runs a reduced
+sweep with the same seed: the first 20 random partitionings, and the first of
+them with every single fault (176 cases, 166 routed with 122 on tree routing,
+10 disconnected). It takes about 30 seconds. The named shapes and the memory
+faults are covered there by their own tests.
 
 Limits
 ------

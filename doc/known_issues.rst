@@ -99,10 +99,8 @@ Not built or not run
   13-tile path from (1,0) and the snake, use tree routing. The tree-routing
   top-level tests (``tree_pairs``, ``tree_pairs_path``, ``tree_repart``,
   ``tree_renumber``, ``tree_tile_reset``) run on the 2x2 top level in ``make
-  test`` and have not been run on the 8x8 top level. The sweep of ``make
-  sweep`` with 100 partitionings combined with every single fault has not
-  been run to its end (10 of 100 were run, see the configurator chapter).
-  In the ``bypass_router_3_3`` case the domain network is split into two
+  test`` and have not been run on the 8x8 top level. In the
+  ``bypass_router_3_3`` case the domain network is split into two
   partitions (rows 0 to 3 and 4 to 7).
 * The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
   to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh
