@@ -4,7 +4,8 @@ Implementation
 The mesh is synthesized hierarchically, and each unique module is built
 once at full size. Router coordinates are input pins, so the 64 routers
 reduce to two variants (with and without the M port). The tile NI, the
-target NI and the configuration fabric complete the set. Every unit is
+target NI and the configuration fabric complete the set, and one tile
+(router, tile NI and configuration node) is built as well. Every unit is
 synthesized with the stock OpenROAD flow on ASAP7 and timed with OpenSTA at
 the slow corner (WC) against the 2.083 ns network clock.
 
@@ -16,8 +17,10 @@ Paths between modules at the top level are of two kinds:
 * NI-to-router ports, where the NI's output register feeds the router's SA
   stage and the router's L or M output register is the NI's input register.
 
-Timing each unit alone with its ports constrained therefore covers every
-path of the assembled mesh, apart from wire delay on the links.
+Timing each unit alone covers these paths only where the other end of the
+port meets the 30% port budget. The tile run times the L port, the NI reset
+and the node's configuration outputs as the internal paths they are, so it
+is the figure that counts for them. Wire delay on the links is not timed.
 
 Running synthesis
 -----------------
@@ -27,11 +30,12 @@ You run every unit, one after another, with::
     make synth
 
 Each unit also has its own target (``synth-router-m0``, ``synth-router-m1``,
-``synth-tile-ni``, ``synth-target-ni``, ``synth-cfg-fabric``). A run copies
-``rtl/`` and ``syn/`` into ``$(BUILD)/synth/<unit>/src`` first, so edits made
-during the run do not reach it. The flow log is ``flow.log`` and the timing
-report is ``sta.log`` in the same folder. Set ``NUM_CORES`` to change the
-core count (2 by default).
+``synth-tile-ni``, ``synth-target-ni``, ``synth-cfg-fabric``, ``synth-tile``).
+A run copies ``rtl/`` and ``syn/`` into ``$(BUILD)/synth/<unit>/src`` first,
+so edits made during the run do not reach it. The flow log is ``flow.log``
+and the timing report is ``sta.log`` in the same folder. Set ``NUM_CORES`` to
+change the core count (2 by default). The tile is the longest run (see
+Results).
 
 =================== =============================== ==================================
 File                Used by                         Contents
@@ -41,6 +45,7 @@ syn/router/         ``synth-router-m0``, ``-m1``    full-size router, ``ROUTER_H
 syn/tile_ni/        ``synth-tile-ni``               full-size tile NI
 syn/target_ni/      ``synth-target-ni``             full-size target NI, CTRL_INDEX 0
 syn/cfg_fabric/     ``synth-cfg-fabric``            configuration fabric at 8x8
+syn/tile/           ``synth-tile``                  full-size tile, ``TILE_HAS_M``
 syn/pnr/            ``synth-pnr-router``, ``pnr``   reduced router and 2x2 mesh
 syn/constraint.sdc  every run                       clock and port delays
 syn/sta_synth.tcl   every synthesis run             slow-corner report
@@ -71,23 +76,94 @@ to ``fakeregfile_64x64`` macros.
 Results
 -------
 
-The figures below are from ``make synth`` at the slow corner. Cells and
-flops count leaf instances of the synthesized netlist. Register slack is the
-worst register-to-register path, and port slack is the worst path that starts
-or ends at a port.
+Each row below is the slow-corner timing of one target, and every path is
+placed in one of four groups by where it starts and ends: register to
+register, input port to register, register to output port and input port to
+output port. The requirement is positive slack in every group, with at least
+0.15 ns on register-to-register paths before placement. Cells and flops
+count leaf instances of the synthesized netlist, so each macro is also one
+cell. Slack is in ns.
 
-============================ ========= ======= ========== ========== =====================
-Unit                         Cells     Flops   Register   Port       Target
-                                               slack (ns) slack (ns)
-============================ ========= ======= ========== ========== =====================
-ynk_router, HAS_M 1          363,209   60,005  +0.07      -0.40      ``synth-router-m1``
-ynk_tile_ni                  134,454   23,019  +0.56      +0.33      ``synth-tile-ni``
-ynk_target_ni, CTRL_INDEX 0  93,076    12,031  +0.58      +0.10      ``synth-target-ni``
-============================ ========= ======= ========== ========== =====================
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 7 6 7 7 7 7 18
 
-The router without the M port (``synth-router-m0``) and the configuration
-fabric (``synth-cfg-fabric``) have not been timed on this RTL, so their rows
-are missing.
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Reg to reg
+     - In to reg
+     - Reg to out
+     - In to out
+     - Target
+   * - ynk_router, HAS_M 0
+     - 321,358
+     - 51,982
+     - 0
+     - -0.18
+     - -0.59
+     - +0.97
+     - +0.60
+     - ``synth-router-m0``
+   * - ynk_router, HAS_M 1
+     - 363,209
+     - 60,005
+     - 0
+     - +0.07
+     - -0.35
+     - +0.86
+     - +0.67
+     - ``synth-router-m1``
+   * - ynk_tile_ni
+     - 135,862
+     - 23,172
+     - 12
+     - +0.53
+     - +0.31
+     - +0.86
+     - +0.25
+     - ``synth-tile-ni``
+   * - ynk_target_ni, CTRL_INDEX 0
+     - 93,076
+     - 12,031
+     - 22
+     - +0.58
+     - +0.10
+     - +1.18
+     - none
+     - ``synth-target-ni``
+   * - ynk_cfg_fabric, 8x8
+     - 817,635
+     - 107,878
+     - 0
+     - +1.11
+     - +0.55
+     - +0.89
+     - +0.40
+     - ``synth-cfg-fabric``
+   * - ynk_tile, HAS_M 1
+     - 521,720
+     - 84,754
+     - 12
+     - -0.45
+     - -0.96
+     - +0.75
+     - +0.24
+     - ``synth-tile``
+
+Every row except the router with the M port was run on the same RTL. That
+row comes from an earlier RTL, and its port figures are that netlist timed
+with the 90 ps delay on the NI resets. The target NI has no path from an
+input port to an output port.
+
+On two cores of a machine shared with other builds, ``synth-router-m0`` ran
+for 21 minutes with a peak of 1.1 GB, ``synth-tile-ni`` for 29 minutes with
+0.6 GB, ``synth-target-ni`` for 7 minutes with 0.5 GB, ``synth-tile`` for
+40 minutes with 1.7 GB and ``synth-cfg-fabric`` for 71 minutes with 2.7 GB.
+The fabric holds the 64 configuration nodes, and each is synthesized as its
+own module. The tile is about the router with the M port and the tile NI
+added together.
 
 The router is timed in four path groups. The table gives the worst slack of
 each group from ``make synth-router-m1``, before and after the allocation
@@ -97,12 +173,11 @@ run also registered ``l_ni_reset`` and ``mp_ni_reset`` ahead of the L and M
 sink and reload. That register was taken out again, because a packet whose
 head the late sink dropped reached the NI without it.
 
-The router row of the first table is ``make synth-router-m1`` on the RTL as
-it stands, timed before the 90 ps delay on the NI resets was added. Its
-worst port path starts at ``mp_ni_reset``. The same netlist timed with that
-delay has its worst port path at ``s_l_valid``, at -0.35 ns, which forms the
-L input's request and ends in another input's credit return. The other
-groups give +0.86 ns (register to output) and +0.67 ns (input to output).
+The router row with the M port is ``make synth-router-m1`` on an earlier
+RTL. Timed before the 90 ps delay on the NI resets was added, its worst port
+path started at ``mp_ni_reset`` (-0.40 ns). With that delay its worst port
+path is at ``s_l_valid``, at -0.35 ns, which forms the L input's request and
+ends in another input's credit return.
 
 ================================= ========== ==========
 Path group                        Before     After
@@ -153,13 +228,38 @@ Router
    as chains of ``BUFx2`` cells, which cost about 0.2 ns on these paths
    before placement.
 
+Router without the M port
+   The worst register path starts at a VC count of the L input, selects the
+   picked head, runs through that input's route compute and an output
+   arbiter, and ends in the same input's VC count and lookahead register
+   (-0.18 ns). The worst port path is the same path started at
+   ``s_l_flit`` with the 625 ps input delay (-0.59 ns).
+
 Tile NI
    The worst register path runs from the splitter's packet address register
    through the transaction table's line match over 64 entries and back into
-   the splitter's ready, and ends at the intake's ``last_write_reg``. The
-   worst port path is combinational from ``fuse`` to ``s_crsp_tready``.
-   The line RAMs map to 12 ``fakeregfile_64x64`` macros, each counted as
-   one cell.
+   the splitter's ready, and ends at the intake's ``order_reg``. The worst
+   port paths start at ``fuse``, which gates every ready through the NI
+   reset, and end at ``s_axi_awready`` (+0.25 ns) and in the transaction
+   table state (+0.31 ns). The line RAMs map to 12 ``fakeregfile_64x64``
+   macros.
+
+Tile
+   The NI gates its L port valid with its own reset, ``rst_n && tile_rst_n
+   && !fuse``, and that term reaches the gate through the reset buffer tree
+   of the whole NI (about 0.35 ns). The worst register path therefore
+   starts at the tile's NI reset register, passes this gate into the
+   router's L input and continues along the router path above (-0.45 ns).
+   The worst port path is the same path started at ``fuse`` (-0.96 ns).
+   Every path that ends at an AXI or stream port meets the clock, the worst
+   being ``fuse`` to ``s_axi_awready`` (+0.24 ns).
+
+Configuration fabric
+   Every group meets the clock. The worst port path is combinational in a
+   node, from the NI's tile index (``tni_rsp_tile``) through the 64-entry
+   tree-number table to ``tni_rsp_num`` (+0.40 ns). In the tile this lookup
+   runs from an NI register to the NI's injection register, so
+   ``synth-tile`` times it as an internal path.
 
 Target NI
    The read data sits in three 64-row RAMs of 256 bits behind

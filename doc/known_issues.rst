@@ -76,11 +76,19 @@ Missed targets
        resets timed as register outputs the worst port path starts at
        ``s_l_valid`` (-0.35 ns), forms the L input's request, crosses an
        output arbiter and ends in another input's credit return and the
-       sideband register of its link receiver. The target NI meets the clock
-       (``make synth-target-ni``: +0.58 ns register to register, +0.10 ns
-       from ports). The tile NI met it when it was last timed, on older RTL.
-       The router without the M port, the configuration fabric and the tile
-       have not been timed.
+       sideband register of its link receiver. On the current RTL the router
+       without the M port misses the clock (``make synth-router-m0``:
+       -0.18 ns register to register, -0.59 ns from ``s_l_flit``) on a path
+       through the L input's route compute and an output arbiter back into
+       its own VC count. The tile misses it by more (``make synth-tile``:
+       -0.45 ns register to register, -0.96 ns from ``fuse``), because the
+       tile NI gates its L port valid with its own reset, which reaches the
+       gate through the NI's reset buffer tree and is then followed by the
+       router path. The tile NI (``make synth-tile-ni``: +0.53 ns register
+       to register, +0.25 ns from ports) and the target NI (``make
+       synth-target-ni``: +0.58 ns and +0.10 ns) meet the clock, and so does
+       the configuration fabric (``make synth-cfg-fabric``: +1.11 ns and
+       +0.40 ns).
    * - ``make pnr``
      - Not run. The reduced router is 59,349 cells. The 2x2 mesh with its
        NIs does not fit under 60,000 cells, because the NIs accept only
