@@ -155,7 +155,8 @@ cell. Slack is in ns.
 Every row except the router with the M port was run on the same RTL. That
 row comes from an earlier RTL, and its port figures are that netlist timed
 with the 90 ps delay on the NI resets. The target NI has no path from an
-input port to an output port.
+input port to an output port. Only setup at the slow corner is reported,
+because hold and the fast corner need the clock tree of a layout run.
 
 On two cores of a machine shared with other builds, ``synth-router-m0`` ran
 for 21 minutes with a peak of 1.1 GB, ``synth-tile-ni`` for 29 minutes with
