@@ -331,7 +331,8 @@ module ynk_tile #(
       .clk           (clk),
       .rst_n         (rst_n),
       .tile_rst_n    (!ni_reset_reg),
-      .fuse          (fuse),
+      // The strap reaches the NI through ni_reset_reg, as it reaches the router port
+      .fuse          (1'b0),
       .coord_x       (coord_x),
       .coord_y       (coord_y),
       .init_done     (init_done),
