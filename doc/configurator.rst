@@ -64,7 +64,17 @@ Case                       Configuration
 ``two_rows_2x2``           2x2 mesh, one partition per row, LBDR
 ``tree_rows_2x2``          2x2 mesh, one partition per row, tree routing forced
 ``tree_2x2``               2x2 mesh, one partition, tree routing forced
+``two_part_fused``         as ``two_part`` with tiles (2,2) and (6,5) fused
+``two_part_fused_2x2``     2x2 mesh, tile (1,1) alone and the other three, with
+                           (0,0) fused
 =========================  ====================================================
+
+In ``two_part_fused`` the fused tile (2,2) is the root of the larger
+partition, so every snoop of that partition passes through it, and (6,5) is
+the neighbour of the router of controller 6. In ``two_part_fused_2x2`` the
+fused router (0,0) is the only link between the other two tiles of its
+partition. The fused tiles of a case are listed in the ``FUSED`` table of
+``ynk_cfggen.py``.
 
 The pairs ``two_part`` and ``path13``, and ``two_rows_2x2`` and
 ``tree_rows_2x2``, switch partitions between LBDR and tree routing. In each
@@ -73,10 +83,12 @@ run across the commits.
 
 A sequence is a text file with one APB write per line, ``W <address>
 <data>`` in hexadecimal. Lines that begin with ``#`` are comments. The first
-line names the generator. Two kinds of comment carry information the test
+line names the generator. Three kinds of comment carry information the test
 needs: ``# fault router <tile>`` and ``# fault link <tile> <tile>`` name the
 router or link that the test must fail before it loads the sequence, and the
-checker reads them too. A sequence for a mesh other than 8x8 declares its
+checker reads them too. ``# fused <tile>`` names a tile whose fuse strap the
+test must set at reset, and the checker starts from the reset state with
+that strap. A sequence for a mesh other than 8x8 declares its
 size with ``# mesh <x> <y>``, which the checker uses unless it is given a
 size. For every working router, the sequence writes these
 node registers, at ``YNK_NODE_BASE + tile * YNK_NODE_STRIDE + 4 * index``:
@@ -213,6 +225,10 @@ number, or by the parent port when none does. A number in two ranges, or in
 no range at the root, is an error. The connectivity bits, the U-turn rule and
 the partition check apply as for LBDR. This model is written from the
 register table and shares no code with the configurator's tree builder.
+
+A transit-only router must have its member bit clear, a fused tile must be
+transit only, and no member mask may hold a fused or transit-only tile, so the
+snoop member count of every partition leaves them out.
 
 For each class it builds the channel dependency graph from the routes (an
 edge from each channel to the next one that the same packet needs) and

@@ -262,6 +262,30 @@ def committed_cases_current():
         assert committed == ynk_cfggen.apb_lines(name, ynk_cfggen.make_case(name)), name
 
 
+@test
+def fused_cases_transit_only():
+    # The fused routers carry their partition's ID but no member bit, and no mask holds them
+    for name, count in (("two_part_fused", 2), ("two_part_fused_2x2", 1)):
+        mesh, config = ynk_cfgcheck.load_apb(os.path.join(ynk_cfggen.CASE_DIR, name + ".apb"))
+        assert len(config.fused) == count, (name, config.fused)
+        outside = sum(1 << tile for tile in config.fused)
+        for tile in config.fused:
+            assert config.transit[tile] and not config.member[tile], (name, tile)
+        assert not any(mask & outside for mask in config.member_mask), name
+        assert not ynk_cfgcheck.check(mesh, config, log=lambda text: None), name
+
+    # A fused tile put back into its partition's masks is reported
+    mesh, config = ynk_cfgcheck.load_apb(os.path.join(ynk_cfggen.CASE_DIR, "two_part_fused.apb"))
+    tile = min(config.fused)
+    config.member[tile] = True
+    errors = ynk_cfgcheck.check(mesh, config, log=lambda text: None)
+    assert any("member bit" in error for error in errors), errors[:3]
+    config.member[tile] = False
+    config.transit[tile] = False
+    errors = ynk_cfgcheck.check(mesh, config, log=lambda text: None)
+    assert any("not transit only" in error for error in errors), errors[:3]
+
+
 def tree_errors(config):
     return ynk_cfgcheck.check(config.mesh, config, log=lambda text: None)
 

@@ -95,6 +95,7 @@ def load_apb(path, mesh_x=None, mesh_y=None):
     """Apply an APB write sequence to the reset state; return the state and declared faults."""
     dead_routers = set()
     dead_links = set()
+    fused = set()
     writes = []
     reconf = False
     with open(path) as handle:
@@ -106,6 +107,8 @@ def load_apb(path, mesh_x=None, mesh_y=None):
                 words = text[1:].split()
                 if words[:1] == ["mesh"] and len(words) == 3 and mesh_x is None:
                     mesh_x, mesh_y = int(words[1]), int(words[2])
+                elif words[:1] == ["fused"] and len(words) == 2:
+                    fused.add(int(words[1]))
                 elif words[:2] == ["fault", "router"]:
                     dead_routers.add(int(words[2]))
                 elif words[:2] == ["fault", "link"]:
@@ -125,7 +128,7 @@ def load_apb(path, mesh_x=None, mesh_y=None):
         raise CheckError("%s: the sequence does not end with a RECONF_CMD write" % path)
 
     mesh = Mesh(mesh_x, mesh_y, dead_routers, dead_links)
-    config = reset_config(mesh)
+    config = reset_config(mesh, fused)
     index = {value: name for name, value in REG.items()}
     for number, address, data in writes:
         offset = address - NODE_BASE
@@ -345,6 +348,26 @@ class Checker:
             self.counts[CLS_C_SNP][1] += 1
             self.errors.append("C_SNP from %s: %s" % (mesh.coord(source), failure))
 
+    def check_fused(self):
+        """Fused and transit-only routers forward traffic and take no part in coherence."""
+        config = self.config
+        mesh = self.mesh
+        outside = 0
+        for tile in range(mesh.tiles):
+            if not self.alive(tile):
+                continue
+            if config.transit[tile] and config.member[tile]:
+                self.errors.append("transit-only router %s has its member bit set" % (mesh.coord(tile),))
+            if config.transit[tile] or tile in config.fused:
+                outside |= 1 << tile
+        for tile in sorted(config.fused):
+            if not config.transit[tile]:
+                self.errors.append("fused tile %s is not transit only" % (mesh.coord(tile),))
+        for tile in range(mesh.tiles):
+            if self.alive(tile) and config.member_mask[tile] & outside:
+                self.errors.append("member mask at %s holds a fused or transit-only tile"
+                                   % (mesh.coord(tile),))
+
     def check_windows(self):
         config = self.config
         windows = {}
@@ -389,6 +412,7 @@ class Checker:
             self.errors.append("%s dependency cycle: %s" % (CLASS_NAME[cls], text))
 
     def run(self):
+        self.check_fused()
         self.check_domain()
         self.check_memory()
         self.check_cycles()

@@ -34,6 +34,8 @@ CASES = {
     "two_rows_2x2": (ynk_shapes.row_halves, (), (), False),
     "tree_2x2": (ynk_shapes.single, (), (), "tree"),
     "tree_rows_2x2": (ynk_shapes.row_halves, (), (), "tree"),
+    "two_part_fused": (ynk_shapes.top_right, (), (), False),
+    "two_part_fused_2x2": (ynk_shapes.top_right, (), (), False),
 }
 
 # Tree roots other than the most central router, as partition → (x, y)
@@ -44,7 +46,13 @@ TREE_ROOTS = {"path13_renum": {0: (1, 4)}}
 LBDR_SEARCH = {"bypass_router_7_5": (3, 40)}
 
 # Cases on a mesh other than 8x8
-MESH_SIZE = {"two_rows_2x2": (2, 2), "tree_2x2": (2, 2), "tree_rows_2x2": (2, 2)}
+MESH_SIZE = {"two_rows_2x2": (2, 2), "tree_2x2": (2, 2), "tree_rows_2x2": (2, 2),
+             "two_part_fused_2x2": (2, 2)}
+
+# Fused tiles as (x, y), transit only and left out of every member mask. On 8x8, (2,2) is the
+# root of partition 0 and (6,5) the neighbour of controller 6's router; on 2x2, (0,0) is the
+# only path between the other two members of partition 0.
+FUSED = {"two_part_fused": ((2, 2), (6, 5)), "two_part_fused_2x2": ((0, 0),)}
 
 TREE_NUMS = tuple("TREE_NUM%d" % index for index in range(TREE_NUM_REGS))
 NODE_REGS = ("MEM_ROUTE", "MRSP_ROUTE", "DOM_ROUTE", "PART", "WIN_BASE_LO", "WIN_BASE_HI", "WIN_LIMIT_LO",
@@ -93,6 +101,9 @@ def apb_lines(name, config):
             config.win_limit[tile]))
     for note in config.notes:
         lines.append("# %s" % note)
+    for tile in range(mesh.tiles):
+        if config.transit[tile] and tile not in mesh.dead_routers:
+            lines.append("# fused %d" % tile)
     for tile in sorted(mesh.dead_routers):
         lines.append("# fault router %d" % tile)
     for link in sorted(tuple(sorted(link)) for link in mesh.dead_links):
@@ -115,7 +126,8 @@ def make_case(name):
                 dead_links=[(plain.tile(*first), plain.tile(*second)) for first, second in links])
     roots = {part: plain.tile(*coord) for part, coord in TREE_ROOTS.get(name, {}).items()}
     max_roots, max_rounds = LBDR_SEARCH.get(name, (MAX_ROOTS, MAX_ROUNDS))
-    return build(mesh, shape(mesh), xy_domain=domain is True,
+    fused = [plain.tile(*coord) for coord in FUSED.get(name, ())]
+    return build(mesh, shape(mesh), fused=fused, xy_domain=domain is True,
                  tree="all" if domain == "tree" else (), tree_roots=roots, max_roots=max_roots,
                  max_rounds=max_rounds)
 

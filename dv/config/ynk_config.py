@@ -202,6 +202,7 @@ class Config:
         self.tree_range_ne = [0] * tiles
         self.tree_range_sw = [0] * tiles
         self.tree_num = [[0] * TREE_NUM_REGS for _ in range(tiles)]
+        self.fused = set()
         self.notes = []
 
     def part_reg(self, tile):
@@ -263,6 +264,7 @@ def default_tree(mesh, tile):
 def reset_config(mesh, fused=()):
     """Register contents after reset, before any write."""
     config = Config(mesh)
+    config.fused = set(fused)
     plain = Mesh(mesh.size_x, mesh.size_y)
     for tile in range(mesh.tiles):
         config.mem_route[tile] = xy_route(plain, tile)

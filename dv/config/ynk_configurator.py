@@ -718,8 +718,9 @@ def build(mesh, part_of=None, fused=(), xy_domain=False, tree=(), max_roots=MAX_
     """
     if part_of is None:
         part_of = [0] * mesh.tiles
-    fused = set(fused) | set(mesh.dead_routers)
     config = Config(mesh)
+    config.fused = set(fused) - set(mesh.dead_routers)
+    fused = set(fused) | set(mesh.dead_routers)
     if memory is None:
         memory = route_memory_classes(mesh, fused)
     config.mem_route, config.mrsp_route = (list(routes) for routes in memory)
