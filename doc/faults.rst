@@ -199,6 +199,23 @@ at the top of that file.
        ``SINK`` of class M_RSP, a message addressed to it must be rejected,
        and the other tiles must reach every member and every controller.
      - none
+   * - ``fuse_part``
+     - Tiles (2,2) and (6,5) on 8x8, one in each partition of the
+       two-partition case, and (0,0) on 2x2, beside the one-tile partition
+       (1,1), are fused at reset, and the case is loaded. The fuse straps are
+       the transit-only bits of the case. PART, the member masks and STATUS
+       must read as the case and the straps set them. Every live tile sends
+       unicasts to members of its own partition and a snoop, and line writes
+       and reads to every controller. Each snoop must complete against its
+       partition's member count without the timeout flag, and messages to a
+       fused tile or to the other partition must be rejected. The fault log
+       must hold nothing but those rejections, so no flit was sunk or
+       dropped, and no snoop copy reached a fused router's L port. A watch
+       on every link checks that each domain head stays inside the
+       partition of its source. On 8x8 the live tiles then offer 0.3 flits
+       per node per cycle to random members of their own partition, with
+       the windows and backlog limit of ``uniform``.
+     - ``two_part_fused``, ``two_part_fused_2x2``
    * - ``garbage``
      - Loads the two-partition case. One tile sends messages to a tile of
        the other partition, three-beat messages, header-only messages with a
@@ -221,8 +238,7 @@ at the top of that file.
      - none
 
 A CRC error on the last flit of a replay while the retry buffer wraps is
-covered by the link test ``replay_wrap``. Partitions other than the default
-one are not tested with fused tiles.
+covered by the link test ``replay_wrap``.
 
 The 2x2 runs (``make test-top``, seed 1) gave these figures.
 

@@ -16,7 +16,7 @@ KNOWN_SUITE=${KNOWN_SUITE:-top}
 ALL_TESTS="smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line same_line_reset
 quota_two_part reconf_bcast reset_top reset_tile reset_ctrl reset_status reset_split stale_rsp partial_pkt lat_hop lat_corner uniform
 mixed_load isolation reconf_load reconf_abort reconf_exclude retry_repartition bcast_opposing bcast_cross uniform_noise
-fault_log garbage fuse_one fuse_two fuse_commit router_dead router_dead_edge router_hb_stop link_fail_mid link_silent
+fault_log garbage fuse_one fuse_two fuse_commit fuse_part router_dead router_dead_edge router_hb_stop link_fail_mid link_silent
 tree_pairs tree_pairs_path tree_repart tree_renumber tree_tile_reset
 first_access"
 
@@ -24,7 +24,7 @@ first_access"
 needs_case() {
   case "$1" in
     coherence | quota_two_part | reconf_bcast | isolation | reconf_load | reconf_abort | retry_repartition | tree_*) return 0 ;;
-    garbage | router_dead | router_dead_edge | router_hb_stop | link_fail_mid | link_silent) return 0 ;;
+    garbage | fuse_part | router_dead | router_dead_edge | router_hb_stop | link_fail_mid | link_silent) return 0 ;;
     *) return 1 ;;
   esac
 }
@@ -35,6 +35,8 @@ case_of() {
     88:quota_two_part | 88:reconf_bcast | 88:isolation | 88:reconf_load | 88:reconf_abort | 88:retry_repartition | 88:garbage)
       echo dv/tests/cases/two_part.apb
       ;;
+    88:fuse_part) echo dv/tests/cases/two_part_fused.apb ;;
+    22:fuse_part) echo dv/tests/cases/two_part_fused_2x2.apb ;;
     88:router_dead | 88:router_hb_stop) echo dv/tests/cases/bypass_router_3_3.apb ;;
     88:router_dead_edge) echo dv/tests/cases/bypass_router_7_5.apb ;;
     88:link_fail_mid | 88:link_silent) echo dv/tests/cases/bypass_link_3_3_4_3.apb ;;

@@ -21,6 +21,12 @@ package ynk_fault_pkg;
   // Router faults: the L and M outputs toward its NIs fall silent
   bit port_kill[64];
 
+  // Partition of every router for the link watch, and what the watch saw
+  bit part_watch;
+  int part_map[64];
+  longint part_heads;
+  int part_escapes;
+
   // Interrupt pin and the cycle it last rose
   bit irq_level;
   longint irq_rise_cycle = -1;
@@ -70,6 +76,13 @@ module ynk_fault_inject #(
             int gap;
             wire [LinkW-1:0] flit = `YNK_FAULT_LINK(y, x, d).u_flit_channel.s_data;
             wire [SbW-1:0] side = `YNK_FAULT_LINK(y, x, d).u_sb_channel.s_data;
+            localparam int Next = (d == `YNK_DIR_N) ? Tile + MESH_X :
+                (d == `YNK_DIR_E) ? Tile + 1 : (d == `YNK_DIR_S) ? Tile - MESH_X : Tile - 1;
+            wire [`YNK_RF_CTRL_W-1:0] route = flit[`YNK_LF_RF_LSB+:`YNK_RF_CTRL_W];
+            wire [`YNK_CLS_WIDTH-1:0] route_cls = route[`YNK_RF_CLS];
+            wire [3:0] route_part = route[`YNK_RF_PART];
+            wire [2:0] route_src_x = route[`YNK_RF_SRC_X];
+            wire [2:0] route_src_y = route[`YNK_RF_SRC_Y];
 
             // Damage a data flit that is not a head, then let a few pass so the replay closes
             // the episode and the next damage opens a new one
@@ -84,6 +97,26 @@ module ynk_fault_inject #(
               corrupt <= ynk_fault_pkg::flit_corrupt[Tile][d];
               freeze <= ynk_fault_pkg::sb_freeze[Tile][d];
               garble <= ynk_fault_pkg::sb_garble[Tile][d];
+            end
+
+            // Check every domain head against the partitions of both ends and of its source
+            always @(posedge clk) begin
+              if (ynk_fault_pkg::part_watch && flit[`YNK_LF_VALID] && !flit[`YNK_LF_HB] &&
+                  route[`YNK_RF_HEAD] && route_cls <= `YNK_CLS_C_RSP) begin
+                int source;
+                source = int'(route_src_y) * MESH_X + int'(route_src_x);
+                ynk_fault_pkg::part_heads++;
+                if (int'(route_part) != ynk_fault_pkg::part_map[Tile] ||
+                    int'(route_part) != ynk_fault_pkg::part_map[Next] ||
+                    source >= MESH_X * MESH_Y ||
+                    int'(route_part) != ynk_fault_pkg::part_map[source]) begin
+                  ynk_fault_pkg::part_escapes++;
+                  if (ynk_fault_pkg::part_escapes <= 10)
+                    $display("[%0d] escape: class %0d head of partition %0d from tile %0d crossed from router %0d (partition %0d) to %0d (partition %0d)",
+                             ynk_fault_pkg::cycle, route_cls, route_part, source, Tile,
+                             ynk_fault_pkg::part_map[Tile], Next, ynk_fault_pkg::part_map[Next]);
+                end
+              end
             end
 
             always @(posedge clk) begin

@@ -48,6 +48,7 @@ class tests;
       "fuse_one": fuse_one();
       "fuse_two": fuse_two();
       "fuse_commit": fuse_commit();
+      "fuse_part": fuse_part();
       "router_dead": router_dead();
       "router_dead_edge": router_dead_edge();
       "router_hb_stop": router_hb_stop();

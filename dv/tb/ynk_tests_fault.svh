@@ -569,6 +569,237 @@
     fused_run(fused);
   endtask
 
+  // Offer 0.3 flits per live node per cycle, each message to a random other member of the
+  // sender's partition, over a warm-up and a measured window
+  task offer_members(int warmup, int window, int live[$], output load_result_t result);
+    real credit[64];
+    int partners[64][$];
+    longint start;
+    longint finish;
+    longint delivered_before;
+    axis_msg msgs[$];
+    result = '{default: 0};
+    reseed();
+    e.sb.keep_latency = 1;
+
+    // List each live tile's partners
+    foreach (live[index]) begin
+      bit [63:0] members = e.model.members_of(live[index]);
+      foreach (live[other]) begin
+        if (live[other] != live[index] && members[live[other]])
+          partners[live[index]].push_back(live[other]);
+      end
+    end
+    $display("[%0d] offering 0.3 flits per live node per cycle inside each partition, %0d cycles of warm-up and %0d measured",
+             ynk_tb_cycle, warmup, window);
+
+    // Draw and offer
+    for (int cycle = 0; cycle < warmup + window; cycle++) begin
+      if (cycle == warmup) begin
+        start = ynk_tb_cycle;
+        delivered_before = e.sb.flits_delivered;
+      end
+      foreach (live[index]) begin
+        int tile = live[index];
+        if (partners[tile].size() == 0) continue;
+        credit[tile] += 0.3;
+        while (credit[tile] > 0.0) begin
+          axis_msg msg = random_message(tile, partners[tile][draw(partners[tile].size())]);
+          credit[tile] -= msg.flits();
+          if (cycle >= warmup) result.offered += msg.flits();
+          msgs.push_back(msg);
+          e.send(msg);
+        end
+      end
+
+      // Sample the backlog now and then
+      if (cycle >= warmup && cycle % 256 == 0) begin
+        foreach (live[index]) begin
+          int backlog = backlog_of(live[index]);
+          if (backlog > result.window_backlog_max) result.window_backlog_max = backlog;
+        end
+        if (cycle % 2048 == 0)
+          $display("[%0d] %0d of %0d cycles offered, largest backlog so far %0d flits",
+                   ynk_tb_cycle, cycle - warmup, window, result.window_backlog_max);
+      end
+      e.cycles(1);
+    end
+    finish = ynk_tb_cycle;
+    result.delivered = e.sb.flits_delivered - delivered_before;
+
+    // Backlog at the end, and what the NIs took inside the window
+    foreach (live[index]) begin
+      int backlog = backlog_of(live[index]);
+      if (backlog > result.backlog_max) begin
+        result.backlog_max  = backlog;
+        result.backlog_tile = live[index];
+      end
+    end
+    foreach (msgs[index]) begin
+      if (msgs[index].send_cycle > start && msgs[index].send_cycle <= finish)
+        result.accepted += msgs[index].flits();
+    end
+    e.sb.latency_stats(start + 1, finish, result.samples, result.latency_mean, result.latency_p99);
+  endtask
+
+  // Read the log and every node's event record, and sort what they hold for fuse_part
+  task part_events(bit [63:0] fused, int rejects);
+    log_entry_t entries[$];
+    bit [31:0] data;
+    bit [31:0] lost;
+    bit slverr;
+    int seen_rejects = 0;
+    int lost_total = 0;
+    e.cycles(200);
+    pop_log(entries);
+    for (int node = 0; node < e.tiles; node++) begin
+      log_entry_t pending;
+      e.reg_read(e.node_reg(node, `YNK_R_EVENT), data, slverr);
+      if (!data[0]) continue;
+      pending.info = {1'b1, 7'(node), 24'd0};
+      pending.data = {4'd0, data[4:1], 24'd0};
+      entries.push_back(pending);
+    end
+    foreach (entries[index]) begin
+      log_entry_t entry = entries[index];
+      int node = entry.info[30:24];
+      case (entry.data[27:24])
+        `YNK_EVT_MSG_REJECT: seen_rejects++;
+        `YNK_EVT_SINK: begin
+          if (node < e.tiles && fused[node] && entry.data[`YNK_ED_CLS] == `YNK_CLS_C_SNP)
+            e.sb.error($sformatf("snoop copy sunk at fused router, %s", show_entry(entry)));
+          else e.sb.error($sformatf("flit sunk, %s", show_entry(entry)));
+        end
+        default: e.sb.error($sformatf("unexpected log entry %s", show_entry(entry)));
+      endcase
+    end
+    for (int node = 0; node < e.tiles; node++) begin
+      e.reg_read(e.node_reg(node, `YNK_R_EVENT_LOST), lost, slverr);
+      lost_total += lost;
+    end
+    $display("[%0d] %0d MSG_REJECT records and %0d lost events for %0d rejected messages, no SINK or drop logged",
+             ynk_tb_cycle, seen_rejects, lost_total, rejects);
+    if (seen_rejects > rejects || seen_rejects + lost_total < rejects)
+      e.sb.error($sformatf("%0d MSG_REJECT records and %0d lost for %0d rejected messages",
+                           seen_rejects, lost_total, rejects));
+  endtask
+
+  // Fused tiles inside a partitioning that the case loads, one partition per region
+  task fuse_part();
+    bit [63:0] fused = '0;
+    int live[$];
+    int parts[$];
+    int rejects = 0;
+    bit watching = 1;
+    if (!need_case()) return;
+
+    // Take the straps from the transit-only bits of the case
+    read_case(case_path);
+    for (int tile = 0; tile < e.tiles; tile++) begin
+      bit [31:0] part = case_reg.exists(tile) ? case_reg[tile][`YNK_R_PART] : 32'd0;
+      fused[tile] = part[`YNK_PART_TRANSIT];
+      ynk_fault_pkg::part_map[tile] = int'(part[`YNK_PART_ID]);
+      if (!fused[tile]) live.push_back(tile);
+      if (!(int'(part[`YNK_PART_ID]) inside {parts})) parts.push_back(int'(part[`YNK_PART_ID]));
+    end
+    if (fused == 0 || parts.size() < 2) begin
+      e.sb.error("the case needs a fused tile and at least two partitions");
+      return;
+    end
+    reset_fused(fused);
+    e.load_case(case_path);
+    $display("[%0d] %0d tiles fused, %0d live, %0d partitions", ynk_tb_cycle, e.tiles - live.size(),
+             live.size(), parts.size());
+
+    // Registers read as the case and the straps set them
+    e.reg_check(`YNK_G_FUSE_LO);
+    e.reg_check(`YNK_G_FUSE_HI);
+    for (int tile = 0; tile < e.tiles; tile++) begin
+      e.reg_check(e.node_reg(tile, `YNK_R_PART));
+      e.reg_check(e.node_reg(tile, `YNK_R_MEMBER_LO));
+      e.reg_check(e.node_reg(tile, `YNK_R_MEMBER_HI));
+      e.reg_check(e.node_reg(tile, `YNK_R_STATUS), 32'h0000_0030);
+    end
+    ynk_fault_pkg::part_heads = 0;
+    ynk_fault_pkg::part_escapes = 0;
+    ynk_fault_pkg::part_watch = 1;
+    fork
+      watch_inert(fused, watching);
+    join_none
+    e.knobs(10, 10, 0, 4);
+
+    // Unicasts to the sender's own members, and a snoop from every live tile
+    foreach (live[index]) begin
+      int tile = live[index];
+      bit [63:0] members = e.model.members_of(tile);
+      int partners[$];
+      foreach (live[other]) begin
+        if (live[other] != tile && members[live[other]]) partners.push_back(live[other]);
+      end
+      for (int count = 0; partners.size() > 0 && count < 12; count++) begin
+        int other = partners[(index + count * 5) % partners.size()];
+        e.send(e.message(tile, count % 2 ? `YNK_CLS_C_RSP : `YNK_CLS_C_REQ, other, 1 + count % 2,
+                         count % 4 == 2));
+      end
+      e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 1 + index % 2, index % 3 == 0));
+      if (e.tiles <= 4) e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 2));
+
+      // Every controller, so memory traffic crosses the fused routers and the other partition
+      for (int ctrl = 0; ctrl < e.ctrls; ctrl++) begin
+        e.submit(full_line(tile, 1, line_at(tile, ctrl, 40 + ctrl), ctrl % 4));
+        e.submit(full_line(tile, 0, line_at(tile, ctrl, 40 + ctrl), ctrl % 4 + 4));
+      end
+    end
+
+    // Messages to a fused tile and to the other partition are rejected at the sender
+    foreach (parts[index]) begin
+      int sender = -1;
+      int outsider = -1;
+      foreach (live[other]) begin
+        if (sender < 0 && e.model.part_of(live[other]) == parts[index]) sender = live[other];
+      end
+      foreach (live[other]) begin
+        if (outsider < 0 && e.model.part_of(live[other]) != parts[index]) outsider = live[other];
+      end
+      if (sender < 0) continue;
+      for (int tile = 0; tile < e.tiles; tile++) begin
+        if (fused[tile]) begin
+          e.send(e.message(sender, `YNK_CLS_C_REQ, tile, 1));
+          rejects++;
+        end
+      end
+      if (outsider >= 0) begin
+        e.send(e.message(sender, `YNK_CLS_C_REQ, outsider, 1));
+        rejects++;
+      end
+    end
+    e.drain(60000);
+    part_events(fused, rejects);
+
+    // Uniform load inside each partition
+    if (e.tiles > 4) begin
+      int warmup;
+      int window;
+      load_result_t result;
+      load_windows(warmup, window);
+      e.knobs(0, 0, 0, 0);
+      offer_members(warmup, window, live, result);
+      check_load("fuse_part", window, result, live.size());
+      e.drain(80000);
+      part_events(fused, 0);
+    end
+
+    // No domain head crossed a link out of its partition
+    watching = 0;
+    ynk_fault_pkg::part_watch = 0;
+    $display("[%0d] %0d domain heads crossed links, %0d left their partition", ynk_tb_cycle,
+             ynk_fault_pkg::part_heads, ynk_fault_pkg::part_escapes);
+    if (ynk_fault_pkg::part_heads == 0) e.sb.error("the link watch saw no domain head");
+    if (ynk_fault_pkg::part_escapes != 0)
+      e.sb.error($sformatf("%0d domain heads crossed a link out of their partition",
+                           ynk_fault_pkg::part_escapes));
+  endtask
+
   // A tile taken out of service at a commit while reads of it wait at a controller
   task fuse_commit();
     int victim = (e.tiles > 4) ? tile_at(2, 2) : tile_at(1, 0);

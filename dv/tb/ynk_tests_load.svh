@@ -231,11 +231,12 @@
   endtask
 
   // Every offered flit taken, and the backlog bounded independently of the window
-  function void check_load(string what, int window, load_result_t result);
-    real rate = real'(result.offered) / (window * e.tiles);
+  function void check_load(string what, int window, load_result_t result, int nodes = 0);
+    int count = nodes ? nodes : e.tiles;
+    real rate = real'(result.offered) / (window * count);
     $display("[%0d] %s: offered %.4f, accepted %.4f, delivered %.4f flits per node per cycle",
-             ynk_tb_cycle, what, rate, real'(result.accepted) / (window * e.tiles),
-             real'(result.delivered) / (window * e.tiles));
+             ynk_tb_cycle, what, rate, real'(result.accepted) / (window * count),
+             real'(result.delivered) / (window * count));
     $display("[%0d] %s: backlog at the end %0d flits (tile %0d), largest sampled %0d, limit %0d",
              ynk_tb_cycle, what, result.backlog_max, result.backlog_tile, result.window_backlog_max,
              backlog_limit);
