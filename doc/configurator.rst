@@ -31,6 +31,10 @@ Command                                            Effect
 ``python3 dv/config/ynk_cfggen.py [NAME ...]``     writes and checks the test cases
 ``python3 dv/config/ynk_cfgcheck.py FILE ...``     checks APB sequences, exits
                                                    non-zero on any error
+``ynk_cfgcheck.py --uniform R FILE ...``           also prints the heaviest domain
+                                                   link of each partition under
+                                                   uniform traffic of R flits per
+                                                   member per cycle
 ``make sweep``                                     runs the full sweep below
 ``python3 dv/config/test_config.py``               runs the self-tests
 =================================================  ==================================
@@ -294,6 +298,16 @@ The search is a heuristic, so a partition it hands to tree routing may still
 have LBDR bits. Tree routing sends every packet through the lowest common
 ancestor of its source and destination, so its paths can be longer than
 minimal.
+
+Up*/Down* routes of a large partition meet near its root. With every member
+of ``two_part`` offering 0.3 flits per cycle to uniformly random other
+members, the 48-tile partition needs 2.66 flits per cycle on the link east
+from its root (2,2), and with the two fused tiles of ``two_part_fused`` it
+needs 2.61 on the link south from (2,4). A link carries one flit per cycle, so
+that partition cannot take more than about 0.11 flits per member per cycle
+of uniform traffic. The 16-tile partition needs 0.88 at most. These figures
+come from ``ynk_cfgcheck.py --uniform 0.3``. Under XY on the whole mesh the
+heaviest link carries 0.61.
 
 On the memory network, one bundle shared by M_REQ and M_RSP does not bypass
 22 single router faults. For the cases examined in full, the detours that

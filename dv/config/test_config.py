@@ -286,6 +286,14 @@ def fused_cases_transit_only():
     assert any("not transit only" in error for error in errors), errors[:3]
 
 
+@test
+def uniform_load_of_xy():
+    # Under XY, link (3,0) E carries the 4 sources west of it in row 0 to the 32 tiles east
+    mesh, config = ynk_cfgcheck.load_apb(os.path.join(ynk_cfggen.CASE_DIR, "default.apb"))
+    [(part, members, router, port, flits)] = ynk_cfgcheck.uniform_load(mesh, config, 0.3)
+    assert members == 64 and abs(flits - 128 * 0.3 / 63) < 1e-9, (router, port, flits)
+
+
 def tree_errors(config):
     return ynk_cfgcheck.check(config.mesh, config, log=lambda text: None)
 

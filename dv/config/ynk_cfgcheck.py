@@ -429,10 +429,35 @@ def check(mesh, config, log=print):
     return checker.errors
 
 
+def uniform_load(mesh, config, rate):
+    """Heaviest link of each partition when every member offers rate flits per cycle to
+    uniformly random other members, as (partition, members, router, port, flits per cycle)."""
+    checker = Checker(mesh, config)
+    result = []
+    for part in sorted(config.partitions()):
+        members = config.members(part)
+        if len(members) < 2:
+            continue
+        share = rate / (len(members) - 1)
+        load = {}
+        for source in members:
+            for dest in members:
+                if source == dest:
+                    continue
+                for hop in checker.route(config.dom_route, source, dest, 0, part):
+                    load[hop] = load.get(hop, 0.0) + share
+        (router, port), flits = max(load.items(), key=lambda item: item[1])
+        result.append((part, len(members), router, port, flits))
+    return result
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check the routing configuration of APB sequences.")
     parser.add_argument("files", nargs="+", help="APB write sequences (.apb)")
     parser.add_argument("--max-errors", type=int, default=20)
+    parser.add_argument("--uniform", type=float, metavar="RATE",
+                        help="also print the heaviest domain link of each partition under "
+                             "uniform traffic of RATE flits per member per cycle")
     args = parser.parse_args()
     passed = failed = 0
     for path in args.files:
@@ -450,6 +475,12 @@ def main():
             print("FAIL %s" % path)
             failed += 1
         else:
+            # Print the channel load of a uniform pattern, which needs routes that check clean
+            if args.uniform:
+                for part, count, router, port, flits in uniform_load(mesh, config, args.uniform):
+                    print("  partition %d: %d members at %.3f, heaviest link %s %s carries %.2f "
+                          "flits per cycle" % (part, count, args.uniform, mesh.coord(router),
+                                               NAME[port], flits))
             print("PASS %s" % path)
             passed += 1
     print("%d passed, %d failed" % (passed, failed))
