@@ -38,6 +38,13 @@ Failing tests
        the case before every phase and draws its stimulus from the seed. That
        form passes on the 2x2 mesh and has not been run on the 8x8 mesh, so
        the spread over seeds is not known yet.
+   * - ``top8`` ``fuse_part``
+     - The uniform load of the test cannot be accepted in ``two_part_fused``.
+       At 0.3 flits per member per cycle to random other members, the
+       Up*/Down* routes of the 47-member partition need 2.61 flits per cycle
+       on the link south from (2,4) (``ynk_cfgcheck.py --uniform 0.3``), and
+       a link carries one. The 8x8 run has not given a verdict yet. The test
+       passes on the 2x2 mesh, which has no load phase.
    * - ``top8`` ``mixed_load``
      - The uniform load with a fifth of its draws as line requests to the
        eight edge controllers accepted 0.202 of 0.301 flits per node per
@@ -112,8 +119,7 @@ Not built or not run
   2x2 mesh.
 * The fault tests of the fault chapter have been run on the 2x2 top level
   only (``make test-top``). Their 8x8 cases exist (``bypass_router_3_3``, ``bypass_router_7_5``,
-  ``bypass_link_3_3_4_3`` and ``two_part``), and no case yet combines fused
-  tiles with a partitioning other than the default one.
+  ``bypass_link_3_3_4_3``, ``two_part`` and ``two_part_fused``).
 * Formal proofs are bounded: the link pair to depth 15, clean-link latency to
   depth 20, the single router to depth 10 and the router with NI resets to
   depth 8. Unbounded runs with abc pdr did not converge. They leave out
