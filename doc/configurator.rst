@@ -71,13 +71,17 @@ Case                       Configuration
 ``two_part_fused``         as ``two_part`` with tiles (2,2) and (6,5) fused
 ``two_part_fused_2x2``     2x2 mesh, tile (1,1) alone and the other three, with
                            (0,0) fused
+``two_part_fused_4x4``     4x4 mesh, the top-right 2x2 and the rest, with (1,1)
+                           and (2,3) fused
 =========================  ====================================================
 
 In ``two_part_fused`` the fused tile (2,2) is the root of the larger
 partition, so every snoop of that partition passes through it, and (6,5) is
 the neighbour of the router of controller 6. In ``two_part_fused_2x2`` the
 fused router (0,0) is the only link between the other two tiles of its
-partition. The fused tiles of a case are listed in the ``FUSED`` table of
+partition. ``two_part_fused_4x4`` fuses the root (1,1) of its larger
+partition and (2,3), the neighbour of the router of controller 3. The fused
+tiles of a case are listed in the ``FUSED`` table of
 ``ynk_cfggen.py``.
 
 The pairs ``two_part`` and ``path13``, and ``two_rows_2x2`` and

@@ -36,6 +36,7 @@ CASES = {
     "tree_rows_2x2": (ynk_shapes.row_halves, (), (), "tree"),
     "two_part_fused": (ynk_shapes.top_right, (), (), False),
     "two_part_fused_2x2": (ynk_shapes.top_right, (), (), False),
+    "two_part_fused_4x4": (ynk_shapes.top_right, (), (), False),
 }
 
 # Tree roots other than the most central router, as partition → (x, y)
@@ -47,12 +48,14 @@ LBDR_SEARCH = {"bypass_router_7_5": (3, 40)}
 
 # Cases on a mesh other than 8x8
 MESH_SIZE = {"two_rows_2x2": (2, 2), "tree_2x2": (2, 2), "tree_rows_2x2": (2, 2),
-             "two_part_fused_2x2": (2, 2)}
+             "two_part_fused_2x2": (2, 2), "two_part_fused_4x4": (4, 4)}
 
 # Fused tiles as (x, y), transit only and left out of every member mask. On 8x8, (2,2) is the
-# root of partition 0 and (6,5) the neighbour of controller 6's router; on 2x2, (0,0) is the
-# only path between the other two members of partition 0.
-FUSED = {"two_part_fused": ((2, 2), (6, 5)), "two_part_fused_2x2": ((0, 0),)}
+# root of partition 0 and (6,5) the neighbour of controller 6's router, and on 4x4 (1,1) and
+# (2,3) have the same roles. On 2x2, (0,0) is the only path between the other two members of
+# partition 0.
+FUSED = {"two_part_fused": ((2, 2), (6, 5)), "two_part_fused_2x2": ((0, 0),),
+         "two_part_fused_4x4": ((1, 1), (2, 3))}
 
 TREE_NUMS = tuple("TREE_NUM%d" % index for index in range(TREE_NUM_REGS))
 NODE_REGS = ("MEM_ROUTE", "MRSP_ROUTE", "DOM_ROUTE", "PART", "WIN_BASE_LO", "WIN_BASE_HI", "WIN_LIMIT_LO",

@@ -37,6 +37,7 @@ case_of() {
       ;;
     88:fuse_part) echo dv/tests/cases/two_part_fused.apb ;;
     22:fuse_part) echo dv/tests/cases/two_part_fused_2x2.apb ;;
+    44:fuse_part) echo dv/tests/cases/two_part_fused_4x4.apb ;;
     88:router_dead | 88:router_hb_stop) echo dv/tests/cases/bypass_router_3_3.apb ;;
     88:router_dead_edge) echo dv/tests/cases/bypass_router_7_5.apb ;;
     88:link_fail_mid | 88:link_silent) echo dv/tests/cases/bypass_link_3_3_4_3.apb ;;
