@@ -201,8 +201,9 @@ at the top of that file.
      - none
    * - ``fuse_part``
      - Tiles (2,2) and (6,5) on 8x8, one in each partition of the
-       two-partition case, and (0,0) on 2x2, beside the one-tile partition
-       (1,1), are fused at reset, and the case is loaded. The fuse straps are
+       two-partition case, (1,1) and (2,3) on 4x4, and (0,0) on 2x2, beside
+       the one-tile partition (1,1), are fused at reset, and the case is
+       loaded. The fuse straps are
        the transit-only bits of the case. PART, the member masks and STATUS
        must read as the case and the straps set them. Every live tile sends
        unicasts to members of its own partition and a snoop, and line writes
@@ -214,8 +215,10 @@ at the top of that file.
        on every link checks that each domain head stays inside the
        partition of its source. On 8x8 the live tiles then offer 0.3 flits
        per node per cycle to random members of their own partition, with
-       the windows and backlog limit of ``uniform``.
-     - ``two_part_fused``, ``two_part_fused_2x2``
+       the windows and backlog limit of ``uniform``. So do they on 4x4,
+       which only a manual run builds (``MESH_X=4 MESH_Y=4 bash
+       dv/tb/run.sh fuse_part``).
+     - ``two_part_fused``, ``two_part_fused_4x4``, ``two_part_fused_2x2``
    * - ``garbage``
      - Loads the two-partition case. One tile sends messages to a tile of
        the other partition, three-beat messages, header-only messages with a

@@ -43,7 +43,7 @@ Failing tests
        At 0.3 flits per member per cycle to random other members, the
        Up*/Down* routes of the 47-member partition need 2.61 flits per cycle
        on the link south from (2,4) (``ynk_cfgcheck.py --uniform 0.3``), and
-       a link carries one. The 8x8 run has not given a verdict yet. The test
+       a link carries one. The test has not been run on the 8x8 mesh. It
        passes on the 2x2 mesh, which has no load phase.
    * - ``top8`` ``mixed_load``
      - The uniform load with a fifth of its draws as line requests to the
