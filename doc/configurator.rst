@@ -31,6 +31,10 @@ Command                                            Effect
 ``python3 dv/config/ynk_cfggen.py [NAME ...]``     writes and checks the test cases
 ``python3 dv/config/ynk_cfgcheck.py FILE ...``     checks APB sequences, exits
                                                    non-zero on any error
+``ynk_cfgcheck.py --uniform R FILE ...``           also prints the heaviest domain
+                                                   link of each partition under
+                                                   uniform traffic of R flits per
+                                                   member per cycle
 ``make sweep``                                     runs the full sweep below
 ``python3 dv/config/test_config.py``               runs the self-tests
 =================================================  ==================================
@@ -64,7 +68,21 @@ Case                       Configuration
 ``two_rows_2x2``           2x2 mesh, one partition per row, LBDR
 ``tree_rows_2x2``          2x2 mesh, one partition per row, tree routing forced
 ``tree_2x2``               2x2 mesh, one partition, tree routing forced
+``two_part_fused``         as ``two_part`` with tiles (2,2) and (6,5) fused
+``two_part_fused_2x2``     2x2 mesh, tile (1,1) alone and the other three, with
+                           (0,0) fused
+``two_part_fused_4x4``     4x4 mesh, the top-right 2x2 and the rest, with (1,1)
+                           and (2,3) fused
 =========================  ====================================================
+
+In ``two_part_fused`` the fused tile (2,2) is the root of the larger
+partition, so every snoop of that partition passes through it, and (6,5) is
+the neighbour of the router of controller 6. In ``two_part_fused_2x2`` the
+fused router (0,0) is the only link between the other two tiles of its
+partition. ``two_part_fused_4x4`` fuses the root (1,1) of its larger
+partition and (2,3), the neighbour of the router of controller 3. The fused
+tiles of a case are listed in the ``FUSED`` table of
+``ynk_cfggen.py``.
 
 The pairs ``two_part`` and ``path13``, and ``two_rows_2x2`` and
 ``tree_rows_2x2``, switch partitions between LBDR and tree routing. In each
@@ -73,10 +91,12 @@ run across the commits.
 
 A sequence is a text file with one APB write per line, ``W <address>
 <data>`` in hexadecimal. Lines that begin with ``#`` are comments. The first
-line names the generator. Two kinds of comment carry information the test
+line names the generator. Three kinds of comment carry information the test
 needs: ``# fault router <tile>`` and ``# fault link <tile> <tile>`` name the
 router or link that the test must fail before it loads the sequence, and the
-checker reads them too. A sequence for a mesh other than 8x8 declares its
+checker reads them too. ``# fused <tile>`` names a tile whose fuse strap the
+test must set at reset, and the checker starts from the reset state with
+that strap. A sequence for a mesh other than 8x8 declares its
 size with ``# mesh <x> <y>``, which the checker uses unless it is given a
 size. For every working router, the sequence writes these
 node registers, at ``YNK_NODE_BASE + tile * YNK_NODE_STRIDE + 4 * index``:
@@ -214,6 +234,10 @@ no range at the root, is an error. The connectivity bits, the U-turn rule and
 the partition check apply as for LBDR. This model is written from the
 register table and shares no code with the configurator's tree builder.
 
+A transit-only router must have its member bit clear, a fused tile must be
+transit only, and no member mask may hold a fused or transit-only tile, so the
+snoop member count of every partition leaves them out.
+
 For each class it builds the channel dependency graph from the routes (an
 edge from each channel to the next one that the same packet needs) and
 reports any cycle with its channels. It also checks that each member's
@@ -278,6 +302,16 @@ The search is a heuristic, so a partition it hands to tree routing may still
 have LBDR bits. Tree routing sends every packet through the lowest common
 ancestor of its source and destination, so its paths can be longer than
 minimal.
+
+Up*/Down* routes of a large partition meet near its root. With every member
+of ``two_part`` offering 0.3 flits per cycle to uniformly random other
+members, the 48-tile partition needs 2.66 flits per cycle on the link east
+from its root (2,2), and with the two fused tiles of ``two_part_fused`` it
+needs 2.61 on the link south from (2,4). A link carries one flit per cycle, so
+that partition cannot take more than about 0.11 flits per member per cycle
+of uniform traffic. The 16-tile partition needs 0.88 at most. These figures
+come from ``ynk_cfgcheck.py --uniform 0.3``. Under XY on the whole mesh the
+heaviest link carries 0.61.
 
 On the memory network, one bundle shared by M_REQ and M_RSP does not bypass
 22 single router faults. For the cases examined in full, the detours that

@@ -117,6 +117,7 @@ def load_apb(path, mesh_x=None, mesh_y=None):
     """Apply an APB write sequence to the reset state; return the state and declared faults."""
     dead_routers = set()
     dead_links = set()
+    fused = set()
     writes = []
     reconf = False
     with open(path) as handle:
@@ -128,6 +129,8 @@ def load_apb(path, mesh_x=None, mesh_y=None):
                 words = text[1:].split()
                 if words[:1] == ["mesh"] and len(words) == 3 and mesh_x is None:
                     mesh_x, mesh_y = int(words[1]), int(words[2])
+                elif words[:1] == ["fused"] and len(words) == 2:
+                    fused.add(int(words[1]))
                 elif words[:2] == ["fault", "router"]:
                     dead_routers.add(int(words[2]))
                 elif words[:2] == ["fault", "link"]:
@@ -147,7 +150,7 @@ def load_apb(path, mesh_x=None, mesh_y=None):
         raise CheckError("%s: the sequence does not end with a RECONF_CMD write" % path)
 
     mesh = Mesh(mesh_x, mesh_y, dead_routers, dead_links)
-    config = reset_config(mesh)
+    config = reset_config(mesh, fused)
     index = {value: name for name, value in REG.items()}
     for number, address, data in writes:
         offset = address - NODE_BASE
@@ -394,6 +397,26 @@ class Checker:
             self.counts[CLS_C_SNP][1] += 1
             self.errors.append("C_SNP from %s: %s" % (mesh.coord(source), failure))
 
+    def check_fused(self):
+        """Fused and transit-only routers forward traffic and take no part in coherence."""
+        config = self.config
+        mesh = self.mesh
+        outside = 0
+        for tile in range(mesh.tiles):
+            if not self.alive(tile):
+                continue
+            if config.transit[tile] and config.member[tile]:
+                self.errors.append("transit-only router %s has its member bit set" % (mesh.coord(tile),))
+            if config.transit[tile] or tile in config.fused:
+                outside |= 1 << tile
+        for tile in sorted(config.fused):
+            if not config.transit[tile]:
+                self.errors.append("fused tile %s is not transit only" % (mesh.coord(tile),))
+        for tile in range(mesh.tiles):
+            if self.alive(tile) and config.member_mask[tile] & outside:
+                self.errors.append("member mask at %s holds a fused or transit-only tile"
+                                   % (mesh.coord(tile),))
+
     def check_windows(self):
         config = self.config
         windows = {}
@@ -441,6 +464,7 @@ class Checker:
             self.errors.append("%s dependency cycle: %s" % (CLASS_NAME[cls], text))
 
     def run(self):
+        self.check_fused()
         self.check_domain()
         self.check_memory()
         self.check_cycles()
@@ -457,10 +481,35 @@ def check(mesh, config, log=print):
     return checker.errors
 
 
+def uniform_load(mesh, config, rate):
+    """Heaviest link of each partition when every member offers rate flits per cycle to
+    uniformly random other members, as (partition, members, router, port, flits per cycle)."""
+    checker = Checker(mesh, config)
+    result = []
+    for part in sorted(config.partitions()):
+        members = config.members(part)
+        if len(members) < 2:
+            continue
+        share = rate / (len(members) - 1)
+        load = {}
+        for source in members:
+            for dest in members:
+                if source == dest:
+                    continue
+                for hop in checker.route(config.dom_route, source, dest, 0, part):
+                    load[hop] = load.get(hop, 0.0) + share
+        (router, port), flits = max(load.items(), key=lambda item: item[1])
+        result.append((part, len(members), router, port, flits))
+    return result
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check the routing configuration of APB sequences.")
     parser.add_argument("files", nargs="+", help="APB write sequences (.apb)")
     parser.add_argument("--max-errors", type=int, default=20)
+    parser.add_argument("--uniform", type=float, metavar="RATE",
+                        help="also print the heaviest domain link of each partition under "
+                             "uniform traffic of RATE flits per member per cycle")
     args = parser.parse_args()
     passed = failed = 0
     for path in args.files:
@@ -478,6 +527,12 @@ def main():
             print("FAIL %s" % path)
             failed += 1
         else:
+            # Print the channel load of a uniform pattern, which needs routes that check clean
+            if args.uniform:
+                for part, count, router, port, flits in uniform_load(mesh, config, args.uniform):
+                    print("  partition %d: %d members at %.3f, heaviest link %s %s carries %.2f "
+                          "flits per cycle" % (part, count, args.uniform, mesh.coord(router),
+                                               NAME[port], flits))
             print("PASS %s" % path)
             passed += 1
     print("%d passed, %d failed" % (passed, failed))
