@@ -162,7 +162,7 @@ run_one() {
   if [ $ok -eq 1 ]; then
     timeout "$TEST_TIMEOUT" "$BUILD/ynk_tb" "${args[@]}" >"$log" 2>&1
     status=$?
-    grep -E "ERROR|%Error|cycles per hop|cycles, budget|offered|first access|change .*limit|damaged|backlog|replays|latency of|by RECONF_CYCLES" "$log" | head -12 | sed 's/^/  /'
+    grep -E "ERROR|%Error|cycles per hop|cycles, budget|offered|first access|change .*limit|spread .* over|damaged|backlog|replays|latency of|by RECONF_CYCLES" "$log" | head -12 | sed 's/^/  /'
     if [ $status -ne 0 ] || ! grep -q "^PASS: $name" "$log"; then ok=0; fi
     [ $status -eq 124 ] && echo "  timed out after $TEST_TIMEOUT s"
   fi

@@ -289,11 +289,28 @@ class env;
     model.commit();
   endtask
 
-  // Load a configuration case, one APB write per line
-  task load_case(string path, bit commit = 1);
+  // Shadowed node register that already holds a value in both copies, by the register model
+  function bit holds(bit [19:0] addr, bit [31:0] data);
+    int node;
+    int index;
+    bit use_active;
+    bit mapped;
+    model.decode(addr, node, index, use_active, mapped);
+    if (!mapped || use_active || node < 0 || node == 127 || !model.node_exists(node)) return 0;
+    if (!model.is_shadowed(node, index) || !model.shadow.exists(node)) return 0;
+    if (!model.shadow[node].exists(index) || !model.active[node].exists(index)) return 0;
+    return model.shadow[node][index] == (data & model.field_mask(node, index)) &&
+        model.active[node][index] == model.shadow[node][index];
+  endfunction
+
+  // Load a configuration case, one APB write per line. A reload after rst_n can leave out the
+  // writes of values that the registers already hold, which at 8x8 are most of the case.
+  task load_case(string path, bit commit = 1, bit changed_only = 0);
     int file = $fopen(path, "r");
     string line;
     int number = 0;
+    int written = 0;
+    int left_out = 0;
     bit committed = 0;
     if (file == 0) begin
       sb.error($sformatf("cannot open case file %s", path));
@@ -317,12 +334,16 @@ class env;
       if (addr == `YNK_G_RECONF_CMD && data[0]) begin
         if (commit) reconfigure();
         committed = 1;
+      end else if (changed_only && holds(addr[19:0], data)) begin
+        left_out++;
       end else begin
         reg_write(addr[19:0], data);
+        written++;
         committed = 0;
       end
     end
     $fclose(file);
+    $display("[%0d] %0d writes, %0d left out as already held", ynk_tb_cycle, written, left_out);
     if (!committed && commit) reconfigure();
   endtask
 

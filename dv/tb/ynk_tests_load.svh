@@ -27,10 +27,15 @@
     return int'(draw_state % longint'(range));
   endfunction
 
-  // Restart the private stream from the run's seed
-  function void reseed(int salt = 0);
+  function int run_seed();
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    return seed;
+  endfunction
+
+  // Restart the private stream from the run's seed, or from a seed that many above it
+  function void reseed(int salt = 0, int offset = 0);
+    int seed = run_seed() + offset;
     draw_state = 64'h2545_f491_4f6c_dd1d ^ (longint'(seed) * 64'h9e37_79b9_7f4a_7c15) ^ longint'(salt);
     if (draw_state == 0) draw_state = 1;
   endfunction
@@ -300,7 +305,7 @@
 
   // Keep every quiet tile saturated, and the hot partition too when asked. The hot sources
   // count as saturated when their streams wait on TREADY for most of the window.
-  task saturate(int quiet[$], int hot[$], int hot_spot, bit memory, bit load_hot,
+  task saturate(int quiet[$], int hot[$], int hot_spot, bit memory, bit load_hot, int offset,
                 output real rate);
     int warmup = 500;
     int window = (e.tiles > 4) ? 3000 : 2000;
@@ -312,10 +317,12 @@
     int spot[$] = '{hot_spot};
     real hot_rate;
     real stalled;
+    string traffic = memory ? "coherence and memory traffic" : "coherence traffic";
+    string neighbour = load_hot ? "hot" : "idle";
     void'($value$plusargs("iso_window=%d", window));
-    reseed(memory);
-    $display("[%0d] partition 0 saturated%s, partition 1 %s, window %0d cycles", ynk_tb_cycle,
-             memory ? " with memory traffic" : "", load_hot ? "hot" : "idle", window);
+    reseed(memory, offset);
+    $display("[%0d] partition 0 saturated with %s, partition 1 %s, window %0d cycles, seed %0d",
+             ynk_tb_cycle, traffic, neighbour, window, run_seed() + offset);
     for (int cycle = 0; cycle < warmup + window; cycle++) begin
       if (cycle == warmup) begin
         start_flits = flits_of(quiet);
@@ -361,44 +368,78 @@
   // Start a phase from reset with the case loaded again, so that the phases compared begin in
   // one state. Without it the round-robin state left by the last phase alone moves the
   // saturated throughput by a few percent on the 8x8 mesh.
-  task restart(bit commit = 1);
+  task restart(bit commit = 1, bit changed_only = 0);
     e.reset_all(10);
     e.model.reset_regs();
     e.wait_init();
-    e.load_case(case_path, commit);
+    e.load_case(case_path, commit, changed_only);
     e.knobs(0, 0, 0, 0);
   endtask
 
-  // Partition 0 at saturation, its neighbour idle and then hot
+  // Partition 0 at saturation, its neighbour idle and then hot. The idle phase runs again with
+  // the next seeds, so that the change is reported beside its spread over stimulus seeds.
   task isolation();
     int quiet[$];
     int hot[$];
     int hot_spot = (e.mesh_y > 4) ? tile_at(e.mesh_x - 1, 5) : tile_at(e.mesh_x - 1, e.mesh_y - 1);
-    real alone;
+    int seeds = 3;
+    real alone[$];
     real loaded;
     real change;
+    real low;
+    real high;
+    real mean;
+    real spread;
+    string what;
     if (!need_case()) return;
-    e.load_case(case_path);
-    e.knobs(0, 0, 0, 0);
+    void'($value$plusargs("iso_seeds=%d", seeds));
+    if (seeds < 1) seeds = 1;
+    restart(1, 1);
     tiles_of(0, 64, quiet);
     tiles_of(1, 64, hot);
     if (quiet.size() < 2 || hot.size() < 2 || !(hot_spot inside {hot})) begin
       e.sb.error("the case does not give two partitions with the hot spot in partition 1");
       return;
     end
-    $display("[%0d] %0d quiet tiles, %0d hot tiles sending to tile %0d", ynk_tb_cycle,
-             quiet.size(), hot.size() - 1, hot_spot);
+    $display("[%0d] %0d quiet tiles, %0d hot tiles sending to tile %0d, %0d seeds alone",
+             ynk_tb_cycle, quiet.size(), hot.size() - 1, hot_spot, seeds);
     for (int memory = 0; memory < 2; memory++) begin
-      if (memory) restart();
-      saturate(quiet, hot, hot_spot, memory, 0, alone);
-      restart();
-      saturate(quiet, hot, hot_spot, memory, 1, loaded);
-      change = (loaded - alone) / alone;
+      what = memory ? "coherence and memory" : "coherence only";
+
+      // Run the run's own seed alone and hot, then the next seeds alone
+      alone.delete();
+      for (int offset = 0; offset < seeds; offset++) begin
+        real rate;
+        if (memory || offset > 0) restart(1, 1);
+        saturate(quiet, hot, hot_spot, memory, 0, offset, rate);
+        alone.push_back(rate);
+        if (offset == 0) begin
+          restart(1, 1);
+          saturate(quiet, hot, hot_spot, memory, 1, 0, loaded);
+        end
+      end
+
+      // Compare with the spread of the idle figure over seeds
+      low  = alone[0];
+      high = alone[0];
+      mean = 0.0;
+      foreach (alone[index]) begin
+        if (alone[index] < low) low = alone[index];
+        if (alone[index] > high) high = alone[index];
+        mean += alone[index] / seeds;
+      end
+      spread = (high - low) / mean;
+      change = (loaded - alone[0]) / alone[0];
       $display("[%0d] %s: alone %.5f, neighbour hot %.5f, change %.2f%%, limit 3%%", ynk_tb_cycle,
-               memory ? "coherence and memory" : "coherence only", alone, loaded, 100.0 * change);
+               what, alone[0], loaded, 100.0 * change);
+      $display("[%0d] %s: alone from %.5f to %.5f, mean %.5f, spread %.2f%% over %0d seeds",
+               ynk_tb_cycle, what, low, high, mean, 100.0 * spread, seeds);
       if (change > 0.03 || change < -0.03)
         e.sb.error($sformatf(
                    "partition 0 throughput changed by %.2f%% with its neighbour hot", 100.0 * change));
+      if (spread >= 0.005)
+        e.sb.error($sformatf("spread %.2f%% over %0d seeds with partition 1 idle, limit 0.5%%",
+                             100.0 * spread, seeds));
     end
   endtask
 
