@@ -308,7 +308,7 @@
   task saturate(int quiet[$], int hot[$], int hot_spot, bit memory, bit load_hot, int offset,
                 output real rate);
     int warmup = 500;
-    int window = (e.tiles > 4) ? 3000 : 2000;
+    int window = (e.tiles > 4) ? 10000 : 2000;
     int line_index[64];
     longint start_flits;
     longint start_hot;
