@@ -32,12 +32,17 @@ Failing tests
    * - ``top8`` ``reconf_abort``
      - Passes on the 2x2 mesh and has not been run on the 8x8 mesh.
    * - ``top8`` ``isolation``
-     - A run whose phases did not start from reset measured -4.01% with
-       coherence traffic only (0.0679 alone, 0.0652 with the neighbour hot)
-       and -1.76% with memory traffic added. The test now resets and reloads
-       the case before every phase and draws its stimulus from the seed. That
-       form passes on the 2x2 mesh and has not been run on the 8x8 mesh, so
-       the spread over seeds is not known yet.
+     - The idle figure is not steady enough across seeds at 8x8 to resolve
+       the 3% limit. With coherence traffic only over a 10,000-cycle window,
+       partition 0 alone took 0.06237, 0.06237 and 0.06154 flits per tile per
+       cycle with seeds 1, 2 and 3, a spread of 1.34% against the test's
+       limit of 0.5%. These runs used the 8x8 build of ``make test-full``
+       with the arguments of ``dv/tb/run.sh`` and ``+iso_window=10000``. In
+       that form every phase reloads the whole case, and no run reached its
+       hot phase before it was stopped. The current form, which repeats the
+       idle phase over three seeds in one run, has not been run on the 8x8
+       mesh. An earlier form whose phases did not start from reset measured
+       -4.01% with coherence only over 3,000 cycles.
    * - ``top8`` ``mixed_load``
      - The uniform load with a fifth of its draws as line requests to the
        eight edge controllers accepted 0.202 of 0.301 flits per node per

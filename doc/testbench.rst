@@ -306,17 +306,22 @@ Tests
      - Loads the two-partition case and saturates partition 0 from every
        member (four C_REQ messages kept queued at each), with coherence
        requests alone and then with line reads and writes added. Each load is
-       measured over a window (3,000 cycles on 8x8, 2,000 on 2x2, after 500
+       measured over a window (10,000 cycles on 8x8, 2,000 on 2x2, after 500
        cycles of warm-up, ``+iso_window`` changes it) once with partition 1
        idle and once with every other member of partition 1 keeping four
        C_REQ and four C_RSP messages queued to one hot spot, (7,5) on 8x8 and
        (1,1) on 2x2. Every phase starts from ``rst_n`` with the case loaded
-       again, and the stimulus is drawn from the seed. The delivered flits of
-       partition 0 must not change by more than 3%. Partition 1 counts as
-       saturated when its streams wait on TREADY in at least half of the
-       window's cycles. Run it with at least three values of ``SEED`` to see
-       the spread of the figure with partition 1 idle, which must stay well
-       below 1% for the change to mean anything.
+       again, and the stimulus is drawn from the seed. The idle phase is
+       run again with the next two seeds (``+iso_seeds`` sets the number of
+       seeds), and the test reports the spread of the idle figure, the
+       largest less the smallest over their mean. The delivered flits of
+       partition 0 with the run's own seed must not change by more than 3%,
+       and the spread must be below 0.5%. Partition 1 counts as saturated
+       when its streams wait on TREADY in at least half of the window's
+       cycles. The reload after ``rst_n`` leaves out the writes of values
+       that the register model shows the registers already hold, which on
+       8x8 are 1,638 of the case's 1,921 writes. A full load of the case
+       takes 17,400 cycles on 8x8.
      - 2x2, 8x8
    * - ``reconf_load``
      - Writes the shadow copies of the two-partition case and commits them
@@ -452,8 +457,8 @@ second, so only some tests were run on it.
        (coherence only, then with memory traffic)
      - 3% at most
      - 0.00%, 0.00% (seed 1)
-     - not run in this form (-4.01% and -1.76% without the reset between
-       phases, see known issues)
+     - not run in this form (idle figure 0.06237, 0.06237 and 0.06154 with
+       seeds 1 to 3 over 10,000 cycles, a spread of 1.34%, see known issues)
    * - reconfiguration under load, RECONF_CYCLES (uniform load, then hot
        spot)
      - 2,000
