@@ -366,8 +366,7 @@
   endtask
 
   // Start a phase from reset with the case loaded again, so that the phases compared begin in
-  // one state. Without it the round-robin state left by the last phase alone moves the
-  // saturated throughput by a few percent on the 8x8 mesh.
+  // one state and no arbiter keeps the state that the last phase left.
   task restart(bit commit = 1, bit changed_only = 0);
     e.reset_all(10);
     e.model.reset_regs();
