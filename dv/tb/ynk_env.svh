@@ -289,12 +289,82 @@ class env;
     model.commit();
   endtask
 
-  // Load a configuration case, one APB write per line
+  // Write the lines between two commands. A register written on every router and tile NI node
+  // goes out once to node 127 with its most common value and then to the nodes that differ,
+  // which cuts an 8x8 case to a third of its APB writes or less.
+  task write_part(bit [31:0] addrs[$], bit [31:0] values[$], output int writes);
+    bit [31:0] last_value[int];
+    int last_line[int];
+    int written[int];
+    bit [31:0] common[int];
+    writes = 0;
+
+    // Find the last value of each node register
+    foreach (addrs[line]) begin
+      int node;
+      int index;
+      if (!node_line(addrs[line], node, index)) continue;
+      if (!last_value.exists(node * 64 + index)) begin
+        written[index] = written.exists(index) ? written[index] + 1 : 1;
+      end
+      last_value[node*64+index] = values[line];
+      last_line[node*64+index]  = line;
+    end
+
+    // Pick the most common value of every register written on all nodes
+    foreach (written[index]) begin
+      int count[bit [31:0]];
+      int best;
+      if (written[index] != tiles) continue;
+      count.delete();
+      best = 0;
+      for (int node = 0; node < tiles; node++) begin
+        bit [31:0] value = last_value[node*64+index];
+        count[value] = count.exists(value) ? count[value] + 1 : 1;
+        if (count[value] > best) begin
+          best = count[value];
+          common[index] = value;
+        end
+      end
+      if (best < 2) common.delete(index);
+    end
+
+    // Send the broadcasts, then every other line in its order
+    foreach (common[index]) begin
+      reg_write(node_reg(`YNK_NODE_ALL, index), common[index]);
+      writes++;
+    end
+    foreach (addrs[line]) begin
+      int node;
+      int index;
+      if (node_line(addrs[line], node, index) && common.exists(index)) begin
+        if (last_line[node*64+index] != line || values[line] == common[index]) continue;
+      end
+      reg_write(addrs[line][19:0], values[line]);
+      writes++;
+    end
+  endtask
+
+  // Shadow register of a router and tile NI node named by a case line
+  function bit node_line(bit [31:0] addr, output int node, output int index);
+    node  = int'((addr - `YNK_NODE_BASE) / `YNK_NODE_STRIDE);
+    index = int'(((addr - `YNK_NODE_BASE) % `YNK_NODE_STRIDE) / 4);
+    return addr >= `YNK_NODE_BASE && addr[1:0] == 0 && node < tiles &&
+        index < (1 << `YNK_REG_ACTIVE_BIT);
+  endfunction
+
+  // Load a configuration case, one write per line and a commit at each command
   task load_case(string path, bit commit = 1);
     int file = $fopen(path, "r");
     string line;
     int number = 0;
+    int lines = 0;
+    int writes = 0;
+    int part_writes;
     bit committed = 0;
+    bit [31:0] addrs[$];
+    bit [31:0] values[$];
+    longint start = ynk_tb_cycle;
     if (file == 0) begin
       sb.error($sformatf("cannot open case file %s", path));
       return;
@@ -314,15 +384,25 @@ class env;
         sb.error($sformatf("%s line %0d not understood: %s", path, number, line));
         continue;
       end
+      lines++;
       if (addr == `YNK_G_RECONF_CMD && data[0]) begin
+        write_part(addrs, values, part_writes);
+        writes += part_writes;
+        addrs.delete();
+        values.delete();
         if (commit) reconfigure();
         committed = 1;
       end else begin
-        reg_write(addr[19:0], data);
+        addrs.push_back(addr);
+        values.push_back(data);
         committed = 0;
       end
     end
     $fclose(file);
+    write_part(addrs, values, part_writes);
+    writes += part_writes;
+    $display("[%0d] %0d lines of %s written with %0d APB writes in %0d cycles", ynk_tb_cycle,
+             lines, path, writes, ynk_tb_cycle - start);
     if (!committed && commit) reconfigure();
   endtask
 

@@ -476,7 +476,9 @@
     // Traffic goes on in the new partitions, then everything must arrive once
     e.cycles(400);
     feeding = 0;
+    $display("[%0d] 400 cycles of traffic in the new partitions sent, draining", ynk_tb_cycle);
     e.drain(80000);
+    $display("[%0d] drained", ynk_tb_cycle);
     e.sb.use_other = 0;
   endtask
 
@@ -513,6 +515,8 @@
     fork
       feed_uniform();
     join_none
+    $display("[%0d] uniform load with memory traffic for %0d cycles before the command",
+             ynk_tb_cycle, 1000);
     e.cycles(1000);
     reconf_under_load("uniform load with memory traffic");
 
@@ -524,6 +528,8 @@
     fork
       feed_hot(stay, moved, hot_spot);
     join_none
+    $display("[%0d] hot spot at tile %0d for %0d cycles before the command", ynk_tb_cycle, hot_spot,
+             1000);
     e.cycles(1000);
     reconf_under_load("hot-spot saturation");
   endtask
