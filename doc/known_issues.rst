@@ -17,10 +17,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top8`` ``reconf_exclude``
-     - Failed before the tile NI closed packets cut by drain exclude and
-       before STATUS bit 2 showed the outcome in the cycle busy clears. It
-       passes on the 2x2 mesh and has not been run again on the 8x8 mesh.
    * - ``top8`` ``reconf_load``
      - An earlier form aborted at step 3 (RECONF_CYCLES 1,740), because a
        tile NI that held a whole M_REQ packet in its AXI output register when

@@ -44,7 +44,10 @@ non-blocking assignments, so it behaves like registered logic.
        tile.
    * - APB4 master
      - Reads and writes registers and compares PSLVERR and read data with
-       the register model. It also loads configuration cases.
+       the register model. It also loads configuration cases. A register
+       that a case sets on every router and tile NI node is written once to
+       node 127 with its most common value and then to the nodes that
+       differ, so ``two_part`` takes 262 writes instead of 1,921.
    * - Reference model (``dv/model``)
      - Holds a byte image of memory, the register map with its shadow and
        active copies, and the delivery rules of coherence messages. It
