@@ -18,15 +18,20 @@ Failing tests
    * - Test
      - Reason
    * - ``top8`` ``reconf_load``
-     - An earlier form aborted at step 3 (RECONF_CYCLES 1,740), because a
-       tile NI that held a whole M_REQ packet in its AXI output register when
-       the stop arrived never read idle. A held packet now counts as idle. On
-       the current RTL the 8x8 run reached the 1,500-second wall-clock limit
-       of ``dv/tb/run.sh`` before it gave a verdict (loading the case and the
-       two loads are slow to simulate at 8x8), so the commit time at 8x8 is
-       not known. It passes on the 2x2 mesh.
+     - Under the uniform load the sequence commits 1,930 cycles after the
+       command by RECONF_CYCLES, within the 2,000 allowed but above the
+       1,378 of the drain budget. About 30 snoops that the C_SNP stop held
+       in their NIs are injected when the stops are released, and every one
+       of them completes 4,096 cycles later with the timeout flag (the reset
+       snoop timeout), as do snoops sent in the following cycles. The flits
+       of the other classes all arrive. It passes on the 2x2 mesh.
    * - ``top8`` ``reconf_abort``
-     - Passes on the 2x2 mesh and has not been run on the 8x8 mesh.
+     - The 12-cycle drain timeout aborts at step 1 and logs the abort as
+       required. The next command, with the reset DRAIN_TIMEOUT, then aborts
+       at step 2 after 1,759 cycles, because snoops stay outstanding in the
+       broadcast units. A snoop sent before either command and the snoops
+       sent or held during the second sequence complete only by the snoop
+       timeout. It passes on the 2x2 mesh.
    * - ``top8`` ``isolation``
      - A run whose phases did not start from reset measured -4.01% with
        coherence traffic only (0.0679 alone, 0.0652 with the neighbour hot)

@@ -316,14 +316,23 @@ class scoreboard;
         error($sformatf("completion at tile %0d carries TDEST %0d", tile, msg.tdest));
       if (msg.keep[0] != '0 || msg.data.size() != 1)
         error($sformatf("completion at tile %0d is not header only", tile));
-      if (msg.tuser[`YNK_TUSER_ERR] != record.expect_timeout)
+      if (msg.tuser[`YNK_TUSER_ERR] != record.expect_timeout) begin
+        string missing = "";
+        foreach (record.receivers[member]) begin
+          if (!record.got.exists(record.receivers[member]))
+            missing = {missing, $sformatf(" %0d", record.receivers[member])};
+        end
         error($sformatf(
-              "completion of snoop TID %0h at tile %0d has timeout flag %0d, expected %0d",
+              "completion of snoop TID %0h at tile %0d has timeout flag %0d, expected %0d, %0d of %0d delivered, not to%s",
               msg.tid,
               tile,
               msg.tuser[`YNK_TUSER_ERR],
-              record.expect_timeout
+              record.expect_timeout,
+              record.delivered,
+              record.receivers.size(),
+              missing
               ));
+      end
       if (record.either) begin
         settle_either(record);
       end else if (!record.expect_timeout && record.delivered != record.receivers.size())

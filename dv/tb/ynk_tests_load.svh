@@ -101,7 +101,11 @@
       e.reg_read(`YNK_G_LOG_INFO, info, slverr);
       e.reg_write(`YNK_G_LOG_POP, 1);
       if (data[27:24] == `YNK_EVT_SINK) sink_logged = 1;
-      if (data[27:24] != `YNK_EVT_RECONF_ABORT) continue;
+      if (data[27:24] != `YNK_EVT_RECONF_ABORT) begin
+        $display("[%0d] log entry %0d: event %0d from node %0d, data %06h", ynk_tb_cycle, entry,
+                 data[27:24], info[30:24], data[23:0]);
+        continue;
+      end
       found = 1;
       $display("[%0d] abort logged by node %0d, detail %0d", ynk_tb_cycle, info[30:24],
                data[`YNK_ED_DETAIL]);
