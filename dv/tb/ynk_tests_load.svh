@@ -106,7 +106,11 @@
       e.reg_read(`YNK_G_LOG_INFO, info, slverr);
       e.reg_write(`YNK_G_LOG_POP, 1);
       if (data[27:24] == `YNK_EVT_SINK) sink_logged = 1;
-      if (data[27:24] != `YNK_EVT_RECONF_ABORT) continue;
+      if (data[27:24] != `YNK_EVT_RECONF_ABORT) begin
+        $display("[%0d] log entry %0d: event %0d from node %0d, data %06h", ynk_tb_cycle, entry,
+                 data[27:24], info[30:24], data[23:0]);
+        continue;
+      end
       found = 1;
       $display("[%0d] abort logged by node %0d, detail %0d", ynk_tb_cycle, info[30:24],
                data[`YNK_ED_DETAIL]);
@@ -517,7 +521,9 @@
     // Traffic goes on in the new partitions, then everything must arrive once
     e.cycles(400);
     feeding = 0;
+    $display("[%0d] 400 cycles of traffic in the new partitions sent, draining", ynk_tb_cycle);
     e.drain(80000);
+    $display("[%0d] drained", ynk_tb_cycle);
     e.sb.use_other = 0;
   endtask
 
@@ -554,6 +560,8 @@
     fork
       feed_uniform();
     join_none
+    $display("[%0d] uniform load with memory traffic for %0d cycles before the command",
+             ynk_tb_cycle, 1000);
     e.cycles(1000);
     reconf_under_load("uniform load with memory traffic");
 
@@ -565,6 +573,8 @@
     fork
       feed_hot(stay, moved, hot_spot);
     join_none
+    $display("[%0d] hot spot at tile %0d for %0d cycles before the command", ynk_tb_cycle, hot_spot,
+             1000);
     e.cycles(1000);
     reconf_under_load("hot-spot saturation");
   endtask
