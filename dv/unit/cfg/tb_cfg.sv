@@ -908,6 +908,75 @@ module tb_cfg;
     finish_test("arb_cfg");
   endtask
 
+  // Count cycles in which the commit is requested while an access holds the tree
+  int commit_waits = 0;
+  always @(posedge clk) begin
+    if (dut.u_tree.u_part_ctrl.commit_req && !dut.u_tree.u_part_ctrl.commit_grant) commit_waits++;
+  end
+
+  // Test: APB reads hold the tree while the sequence reaches its commit
+  task automatic test_commit_tree_busy();
+    logic [31:0] status, status_before, value;
+    logic [31:0] old_route, new_route;
+    logic [31:0] seen[$];
+    int first_new;
+    int waits_total = 0;
+    $display("test commit_tree_busy: commit requested during APB reads through the tree");
+    old_route = 32'(xy_route(4, 2));
+
+    // Release the held step at a different phase of the reads in each round
+    for (int round = 0; round < 12; round++) begin
+      new_route = 32'h0000_6c00 + 32'(round);
+      apb_write(node_addr(20, `YNK_R_MEM_ROUTE), new_route);
+      expect_read(node_addr(20, 64 + `YNK_R_MEM_ROUTE), old_route, "active MEM_ROUTE before");
+      apb_read(`YNK_G_STATUS, status_before);
+      commit_waits = 0;
+      seen.delete();
+
+      // Hold the response step, then read the active copy back to back across its release
+      rt_idle[30*VC+`YNK_CLS_C_RSP] <= 1'b0;
+      apb_write(`YNK_G_RECONF_CMD, 1);
+      while (tni_stop != 5'b11111) @(posedge clk);
+      repeat (20) @(posedge clk);
+      fork
+        begin
+          for (int k = 0; k < 30; k++) begin
+            apb_read(node_addr(20, 64 + `YNK_R_MEM_ROUTE), value);
+            seen.push_back(value);
+          end
+        end
+        begin
+          repeat (30 + round) @(posedge clk);
+          rt_idle[30*VC+`YNK_CLS_C_RSP] <= 1'b1;
+        end
+      join
+      wait_reconf(status);
+
+      // Check the outcome and that every read saw one whole copy
+      check(!status[2], $sformatf("round %0d aborted", round));
+      check(status[7:4] == status_before[7:4] + 4'd1, $sformatf("round %0d: epoch not advanced by one", round));
+      first_new = -1;
+      foreach (seen[k]) begin
+        check(seen[k] == old_route || seen[k] == new_route, $sformatf("round %0d: read %0d returned %08h",
+                                                                       round, k, seen[k]));
+        if (seen[k] == new_route && first_new < 0) first_new = k;
+        if (first_new >= 0)
+          check(seen[k] == new_route, $sformatf("round %0d: read %0d returned the old copy after the new", round, k));
+      end
+      check(first_new > 0, $sformatf("round %0d: reads did not span the commit", round));
+      expect_read(node_addr(20, 64 + `YNK_R_MEM_ROUTE), new_route, "active MEM_ROUTE after commit");
+      check(rt_cfg_route[20*`YNK_RX_W+:15] == new_route[14:0], "port after commit");
+      apb_read(`YNK_G_IRQ_STATUS, value);
+      check(value[2], "reconfiguration done status");
+      apb_write(`YNK_G_IRQ_STATUS, 4);
+      $display("  round %0d: commit waited %0d cycles for the tree", round, commit_waits);
+      waits_total += commit_waits;
+      old_route = new_route;
+    end
+    check(waits_total > 0, "the commit never waited for the tree");
+    finish_test("commit_tree_busy");
+  endtask
+
   initial begin
     test_init();
     test_reset_values();
@@ -926,6 +995,7 @@ module tb_cfg;
     test_event_codes();
     test_abort_steps();
     test_arb_cfg();
+    test_commit_tree_busy();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
