@@ -397,8 +397,8 @@ module ynk_tile_ni_tb;
   function automatic void tile_send(int st, int nbeats, bit hdr_only, logic [15:0] tid,
                                     logic [5:0] tdest, logic [15:0] tuser);
     beat_t b;
-    logic [DW-1:0] data[4];
-    logic [KW-1:0] keep[4];
+    logic [DW-1:0] data[8];
+    logic [KW-1:0] keep[8];
     bit bad_len, bad_dest;
     int cls, dx, dy;
     logic [2:0] la;
@@ -951,6 +951,29 @@ module ynk_tile_ni_tb;
     if (!find_event(`YNK_EVT_MSG_REJECT, C_REQ, OWN_TILE, 5, 1))
       fail("length reject event fields wrong");
     report("rejection of non-member, self, long and bad header-only messages", e);
+  endtask
+
+  // Messages of five to eight beats, past where the beat count stops
+  task automatic t_reject_long();
+    int e, rej;
+    logic [5:0] dest[3];
+    int beats[3];
+    e = errors;
+    beats = '{5, 6, 8};
+    for (int st = 0; st < 3; st++) begin
+      rej = evt_count[`YNK_EVT_MSG_REJECT];
+      evt_log.delete();
+      dest[st] = (st == C_SNP) ? 6'd0 : rand_member();
+      tile_send(st, beats[st], 0, 16'h0200 + 16'(st), dest[st], 16'h0);
+      if (st != C_SNP) tile_send(st, 2, 0, 16'h0210 + 16'(st), rand_member(), 16'h0);
+      wait_done(2000);
+      if (evt_count[`YNK_EVT_MSG_REJECT] - rej != 1)
+        fail($sformatf("class %0d: %0d reject events for a %0d-beat message, expected 1", st,
+                       evt_count[`YNK_EVT_MSG_REJECT] - rej, beats[st]));
+      if (!find_event(`YNK_EVT_MSG_REJECT, st, OWN_TILE, dest[st], 1))
+        fail($sformatf("class %0d: length reject event fields wrong", st));
+    end
+    report("rejection of five-, six- and eight-beat messages", e);
   endtask
 
   task automatic t_snoop();
@@ -1568,6 +1591,7 @@ module ynk_tile_ni_tb;
     t_unicast();
     t_delivery();
     t_reject();
+    t_reject_long();
     t_snoop();
     t_snoop_timeout();
     t_stale_ack();
