@@ -393,6 +393,7 @@ module tb_tni_axi;
   localparam int KIND_GRANT = 2;
   localparam int KIND_STALE_EPOCH = 3;
   localparam int KIND_TRUNCATED = 4;
+  localparam int KIND_TRUNCATED_HEAD = 5;
 
   req_t sched_q[$];
   req_t dropped_q[$];
@@ -407,6 +408,9 @@ module tb_tni_axi;
   bit drop_next = 0;
   bit stale_epoch_next = 0;
   bit truncate_next = 0;
+  bit truncate_head_next = 0;
+  int last_tag = -1;
+  logic [`YNK_EVT_DATA_W-1:0] timeout_events[$];
   int mreq_heads = 0;
   longint first_head_edge = -1;
   longint last_head_edge = -1;
@@ -449,6 +453,7 @@ module tb_tni_axi;
     r.ctrl = ctrl_of(r.addr);
     r.data = '0;
     mreq_packets++;
+    last_tag = r.tag;
     if (r.granted) mreq_granted++;
     halves = halves_of(r.addr, r.len, r.size);
     nflits = r.write ? 1 + ((halves == 3) ? 2 : 1) : 1;
@@ -500,6 +505,10 @@ module tb_tni_axi;
     if (truncate_next && r.kind == KIND_ANSWER && !r.write) begin
       truncate_next = 0;
       r.kind = KIND_TRUNCATED;
+    end
+    if (truncate_head_next && r.kind == KIND_ANSWER) begin
+      truncate_head_next = 0;
+      r.kind = KIND_TRUNCATED_HEAD;
     end
     if (stale_epoch_next && r.kind == KIND_ANSWER) begin
       req_t s = r;
@@ -559,11 +568,18 @@ module tb_tni_axi;
       tx_flits[0][`YNK_RF_TAIL] = 1'b0;
       tx_flits.push_back(f);
     end
+
+    // A router closes a packet cut after its head by marking the head itself
+    if (r.kind == KIND_TRUNCATED_HEAD) begin
+      while (tx_flits.size() > 1) void'(tx_flits.pop_back());
+      tx_flits[0][`YNK_RF_TAIL] = 1'b1;
+      tx_flits[0][`YNK_RF_ERR] = 1'b1;
+    end
   endtask
 
   // Carry out the request at the controller when its answer is sent
   task automatic execute(req_t r);
-    if (r.kind == KIND_ANSWER || r.kind == KIND_TRUNCATED) begin
+    if (r.kind == KIND_ANSWER || r.kind == KIND_TRUNCATED || r.kind == KIND_TRUNCATED_HEAD) begin
       if (r.write && !poisoned(r.addr))
         for (int b = 0; b < 64; b++)
           if (r.strb[b]) tgt_mem[(r.addr&~addr_t'(63))+addr_t'(b)] = r.data[b*8+:8];
@@ -625,6 +641,11 @@ module tb_tni_axi;
   // AXI master side, one decision per falling edge
   bit aw_fire, w_fire, ar_fire;
 
+  // R beats of one ID kept for the test to judge instead of checked here
+  bit collect_en = 0;
+  int collect_id = 0;
+  rbeat_t collected_r[$];
+
   task automatic master_step();
     cmd_t c;
     if (aw_fire) void'(aw_q.pop_front());
@@ -666,7 +687,10 @@ module tb_tni_axi;
 
     // Check R beats and B responses against the expected queues
     rready = ($urandom % 100) >= ready_stall;
-    if (rvalid && rready) begin
+    if (rvalid && rready && collect_en && rid == collect_id) begin
+      collected_r.push_back('{rdata, '0, rresp, rlast, -1});
+      if (rlast) outstanding--;
+    end else if (rvalid && rready) begin
       if (exp_r[rid].size() == 0) error($sformatf("unexpected R beat for ID %0d", rid));
       else begin
         rbeat_t e = exp_r[rid].pop_front();
@@ -700,7 +724,10 @@ module tb_tni_axi;
       master_step();
       controller_step();
       if (evt_valid && evt_code == `YNK_EVT_STALE_RSP) evt_stale++;
-      if (evt_valid && evt_code == `YNK_EVT_TNI_TIMEOUT) evt_timeout++;
+      if (evt_valid && evt_code == `YNK_EVT_TNI_TIMEOUT) begin
+        evt_timeout++;
+        timeout_events.push_back(evt_data);
+      end
     end
   end
 

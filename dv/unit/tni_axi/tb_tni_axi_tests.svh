@@ -530,6 +530,196 @@
     finish_test("reset epoch");
   endtask
 
+  // Read data and write ack heads that carry the error mark themselves
+  task automatic t_truncated_head();
+    $display("truncated head: RDATA and WACK heads closed with ERR");
+    truncate_head_next = 1;
+    exp_r[12].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b0, -1});
+    exp_r[12].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b1, -1});
+    ar_q.push_back('{8'd12, MEM_BASE + 40'h7600, 1, 5, 1, 4'h2});
+    outstanding++;
+    drain();
+    if (truncate_head_next) error("read was never answered");
+    truncate_head_next = 1;
+    axi_write(13, MEM_BASE + 40'h7640, 1, 5, 1);
+    exp_b[13][$].resp = `YNK_RESP_SLVERR;
+    drain();
+    if (truncate_head_next) error("write was never answered");
+    axi_read(12, MEM_BASE + 40'h7600, 1, 5, 1);
+    axi_read(13, MEM_BASE + 40'h7640, 1, 5, 1);
+    drain();
+    finish_test("truncated head");
+  endtask
+
+  // Window closed under a new read between its AR and its first injection
+  int direct_rejects = 0;
+  always @(posedge clk) if (rst_n && dut.direct_reject) direct_rejects++;
+
+  task automatic t_window_first();
+    int unsent = 0;
+    int sent = 0;
+    int rejects_start = direct_rejects;
+    $display("window first: limit lowered 0 to 10 cycles after the AR handshake");
+    collect_en = 1;
+    collect_id = 14;
+    for (int delay = 0; delay <= 10; delay++) begin
+      addr_t addr = MEM_BASE + 40'h7a00 + addr_t'(delay * 64);
+      longint fire_before = ar_fire_edge;
+      int packets_before = mreq_packets;
+      rbeat_t beat;
+      collected_r.delete();
+      ar_q.push_back('{8'd14, addr, 0, 5, 1, 4'h2});
+      outstanding++;
+      while (ar_fire_edge == fire_before) @(posedge clk);
+      repeat (delay) @(posedge clk);
+      cfg_win_limit = ADDR_WIDTH'(addr - 1);
+      drain();
+      cfg_win_limit = '1;
+
+      // Sent reads return their data, refused ones DECERR
+      if (collected_r.size() != 1) begin
+        error($sformatf("delay %0d: %0d R beats, expected 1", delay, collected_r.size()));
+        continue;
+      end
+      beat = collected_r[0];
+      if (!beat.last) error($sformatf("delay %0d: RLAST low", delay));
+      if (mreq_packets != packets_before) begin
+        sent++;
+        if (beat.resp != `YNK_RESP_OKAY) error($sformatf("delay %0d: sent read answered %0d", delay, beat.resp));
+        for (int b = 0; b < 32; b++)
+          if (beat.data[((addr + addr_t'(b)) % STRB_W)*8+:8] !== ref_rd(addr + addr_t'(b))) begin
+            error($sformatf("delay %0d: byte %0d of the sent read differs", delay, b));
+            break;
+          end
+      end else begin
+        unsent++;
+        if (beat.resp != `YNK_RESP_DECERR)
+          error($sformatf("delay %0d: unsent read answered %0d, expected DECERR", delay, beat.resp));
+      end
+    end
+    collect_en = 0;
+    $display("  %0d reads refused, %0d sent, %0d refused at injection", unsent, sent, direct_rejects - rejects_start);
+    if (sent == 0 || unsent == 0) error("the sweep did not cross the injection");
+    if (direct_rejects == rejects_start) error("no read was refused at its first injection");
+    finish_test("window first");
+  endtask
+
+  // Wait for one entry timeout and check its record
+  task automatic expect_timeout(int tag, int ctrl, string what);
+    logic [`YNK_EVT_DATA_W-1:0] record;
+    int waited = 0;
+    while (timeout_events.size() == 0 && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (timeout_events.size() == 0) begin
+      error($sformatf("%s never timed out", what));
+      return;
+    end
+    record = timeout_events.pop_front();
+    if (int'(record[`YNK_ED_DETAIL]) != tag) error($sformatf("timeout of entry %0d, expected %s in entry %0d",
+                                                                record[`YNK_ED_DETAIL], what, tag));
+    if (int'(record[`YNK_ED_DST]) != ctrl) error($sformatf("timeout names controller %0d, expected %0d",
+                                                             record[`YNK_ED_DST], ctrl));
+    if (record[`YNK_ED_CLS] != `YNK_CLS_M_REQ || record[`YNK_ED_PORT] != `YNK_PORT_L)
+      error("timeout record class or port");
+  endtask
+
+  // Issue one read to be refused, answered after the given delay
+  task automatic held_read(int id, addr_t addr, int delay, output int tag);
+    int packets_before = mreq_packets;
+    rsp_delay_min = delay;
+    rsp_delay_max = delay;
+    axi_read(id, addr, 0, 5, 1);
+    while (mreq_packets == packets_before) @(posedge clk);
+    tag = last_tag;
+  endtask
+
+  // Grant one held request of a controller and wait for its resend
+  task automatic grant_one(int ctrl, string what);
+    int granted_before = mreq_granted;
+    int waited = 0;
+    sched_q.push_back('{ctrl, 0, 0, int'(cfg_epoch), 1'b0, MEM_BASE, 0, 0, '0, '0, 1'b0, 1'b0, edge_count, KIND_GRANT});
+    while (mreq_granted == granted_before && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (mreq_granted == granted_before) error($sformatf("%s was not sent again on a grant", what));
+  endtask
+
+  // Held entries that expire at the tail and in the middle of their held list
+  task automatic t_held_expiry();
+    int saved_grant = grant_delay;
+    int saved_min = rsp_delay_min;
+    int saved_max = rsp_delay_max;
+    int tag_a, tag_b, tag_c;
+    addr_t base = MEM_BASE + 40'hb000;
+    int ctrl = ctrl_of(base);
+    $display("held expiry: oldest held entry last or in the middle of its list");
+    cfg_timeouts = {16'd256, 16'd12};
+    retry_pct = 100;
+    grant_delay = 100000;
+    timeout_events.delete();
+
+    // A refused after B, so A is the tail and expires first
+    exp_r[1].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b1, -1});
+    ar_q.push_back('{8'd1, base, 0, 5, 1, 4'h2});
+    outstanding++;
+    begin
+      int packets_before = mreq_packets;
+      rsp_delay_min = 150;
+      rsp_delay_max = 150;
+      while (mreq_packets == packets_before) @(posedge clk);
+      tag_a = last_tag;
+    end
+    wait_cycles(100);
+    held_read(2, base + 40'h200, 2, tag_b);
+    expect_timeout(tag_a, ctrl, "tail entry");
+    if (timeout_events.size() != 0) error("more than one entry timed out");
+    held_read(3, base + 40'h400, 2, tag_c);
+    wait_cycles(10);
+    grant_one(ctrl, "head entry");
+    if (last_tag != tag_b) error($sformatf("grant sent entry %0d, expected the head %0d", last_tag, tag_b));
+    grant_one(ctrl, "entry appended after the expiry");
+    if (last_tag != tag_c) error($sformatf("grant sent entry %0d, expected %0d", last_tag, tag_c));
+    drain(600);
+    line_busy.delete(base >> 6);
+
+    // A refused between B and C, so A sits in the middle when it expires
+    exp_r[4].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b1, -1});
+    ar_q.push_back('{8'd4, base + 40'h600, 0, 5, 1, 4'h2});
+    outstanding++;
+    begin
+      int packets_before = mreq_packets;
+      rsp_delay_min = 150;
+      rsp_delay_max = 150;
+      while (mreq_packets == packets_before) @(posedge clk);
+      tag_a = last_tag;
+    end
+    wait_cycles(100);
+    held_read(5, base + 40'h800, 2, tag_b);
+    wait_cycles(20);
+    held_read(6, base + 40'ha00, 40, tag_c);
+    expect_timeout(tag_a, ctrl, "middle entry");
+    if (timeout_events.size() != 0) error("more than one entry timed out");
+    grant_one(ctrl, "head entry");
+    if (last_tag != tag_b) error($sformatf("grant sent entry %0d, expected the head %0d", last_tag, tag_b));
+    grant_one(ctrl, "entry behind the expired one");
+    if (last_tag != tag_c) error($sformatf("grant sent entry %0d, expected %0d", last_tag, tag_c));
+    drain(600);
+    line_busy.delete((base + 40'h600) >> 6);
+    if (timeout_events.size() != 0) error("a granted entry timed out");
+
+    // Drop the grants the controller model scheduled for later
+    for (int i = sched_q.size() - 1; i >= 0; i--) if (sched_q[i].kind == KIND_GRANT) sched_q.delete(i);
+    cfg_timeouts = {16'd256, 16'd1024};
+    grant_delay = saved_grant;
+    rsp_delay_min = saved_min;
+    rsp_delay_max = saved_max;
+    retry_pct = 0;
+    finish_test("held expiry");
+  endtask
+
   task automatic run_tests();
     t_latency();
     t_sizes();
@@ -538,12 +728,15 @@
     t_reorder();
     t_retry();
     t_window_resend();
+    t_window_first();
     t_device();
     t_same_line();
     t_same_cycle();
     t_timeout();
     t_held_timeout();
+    t_held_expiry();
     t_truncated();
+    t_truncated_head();
     t_throughput();
     t_split_error();
     t_same_id_stream();
