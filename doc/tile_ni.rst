@@ -550,6 +550,10 @@ The same tests pass when every flop starts from a random value. Build with
    * - rejection
      - Non-member, own-tile, three-beat, four-beat and two-beat header-only
        messages are rejected and logged, a good message after them passes
+   * - long rejection
+     - A five-beat C_REQ, a six-beat C_SNP and an eight-beat C_RSP are
+       each rejected with one MSG_REJECT (DETAIL bit 0, DST = TDEST), and a
+       good message behind each is injected whole
    * - snoop broadcast
      - Twelve snoops, eight slots, acks from every member, completions
    * - snoop timeout

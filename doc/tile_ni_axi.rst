@@ -335,6 +335,10 @@ wrapper on a model of the register-file macro) and runs each on a fixed seed
      - RETRY then GRANT for reads and writes
    * - window resend
      - a held read outside the new window completes with DECERR unsent
+   * - window first
+     - the window limit lowered 0 to 10 cycles after a read's AR handshake,
+       where a read that is not sent must end with DECERR and a sent one
+       with its data, and at least one is refused at its first injection
    * - device order
      - Device writes with one ID to one controller, the first refused
    * - same line
@@ -348,8 +352,16 @@ wrapper on a model of the register-file macro) and runs each on a fixed seed
    * - held timeout
      - refused requests that are never granted in time expire and are not
        sent on a later GRANT
+   * - held expiry
+     - the oldest of three held reads to one controller expires at the tail
+       and then in the middle of its held list, its timeout event names its
+       entry and controller, and the following GRANTs send the others in
+       list order
    * - truncated
      - read data closed by an error tail completes with SLVERR
+   * - truncated head
+     - an RDATA head and a WACK head that carry TAIL and ERR complete the
+       read and the write with SLVERR, and both lines read back afterwards
    * - throughput
      - single-line reads leave one header per cycle
    * - same ID stream

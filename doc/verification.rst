@@ -145,8 +145,9 @@ Corner cases of the requirements
      - top ``quota_two_part``, target NI ``quota``, ``reservation``
      - landed
    * - link that fails mid-packet
-     - top ``link_fail_midpkt``, link ``error_threshold``
-     - top not yet run, link landed
+     - top ``link_fail_midpkt``, link ``error_threshold``, tile NI AXI
+       ``truncated``, ``truncated head``
+     - top not yet run, link and tile NI AXI landed
 
 Resets
 ------
@@ -198,10 +199,12 @@ Interface behaviour
      - top ``same_line``, tile NI AXI ``same line``
      - landed
    * - entry timeout, held timeout, stale epoch
-     - tile NI AXI ``timeout``, ``held timeout``, ``stale epoch``
+     - tile NI AXI ``timeout``, ``held timeout``, ``held expiry``,
+       ``stale epoch``
      - landed
    * - coherence messages, delivery fields, rejects and error messages
-     - top ``coherence``, tile NI ``t_unicast``, ``t_delivery``, ``t_reject``
+     - top ``coherence``, tile NI ``t_unicast``, ``t_delivery``, ``t_reject``,
+       ``t_reject_long``
      - landed
    * - snoop replication, acks, completion, timeout flag, stale acks
      - top ``snoop``, tile NI ``t_snoop``, ``t_snoop_timeout``,
@@ -217,7 +220,8 @@ Interface behaviour
      - top ``quota_two_part``, tile NI AXI ``retry``, target NI ``reclaim``
      - landed
    * - window and member checks repeated at resend after a repartition
-     - top ``retry_repartition``, tile NI AXI ``window resend``
+     - top ``retry_repartition``, tile NI AXI ``window resend``,
+       ``window first``
      - top not yet run, tile NI AXI landed
    * - register map, reset values, PSLVERR cases, node 127
      - top ``regs``, configuration ``reset_values``, ``pslverr``,
@@ -227,7 +231,8 @@ Interface behaviour
      - configuration ``events``, top ``fault_log``
      - configuration landed, top not yet run
    * - reconfiguration commit and abort
-     - configuration ``commit``, ``abort``, top ``reconf_abort``
+     - configuration ``commit``, ``abort``, ``commit_tree_busy``, top
+       ``reconf_abort``
      - configuration landed, top not yet run
    * - drain exclude
      - router ``drain_exclude_sink``, top ``reconf_exclude``
