@@ -101,7 +101,20 @@ Missed targets
        to register, +0.25 ns from ports) and the target NI (``make
        synth-target-ni``: +0.58 ns and +0.10 ns) meet the clock, and so does
        the configuration fabric (``make synth-cfg-fabric``: +1.11 ns and
-       +0.40 ns).
+       +0.40 ns). The tile figure is from the RTL before the fuse strap was
+       taken to the NI through the tile's NI reset register, which removes
+       the path from ``fuse`` to the L port valid.
+
+       Three reworks of the router's allocation stage were timed with
+       ``make synth-router-m1`` and left out of the RTL, because none beat
+       the figure above on register paths: the L and M bypass requested
+       from registered state (-0.23 ns register to register, -0.63 ns from
+       ports), the drop decision and the mesh bypass taken off the credit
+       return (-0.05 ns and -0.24 ns), and a head register per VC with a
+       registered drain priority (+0.03 ns and -0.33 ns, whose worst port
+       paths start at the quasi-static ``link_present`` and ``cfg_route``).
+       The router's best figure is therefore +0.07 ns register to register
+       and -0.35 ns from ``s_l_valid``.
    * - ``make pnr``
      - Not run. The reduced router is 59,349 cells. The 2x2 mesh with its
        NIs does not fit under 60,000 cells, because the NIs accept only
@@ -123,6 +136,19 @@ Not built or not run
   test`` and have not been run on the 8x8 top level. In the
   ``bypass_router_3_3`` case the domain network is split into two
   partitions (rows 0 to 3 and 4 to 7).
+* A target NI whose router dies while it holds part of an M_REQ packet keeps
+  waiting for the tail, so its M_REQ idle bit stays low. Its node's drain
+  exclude is set only by an APB write, not when the router is isolated, so
+  a reconfiguration that firmware starts without setting it aborts at its
+  drain timeout. ``router_dead_edge`` passes on the 2x2 mesh because no
+  packet is cut at the moment the router stops, and a change of flit timing
+  in the router was enough to make it fail this way.
+* The Up*/Down* routes that the configurator builds for the 48-tile
+  partition of ``two_part`` funnel traffic through the links next to the
+  partition's root. Under uniform traffic at 0.3 flits per member per cycle
+  the link east from (2,2) would have to carry 2.66 flits per cycle
+  (``ynk_cfgcheck.py --uniform 0.3``), so that partition saturates near 0.11
+  flits per member per cycle, and measured 0.062 at 8x8 in ``isolation``.
 * The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
   to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh
   tests on 4x4. ``make test-full`` runs both at 8x8 and is not part of CI.
