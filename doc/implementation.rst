@@ -107,13 +107,13 @@ cell. Slack is in ns.
      - +0.60
      - ``synth-router-m0``
    * - ynk_router, HAS_M 1
-     - 363,209
-     - 60,005
+     - 374,133
+     - 60,017
      - 0
-     - +0.07
-     - -0.35
-     - +0.86
-     - +0.67
+     - -0.21
+     - -0.51
+     - +0.98
+     - +0.56
      - ``synth-router-m1``
    * - ynk_tile_ni
      - 135,862
@@ -143,19 +143,23 @@ cell. Slack is in ns.
      - +0.40
      - ``synth-cfg-fabric``
    * - ynk_tile, HAS_M 1
-     - 521,720
+     - 521,721
      - 84,754
      - 12
      - -0.45
-     - -0.96
+     - -0.42
      - +0.75
-     - +0.24
+     - +0.51
      - ``synth-tile``
 
-Every row except the router with the M port was run on the same RTL. That
-row comes from an earlier RTL, and its port figures are that netlist timed
-with the 90 ps delay on the NI resets. The target NI has no path from an
-input port to an output port. Only setup at the slow corner is reported,
+The rows of the router with the M port and of the tile were run on the
+current RTL. The other rows come from the RTL before the fuse strap was taken
+to the tile NI through the tile's NI reset register, a change outside those
+units. On an RTL before tree routing, the router event handshake and the link
+heartbeat watch after failure, the router with the M port gave +0.07 ns
+register to register and -0.35 ns from ports. Which of those changes costs
+the 0.28 ns has not been traced. The target NI has no path from
+an input port to an output port. Only setup at the slow corner is reported,
 because hold and the fast corner need the clock tree of a layout run.
 
 On two cores of a machine shared with other builds, ``synth-router-m0`` ran
@@ -216,11 +220,15 @@ Router
      because otherwise synthesis shares one XOR tree behind the select and
      puts the CRC-8 back on the grant path.
 
-   The worst register path starts at the L input's VC count and forms the
-   request (0.68 ns), crosses an output arbiter (0.70 ns), turns into
-   another input's pop and credit return (0.38 ns) and ends in the
-   sideband register of that input's link receiver (0.20 ns), with 0.06 ns
-   to spare. The worst port path is the same path started at
+   On the current RTL the worst register path starts at the M input's VC
+   count and ends in the credit count of the N link receiver (-0.21 ns),
+   and the worst port path starts at ``link_present`` with the 625 ps input
+   delay (-0.51 ns), although that input is tied at the top level. On the
+   RTL before tree routing the worst register path started at the L
+   input's VC count and formed the request (0.68 ns), crossed an output
+   arbiter (0.70 ns), turned into another input's pop and credit return
+   (0.38 ns) and ended in the sideband register of that input's link
+   receiver (0.20 ns), with 0.06 ns to spare. The worst port path is the same path started at
    ``l_ni_reset`` (625 ps input delay), which gates the L input's valid
    beside ``s_l_valid`` and so reaches the request 0.45 ns later than the
    registered state does. With the L sink taken straight from
@@ -251,9 +259,11 @@ Tile
    of the whole NI (about 0.35 ns). The worst register path therefore
    starts at the tile's NI reset register, passes this gate into the
    router's L input and continues along the router path above (-0.45 ns).
-   The worst port path is the same path started at ``fuse`` (-0.96 ns).
-   Every path that ends at an AXI or stream port meets the clock, the worst
-   being ``fuse`` to ``s_axi_awready`` (+0.24 ns).
+   On the RTL before the change of the fuse strap's path the worst port
+   path was the same path started at ``fuse`` (-0.96 ns). With the strap
+   reaching the NI only through the NI reset register, the worst port path
+   starts at ``link_present`` and ends in an M input's VC count (-0.42 ns).
+   Every path that ends at an AXI or stream port meets the clock.
 
 Configuration fabric
    Every group meets the clock. The worst port path is combinational in a

@@ -83,27 +83,26 @@ Missed targets
        is empty, so it offers about 0.16 flits per endpoint per cycle and
        does not measure the full load.
    * - 480 MHz at the slow corner
-     - ``make synth-router-m1`` meets the clock on register-to-register
-       paths by +0.07 ns, short of the 0.15 ns wanted before placement, and
-       misses it by 0.40 ns on paths from the L and M ports. With the NI
-       resets timed as register outputs the worst port path starts at
-       ``s_l_valid`` (-0.35 ns), forms the L input's request, crosses an
-       output arbiter and ends in another input's credit return and the
-       sideband register of its link receiver. On the current RTL the router
+     - ``make synth-router-m1`` on the current RTL misses the clock by
+       0.21 ns on register-to-register paths (an M input's VC count to a link
+       receiver's credit count) and by 0.51 ns from ports (``link_present``,
+       which is tied at the top level). Before tree routing and the router event handshake it met it by
+       +0.07 ns, short of the 0.15 ns wanted before placement, with -0.35 ns
+       from ``s_l_valid`` through the L input's request, an output arbiter
+       and another input's credit return. On the current RTL the router
        without the M port misses the clock (``make synth-router-m0``:
        -0.18 ns register to register, -0.59 ns from ``s_l_flit``) on a path
        through the L input's route compute and an output arbiter back into
        its own VC count. The tile misses it by more (``make synth-tile``:
-       -0.45 ns register to register, -0.96 ns from ``fuse``), because the
+       -0.45 ns register to register, and -0.96 ns from ``fuse`` before the
+       strap was taken through the NI reset register, -0.42 ns after), because the
        tile NI gates its L port valid with its own reset, which reaches the
        gate through the NI's reset buffer tree and is then followed by the
        router path. The tile NI (``make synth-tile-ni``: +0.53 ns register
        to register, +0.25 ns from ports) and the target NI (``make
        synth-target-ni``: +0.58 ns and +0.10 ns) meet the clock, and so does
        the configuration fabric (``make synth-cfg-fabric``: +1.11 ns and
-       +0.40 ns). The tile figure is from the RTL before the fuse strap was
-       taken to the NI through the tile's NI reset register, which removes
-       the path from ``fuse`` to the L port valid.
+       +0.40 ns).
 
        Three reworks of the router's allocation stage were timed with
        ``make synth-router-m1`` and left out of the RTL, because none beat
@@ -113,8 +112,8 @@ Missed targets
        return (-0.05 ns and -0.24 ns), and a head register per VC with a
        registered drain priority (+0.03 ns and -0.33 ns, whose worst port
        paths start at the quasi-static ``link_present`` and ``cfg_route``).
-       The router's best figure is therefore +0.07 ns register to register
-       and -0.35 ns from ``s_l_valid``.
+       The router's best figure is the +0.07 ns register to register and
+       -0.35 ns from ``s_l_valid`` of the RTL before tree routing.
    * - ``make pnr``
      - Not run. The reduced router is 59,349 cells. The 2x2 mesh with its
        NIs does not fit under 60,000 cells, because the NIs accept only
