@@ -153,9 +153,9 @@ cell. Slack is in ns.
      - ``synth-tile``
 
 The rows of the router with the M port and of the tile were run on the
-current RTL. The other rows come from the RTL before the fuse strap was taken
-to the tile NI through the tile's NI reset register, a change outside those
-units. On an RTL before tree routing, the router event handshake and the link
+current RTL. The other rows were run before the fuse strap was taken to the
+tile NI through the tile's NI reset register. That change is in the tile
+wrapper only, so the RTL of those units is the same. On an RTL before tree routing, the router event handshake and the link
 heartbeat watch after failure, the router with the M port gave +0.07 ns
 register to register and -0.35 ns from ports. Which of those changes costs
 the 0.28 ns has not been traced. The target NI has no path from
