@@ -434,10 +434,9 @@ a line ``cover LABEL REASON``, and one iteration of a loop with
 Results
 ~~~~~~~
 
-The figures below are from one ``make coverage`` run on this machine, with
-every unit testbench and 24 top-level tests passing. The listed known failure
-``reconf_exclude`` stops at an assertion and leaves no data, so its points
-count as missed.
+The figures below are from the ``make coverage`` run of ``.ci/run`` on a
+clean clone, with every unit testbench and the 48 tests of the 2x2 top level
+passing.
 
 .. list-table::
    :header-rows: 1
@@ -449,40 +448,45 @@ count as missed.
      - Branches
      - %
    * - ``rtl/cfg``
-     - 457 of 457
+     - 488 of 488
      - 100.0
-     - 294 of 295
-     - 99.7
+     - 323 of 323
+     - 100.0
    * - ``rtl/common``
-     - 46 of 46
-     - 100.0
-     - 33 of 33
-     - 100.0
+     - 70 of 73
+     - 95.9
+     - 41 of 42
+     - 97.6
    * - ``rtl/link``
      - 176 of 176
      - 100.0
-     - 68 of 68
+     - 70 of 70
      - 100.0
    * - ``rtl/router``
-     - 501 of 503
-     - 99.6
-     - 190 of 191
-     - 99.5
-   * - ``rtl/tni``
-     - 885 of 895
-     - 98.9
-     - 404 of 409
-     - 98.8
-   * - ``rtl/xni``
-     - 462 of 462
+     - 510 of 510
      - 100.0
-     - 185 of 185
+     - 199 of 199
+     - 100.0
+   * - ``rtl/tni``
+     - 930 of 939
+     - 99.0
+     - 431 of 435
+     - 99.1
+   * - ``rtl/top``
+     - 6 of 6
+     - 100.0
+     - 4 of 4
+     - 100.0
+   * - ``rtl/xni``
+     - 492 of 492
+     - 100.0
+     - 210 of 210
      - 100.0
    * - total
-     - 2527 of 2539
-     - 99.5
-     - 1174 of 1181
-     - 99.4
+     - 2672 of 2684
+     - 99.6
+     - 1278 of 1283
+     - 99.6
 
 The points still missed are listed below. Each needs a directed test, or an
 exclusion once it is shown to be unreachable.
@@ -493,16 +497,12 @@ exclusion once it is shown to be unreachable.
 
    * - File
      - Missed point
-   * - ``ynk_reconf_seq.v``
-     - The commit waits because an APB access holds the configuration tree
-   * - ``ynk_vc_sw_alloc.v``
-     - The wait count of a request saturates after 255 cycles
+   * - ``ynk_tree_route.v``
+     - A tree-routed head whose destination lies below the south port
    * - ``ynk_tni_axi_rsp.v``
-     - A read data or write ack head flit marked as truncated
-   * - ``ynk_tni_axi_table.v``
-     - A new read refused by the window at its first injection, and a held request that expires at the tail or in the middle of its held list
-   * - ``ynk_tni_stream_in.v``
-     - A coherence message of four or more beats (the beat count stops at three)
+     - A memory response cut by drain exclude, and the close of a cut
+       response (the cases of ``reconf_exclude`` on the 2x2 mesh do not cut
+       one), and the default arm of the response state
 
 With two compile jobs on the shared 8-core machine, a run from an empty
 ``build/coverage`` took 20 minutes, and 34 minutes while other builds filled
