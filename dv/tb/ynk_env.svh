@@ -361,10 +361,10 @@ class env;
 
   // Shadow register of a router and tile NI node named by a case line
   function bit node_line(bit [31:0] addr, output int node, output int index);
-    node  = int'((addr - `YNK_NODE_BASE) / `YNK_NODE_STRIDE);
-    index = int'(((addr - `YNK_NODE_BASE) % `YNK_NODE_STRIDE) / 4);
-    return addr >= `YNK_NODE_BASE && addr[1:0] == 0 && node < tiles &&
-        index < (1 << `YNK_REG_ACTIVE_BIT);
+    bit use_active;
+    bit mapped;
+    model.decode(addr[19:0], node, index, use_active, mapped);
+    return mapped && !use_active && node >= 0 && node < tiles;
   endfunction
 
   // Load a configuration case, one write per line and a commit at each command. A reload
@@ -380,6 +380,7 @@ class env;
     bit committed = 0;
     bit [31:0] addrs[$];
     bit [31:0] values[$];
+    bit pending[bit [31:0]];
     longint start = ynk_tb_cycle;
     if (file == 0) begin
       sb.error($sformatf("cannot open case file %s", path));
@@ -406,13 +407,18 @@ class env;
         writes += part_writes;
         addrs.delete();
         values.delete();
+        pending.delete();
         if (commit) reconfigure();
         committed = 1;
-      end else if (changed_only && holds(addr[19:0], data)) begin
+
+        // Writes wait until the command, so a register written earlier in the same part can
+        // hold a value the model does not show yet, and that register is never left out
+      end else if (changed_only && !pending.exists(addr) && holds(addr[19:0], data)) begin
         left_out++;
       end else begin
         addrs.push_back(addr);
         values.push_back(data);
+        pending[addr] = 1;
         committed = 0;
       end
     end
