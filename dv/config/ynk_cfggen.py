@@ -37,6 +37,7 @@ CASES = {
     "two_part_fused": (ynk_shapes.top_right, (), (), False),
     "two_part_fused_2x2": (ynk_shapes.top_right, (), (), False),
     "two_part_fused_4x4": (ynk_shapes.top_right, (), (), False),
+    "two_part_4x4": (ynk_shapes.top_right, (), (), False),
 }
 
 # Tree roots other than the most central router, as partition → (x, y)
@@ -48,7 +49,8 @@ LBDR_SEARCH = {"bypass_router_7_5": (3, 40)}
 
 # Cases on a mesh other than 8x8
 MESH_SIZE = {"two_rows_2x2": (2, 2), "tree_2x2": (2, 2), "tree_rows_2x2": (2, 2),
-             "two_part_fused_2x2": (2, 2), "two_part_fused_4x4": (4, 4)}
+             "two_part_fused_2x2": (2, 2), "two_part_fused_4x4": (4, 4),
+             "two_part_4x4": (4, 4)}
 
 # Fused tiles as (x, y), transit only and left out of every member mask. On 8x8, (2,2) is the
 # root of partition 0 and (6,5) the neighbour of controller 6's router, and on 4x4 (1,1) and

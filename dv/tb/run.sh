@@ -35,6 +35,9 @@ case_of() {
     88:quota_two_part | 88:reconf_bcast | 88:isolation | 88:reconf_load | 88:reconf_abort | 88:retry_repartition | 88:garbage)
       echo dv/tests/cases/two_part.apb
       ;;
+    44:quota_two_part | 44:reconf_bcast | 44:isolation | 44:reconf_load | 44:reconf_abort | 44:retry_repartition | 44:garbage)
+      echo dv/tests/cases/two_part_4x4.apb
+      ;;
     88:fuse_part) echo dv/tests/cases/two_part_fused.apb ;;
     22:fuse_part) echo dv/tests/cases/two_part_fused_2x2.apb ;;
     44:fuse_part) echo dv/tests/cases/two_part_fused_4x4.apb ;;
