@@ -13,12 +13,13 @@ RTL_LIST=${RTL_LIST:-rtl/ynk_noc_top.f}
 BUILD=${BUILD:-build/tb_${MESH_X}x${MESH_Y}}
 KNOWN=dv/known_failures.txt
 KNOWN_SUITE=${KNOWN_SUITE:-top}
-ALL_TESTS="smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line same_line_reset
-quota_two_part reconf_bcast reset_top reset_tile reset_ctrl reset_status reset_split stale_rsp partial_pkt lat_hop lat_corner uniform
-mixed_load isolation reconf_load reconf_abort reconf_exclude retry_repartition bcast_opposing bcast_cross uniform_noise
-fault_log garbage fuse_one fuse_two fuse_commit fuse_part router_dead router_dead_edge router_hb_stop link_fail_mid link_silent
-tree_pairs tree_pairs_path tree_repart tree_renumber tree_tile_reset
-first_access"
+# Longest first, so that the 8x8 runs with TEST_JOBS in parallel end together
+ALL_TESTS="reconf_load reconf_abort router_dead router_dead_edge router_hb_stop link_fail_mid link_silent
+tree_repart tree_renumber tree_pairs tree_pairs_path tree_tile_reset uniform uniform_noise reset_split fuse_part isolation
+mixed_load reconf_exclude retry_repartition garbage fuse_one fuse_two fuse_commit lat_corner
+smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line same_line_reset
+quota_two_part reconf_bcast reset_top reset_tile reset_ctrl reset_status stale_rsp partial_pkt lat_hop
+bcast_opposing bcast_cross fault_log first_access"
 
 # Configuration case each test loads, checked before the test runs
 needs_case() {
