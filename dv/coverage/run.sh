@@ -52,7 +52,7 @@ done
 # Run the 2x2 top level with its own known-failure list
 echo "coverage: building and running the 2x2 top level"
 if ! MESH_X=2 MESH_Y=2 JOBS="$JOBS" BUILD="$OUT/top" COVER_DIR="$OUT/data" \
-  VFLAGS="$COVER_FLAGS $OPT_FLAGS" bash dv/tb/run.sh >"$OUT/top.run.log" 2>&1; then
+  VFLAGS="$COVER_FLAGS" MAKE_VARS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" bash dv/tb/run.sh >"$OUT/top.run.log" 2>&1; then
   echo "coverage: FAIL top level (see $OUT/top.run.log)"
   failed=$((failed + 1))
 fi

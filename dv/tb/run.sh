@@ -128,13 +128,17 @@ opt_flags=()
 LIGHT_OPT=${LIGHT_OPT:-$([ $((MESH_X * MESH_Y)) -gt 16 ] && echo 1 || echo 0)}
 if [ "$LIGHT_OPT" = 1 ]; then
   echo "  with C++ optimization -O1, and -O0 for construction code"
-  opt_flags=(-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1)
+  opt_flags=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 fi
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -Wno-TIMESCALEMOD -Wno-lint -Wno-style \
+opt_flags+=(${MAKE_VARS:-})
+# Verilate, then compile in a separate step, so that Verilator's memory is freed before
+# the compile jobs start
+if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-WIDTH -Wno-TIMESCALEMOD -Wno-lint -Wno-style \
   -fno-inline -Irtl/include -Idv/tb -Idv/bind -j "$JOBS" -GMESH_X="$MESH_X" -GMESH_Y="$MESH_Y" ${VFLAGS:-} \
-  "${opt_flags[@]}" "${noise_flags[@]}" --top-module ynk_tb_top -Mdir "$BUILD" -o ynk_tb \
+  "${noise_flags[@]}" --top-module ynk_tb_top -Mdir "$BUILD" -o ynk_tb \
   -f "$rtl_list" dv/model/ynk_model_pkg.sv dv/tb/ynk_tb_if.sv dv/tb/ynk_fault_inject.sv dv/tb/ynk_tb_pkg.sv $bind_files \
-  dv/tb/ynk_tb_top.sv >"$BUILD/build.log" 2>&1; then
+  dv/tb/ynk_tb_top.sv >"$BUILD/build.log" 2>&1 \
+  || ! make -C "$BUILD" -f Vynk_tb_top.mk -j "$JOBS" "${opt_flags[@]}" >>"$BUILD/build.log" 2>&1; then
   grep -E "%Error" "$BUILD/build.log" | head -20
   echo "FAIL: build (see $BUILD/build.log)"
   echo "0 passed, ${#tests[@]} failed"
