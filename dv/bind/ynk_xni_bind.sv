@@ -10,6 +10,7 @@ bind ynk_target_ni ynk_xni_chk #(
     .init_done      (init_done),
     .rx_mreq        (rx_mreq),
     .ej_space       (ej_space),
+    .exclude_late   (exclude_late_reg),
     .m_rtr_valid    (m_rtr_valid),
     .m_rtr_flit     (m_rtr_flit),
     .flit_sent      (flit_sent),

@@ -14,6 +14,7 @@ module ynk_xni_chk #(
     // Router port
     input logic                             rx_mreq,
     input logic                             ej_space,
+    input logic                             exclude_late,
     input logic                             m_rtr_valid,
     input logic [`YNK_RF_W(FLIT_WIDTH)-1:0] m_rtr_flit,
     input logic                             flit_sent,
@@ -62,6 +63,10 @@ module ynk_xni_chk #(
   // Eject buffer never overflows
   a_eject_space :
   assert property (@(posedge clk) disable iff (!rst_int_n) rx_mreq |-> ej_space);
+
+  // The router stops its M output one cycle into drain exclude
+  a_exclude_silent :
+  assert property (@(posedge clk) disable iff (!rst_int_n) exclude_late |-> !rx_mreq);
 
   // Injection only on a credit, never above the buffer depth
   a_send_credit :

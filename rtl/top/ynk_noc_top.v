@@ -527,6 +527,7 @@ module ynk_noc_top #(
           .cfg_quota        (xni_quota[ctrl*256+:256]),
           .cfg_grant_timeout(xni_grant_timeout[ctrl*16+:16]),
           .cfg_stop         (xni_stop),
+          .drain_exclude    (xni_drain_exclude[ctrl]),
           .m_axi_awvalid    (m_axi_awvalid[ctrl]),
           .m_axi_awready    (m_axi_awready[ctrl]),
           .m_axi_awid       (m_axi_awid[ctrl*XID_WIDTH+:XID_WIDTH]),

@@ -23,6 +23,7 @@ module ynk_target_ni #(
     input wire [       16*16-1:0] cfg_quota,
     input wire [            15:0] cfg_grant_timeout,
     input wire [ `YNK_NUM_VC-1:0] cfg_stop,
+    input wire                    drain_exclude,
 
     // Injection into the router M port
     output wire                             m_rtr_valid,
@@ -321,12 +322,37 @@ module ynk_target_ni #(
   wire [3:0] offer_part;
   wire offer_take = offer_valid && eligible[offer_part] && !cooldown_reg && !accept;
 
-  // Body flits
+  // The router drops its M output register while drain exclude is set, so from the next
+  // cycle on no flit arrives and a request still open here has lost the rest of its flits
+  reg exclude_late_reg;
+  reg rx_open_reg;
+  reg cut_pending_reg;
+  wire rx_push = rx_mreq && ej_space;
+  wire cut_start = exclude_late_reg && rx_open_reg && !rx_mreq;
+
+  // Body flits, and the end of a cut request once its flits are all taken
   wire body_flit = (in_state_reg == IN_BODY) && ej_valid;
-  wire body_end = body_flit && ej_tail;
+  wire cut_end = cut_pending_reg && (in_state_reg == IN_BODY) && !ej_valid;
+  wire body_end = (body_flit && ej_tail) || cut_end;
   wire store_valid = body_flit && body_accept_reg;
   wire recv_valid = body_end && body_accept_reg;
+  wire recv_err = ej_err || cut_end;
   assign ej_pop = (in_state_reg == IN_IDLE && ej_valid) || body_flit;
+
+  // Track the open request and its cut
+  always @(posedge clk) begin
+    if (!rst_int_n) begin
+      exclude_late_reg <= 1'b0;
+      rx_open_reg <= 1'b0;
+      cut_pending_reg <= 1'b0;
+    end else begin
+      exclude_late_reg <= drain_exclude;
+      if (rx_push) rx_open_reg <= !s_rtr_flit[`YNK_RF_TAIL];
+      else if (cut_start) rx_open_reg <= 1'b0;
+      if (cut_start) cut_pending_reg <= 1'b1;
+      else if (cut_end) cut_pending_reg <= 1'b0;
+    end
+  end
 
   // Intake control
   always @(posedge clk) begin
@@ -511,7 +537,7 @@ module ynk_target_ni #(
       .alloc_err(hdr_err_reg),
       .recv_valid(recv_valid),
       .recv_index(body_index_reg),
-      .recv_err(ej_err),
+      .recv_err(recv_err),
       .free_valid(entry_free_valid),
       .free_index(entry_free_index),
       .free_part(free_part),
@@ -663,7 +689,7 @@ module ynk_target_ni #(
 
   // Events, truncated requests ahead of reclaimed grants
   wire trunc_hdr = accept && hdr_tail_reg && hdr_err_reg;
-  wire trunc_body = recv_valid && ej_err;
+  wire trunc_body = (recv_valid && ej_err) || cut_end;
   wire trunc_evt = trunc_hdr || trunc_body;
   wire [`YNK_TILE_W-1:0] own_tile = coord_y * MESH_X_TILE +
       {{(`YNK_TILE_W - `YNK_COORD_W) {1'b0}}, coord_x};

@@ -35,6 +35,7 @@ module tb_xni #(
   logic [16*16-1:0] cfg_quota;
   logic [15:0] cfg_grant_timeout = 16'd256;
   logic [VC-1:0] cfg_stop = '0;
+  logic drain_exclude = 1'b0;
   logic [`YNK_RX_W-1:0] cfg_route;
 
   // Router side
@@ -88,6 +89,7 @@ module tb_xni #(
       .cfg_quota(cfg_quota),
       .cfg_grant_timeout(cfg_grant_timeout),
       .cfg_stop(cfg_stop),
+      .drain_exclude(drain_exclude),
       .m_rtr_valid(m_rtr_valid),
       .m_rtr_flit(m_rtr_flit),
       .s_rtr_credit(s_rtr_credit),
@@ -642,7 +644,9 @@ module tb_xni #(
       bogus_credits--;
       s_rtr_credit[`YNK_CLS_M_RSP] = 1'b1;
     end
-    if (m_rtr_credit[`YNK_CLS_M_REQ]) tx_credit++;
+    // The router reloads its credits and ignores returns while the port is excluded
+    if (drain_exclude) tx_credit = VC_DEPTH;
+    else if (m_rtr_credit[`YNK_CLS_M_REQ]) tx_credit++;
     check(tx_credit <= VC_DEPTH, "M_REQ credits above the buffer depth");
     check((m_rtr_credit & ~(5'd1 << `YNK_CLS_M_REQ)) == 0, "credit for an unused class");
     if (evt_valid && evt_code == `YNK_EVT_GRANT_RECLAIM) begin
@@ -655,7 +659,7 @@ module tb_xni #(
 
     // Request flits toward the NI, on credits
     s_rtr_valid = 1'b0;
-    if (!ni_reset && tx_queue.size() > 0 && tx_credit > 0 &&
+    if (!ni_reset && !drain_exclude && tx_queue.size() > 0 && tx_credit > 0 &&
         (in_packet || ($urandom % 100 >= tx_gap_pct))) begin
       s_rtr_valid = 1'b1;
       s_rtr_flit = tx_queue.pop_front();
@@ -1159,6 +1163,62 @@ module tb_xni #(
     finish_test("narrow_reads");
   endtask
 
+  // The router stops inside a write packet and the node is then excluded from the drain.
+  // Each cut write must end without an AXI burst, be answered with SLVERR and logged, and
+  // the intake must be idle again before the exclusion is cleared.
+  task automatic test_drain_cut();
+    int issued_before = axi_issued;
+    int start_trunc = trunc_events;
+    int cut_flits[3] = '{1, 2, 0};
+    $display("test drain_cut: write packets cut at the M port by drain exclude");
+    cfg_quota = {16{16'h0040}};
+    foreach (cut_flits[n]) begin
+      longint line = 64'h7200_0000 + n * 64;
+      int id = new_request(36 + n, 1'b1, line, 5, 1);
+      reqs[id].truncate = 1;
+      for (int b = 0; b < 64; b++) ref_mem.delete(line + b);
+      send_request(id, 1'b0);
+
+      // Keep the header and cut_flits[n] - 1 data flits, or stall the whole packet
+      if (cut_flits[n] == 0) tx_queue.delete();
+      else repeat (3 - cut_flits[n]) void'(tx_queue.pop_back());
+      while (tx_queue.size() > 0) @(negedge clk);
+      wait_cycles(30);
+      if (cut_flits[n] > 0) begin
+        check(!idle[`YNK_CLS_M_REQ], "partial request keeps M_REQ busy");
+        check(outstanding == 1, "partial request not answered before the cut");
+      end
+
+      // Exclude the port, as the fault manager does for a dead router
+      drain_exclude = 1'b1;
+      in_packet = 0;
+      wait_cycles(40);
+      check(idle[`YNK_CLS_M_REQ], $sformatf("M_REQ idle after a cut at flit %0d", cut_flits[n]));
+      drain_exclude = 1'b0;
+      wait_cycles(5);
+      if (cut_flits[n] == 0) begin
+        // Nothing was open, so nothing is answered or logged
+        check(trunc_events - start_trunc == n, "no truncation without an open request");
+        req_by_key.delete(reqs[id].tile * 64 + reqs[id].tag);
+        reqs[id].done = 1;
+        outstanding--;
+      end
+      wait_drain(5000, "drain_cut");
+    end
+    check(trunc_events - start_trunc == 2, $sformatf("%0d truncations logged, 2 expected",
+                                                    trunc_events - start_trunc));
+    check(axi_issued == issued_before, "a cut write reached the controller");
+
+    // Requests after the exclusion are served as before
+    for (int n = 0; n < 20; n++) begin
+      void'(random_request(36 + n % 3, n % 2, 64'h7200_0000 + (n % 3) * 64));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_drain(20000, "after drain_cut");
+    check(idle == 5'b11111, "idle after traffic");
+    finish_test("drain_cut");
+  endtask
+
   initial begin
     void'($urandom(32'h5eed_0001));
     $display("target NI with %0d entries and %0d-flit buffers", XNI_ENTRIES, VC_DEPTH);
@@ -1179,6 +1239,7 @@ module tb_xni #(
     test_ctrl_reset();
     test_rsp_bundle();
     test_narrow_reads();
+    test_drain_cut();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
