@@ -21,6 +21,12 @@ package ynk_fault_pkg;
   // Router faults: the L and M outputs toward its NIs fall silent
   bit port_kill[64];
 
+  // Target NI cut: once armed, the M output stops in the first cycle in which the target NI
+  // holds part of a request packet, and the cycle is recorded
+  bit xni_cut_arm[8];
+  longint xni_cut_at[8] = '{default: -1};
+  bit xni_open[8];
+
   // Partition of every router for the link watch, and what the watch saw
   bit part_watch;
   int part_map[64];
@@ -43,6 +49,7 @@ module ynk_fault_inject #(
   localparam int LinkW = `YNK_LF_W(`YNK_FLIT_WIDTH);
   localparam int SbW = `YNK_SB_W;
   localparam int Ctrls = MESH_Y;
+  localparam int RouteW = `YNK_RF_W(`YNK_FLIT_WIDTH);
 
   // Track the interrupt pin
   always @(posedge clk) begin
@@ -148,7 +155,22 @@ module ynk_fault_inject #(
     for (y = 0; y < Ctrls; y++) begin : g_ctrl
       localparam int Tile = (y < Ctrls / 2) ? (2 * y + 1) * MESH_X : (2 * (y - Ctrls / 2) + 1) *
           MESH_X + MESH_X - 1;
+      wire xni_valid = `YNK_FAULT_XNI(y).s_rtr_valid;
+      wire [RouteW-1:0] xni_flit = `YNK_FAULT_XNI(y).s_rtr_flit;
+
+      // Follow the request packet the target NI is taking
+      always @(posedge clk) begin
+        if (xni_valid && xni_flit[`YNK_RF_CLS] == `YNK_CLS_M_REQ)
+          ynk_fault_pkg::xni_open[y] <= !xni_flit[`YNK_RF_TAIL];
+      end
+
       always @(negedge clk) begin
+        if (ynk_fault_pkg::xni_cut_arm[y] && ynk_fault_pkg::xni_open[y]) begin
+          ynk_fault_pkg::xni_cut_arm[y] = 0;
+          ynk_fault_pkg::xni_cut_at[y] = ynk_fault_pkg::cycle;
+          force `YNK_FAULT_XNI(y).s_rtr_valid = 1'b0;
+          force `YNK_FAULT_XNI(y).s_rtr_credit = '0;
+        end
         if (ynk_fault_pkg::port_kill[Tile]) begin
           force `YNK_FAULT_XNI(y).s_rtr_valid = 1'b0;
           force `YNK_FAULT_XNI(y).s_rtr_credit = '0;

@@ -929,6 +929,8 @@
     bit [31:0] value;
     bit slverr;
     axi_burst doomed[$];
+    int host_ctrl = -1;
+    longint cut_at = -1;
     if (!need_case()) return;
     read_case(case_path);
     if (case_reg.exists(dead)) e.sb.error($sformatf("case %s writes the dead node %0d", case_path, dead));
@@ -958,6 +960,33 @@
     cut_tile(dead);
     foreach (live[index]) if (live[index] != dead) e.send(e.message(live[index], `YNK_CLS_C_REQ, dead, 1));
     e.cycles(20);
+
+    // A router that hosts a controller stops while its target NI holds part of a write. Writes
+    // to that controller keep coming until the cut lands, and each may end in SLVERR.
+    for (int ctrl = 0; ctrl < e.ctrls; ctrl++) if (ctrl_tile(ctrl) == dead) host_ctrl = ctrl;
+    if (host_ctrl >= 0 && !heartbeat_only) begin
+      int waited = 0;
+      ynk_fault_pkg::xni_cut_arm[host_ctrl] = 1;
+      while (ynk_fault_pkg::xni_cut_at[host_ctrl] < 0 && waited < 4000) begin
+        if (waited % 4 == 0) begin
+          int tile = live[waited / 4 % live.size()];
+          if (e.master[tile].live.size() < 12) begin
+            axi_burst req = full_line(tile, 1, case_line(tile, host_ctrl, 1600 + waited / 4 % 256),
+                                      7);
+            req.may_fail = 1;
+            e.submit(req);
+          end
+        end
+        e.cycles(1);
+        waited++;
+      end
+      cut_at = ynk_fault_pkg::xni_cut_at[host_ctrl];
+      ynk_fault_pkg::xni_cut_arm[host_ctrl] = 0;
+      if (cut_at < 0)
+        e.sb.error($sformatf("target NI %0d held no part of a request within 4000 cycles",
+                             host_ctrl));
+      else $display("[%0d] target NI %0d cut inside a request packet", cut_at, host_ctrl);
+    end
 
     // The router dies: its flits, heartbeat, sideband and NI ports stop. With heartbeat_only
     // its sideband words freeze, with a stuck heartbeat bit, and its flits keep flowing.
@@ -1000,6 +1029,18 @@
     if (!value[0]) e.sb.error("the dead router's drain exclude bit is clear");
     e.model.shadow[dead][`YNK_R_NODE_CTRL] = value & 1;
     e.model.active[dead][`YNK_R_NODE_CTRL] = value & 1;
+
+    // The target NI goes with its router, and closes the request it held
+    if (host_ctrl >= 0) begin
+      int node = `YNK_NODE_XNI_BASE + host_ctrl;
+      e.reg_read(e.node_reg(node, `YNK_X_NODE_CTRL), value, slverr);
+      if (!value[0]) e.sb.error($sformatf("the drain exclude bit of target NI %0d is clear",
+                                          host_ctrl));
+      e.model.shadow[node][`YNK_X_NODE_CTRL] = value & 1;
+      e.model.active[node][`YNK_X_NODE_CTRL] = value & 1;
+      if (cut_at >= 0 && count_entries(entries, `YNK_EVT_TRUNCATED, node) == 0)
+        e.sb.error($sformatf("target NI %0d logged no TRUNCATED for the cut request", host_ctrl));
+    end
 
     // Load the configurator's bypass and commit it under load
     e.load_case(case_path);

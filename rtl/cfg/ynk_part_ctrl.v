@@ -178,9 +178,9 @@ module ynk_part_ctrl #(
   // Tree issue arbitration
   wire [NODE_PTR_W-1:0] evt_pick;
   wire evt_pick_found;
-  wire [`YNK_NODE_W-1:0] isolate_node;
+  wire [NODE_PTR_W-1:0] isolate_index;
   wire isolate_found;
-  reg [TILES-1:0] isolate_pending_reg;
+  reg [NUM_NODES-1:0] isolate_pending_reg;
   reg tree_busy_reg;
   reg [1:0] tree_owner_reg;
   reg ap_tree_pending_reg;
@@ -222,20 +222,25 @@ module ynk_part_ctrl #(
   wire [`YNK_REG_INDEX_W-1:0] evt_reg = evt_pick_rt ? `YNK_R_EVENT : `YNK_X_EVENT;
   reg [`YNK_NODE_W-1:0] evt_node_reg;
 
-  // Routers reported dead by a neighbour, excluded from the drain
-  wire [TILES-1:0] isolate_pick = {{(TILES - 1) {1'b0}}, 1'b1} << isolate_node;
+  // Routers reported dead or cut off, and the target NIs behind them, excluded from the drain
+  wire [NUM_NODES-1:0] isolate_pick = {{(NUM_NODES - 1) {1'b0}}, 1'b1} << isolate_index;
 
   ynk_rr_pick #(
-      .WIDTH(TILES),
-      .INDEX_WIDTH(`YNK_NODE_W)
+      .WIDTH(NUM_NODES),
+      .INDEX_WIDTH(NODE_PTR_W)
   ) u_isolate_pick (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (isolate_pending_reg),
-      .last ({`YNK_NODE_W{1'b1}}),
+      .last ({NODE_PTR_W{1'b1}}),
       .found(isolate_found),
-      .index(isolate_node)
+      .index(isolate_index)
   );
+
+  wire isolate_rt = {1'b0, isolate_index} < TILES8;
+  wire [`YNK_NODE_W-1:0] isolate_node = isolate_rt ? isolate_index :
+      isolate_index - TILES8[6:0] + `YNK_NODE_XNI_BASE;
+  wire [`YNK_REG_INDEX_W-1:0] isolate_reg = isolate_rt ? `YNK_R_NODE_CTRL : `YNK_X_NODE_CTRL;
 
   // Neighbour of the reporting router through the reported port
   wire rsp_event_valid = s_rd_data[EVENT_VALID_BIT];
@@ -258,14 +263,60 @@ module ynk_part_ctrl #(
     if (dead_node >= TILES8) dead_valid = 1'b0;
   end
 
+  wire link_fail_valid = rsp_evt && rsp_event_valid && (rsp_code == `YNK_EVT_LINK_FAIL) &&
+      (rsp_node < TILES8);
+
+  // Target NI of each controller router, excluded with its router
+  wire [NUM_CTRL-1:0] xni_isolate;
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CTRL; c = c + 1) begin : g_host
+      localparam integer HOST_X = (c < NUM_CTRL / 2) ? 0 : MESH_X - 1;
+      localparam integer HOST_Y = 2 * (c % (NUM_CTRL / 2)) + 1;
+      localparam integer HOST_I = HOST_Y * MESH_X + HOST_X;
+      localparam [7:0] HOST = HOST_I[7:0];
+      localparam [3:0] HOST_LINKS = {
+        HOST_X != 0, HOST_Y != 0, HOST_X != MESH_X - 1, HOST_Y != MESH_Y - 1
+      };
+
+      // Collect the link failures reported at either end of the router's links
+      reg [3:0] failed_reg;
+      reg [3:0] report;
+      always @(*) begin
+        report = 4'd0;
+        if (rsp_node == HOST && rsp_port < `YNK_PORT_L) report[rsp_port[1:0]] = 1'b1;
+        if (HOST_LINKS[0] && rsp_node == HOST + MESH_X8 && rsp_port == `YNK_PORT_S)
+          report[0] = 1'b1;
+        if (HOST_LINKS[1] && rsp_node == HOST + 8'd1 && rsp_port == `YNK_PORT_W) report[1] = 1'b1;
+        if (HOST_LINKS[2] && rsp_node == HOST - MESH_X8 && rsp_port == `YNK_PORT_N)
+          report[2] = 1'b1;
+        if (HOST_LINKS[3] && rsp_node == HOST - 8'd1 && rsp_port == `YNK_PORT_E) report[3] = 1'b1;
+      end
+
+      wire [3:0] failed_next = failed_reg | (link_fail_valid ? report : 4'd0);
+      wire cut_off = (failed_reg & HOST_LINKS) == HOST_LINKS;
+      wire cut_off_next = (failed_next & HOST_LINKS) == HOST_LINKS;
+
+      always @(posedge clk) begin
+        if (!rst_n) failed_reg <= 4'd0;
+        else failed_reg <= failed_next;
+      end
+
+      assign xni_isolate[c] = (dead_valid && (dead_node == HOST)) || (!cut_off && cut_off_next);
+    end
+  endgenerate
+
   integer k;
   always @(posedge clk) begin
     if (!rst_n) begin
-      isolate_pending_reg <= {TILES{1'b0}};
+      isolate_pending_reg <= {NUM_NODES{1'b0}};
     end else begin
       if (grant_isolate) isolate_pending_reg <= isolate_pending_reg & ~isolate_pick;
       for (k = 0; k < TILES; k = k + 1) begin
         if (dead_valid && (dead_node == k[7:0])) isolate_pending_reg[k] <= 1'b1;
+      end
+      for (k = 0; k < NUM_CTRL; k = k + 1) begin
+        if (xni_isolate[k]) isolate_pending_reg[TILES+k] <= 1'b1;
       end
     end
   end
@@ -276,7 +327,7 @@ module ynk_part_ctrl #(
   wire [`YNK_CT_W-1:0] init_word = (init_step_reg == IN_MEMBER_LO) ?
       {~fuse_wide[31:0], member_lo_both, `YNK_NODE_ALL, `YNK_CTOP_WRITE} :
       {~fuse_wide[63:32], member_hi_both, `YNK_NODE_ALL, `YNK_CTOP_WRITE};
-  wire [`YNK_CT_W-1:0] isolate_word = {32'd1, `YNK_R_NODE_CTRL, isolate_node, `YNK_CTOP_WRITE};
+  wire [`YNK_CT_W-1:0] isolate_word = {32'd1, isolate_reg, isolate_node, `YNK_CTOP_WRITE};
   wire [`YNK_CT_W-1:0] commit_word = {32'd0, 7'd0, `YNK_NODE_ALL, `YNK_CTOP_COMMIT};
   wire [`YNK_CT_W-1:0] evt_word = {32'd0, evt_reg, evt_node, `YNK_CTOP_READ};
   wire [`YNK_CT_W-1:0] ap_word = {
