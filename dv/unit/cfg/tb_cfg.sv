@@ -632,6 +632,13 @@ module tb_cfg;
   // Test: isolated routers are excluded from the drain
   task automatic test_isolate();
     $display("test isolate: every link failed, and a neighbour reporting a dead router");
+
+    // The overflow of the events test reported every link of routers 8 and 15, which hold
+    // controllers 0 and 4, so clear their target NI bits first
+    check(xni_drain_exclude == 8'b0001_0001, $sformatf(
+          "target NIs 0 and 4 excluded by the link reports, got %b", xni_drain_exclude));
+    apb_write(node_addr(64 + 0, `YNK_X_NODE_CTRL), 0);
+    apb_write(node_addr(64 + 4, `YNK_X_NODE_CTRL), 0);
     rt_link_failed[0*4+:4] <= 4'b0011;
     repeat (3) @(posedge clk);
     check(rt_drain_exclude[0], "corner router with both links failed is excluded");
@@ -650,12 +657,63 @@ module tb_cfg;
     repeat (60) @(posedge clk);
     check(rt_drain_exclude[11] && rt_drain_exclude[28], "dead neighbours excluded");
     check($countones(rt_drain_exclude) == 2, "no other node excluded");
+    check(xni_drain_exclude == 0, "no target NI behind either dead router");
     expect_read(`YNK_G_LOG_COUNT, 2, "both reports logged");
     apb_write(`YNK_G_LOG_POP, 1);
     apb_write(`YNK_G_LOG_POP, 1);
     apb_write(node_addr(11, `YNK_R_NODE_CTRL), 0);
     apb_write(node_addr(28, `YNK_R_NODE_CTRL), 0);
     finish_test("isolate");
+  endtask
+
+  // Test: the target NI of an isolated controller router is excluded with it. Controller k
+  // sits at (0, 2k+1) for k < 4 and at (7, 2(k-4)+1) above, so router 47 holds controller 6
+  // and router 40 controller 2.
+  task automatic test_isolate_xni();
+    logic [31:0] word;
+    $display("test isolate_xni: dead and cut-off controller routers exclude their target NI");
+    raise_event(39, `YNK_EVT_NBR_DEAD, 24'(32'(`YNK_PORT_N) << 3));
+    repeat (60) @(posedge clk);
+    check(rt_drain_exclude[47], "dead router 47 excluded");
+    check(xni_drain_exclude == 8'b0100_0000, $sformatf(
+          "dead router 47 excludes target NI 6 only, got %b", xni_drain_exclude));
+    check($countones(rt_drain_exclude) == 1, "no other router excluded");
+    expect_read(node_addr(64 + 6, `YNK_X_NODE_CTRL), 1, "target NI NODE_CTRL set by the report");
+
+    // A cleared bit stays clear until the next report
+    apb_write(node_addr(64 + 6, `YNK_X_NODE_CTRL), 0);
+    repeat (60) @(posedge clk);
+    check(!xni_drain_exclude[6], "target NI bit stays clear after firmware clears it");
+    raise_event(46, `YNK_EVT_NBR_DEAD, 24'(32'(`YNK_PORT_E) << 3));
+    repeat (60) @(posedge clk);
+    check(xni_drain_exclude[6], "second report sets the target NI bit again");
+    expect_read(`YNK_G_LOG_COUNT, 2, "both reports logged");
+    repeat (2) apb_write(`YNK_G_LOG_POP, 1);
+    apb_write(node_addr(47, `YNK_R_NODE_CTRL), 0);
+    apb_write(node_addr(64 + 6, `YNK_X_NODE_CTRL), 0);
+
+    // Router 40 has links N, E and S, reported failed from either end
+    raise_event(40, `YNK_EVT_LINK_FAIL, 24'(32'(`YNK_PORT_N) << 3));
+    raise_event(41, `YNK_EVT_LINK_FAIL, 24'(32'(`YNK_PORT_W) << 3));
+    raise_event(48, `YNK_EVT_LINK_FAIL, 24'(32'(`YNK_PORT_S) << 3));
+    raise_event(33, `YNK_EVT_LINK_FAIL, 24'(32'(`YNK_PORT_N) << 3));
+    repeat (60) @(posedge clk);
+    check(xni_drain_exclude == 0, "target NI 2 kept while router 40 has a live link");
+    raise_event(32, `YNK_EVT_LINK_FAIL, 24'(32'(`YNK_PORT_N) << 3));
+    repeat (60) @(posedge clk);
+    check(xni_drain_exclude == 8'b0000_0100, $sformatf(
+          "router 40 cut off excludes target NI 2 only, got %b", xni_drain_exclude));
+    check(rt_drain_exclude == 0, "link reports alone exclude no router");
+    apb_write(node_addr(64 + 2, `YNK_X_NODE_CTRL), 0);
+
+    // The other end of a link already counted is not a new report
+    raise_event(40, `YNK_EVT_LINK_FAIL, 24'(32'(`YNK_PORT_S) << 3));
+    repeat (60) @(posedge clk);
+    check(!xni_drain_exclude[2], "a repeated link report keeps the bit clear");
+    apb_read(`YNK_G_LOG_COUNT, word);
+    check(word == 6, $sformatf("%0d link reports logged, 6 expected", word));
+    repeat (6) apb_write(`YNK_G_LOG_POP, 1);
+    finish_test("isolate_xni");
   endtask
 
   // Test: a second router event while the record is full
@@ -988,6 +1046,7 @@ module tb_cfg;
     test_commit();
     test_abort();
     test_isolate();
+    test_isolate_xni();
     test_event_overrun();
     test_limit_words();
     test_mrsp_route();
