@@ -176,15 +176,23 @@ Drain exclude
 NODE_CTRL bit 0 forces the idle bits of its node true in the AND tree and is
 driven to the router (``rt_drain_exclude``) or the target NI
 (``xni_drain_exclude``). You can set and clear it over APB at any time. The
-fault manager sets it in two cases.
+bit is also set when a router is isolated.
 
 * A router node sets its own bit when every link that the router has is
   reported failed.
 * When the fault manager logs ``YNK_EVT_NBR_DEAD`` from a router, it writes
-  NODE_CTRL of the neighbour behind the reported port.
+  NODE_CTRL of the neighbour behind the reported port. If that neighbour
+  hosts a controller, it also writes NODE_CTRL of the controller's target NI
+  node.
+* The fault manager keeps, for each router that hosts a controller, the links
+  that ``YNK_EVT_LINK_FAIL`` records from either end have reported failed.
+  The record that completes the router's set of links makes it write
+  NODE_CTRL of the controller's target NI node.
 
-Both are taken once per occurrence, so clearing the bit over APB keeps it
-clear until the next report.
+Each is taken once per report, so clearing the bit over APB keeps it clear
+until the next report. A second record of a link already counted is not a
+new report. The writes go out on the tree one at a time, the lowest node
+number first.
 
 Fault log
 ---------
@@ -256,6 +264,12 @@ accumulate during a sequence, and the log bound.
      - pass
    * - isolate
      - drain exclude set by failed links and by a dead-neighbour report
+     - pass
+   * - isolate_xni
+     - a dead-neighbour report for router 47 and the link reports that cut
+       off router 40 set the bits of target NIs 6 and 2 only, a cleared bit
+       stays clear until the next report, and a repeated link report sets
+       nothing
      - pass
    * - event_overrun
      - a second router event while the record is full is counted in

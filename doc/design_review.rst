@@ -4,8 +4,9 @@ Design review
 The plan was reviewed against the requirements by reviewers who had no part in
 it. They worked concrete cases through it and reported only faults they could
 show. Findings 1 to 16 come from the review of the plan and 17 to 22 from the
-review of its fixes. Finding 23 was found by the target NI testbench, and
-findings 24 and 25 come from the review of the tree-routing change. Every fix is in the specification, and each row names the
+review of its fixes. Finding 23 was found by the target NI testbench,
+findings 24 and 25 come from the review of the tree-routing change, and
+finding 27 was found by the top-level fault tests. Every fix is in the specification, and each row names the
 test or run that shows it works. A test marked "not yet run" has not landed.
 
 .. list-table::
@@ -226,3 +227,15 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        began, and the NI and its router port take the reset from one
        register, so they enter and leave it on the same edge.
      - top ``reset_split`` (noisy channel build), router ``ni_reset`` proof
+   * - 27
+     - Router (1,1) of the 2x2 mesh, which hosts controller 1, dies while its
+       target NI holds the header and first data flit of a write.
+       The fault manager excludes the router's node but not the target NI's,
+       whose M_REQ idle bit stays low, so the bypass aborts at its drain
+       timeout.
+     - serious
+     - An isolated router's target NI node is excluded with it, and a target
+       NI closes a request cut by its exclusion, answers it with SLVERR
+       without issuing it, and logs TRUNCATED.
+     - top ``router_dead_edge``, configuration ``isolate_xni``, target NI
+       ``drain_cut``

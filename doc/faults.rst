@@ -65,10 +65,22 @@ When a router's heartbeat stops, each neighbour logs ``YNK_EVT_NBR_DEAD`` with
 the port that faces it, and the fault manager sets the drain exclude bit of the
 dead router's node, so its idle bits no longer hold up a reconfiguration. A
 router whose every link has failed is isolated the same way, and its own node
-sets its drain exclude bit. Each report sets the bit once, so a bit that you
-clear over APB stays clear until the next report. The flits
-buffered in an isolated router are lost, and their transactions end with a
-truncation or a timeout at their NIs.
+sets its drain exclude bit. When the isolated router hosts a controller, the
+drain exclude bit of the controller's target NI node is set as well, on the
+``NBR_DEAD`` record or on the ``LINK_FAIL`` record that completes the
+router's failed links. Each report sets a bit once, so a bit that you clear
+over APB stays clear until the next report. The flits buffered in an isolated
+router are lost, and their transactions end with a truncation or a timeout at
+their NIs.
+
+A target NI whose router dies while it holds part of a request packet closes
+that request when its drain exclude bit is set. The request is never issued
+to the controller, it is answered with SLVERR like any truncated request, and
+the target NI logs ``YNK_EVT_TRUNCATED``. The router discards the answer,
+because its M port takes nothing from the target NI while the bit is set, and
+the tile completes the write by its own entry timeout with SLVERR. The bypass
+disables the controller in CTRL_EN, and later requests to it end in DECERR at
+the tile NI.
 
 The rest of the chip stays in service. The memory network is rerouted around
 the router, and the partition that held its tile is reconfigured without it.
@@ -171,7 +183,12 @@ at the top of that file.
    * - ``router_dead_edge``
      - As ``router_dead`` for router (7,5) on 8x8 and (1,1) on 2x2. Both host
        a controller, which goes with the router, so the bypass disables it
-       in CTRL_EN and later requests to it end in DECERR.
+       in CTRL_EN and later requests to it end in DECERR. The router stops in
+       the first cycle in which its target NI holds part of a write packet,
+       with writes to that controller offered every 4 cycles until then. The
+       target NI node's drain exclude bit must then be set, the target NI
+       must log ``TRUNCATED`` for the cut write, and the bypass must commit
+       under load without an abort.
      - ``bypass_router_7_5``, ``bypass_router_1_1_2x2``
    * - ``router_hb_stop``
      - As ``router_dead``, but only the heartbeat stops (the sideband words
@@ -257,7 +274,14 @@ The 2x2 runs (``make test-top``, seed 1) gave these figures.
      - 270
    * - Router death to the committed bypass, cycles
      - ``router_dead``
-     - 1,005
+     - 1,032
+   * - Router death inside a write at its target NI to the interrupt, cycles
+     - ``router_dead_edge``
+     - 267
+   * - Router death inside a write at its target NI to the committed bypass,
+       cycles
+     - ``router_dead_edge``
+     - 1,059
    * - First damaged body flit to the interrupt, cycles
      - ``link_fail_mid``
      - 45

@@ -135,13 +135,6 @@ Not built or not run
   test`` and have not been run on the 8x8 top level. In the
   ``bypass_router_3_3`` case the domain network is split into two
   partitions (rows 0 to 3 and 4 to 7).
-* A target NI whose router dies while it holds part of an M_REQ packet keeps
-  waiting for the tail, so its M_REQ idle bit stays low. Its node's drain
-  exclude is set only by an APB write, not when the router is isolated, so
-  a reconfiguration that firmware starts without setting it aborts at its
-  drain timeout. ``router_dead_edge`` passes on the 2x2 mesh because no
-  packet is cut at the moment the router stops, and a change of flit timing
-  in the router was enough to make it fail this way.
 * The Up*/Down* routes that the configurator builds for the 48-tile
   partition of ``two_part`` funnel traffic through the links next to the
   partition's root. Under uniform traffic at 0.3 flits per member per cycle

@@ -122,8 +122,9 @@ message would keep its idle bits low and make every reconfiguration abort,
 including the one that bypasses it. Setting NODE_CTRL bit 0 of its node forces
 the node's idle bits true at once and makes the router's L port, or the target
 NI's M port, sink every flit routed to it (``YNK_EVT_SINK``). The fault
-manager sets the bit of a router that it isolates, and you can set or clear it
-over APB at any time.
+manager sets the bit of a router that it isolates, and of the target NI behind
+it when the router hosts a controller. You can set or clear it over APB at any
+time.
 
 The sink starts with the next flit granted toward the port, so a packet under
 way to the tile is cut short, and the router sinks its remaining flits even
@@ -133,7 +134,9 @@ the packet as an error tail, or closes the message at once when the tile has
 already taken every flit of it. The tile gets a last beat with TUSER bit 14
 set, a cut read completes with SLVERR, and the NI logs
 ``YNK_EVT_TRUNCATED``. The messages and responses that the NI held in its eject
-buffers before the cut are delivered when the tile takes them again.
+buffers before the cut are delivered when the tile takes them again. A
+target NI closes a cut request the same way, answers it with SLVERR without
+issuing it, and logs ``YNK_EVT_TRUNCATED`` (see the target NI chapter).
 
 Drain budget
 ------------

@@ -85,6 +85,10 @@ Parameters and ports
    * - ``cfg_stop``
      - in
      - bit M_RSP stops response injection at a packet boundary
+   * - ``drain_exclude``
+     - in
+     - NODE_CTRL bit 0 of the target NI node, seen by the router M port in
+       the same cycle
    * - ``m_rtr_valid``, ``m_rtr_flit``, ``s_rtr_credit``
      - out, out, in
      - injection into the router, one credit pulse per freed router slot
@@ -229,6 +233,19 @@ write, RDATA with its data flits for a read), and ``YNK_EVT_TRUNCATED`` is
 logged with the source tile. SLVERR and DECERR from the controller are passed
 back in RESP.
 
+While ``drain_exclude`` is set, the router sinks every flit bound for the M
+port and drops its M output register, so from the second cycle of the
+exclusion no request flit arrives. A request packet whose tail has not
+arrived by then is cut. The NI takes the flits it already holds and then
+ends the request as if its last flit had been an error tail. An admitted
+request is answered with SLVERR and never issued, a refused one is dropped,
+and either way ``YNK_EVT_TRUNCATED`` is logged with the source tile. The
+M_REQ idle bit is high again once the request is closed. The rest of the
+packet is sunk by the router, even if the bit is cleared first, so the next
+flit that reaches the NI is a head. The response goes to the router as usual,
+and the router discards it while the bit is set. Requests that arrive whole,
+before or after the exclusion, are served as before.
+
 Resets
 ------
 
@@ -254,8 +271,8 @@ bursts in random order after random latency, and interleaves R beats of
 different IDs. Expected read data comes from a reference memory that is
 updated in the order the requests are sent. The slave asserts that no two
 bursts to one line are open at once and that WSTRB stays inside each beat. The
-bound checker ``ynk_xni_chk`` asserts credit use, packet framing, AXI
-stability, bursts inside a line, that the partition counts equal the held
+bound checker ``ynk_xni_chk`` asserts credit use, packet framing, no request
+flit from the second cycle of a drain exclusion, AXI stability, bursts inside a line, that the partition counts equal the held
 entries plus the live grants, and that the packer never reads a half in the
 cycle it is written. Every RDATA flit is checked byte by byte, including the
 zero bytes that no beat touched.
@@ -311,6 +328,14 @@ You run the full-size testbench with ``make test-xni``.
        beat offered almost every cycle and beats of one ID following each
        other directly or one beat apart. Every beat must be taken at once,
        and at full size no RDATA packet may pause between its flits.
+     - pass
+   * - drain_cut
+     - the router model stops a write after its header and after its first
+       data flit, and then sets ``drain_exclude``. The M_REQ idle bit must be
+       low before the exclusion and high during it, each cut write must be
+       answered with SLVERR, logged and never issued, an exclusion with no
+       open packet must log nothing, and 20 requests afterwards must be
+       served.
      - pass
 
 The same testbench also runs a reduced configuration with 8 entries and 2-flit
