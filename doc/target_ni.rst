@@ -339,7 +339,7 @@ You run the full-size testbench with ``make test-xni``.
      - pass
 
 The same testbench also runs a reduced configuration with 8 entries and 2-flit
-buffers, where the quota and reservation figures shrink to fit. All 12 tests
+buffers, where the quota and reservation figures shrink to fit. All 13 tests
 pass there too.
 
 You run it with ``make test-xni_small``.
