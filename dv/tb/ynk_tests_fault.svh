@@ -1041,6 +1041,7 @@
     bit running = 1;
     int irq_wait;
     longint failed_at;
+    longint fail_stamp = -1;
     log_entry_t entries[$];
     bit [31:0] status;
     bit slverr;
@@ -1095,7 +1096,14 @@
 
     // Both ends log the failure on the facing ports, and STATUS shows it
     pop_log(entries);
-    foreach (entries[index]) $display("  log: %s", show_entry(entries[index]));
+    foreach (entries[index]) begin
+      $display("  log: %s", show_entry(entries[index]));
+      if (entries[index].data[27:24] == `YNK_EVT_LINK_FAIL && fail_stamp < 0)
+        fail_stamp = entries[index].info[23:0];
+    end
+    if (fail_stamp >= 0)
+      $display("[%0d] damage to the first LINK_FAIL record %0d cycles by its timestamp",
+               ynk_tb_cycle, fail_stamp + e.release_cycle - failed_at);
     if (count_entries(entries, `YNK_EVT_LINK_FAIL, from, dir) == 0)
       e.sb.error($sformatf("node %0d logged no LINK_FAIL on port %0d", from, dir));
     if (count_entries(entries, `YNK_EVT_LINK_FAIL, to, opposite(dir)) == 0)
@@ -1108,6 +1116,8 @@
 
     // Commit the bypass under load
     e.load_case(case_path);
+    $display("[%0d] damage to interrupt %0d cycles, damage to commit %0d cycles", ynk_tb_cycle,
+             irq_wait, ynk_tb_cycle - failed_at);
     e.cycles(300);
     running = 0;
     e.drain(60000);

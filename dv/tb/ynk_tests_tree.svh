@@ -186,7 +186,7 @@
     end
   endtask
 
-  // A tree-routed message from and to a tile sent in the first cycles new_members its reset
+  // A tree-routed message from and to a tile sent in the first cycles after its reset
   task tree_tile_reset();
     string paths[$];
     int victim;
@@ -207,7 +207,7 @@
     $display("[%0d] resetting tile %0d, partner %0d", ynk_tb_cycle, victim, partner);
     e.knobs(0, 0, 0, 4);
 
-    // Queue both directions while the tile is in reset, so they go in the first cycles new_members it
+    // Queue both directions while the tile is in reset, so they go in the first cycles after it
     @(negedge e.ctl.clk);
     e.ctl.tile_rst_n[victim] = 1'b0;
     cut_tile(victim);
