@@ -243,27 +243,50 @@ at the top of that file.
 A CRC error on the last flit of a replay while the retry buffer wraps is
 covered by the link test ``replay_wrap``.
 
-The 2x2 runs (``make test-top``, seed 1) gave these figures.
+The 2x2 runs of ``make test-top`` (seed 1) gave these figures. Times are
+counted from the cycle at which the testbench stops the router or starts to
+damage the link. The time to the first ``LINK_FAIL`` record is taken from the
+record's timestamp, and the time to the commit includes the APB writes that
+load the bypass case. None of these tests has given a result on the 8x8 mesh
+(``make test-full-top``) yet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 50 25 25
 
    * - Measurement
      - Test
      - 2x2 mesh
    * - Router death to the interrupt, cycles
-     - ``router_dead``
-     - 270
+     - ``router_dead``, ``router_dead_edge``, ``router_hb_stop``
+     - 270, 270, 270
    * - Router death to the committed bypass, cycles
-     - ``router_dead``
-     - 1,005
-   * - First damaged body flit to the interrupt, cycles
-     - ``link_fail_mid``
-     - 45
-   * - Sideband loss to the interrupt, cycles
-     - ``link_silent``
-     - 271
+     - ``router_dead``, ``router_dead_edge``, ``router_hb_stop``
+     - 1,032, 1,032, 1,032
+   * - Link damage to the first ``LINK_FAIL`` record, cycles
+     - ``link_fail_mid``, ``link_silent``
+     - 42, 268
+   * - Link damage to the interrupt, cycles
+     - ``link_fail_mid``, ``link_silent``
+     - 45, 271
+   * - Link damage to the committed bypass, cycles
+     - ``link_fail_mid``, ``link_silent``
+     - 790, 1,022
+   * - Illegal bursts answered with an error response
+     - ``garbage``
+     - 42, each with the response of the reference model
+   * - Bad messages rejected, with their records
+     - ``garbage``
+     - 13, with 5 ``MSG_REJECT`` records and 8 counted in EVENT_LOST
+   * - Forged acks, with their records
+     - ``garbage``
+     - 2, with 1 ``STALE_ACK`` record and 1 counted in EVENT_LOST
+   * - LOG_COUNT, LOG_OVERFLOW and EVENT_LOST after 40 events
+     - ``fault_log``
+     - 32, 8, 0
+   * - Responses to a tile made transit only, logged as ``SINK``
+     - ``fuse_commit``
+     - 4 of 4
    * - Load accepted with one and with two tiles fused, flits per live
        node per cycle
      - ``fuse_one``, ``fuse_two``

@@ -363,3 +363,33 @@ As an example, the 13-tile path from (1,0) is numbered with (1,0) as root.
 A message from (1,2) to (1,4) carries number 8. It climbs through (0,2),
 (0,1) and (0,0) to the root, where 8 lies in the E range, and descends
 through (2,0), the column x = 3 and (2,4) to (1,4).
+
+The top-level tests of tree routing are described in the testbench chapter.
+On the 2x2 mesh (``make test-top``, seed 1) every one of them passes, with
+every message delivered once at its own destination and no drop logged. Every
+commit of ``tree_repart`` and ``tree_renumber`` took 74 cycles by
+RECONF_CYCLES. None of them has given a result on the 8x8 mesh (``make
+test-full-top``) yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test
+     - 2x2 mesh
+     - 8x8 mesh
+   * - ``tree_pairs``
+     - pass, 40 messages
+     - not run
+   * - ``tree_pairs_path``
+     - pass, 16 messages
+     - not run
+   * - ``tree_repart``
+     - pass, 240 messages
+     - not run
+   * - ``tree_renumber``
+     - pass, 24 messages
+     - not run
+   * - ``tree_tile_reset``
+     - pass, 13 messages
+     - not run
