@@ -314,6 +314,8 @@
     bit slverr;
     log_entry_t entries[$];
     axis_msg msg;
+    axi_burst bad[$];
+    int refused = 0;
     if (!need_case()) return;
     e.load_case(case_path);
     rogue = (e.tiles > 4) ? tile_at(1, 1) : 0;
@@ -350,10 +352,11 @@
     // Illegal bursts at full rate, every one checked in the order of the interface chapter
     for (int round = 0; round < 3; round++) begin
       for (int kind = 0; kind < 7; kind++) begin
-        e.submit(bad_burst(rogue, 1, kind, round * 7 + kind));
-        e.submit(bad_burst(rogue, 0, kind, round * 7 + kind));
+        bad.push_back(bad_burst(rogue, 1, kind, round * 7 + kind));
+        bad.push_back(bad_burst(rogue, 0, kind, round * 7 + kind));
       end
     end
+    foreach (bad[index]) e.submit(bad[index]);
 
     // Messages outside the partition, too long, with a header-only first beat and a second one
     for (int round = 0; round < 2; round++) begin
@@ -387,6 +390,16 @@
     msg.tuser = 16'hc05a;
     e.send(msg);
     e.drain(60000);
+    foreach (bad[index]) begin
+      if (bad[index].done && (bad[index].write ? bad[index].bresp != `YNK_RESP_OKAY :
+                              bad[index].rresp.size() != 0 && bad[index].rresp[0] != `YNK_RESP_OKAY))
+        refused++;
+    end
+    $display("[%0d] %0d of %0d illegal bursts answered with an error response", ynk_tb_cycle,
+             refused, bad.size());
+    if (refused != bad.size())
+      e.sb.error($sformatf("%0d of %0d illegal bursts got no error response", bad.size() - refused,
+                           bad.size()));
 
     // The log holds one MSG_REJECT per rejected message and one STALE_ACK per forged ack
     pop_log(entries);
