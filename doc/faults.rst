@@ -274,7 +274,7 @@ load the bypass case. None of these tests has given a result on the 8x8 mesh
      - 790, 1,022
    * - Illegal bursts answered with an error response
      - ``garbage``
-     - 42, each with the response of the reference model
+     - 42 of 42
    * - Bad messages rejected, with their records
      - ``garbage``
      - 13, with 5 ``MSG_REJECT`` records and 8 counted in EVENT_LOST
