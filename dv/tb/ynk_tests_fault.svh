@@ -314,6 +314,8 @@
     bit slverr;
     log_entry_t entries[$];
     axis_msg msg;
+    axi_burst bad[$];
+    int refused = 0;
     if (!need_case()) return;
     e.load_case(case_path);
     rogue = (e.tiles > 4) ? tile_at(1, 1) : 0;
@@ -350,10 +352,11 @@
     // Illegal bursts at full rate, every one checked in the order of the interface chapter
     for (int round = 0; round < 3; round++) begin
       for (int kind = 0; kind < 7; kind++) begin
-        e.submit(bad_burst(rogue, 1, kind, round * 7 + kind));
-        e.submit(bad_burst(rogue, 0, kind, round * 7 + kind));
+        bad.push_back(bad_burst(rogue, 1, kind, round * 7 + kind));
+        bad.push_back(bad_burst(rogue, 0, kind, round * 7 + kind));
       end
     end
+    foreach (bad[index]) e.submit(bad[index]);
 
     // Messages outside the partition, too long, with a header-only first beat and a second one
     for (int round = 0; round < 2; round++) begin
@@ -387,6 +390,16 @@
     msg.tuser = 16'hc05a;
     e.send(msg);
     e.drain(60000);
+    foreach (bad[index]) begin
+      if (bad[index].done && (bad[index].write ? bad[index].bresp != `YNK_RESP_OKAY :
+                              bad[index].rresp.size() != 0 && bad[index].rresp[0] != `YNK_RESP_OKAY))
+        refused++;
+    end
+    $display("[%0d] %0d of %0d illegal bursts answered with an error response", ynk_tb_cycle,
+             refused, bad.size());
+    if (refused != bad.size())
+      e.sb.error($sformatf("%0d of %0d illegal bursts got no error response", bad.size() - refused,
+                           bad.size()));
 
     // The log holds one MSG_REJECT per rejected message and one STALE_ACK per forged ack
     pop_log(entries);
@@ -1082,6 +1095,7 @@
     bit running = 1;
     int irq_wait;
     longint failed_at;
+    longint fail_stamp = -1;
     log_entry_t entries[$];
     bit [31:0] status;
     bit slverr;
@@ -1136,7 +1150,14 @@
 
     // Both ends log the failure on the facing ports, and STATUS shows it
     pop_log(entries);
-    foreach (entries[index]) $display("  log: %s", show_entry(entries[index]));
+    foreach (entries[index]) begin
+      $display("  log: %s", show_entry(entries[index]));
+      if (entries[index].data[27:24] == `YNK_EVT_LINK_FAIL && fail_stamp < 0)
+        fail_stamp = entries[index].info[23:0];
+    end
+    if (fail_stamp >= 0)
+      $display("[%0d] damage to the first LINK_FAIL record %0d cycles by its timestamp",
+               ynk_tb_cycle, fail_stamp + e.release_cycle - failed_at);
     if (count_entries(entries, `YNK_EVT_LINK_FAIL, from, dir) == 0)
       e.sb.error($sformatf("node %0d logged no LINK_FAIL on port %0d", from, dir));
     if (count_entries(entries, `YNK_EVT_LINK_FAIL, to, opposite(dir)) == 0)
@@ -1149,6 +1170,8 @@
 
     // Commit the bypass under load
     e.load_case(case_path);
+    $display("[%0d] damage to interrupt %0d cycles, damage to commit %0d cycles", ynk_tb_cycle,
+             irq_wait, ynk_tb_cycle - failed_at);
     e.cycles(300);
     running = 0;
     e.drain(60000);
