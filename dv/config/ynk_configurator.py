@@ -1,6 +1,7 @@
 # Routing bit computation for both networks
 
 import collections
+import itertools
 import random
 
 import numpy as np
@@ -427,15 +428,224 @@ def tree_bits(mesh, region, parent):
 
 
 def route_partition(mesh, region, members, max_roots=MAX_ROOTS, seed=1, max_rounds=40):
-    """Domain bundles and tree bits of one partition; raises Unroutable."""
+    """Domain bundles, tree bits, root and routing name of one partition; raises Unroutable.
+
+    Turn models come first, and the one with the lightest heaviest link wins. Up*/Down*
+    with the local search is the fallback.
+    """
     region = set(region)
     if len(region) == 1:
         tile = next(iter(region))
-        return {tile: make_route(0, 0)}, {tile: 0}, tile
+        return {tile: make_route(0, 0)}, {tile: 0}, tile, "single router"
     pairs = [(source, dest, 0, 0) for source in members for dest in members if source != dest]
     roots = root_order(mesh, region)
     if max_roots is not None:
         roots = roots[:max_roots]
+    if pairs:
+        found = turn_model_partition(mesh, region, members, pairs, max_rounds)
+        if found is not None:
+            routes, name = found
+            _, parent = bfs_tree(mesh, region, roots[0])
+            return routes, tree_bits(mesh, region, parent), roots[0], name
+    routes, bits, root = updown_partition(mesh, region, pairs, roots, seed, max_rounds)
+    return routes, bits, root, "Up*/Down*"
+
+
+# Turn models
+
+# Diagonal quadrants as (X port, Y port), in the order NE, NW, SE, SW
+QUADRANTS = ((PORT_E, PORT_N), (PORT_W, PORT_N), (PORT_E, PORT_S), (PORT_W, PORT_S))
+QUADRANT_NAMES = ("NE", "NW", "SE", "SW")
+UNREACHABLE = 1 << 20
+TURN_ROUNDS = 4
+
+
+def turn_models():
+    """Y-first flags per quadrant, fewest first, so XY leads and wins ties.
+
+    The two patterns that alternate X and Y round the quadrants are left out, because
+    their four turns close a ring round every 2x2 block.
+    """
+    models = []
+    for count in range(5):
+        for flags in itertools.product((False, True), repeat=4):
+            if sum(flags) == count and flags not in ((False, True, True, False),
+                                                     (True, False, False, True)):
+                models.append(flags)
+    return models
+
+
+TURN_MODELS = turn_models()
+
+
+def model_name(flags):
+    if not any(flags):
+        return "XY"
+    if all(flags):
+        return "YX"
+    return "X first, Y first to %s" % " and ".join(
+        name for name, y_first in zip(QUADRANT_NAMES, flags) if y_first)
+
+
+def model_legal(flags):
+    """Turn legality of a model: each quadrant keeps only the turn of its first dimension."""
+    allowed = set()
+    for (x_port, y_port), y_first in zip(QUADRANTS, flags):
+        allowed.add((y_port, x_port) if y_first else (x_port, y_port))
+    return lambda router, first, second: (first, second) in allowed
+
+
+def region_distances(mesh, region):
+    """Hops between routers of a region over its live links."""
+    dist = np.full((mesh.tiles, mesh.tiles), UNREACHABLE, dtype=np.int64)
+    for source in region:
+        dist[source, source] = 0
+        queue = collections.deque([source])
+        while queue:
+            tile = queue.popleft()
+            for port in MESH_PORTS:
+                other = mesh.neighbour(tile, port)
+                if other is None or other not in region or not mesh.link_alive(tile, port):
+                    continue
+                if dist[source, other] == UNREACHABLE:
+                    dist[source, other] = dist[source, tile] + 1
+                    queue.append(other)
+    return dist
+
+
+class TurnChoice:
+    """Per-router counts of destinations that each port brings one hop nearer."""
+
+    def __init__(self, mesh, region, members):
+        self.mesh = mesh
+        dist = region_distances(mesh, region)
+        self.routers = {}
+        for router in sorted(region):
+            x, y = mesh.coord(router)
+            conn = 0
+            for port in MESH_PORTS:
+                other = mesh.neighbour(router, port)
+                if other is not None and other in region and mesh.link_alive(router, port):
+                    conn |= 1 << port
+
+            # Group the destinations by straight direction or diagonal quadrant
+            groups = {}
+            for dest in members:
+                if dest == router:
+                    continue
+                dest_x, dest_y = mesh.coord(dest)
+                horizontal = PORT_E if dest_x > x else PORT_W if dest_x < x else None
+                vertical = PORT_N if dest_y > y else PORT_S if dest_y < y else None
+                key = (horizontal, vertical) if horizontal is not None and vertical is not None \
+                    else horizontal if horizontal is not None else vertical
+                groups.setdefault(key, []).append(dest)
+
+            # Count, for each port and group, the destinations on a shortest path through it
+            counts = {}
+            for key, dests in groups.items():
+                for port in MESH_PORTS:
+                    if conn >> port & 1:
+                        other = mesh.neighbour(router, port)
+                        counts[key, port] = int((dist[other, dests] == dist[router, dests] - 1)
+                                                .sum())
+            self.routers[router] = (conn, groups, counts)
+
+    def bundle(self, router, flags):
+        """Bundle of one router under a model, with the deroute that serves most destinations."""
+        conn, groups, counts = self.routers[router]
+        best = None
+        for deroute in (PORT_NONE,) + MESH_PORTS:
+            if deroute != PORT_NONE and not conn >> deroute & 1:
+                continue
+            served = 0
+            turns = 0
+
+            # Straight destinations take their own port, or the deroute when it is absent
+            for port in MESH_PORTS:
+                if port in groups and not conn >> port & 1 and deroute != PORT_NONE:
+                    served += counts.get((port, deroute), 0)
+
+            # Each quadrant takes its model's first dimension unless another serves more
+            for (x_port, y_port), y_first in zip(QUADRANTS, flags):
+                key = (x_port, y_port)
+                order = (y_port, x_port) if y_first else (x_port, y_port)
+                choice = None
+                for port in order:
+                    if conn >> port & 1:
+                        count = counts.get((key, port), 0)
+                        if choice is None or count > choice[0]:
+                            choice = (count, port)
+                if deroute != PORT_NONE and key in groups:
+                    count = counts.get((key, deroute), 0)
+                    if choice is None or count > choice[0]:
+                        choice = (count, None)
+                if choice is None:
+                    continue
+                served += choice[0]
+                if choice[1] == x_port:
+                    turns |= 1 << TURN[(x_port, y_port)]
+                elif choice[1] == y_port:
+                    turns |= 1 << TURN[(y_port, x_port)]
+            if best is None or served > best[0]:
+                best = (served, make_route(conn, turns, deroute))
+        return best[1]
+
+
+def link_loads(problem, visited):
+    """Routes of the pairs over each directed link, from the positions of a walk."""
+    before = visited[:-1]
+    after = visited[1:]
+    moved = before != after
+    keys = before[moved] * problem.mesh.tiles + after[moved]
+    return np.bincount(keys, minlength=problem.mesh.tiles * problem.mesh.tiles)
+
+
+def turn_model_partition(mesh, region, members, pairs, max_rounds):
+    """Bundles of the turn model whose routes load the heaviest link least, or None.
+
+    When no model routes every pair, the one with the fewest failures gets a short search
+    that sets only its own turns. One search keeps the cost of a partition that ends on
+    Up*/Down* or the tree low.
+    """
+    choice = TurnChoice(mesh, region, members)
+    best = None
+    nearest = None
+    seen = set()
+    for flags in TURN_MODELS:
+        routes = [make_route(0, 0)] * mesh.tiles
+        for router in region:
+            routes[router] = choice.bundle(router, flags)
+
+        # Score each distinct bundle set once, since small regions leave models alike
+        key = tuple(routes)
+        if key in seen:
+            continue
+        seen.add(key)
+        problem = Problem(mesh, region, pairs, model_legal(flags))
+        value, _, _, visited, _ = problem.score(routes)
+        if value[0]:
+            if nearest is None or value < nearest[0]:
+                nearest = (value, routes, flags, problem)
+            continue
+        heaviest = int(link_loads(problem, visited).max())
+        if best is None or heaviest < best[0]:
+            best = (heaviest, routes, flags)
+
+    # Search from the nearest model only when none routes as built
+    if best is None and nearest is not None and max_rounds:
+        _, routes, flags, problem = nearest
+        routes, remaining, _, _, _ = problem.solve(routes, max_rounds=min(max_rounds,
+                                                                          TURN_ROUNDS))
+        if not remaining:
+            best = (0, routes, flags)
+    if best is None:
+        return None
+    _, routes, flags = best
+    return {tile: routes[tile] for tile in region}, "turn model " + model_name(flags)
+
+
+def updown_partition(mesh, region, pairs, roots, seed, max_rounds):
+    """Up*/Down* bundles from the first root whose search routes every pair."""
     last_failure = None
     for root in roots:
         level, parent = bfs_tree(mesh, region, root)
@@ -735,9 +945,9 @@ def place_partition(config, part_id, region, members, partitioned, xy_domain=Fal
         try:
             if force_tree:
                 raise Unroutable("tree routing chosen")
-            routes, bits, root = route_partition(mesh, region, members, max_roots,
-                                                 max_rounds=max_rounds)
-            config.notes.append("partition %d root %s" % (part_id, mesh.coord(root)))
+            routes, bits, root, name = route_partition(mesh, region, members, max_roots,
+                                                       max_rounds=max_rounds)
+            config.notes.append("partition %d %s, root %s" % (part_id, name, mesh.coord(root)))
         except Disconnected:
             raise
         except Unroutable:
