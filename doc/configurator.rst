@@ -119,8 +119,45 @@ Domain network
 --------------
 
 Each partition is routed on its own, with the links inside it only. The
-configurator takes a BFS tree of the partition from a root, and a channel is
-up when it goes to a router nearer the root. Because the mesh is bipartite,
+configurator tries turn models first and falls back to Up*/Down*, and a
+partition that neither routes takes tree routing.
+
+Turn models
+~~~~~~~~~~~
+
+A turn model gives each diagonal quadrant (NE, NW, SE, SW) the dimension that
+a packet bound there moves in first, which is the turn it may take. Sixteen
+orders exist. The two that alternate X and Y round the quadrants are left out,
+because their four turns close a ring round every 2x2 block. The other 14 are
+tried with XY first and YX last, and each is named in the case file's partition
+comment (for example ``turn model X first, Y first to SE``).
+
+For one model the configurator computes the shortest paths between the routers
+of the partition, then sets each router's bits:
+
+* C: the links to neighbours of the same partition.
+* Rxy: for each quadrant, the bit of the model's first port when that port
+  lies on a shortest path to as many of the quadrant's members as the other
+  port does. Otherwise the other port's bit is set. A quadrant whose two ports
+  both serve fewer members than the deroute is left to the deroute.
+* DRT: the port that lies on a shortest path to the most members that the
+  straight ports and turn bits cannot reach, or none.
+
+Every pair of members is then walked with the LBDR function of the contract,
+and the channel dependency graph of the domain classes is built. A model
+passes when every pair arrives and the graph is acyclic. Where the shape of the
+partition makes a router deviate from the model, its turns may break the
+model's cycle freedom, and the walk finds out. Among the models that pass, the
+configurator takes the one whose heaviest link carries the fewest routes when
+every member sends to every other member, and the earlier model wins a tie.
+When no model passes, the model with the fewest failures gets the local search
+below for up to 4 changes (``TURN_ROUNDS``), setting only its own turns.
+
+Up*/Down*
+~~~~~~~~~
+
+The configurator takes a BFS tree of the partition from a root, and a channel
+is up when it goes to a router nearer the root. Because the mesh is bipartite,
 two neighbours never share a level, so no tie rule is needed. The Up*/Down*
 rule forbids a down channel followed by an up channel.
 
@@ -141,13 +178,15 @@ number of failing pairs plus eight for every router on a cycle. Ties go to the
 change that carries the failing packets further, so the search can cross a
 run of equal scores. It stops after 12 changes (``MAX_ROUNDS``), and a
 partition that is not routed by then takes tree routing. A turn bit that
-Up*/Down* forbids is never set. Every LBDR case routes within 12 changes from
-the first root. A failing search costs about a second per 10 routers and
-change, so a longer search would slow every configuration that ends on the
-tree anyway.
+Up*/Down* forbids is never set. A failing search costs about a second per 10
+routers and change, so a longer search would slow every configuration that
+ends on the tree anyway.
 
-The spanning-tree bits are the edges of the same BFS tree, so a broadcast
-follows legal Up*/Down* paths. The member bit is set for every tile that is
+Spanning tree and members
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The spanning-tree bits are the edges of the BFS tree from the root, whichever
+way the unicasts are routed, so a broadcast follows legal Up*/Down* paths. The member bit is set for every tile that is
 neither fused nor on a failed router, and transit-only is set for a fused
 tile. The ``default`` case keeps XY on the domain network and the reset tree
 (row 0 and every column), exactly as after reset.
@@ -283,6 +322,44 @@ them with every single fault (176 cases, 166 routed with 122 on tree routing,
 10 disconnected). It takes about 30 seconds. The named shapes and the memory
 faults are covered there by their own tests.
 
+Link load
+---------
+
+The table gives the heaviest domain link of each partition when every member
+offers 0.3 flits per cycle to uniformly random other members. You get the
+figures with ``python3 dv/config/ynk_cfgcheck.py --uniform 0.3
+dv/tests/cases/NAME.apb``. The Up*/Down* column was measured on the same cases
+written with ``ynk_cfggen.py --updown --out DIR``, which skips the turn models.
+Where a case has several partitions of one size with equal figures, one row
+stands for them.
+
+======================  ==========  =========  ===============================  =============
+Case                    Members     Up*/Down*  Routing chosen                   Heaviest link
+======================  ==========  =========  ===============================  =============
+``two_part``            48          2.66       X first, Y first to SE           1.13
+``two_part``            16          0.88       XY                               0.32
+``two_part_fused``      47          2.61       X first, Y first to SE           1.12
+``two_part_fused``      15          0.86       XY                               0.34
+``four_quadrants``      16 (each)   0.88       XY                               0.32
+``lshape``              36          1.77       XY                               0.46
+``lshape``              28          2.00       X first, Y first to SE           1.20
+``sixteen``             4 (each)    0.30       XY                               0.20
+``bypass_router_3_3``   31          1.68       X first, Y first to SE and SW    1.08
+``bypass_router_3_3``   32          1.70       XY                               0.62
+======================  ==========  =========  ===============================  =============
+
+Up*/Down* routes meet near the root, while the turn models spread them over
+the rows and columns. A link carries one flit per cycle, so three partitions
+still cannot take the full 0.3. In the 48-tile partition of ``two_part`` the
+heaviest link is (2,0) to (3,0). It carries the row 0 sources west of it to
+every member from column 3 on, and the sources above them that turn east in
+row 0. The partition can take about 0.26 flits per member per cycle. Note that
+no routing brings it below 0.82, because the 32 members west of column 4 send
+512 of its routes to the 16 members east of it over four links. The 28-tile
+partition of ``lshape`` cannot go below 1.07, because its 12 members above row
+1 reach the other 16 over two links. Under XY on the whole mesh the heaviest
+link carries 0.61.
+
 Limits
 ------
 
@@ -302,16 +379,6 @@ The search is a heuristic, so a partition it hands to tree routing may still
 have LBDR bits. Tree routing sends every packet through the lowest common
 ancestor of its source and destination, so its paths can be longer than
 minimal.
-
-Up*/Down* routes of a large partition meet near its root. With every member
-of ``two_part`` offering 0.3 flits per cycle to uniformly random other
-members, the 48-tile partition needs 2.66 flits per cycle on the link east
-from its root (2,2), and with the two fused tiles of ``two_part_fused`` it
-needs 2.61 on the link south from (2,4). A link carries one flit per cycle, so
-that partition cannot take more than about 0.11 flits per member per cycle
-of uniform traffic. The 16-tile partition needs 0.88 at most. These figures
-come from ``ynk_cfgcheck.py --uniform 0.3``. Under XY on the whole mesh the
-heaviest link carries 0.61.
 
 On the memory network, one bundle shared by M_REQ and M_RSP does not bypass
 22 single router faults. For the cases examined in full, the detours that

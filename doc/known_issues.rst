@@ -142,12 +142,14 @@ Not built or not run
   drain timeout. ``router_dead_edge`` passes on the 2x2 mesh because no
   packet is cut at the moment the router stops, and a change of flit timing
   in the router was enough to make it fail this way.
-* The Up*/Down* routes that the configurator builds for the 48-tile
-  partition of ``two_part`` funnel traffic through the links next to the
-  partition's root. Under uniform traffic at 0.3 flits per member per cycle
-  the link east from (2,2) would have to carry 2.66 flits per cycle
-  (``ynk_cfgcheck.py --uniform 0.3``), so that partition saturates near 0.11
-  flits per member per cycle, and measured 0.062 at 8x8 in ``isolation``.
+* The 48-tile partition of ``two_part`` cannot accept uniform traffic at 0.3
+  flits per member per cycle. Its turn-model routes (X first, Y first to SE)
+  would need 1.13 flits per cycle on the link east from (2,0), and 1.12 in
+  ``two_part_fused`` (``ynk_cfgcheck.py --uniform 0.3``), so it saturates near
+  0.26 flits per member per cycle. Up*/Down* routes (``ynk_cfggen.py
+  --updown``) need 2.66 on the link east from its root (2,2), and with them
+  the partition measured 0.062 at 8x8 in ``isolation``. No routing of that shape brings the four links between
+  columns 3 and 4 below 0.82.
 * The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
   to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh
   tests on 4x4. ``make test-full`` runs both at 8x8 and is not part of CI.

@@ -210,10 +210,17 @@ Configurations
 --------------
 
 Routing bits are computed off chip by the configurator in ``dv/config/``.
-For each partition it builds an Up*/Down* graph from a BFS tree rooted inside
-the partition, sets the domain C, R and DRT bits so that every unicast route is
-a legal Up*/Down* path inside the partition, and takes the spanning-tree bits
-from the same BFS tree, so broadcast paths are legal too. For the memory
+For each partition it first tries turn models. A model fixes, for each of the
+four diagonal quadrants, whether a packet moves in X or in Y first. The
+configurator sets the domain C, R and DRT bits of every router in that order,
+except where the partition's shape needs the other order or a deroute to keep
+a shortest path inside the partition. Of the models whose routes reach every pair with an acyclic channel
+dependency graph, the one with the lowest load on its heaviest link under
+uniform traffic is taken. When no model routes the partition, the configurator
+builds an Up*/Down* graph from a BFS tree rooted inside the partition and sets
+the bits so that every unicast route is a legal Up*/Down* path. Either way the
+spanning-tree bits come from the BFS tree, so broadcast paths are legal Up*/Down*
+paths on their own VC. For the memory
 network it starts from XY and, around a failed link or router, clears the C
 bits that lead to it and sets deroute and turn bits as in the channel
 dependency method for faults of *On the Potential of NoC Virtualization for

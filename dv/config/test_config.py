@@ -325,6 +325,28 @@ def uniform_load_of_xy():
     assert members == 64 and abs(flits - 128 * 0.3 / 63) < 1e-9, (router, port, flits)
 
 
+
+@test
+def quadrants_take_xy():
+    # In a 4x4 partition under XY, link (1,0) E carries the 2 sources west of it in row 0
+    # to the 8 members east of it
+    mesh, config = ynk_cfgcheck.load_apb(os.path.join(ynk_cfggen.CASE_DIR, "four_quadrants.apb"))
+    for part, members, router, port, flits in ynk_cfgcheck.uniform_load(mesh, config, 0.3):
+        assert members == 16 and abs(flits - 16 * 0.3 / 15) < 1e-9, (part, router, port, flits)
+    assert ynk_cfggen.make_case("four_quadrants").notes[0].startswith("partition 0 turn model XY")
+
+
+@test
+def top_right_rest_spread():
+    # Y first to SE only: link (2,0) E carries row 0 sources west of it to the 24 members
+    # from column 3 on (72 routes), and the 21 sources above them to (3,0) to (7,0) (105)
+    mesh, config = ynk_cfgcheck.load_apb(os.path.join(ynk_cfggen.CASE_DIR, "two_part.apb"))
+    loads = {part: (router, port, flits)
+             for part, _, router, port, flits in ynk_cfgcheck.uniform_load(mesh, config, 0.3)}
+    router, port, flits = loads[0]
+    assert (mesh.coord(router), port) == ((2, 0), PORT_E), loads[0]
+    assert abs(flits - 177 * 0.3 / 47) < 1e-9, flits
+
 def tree_errors(config):
     return ynk_cfgcheck.check(config.mesh, config, log=lambda text: None)
 

@@ -6,9 +6,10 @@ import os
 import sys
 
 import ynk_cfgcheck
+import ynk_configurator
 import ynk_shapes
 from ynk_config import NODE_BASE, NODE_STRIDE, RECONF_CMD, REG, REPO_ROOT, TREE_NUM_REGS, Mesh
-from ynk_configurator import MAX_ROOTS, MAX_ROUNDS, Unroutable, build
+from ynk_configurator import Unroutable, build
 
 CASE_DIR = os.path.join(REPO_ROOT, "dv", "tests", "cases")
 
@@ -42,10 +43,6 @@ CASES = {
 
 # Tree roots other than the most central router, as partition → (x, y)
 TREE_ROOTS = {"path13_renum": {0: (1, 4)}}
-
-# LBDR search as (roots, changes) where the default search hands the partition to tree
-# routing but a longer one routes it
-LBDR_SEARCH = {"bypass_router_7_5": (3, 40)}
 
 # Cases on a mesh other than 8x8
 MESH_SIZE = {"two_rows_2x2": (2, 2), "tree_2x2": (2, 2), "tree_rows_2x2": (2, 2),
@@ -130,18 +127,21 @@ def make_case(name):
     mesh = Mesh(size_x, size_y, dead_routers=[plain.tile(*coord) for coord in routers],
                 dead_links=[(plain.tile(*first), plain.tile(*second)) for first, second in links])
     roots = {part: plain.tile(*coord) for part, coord in TREE_ROOTS.get(name, {}).items()}
-    max_roots, max_rounds = LBDR_SEARCH.get(name, (MAX_ROOTS, MAX_ROUNDS))
     fused = [plain.tile(*coord) for coord in FUSED.get(name, ())]
     return build(mesh, shape(mesh), fused=fused, xy_domain=domain is True,
-                 tree="all" if domain == "tree" else (), tree_roots=roots, max_roots=max_roots,
-                 max_rounds=max_rounds)
+                 tree="all" if domain == "tree" else (), tree_roots=roots)
 
 
 def main():
     parser = argparse.ArgumentParser(description="Write the test configurations as APB sequences.")
     parser.add_argument("names", nargs="*", help="cases to write (default: all)")
     parser.add_argument("--out", default=CASE_DIR, help="output folder")
+    parser.add_argument("--updown", action="store_true",
+                        help="route partitions by Up*/Down* without trying turn models, "
+                             "for comparison (use with --out)")
     args = parser.parse_args()
+    if args.updown:
+        ynk_configurator.TURN_MODELS = []
     names = args.names or list(CASES)
     passed = failed = 0
     for name in names:
