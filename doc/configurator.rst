@@ -318,7 +318,7 @@ unrouted.
 
 The full sweep is too long for CI, so ``make test-config`` runs a reduced
 sweep with the same seed: the first 20 random partitionings, and the first of
-them with every single fault (176 cases, 166 routed with 122 on tree routing,
+them with every single fault (176 cases, 166 routed with 45 on tree routing,
 10 disconnected). It takes about 30 seconds. The named shapes and the memory
 faults are covered there by their own tests.
 

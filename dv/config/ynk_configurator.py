@@ -517,7 +517,6 @@ class TurnChoice:
     """Per-router counts of destinations that each port brings one hop nearer."""
 
     def __init__(self, mesh, region, members):
-        self.mesh = mesh
         dist = region_distances(mesh, region)
         self.routers = {}
         for router in sorted(region):
@@ -548,11 +547,13 @@ class TurnChoice:
                         other = mesh.neighbour(router, port)
                         counts[key, port] = int((dist[other, dests] == dist[router, dests] - 1)
                                                 .sum())
-            self.routers[router] = (conn, groups, counts)
+            wanted = sum(len(dests) for key, dests in groups.items()
+                         if isinstance(key, tuple) or not conn >> key & 1)
+            self.routers[router] = (conn, groups, counts, wanted)
 
     def bundle(self, router, flags):
         """Bundle of one router under a model, with the deroute that serves most destinations."""
-        conn, groups, counts = self.routers[router]
+        conn, groups, counts, wanted = self.routers[router]
         best = None
         for deroute in (PORT_NONE,) + MESH_PORTS:
             if deroute != PORT_NONE and not conn >> deroute & 1:
@@ -588,6 +589,10 @@ class TurnChoice:
                     turns |= 1 << TURN[(y_port, x_port)]
             if best is None or served > best[0]:
                 best = (served, make_route(conn, turns, deroute))
+
+            # Stop once every destination that needs a choice is served without a deroute
+            if served == wanted:
+                break
         return best[1]
 
 
@@ -608,6 +613,7 @@ def turn_model_partition(mesh, region, members, pairs, max_rounds):
     Up*/Down* or the tree low.
     """
     choice = TurnChoice(mesh, region, members)
+    problem = Problem(mesh, region, pairs)
     best = None
     nearest = None
     seen = set()
@@ -621,11 +627,10 @@ def turn_model_partition(mesh, region, members, pairs, max_rounds):
         if key in seen:
             continue
         seen.add(key)
-        problem = Problem(mesh, region, pairs, model_legal(flags))
         value, _, _, visited, _ = problem.score(routes)
         if value[0]:
             if nearest is None or value < nearest[0]:
-                nearest = (value, routes, flags, problem)
+                nearest = (value, routes, flags)
             continue
         heaviest = int(link_loads(problem, visited).max())
         if best is None or heaviest < best[0]:
@@ -633,7 +638,8 @@ def turn_model_partition(mesh, region, members, pairs, max_rounds):
 
     # Search from the nearest model only when none routes as built
     if best is None and nearest is not None and max_rounds:
-        _, routes, flags, problem = nearest
+        _, routes, flags = nearest
+        problem.legal_turn = model_legal(flags)
         routes, remaining, _, _, _ = problem.solve(routes, max_rounds=min(max_rounds,
                                                                           TURN_ROUNDS))
         if not remaining:
