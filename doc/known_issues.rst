@@ -47,8 +47,8 @@ Failing tests
    * - ``top8`` ``fuse_part``
      - The uniform load of the test cannot be accepted in ``two_part_fused``.
        At 0.3 flits per member per cycle to random other members, the
-       Up*/Down* routes of the 47-member partition need 2.61 flits per cycle
-       on the link south from (2,4) (``ynk_cfgcheck.py --uniform 0.3``), and
+       turn-model routes of the 47-member partition need 1.12 flits per cycle
+       on the link east from (2,0) (``ynk_cfgcheck.py --uniform 0.3``), and
        a link carries one. The test has not been run on the 8x8 mesh. It
        passes on the 2x2 mesh, which has no load phase.
    * - ``top8`` ``mixed_load``
