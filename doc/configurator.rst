@@ -126,7 +126,8 @@ Turn models
 ~~~~~~~~~~~
 
 A turn model gives each diagonal quadrant (NE, NW, SE, SW) the dimension that
-a packet bound there moves in first, which is the turn it may take. Sixteen
+a packet bound there moves in first, and so the one turn that the packet
+takes (E to N for NE under XY). Sixteen
 orders exist. The two that alternate X and Y round the quadrants are left out,
 because their four turns close a ring round every 2x2 block. The other 14 are
 tried with XY first and YX last, and each is named in the case file's partition
@@ -147,7 +148,7 @@ Every pair of members is then walked with the LBDR function of the contract,
 and the channel dependency graph of the domain classes is built. A model
 passes when every pair arrives and the graph is acyclic. Where the shape of the
 partition makes a router deviate from the model, its turns may break the
-model's cycle freedom, and the walk finds out. Among the models that pass, the
+model's freedom from cycles, and the graph check then rejects the model. Among the models that pass, the
 configurator takes the one whose heaviest link carries the fewest routes when
 every member sends to every other member, and the earlier model wins a tie.
 When no model passes, the model with the fewest failures gets the local search
