@@ -49,8 +49,12 @@ Failing tests
        At 0.3 flits per member per cycle to random other members, the
        turn-model routes of the 47-member partition need 1.12 flits per cycle
        on the link east from (2,0) (``ynk_cfgcheck.py --uniform 0.3``), and
-       a link carries one. The test has not been run on the 8x8 mesh. It
-       passes on the 2x2 mesh, which has no load phase.
+       a link carries one. The test has not been run to its end on the 8x8
+       mesh. It passes on the 2x2 mesh, which has no load
+       phase, and on the 4x4 mesh (``MESH_X=4 MESH_Y=4 bash dv/tb/run.sh
+       fuse_part``), where ``two_part_fused_4x4`` needs 0.54 at most and
+       0.3000 flits per node per cycle were offered and accepted with a mean
+       latency of 15.9 cycles.
    * - ``top8`` ``mixed_load``
      - The uniform load with a fifth of its draws as line requests to the
        eight edge controllers accepted 0.202 of 0.301 flits per node per
