@@ -293,29 +293,30 @@ Sweep results
 checks every configuration below. A partition that a fault splits in two is
 counted as disconnected, because no routing can join it. For a random
 partitioning with a fault, only the partition that holds the failed router
-or link is built again and checked, with the LBDR search off
-(``--fault-rounds 0``), so that partition is on LBDR only when its initial
-Up*/Down* bits route it. A failed link between two partitions leaves the
+or link is built again and checked, with the LBDR searches off
+(``--fault-rounds 0``), so that partition is on LBDR only when a turn model
+or its initial Up*/Down* bits route it. A failed link between two partitions leaves the
 domain network as it is. The memory network of each fault is checked once,
 in the first row.
 
 =================================================  =====  ======  ====  ============  ==========  ========
 Sweep                                              Cases  Routed  Tree  Disconnected  Not routed  Time (s)
 =================================================  =====  ======  ====  ============  ==========  ========
-Single failed link or router, memory network       176    176     0     0             0           39
-Named partition shapes                             9      9       5     0             0           37
-Random partitionings, 2 to 16 partitions           1000   1000    71    0             0           459
-First 100 random partitionings with each fault     17600  14893   5576  2707          0           481
+Single failed link or router, memory network       176    176     0     0             0           32
+Named partition shapes                             9      9       5     0             0           50
+Random partitionings, 2 to 16 partitions           1000   1000    55    0             0           582
+First 100 random partitionings with each fault     17600  14893   2464  2707          0           1105
 =================================================  =====  ======  ====  ============  ==========  ========
 
 The figures come from ``make sweep VJOBS=2``, which runs ``python3
-dv/config/ynk_sweep.py --jobs 2``. It took 17 minutes of wall-clock time on
-a shared 8-core machine, and the Time column gives each part's share. The
-Tree column counts partitions on tree routing. In the named shapes these are
-the snake, the 13-tile path with its 51-tile complement, and the path again
-beside the 19 tiles round it (``path13_split``). In the last row it counts the
-cases whose rebuilt partition is on tree routing. No configuration was left
-unrouted.
+dv/config/ynk_sweep.py --jobs 2``. It took 30 minutes of wall-clock time on
+a shared 8-core machine whose load average stayed between 12 and 25, and the
+Time column gives each part's share. The Tree column counts partitions on
+tree routing. In the named shapes these are the snake, the 13-tile path with
+its 51-tile complement, and the path again beside the 19 tiles round it
+(``path13_split``). In the last row it counts the cases whose rebuilt
+partition is on tree routing. No configuration was left unrouted. Every
+partition of the named shapes that is not on tree routing takes a turn model.
 
 The full sweep is too long for CI, so ``make test-config`` runs a reduced
 sweep with the same seed: the first 20 random partitionings, and the first of
