@@ -49,8 +49,13 @@ Failing tests
        At 0.3 flits per member per cycle to random other members, the
        turn-model routes of the 47-member partition need 1.12 flits per cycle
        on the link east from (2,0) (``ynk_cfgcheck.py --uniform 0.3``), and
-       a link carries one. The test has not been run to its end on the 8x8
-       mesh. It passes on the 2x2 mesh, which has no load
+       a link carries one. On the 8x8 top level (the ``make test-full``
+       build run with the arguments of ``dv/tb/run.sh``) 0.2060 flits per
+       node per cycle of the 0.3000 offered were accepted, with 3,143 flits
+       left waiting at tile (0,7). Before the load phase the same run reported
+       12 MSG_REJECT records and 4 lost events for the 6 rejected messages.
+       The run was stopped in the drain after the load phase. It passes on
+       the 2x2 mesh, which has no load
        phase, and on the 4x4 mesh (``MESH_X=4 MESH_Y=4 bash dv/tb/run.sh
        fuse_part``), where ``two_part_fused_4x4`` needs 0.54 at most and
        0.3000 flits per node per cycle were offered and accepted with a mean
@@ -150,10 +155,12 @@ Not built or not run
   flits per member per cycle. Its turn-model routes (X first, Y first to SE)
   would need 1.13 flits per cycle on the link east from (2,0), and 1.12 in
   ``two_part_fused`` (``ynk_cfgcheck.py --uniform 0.3``), so it saturates near
-  0.26 flits per member per cycle. Up*/Down* routes (``ynk_cfggen.py
-  --updown``) need 2.66 on the link east from its root (2,2), and with them
-  the partition measured 0.062 at 8x8 in ``isolation``. No routing of that shape brings the four links between
-  columns 3 and 4 below 0.82.
+  0.26 flits per member per cycle. In ``isolation`` at 8x8 it took 0.08363
+  flits per tile per cycle alone with seed 1 (the run was stopped after that
+  phase). Up*/Down* routes (``ynk_cfggen.py --updown``) need 2.66 on the link
+  east from its root (2,2), and with them the partition measured 0.062. No
+  routing of that shape brings the four links between columns 3 and 4 below
+  0.82.
 * The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
   to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh
   tests on 4x4. ``make test-full`` runs both at 8x8 and is not part of CI.
