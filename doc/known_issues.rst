@@ -154,8 +154,8 @@ Not built or not run
 * The 48-tile partition of ``two_part`` cannot accept uniform traffic at 0.3
   flits per member per cycle. Its turn-model routes (X first, Y first to SE)
   would need 1.13 flits per cycle on the link east from (2,0), and 1.12 in
-  ``two_part_fused`` (``ynk_cfgcheck.py --uniform 0.3``), so it saturates near
-  0.26 flits per member per cycle. In ``isolation`` at 8x8 it took 0.08363
+  ``two_part_fused`` (``ynk_cfgcheck.py --uniform 0.3``), so it can take at most
+  about 0.26 flits per member per cycle. In ``isolation`` at 8x8 it took 0.08363
   flits per tile per cycle alone with seed 1 (the run was stopped after that
   phase). Up*/Down* routes (``ynk_cfggen.py --updown``) need 2.66 on the link
   east from its root (2,2), and with them the partition measured 0.062. No
