@@ -317,6 +317,9 @@ its 51-tile complement, and the path again beside the 19 tiles round it
 (``path13_split``). In the last row it counts the cases whose rebuilt
 partition is on tree routing. No configuration was left unrouted. Every
 partition of the named shapes that is not on tree routing takes a turn model.
+A second run gave the same counts in 44 minutes, with the load average above
+20 for most of it, and 28 minutes of processor time against the first run's
+34.
 
 The full sweep is too long for CI, so ``make test-config`` runs a reduced
 sweep with the same seed: the first 20 random partitionings, and the first of
