@@ -47,10 +47,19 @@ Failing tests
    * - ``top8`` ``fuse_part``
      - The uniform load of the test cannot be accepted in ``two_part_fused``.
        At 0.3 flits per member per cycle to random other members, the
-       Up*/Down* routes of the 47-member partition need 2.61 flits per cycle
-       on the link south from (2,4) (``ynk_cfgcheck.py --uniform 0.3``), and
-       a link carries one. The test has not been run on the 8x8 mesh. It
-       passes on the 2x2 mesh, which has no load phase.
+       turn-model routes of the 47-member partition need 1.12 flits per cycle
+       on the link east from (2,0) (``ynk_cfgcheck.py --uniform 0.3``), and
+       a link carries one. On the 8x8 top level (the ``make test-full``
+       build run with the arguments of ``dv/tb/run.sh``) 0.2060 flits per
+       node per cycle of the 0.3000 offered were accepted, with 3,143 flits
+       left waiting at tile (0,7). Before the load phase the same run reported
+       12 MSG_REJECT records and 4 lost events for the 6 rejected messages.
+       The run was stopped in the drain after the load phase. It passes on
+       the 2x2 mesh, which has no load
+       phase, and on the 4x4 mesh (``MESH_X=4 MESH_Y=4 bash dv/tb/run.sh
+       fuse_part``), where ``two_part_fused_4x4`` needs 0.54 at most and
+       0.3000 flits per node per cycle were offered and accepted with a mean
+       latency of 15.9 cycles.
    * - ``top8`` ``mixed_load``
      - The uniform load with a fifth of its draws as line requests to the
        eight edge controllers accepted 0.202 of 0.301 flits per node per
@@ -135,12 +144,16 @@ Not built or not run
   test`` and have not been run on the 8x8 top level. In the
   ``bypass_router_3_3`` case the domain network is split into two
   partitions (rows 0 to 3 and 4 to 7).
-* The Up*/Down* routes that the configurator builds for the 48-tile
-  partition of ``two_part`` funnel traffic through the links next to the
-  partition's root. Under uniform traffic at 0.3 flits per member per cycle
-  the link east from (2,2) would have to carry 2.66 flits per cycle
-  (``ynk_cfgcheck.py --uniform 0.3``), so that partition saturates near 0.11
-  flits per member per cycle, and measured 0.062 at 8x8 in ``isolation``.
+* The 48-tile partition of ``two_part`` cannot accept uniform traffic at 0.3
+  flits per member per cycle. Its turn-model routes (X first, Y first to SE)
+  would need 1.13 flits per cycle on the link east from (2,0), and 1.12 in
+  ``two_part_fused`` (``ynk_cfgcheck.py --uniform 0.3``), so it can take at most
+  about 0.26 flits per member per cycle. In ``isolation`` at 8x8 it took 0.08363
+  flits per tile per cycle alone with seed 1 (the run was stopped after that
+  phase). Up*/Down* routes (``ynk_cfggen.py --updown``) need 2.66 on the link
+  east from its root (2,2), and with them the partition measured 0.062. No
+  routing of that shape brings the four links between columns 3 and 4 below
+  0.82.
 * The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
   to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh
   tests on 4x4. ``make test-full`` runs both at 8x8 and is not part of CI.
