@@ -52,8 +52,8 @@ route uses the failed link is dropped at the router before it
 (``YNK_EVT_CONN_DROP``) and its memory transaction times out with SLVERR.
 Firmware then computes a bypass with the configurator and applies it with the
 reconfiguration sequence. The memory network goes around the link with deroute
-and turn bits. Partitions whose domain routes used the link are given new
-Up*/Down* bits, or reported unroutable.
+and turn bits. Partitions whose domain routes used the link are routed again
+(turn model, Up*/Down* or tree routing), or reported disconnected.
 
 Router isolation
 ----------------
