@@ -596,6 +596,92 @@
     configure_default();
   endtask
 
+  // Tree routing with children below the south ports, root at (3,2) numbered 0:
+  //   (3,2) holds 1..4 behind W, 5..17 behind N and 18..21 behind S,
+  //   (3,3) number 5 holds 6..8 behind N, 9..12 behind E and 13..17 behind W,
+  //   (4,3) number 9 holds 10..11 behind S and 12 behind E,
+  //   (3,4) number 6 holds 7 behind N and 8 behind E,
+  //   (2,3) number 13 holds 14..15 behind W and 16..17 behind N.
+  task automatic configure_tree_south();
+    logic [RX_W-1:0] base;
+    base = make_export(4'd0, 1'b1, 4'b1111, 4'b1111);
+    cfg_route = with_tree(base, 1'b1, `YNK_PORT_S, 6'd5,
+                          {span(13, 17), NO_SPAN, span(9, 12), span(6, 8)});
+    nbr_export[`YNK_DIR_N*RX_W+:RX_W] = with_tree(
+        base, 1'b1, `YNK_PORT_S, 6'd6, {NO_SPAN, NO_SPAN, span(8, 8), span(7, 7)});
+    nbr_export[`YNK_DIR_E*RX_W+:RX_W] = with_tree(
+        base, 1'b1, `YNK_PORT_W, 6'd9, {NO_SPAN, span(10, 11), span(12, 12), NO_SPAN});
+    nbr_export[`YNK_DIR_S*RX_W+:RX_W] = with_tree(
+        base, 1'b1, `YNK_PORT_NONE, 6'd0, {span(1, 4), span(18, 21), NO_SPAN, span(5, 17)});
+    nbr_export[`YNK_DIR_W*RX_W+:RX_W] = with_tree(
+        base, 1'b1, `YNK_PORT_E, 6'd13, {span(14, 15), NO_SPAN, NO_SPAN, span(16, 17)});
+  endtask
+
+  // Lookahead of the last packet queued for one output, input and class
+  function automatic logic [2:0] last_la(input int o, input int cls, input int src);
+    if (exp_q[o][cls][src].size() == 0) return 3'd6;
+    return exp_q[o][cls][src][$][`YNK_RF_LA_PORT];
+  endfunction
+
+  // Every number from every input, then hand-computed descents through S and W
+  task automatic test_tree_south();
+    logic [RX_W-1:0] nb;
+    logic [2:0] seen[5];
+    logic [2:0] want[5] = '{`YNK_PORT_S, `YNK_PORT_S, `YNK_PORT_W, `YNK_PORT_W, `YNK_PORT_L};
+    reset_all();
+    configure_tree_south();
+    for (int n = 0; n < 24; n++) begin
+      for (int src = 0; src <= PL; src++) begin
+        tree_packet(src, 6'(n), (n + src) % 2 ? `YNK_CLS_C_RSP : `YNK_CLS_C_REQ, 1 + (n + src) % 3);
+      end
+    end
+
+    // 10 leaves E and descends S at (4,3); 19 climbs S and descends S at the root;
+    // 3 climbs S and descends W at the root; 14 leaves W and descends W at (2,3);
+    // 0 climbs S and ejects at the root
+    send_packet(`YNK_PORT_N, `YNK_CLS_C_REQ, 1, 3'd4, 3'd2, 1'b0, 4'd0, 1'b0, `YNK_PORT_E, OWN_X,
+                OWN_Y, 1'b1, 6'd10);
+    seen[0] = last_la(`YNK_PORT_E, `YNK_CLS_C_REQ, `YNK_PORT_N);
+    send_packet(`YNK_PORT_N, `YNK_CLS_C_REQ, 2, 3'd3, 3'd1, 1'b0, 4'd0, 1'b0, `YNK_PORT_S, OWN_X,
+                OWN_Y, 1'b1, 6'd19);
+    seen[1] = last_la(`YNK_PORT_S, `YNK_CLS_C_REQ, `YNK_PORT_N);
+    send_packet(PL, `YNK_CLS_C_RSP, 1, 3'd2, 3'd2, 1'b0, 4'd0, 1'b0, `YNK_PORT_S, OWN_X, OWN_Y,
+                1'b1, 6'd3);
+    seen[2] = last_la(`YNK_PORT_S, `YNK_CLS_C_RSP, PL);
+    send_packet(`YNK_PORT_E, `YNK_CLS_C_RSP, 3, 3'd1, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_W, OWN_X,
+                OWN_Y, 1'b1, 6'd14);
+    seen[3] = last_la(`YNK_PORT_W, `YNK_CLS_C_RSP, `YNK_PORT_E);
+    send_packet(`YNK_PORT_W, `YNK_CLS_C_REQ, 1, 3'd3, 3'd2, 1'b0, 4'd0, 1'b0, `YNK_PORT_S, OWN_X,
+                OWN_Y, 1'b1, 6'd0);
+    seen[4] = last_la(`YNK_PORT_S, `YNK_CLS_C_REQ, `YNK_PORT_W);
+    foreach (want[k])
+      if (seen[k] !== want[k]) begin
+        $display("ERROR: reference tree lookahead %0d is %0d, hand calculation %0d", k, seen[k],
+                 want[k]);
+        errors++;
+      end
+    finish_test("tree_south_ranges");
+
+    // The S link of (4,3) failed: a head for its S range has no port there
+    reset_all();
+    configure_tree_south();
+    nb = nbr_export[`YNK_DIR_E*RX_W+:RX_W];
+    nb[15+`YNK_DIR_S] = 1'b0;
+    nbr_export[`YNK_DIR_E*RX_W+:RX_W] = nb;
+    for (int k = 0; k < 3; k++) begin
+      tree_packet(`YNK_PORT_W, 6'd11, `YNK_CLS_C_REQ, 2);
+      tree_packet(PL, 6'd10, `YNK_CLS_C_RSP, 1);
+      tree_packet(`YNK_PORT_N, 6'd12, `YNK_CLS_C_REQ, 3);
+    end
+    if (exp_events[`YNK_EVT_NOPORT_DROP] != 6) begin
+      $display("ERROR: reference expects %0d drops below a failed S link, 6 sent",
+               exp_events[`YNK_EVT_NOPORT_DROP]);
+      errors++;
+    end
+    finish_test("tree_south_child_link_failed");
+    configure_default();
+  endtask
+
   // LBDR, then tree routing, then LBDR again on one router without a reset
   task automatic test_tree_switch();
     reset_all();
@@ -670,6 +756,7 @@
     test_random(4, 1'b1);
     test_random(5, 1'b0);
     test_random(6, 1'b1);
+    test_tree_south();
     $display("simulated %0d cycles, %0d bit errors injected", cycle, injected_errors);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
