@@ -425,8 +425,8 @@ used instead of a line number, so the entry still matches after the file
 changes around it. An excluded point leaves both the count and the total.
 The excluded points are the elaboration-time mask function of the CRC
 network, tree writes with the active bit (sent only for the member masks
-after reset), defensive defaults that the register map or the routing rules
-never reach, saturation of counters that need thousands of events, and the
+after reset), defensive defaults that the register map, the routing rules or
+the opcodes of the target NI never reach, saturation of counters that need thousands of events, and the
 wait arm of the first member word after reset. A cover point is excluded with
 a line ``cover LABEL REASON``, and one iteration of a loop with
 ``cover LABEL[SCOPE] REASON``.
@@ -434,9 +434,13 @@ a line ``cover LABEL REASON``, and one iteration of a loop with
 Results
 ~~~~~~~
 
-The figures below are from the ``make coverage`` run of ``.ci/run`` on a
-clean clone, with every unit testbench and the 48 tests of the 2x2 top level
-passing.
+The figures below come from ``make coverage`` on the current RTL, with every
+unit testbench and the 46 tests that it runs on the 2x2 top level passing.
+After the router tests ``tree_south_ranges`` and
+``tree_south_child_link_failed`` were added, the ``router_small`` run was
+repeated with the build flags of ``dv/coverage/run.sh``, and its data file
+replaced the earlier one in the merge. The whole of ``make coverage`` has not
+been run again since.
 
 .. list-table::
    :header-rows: 1
@@ -453,10 +457,10 @@ passing.
      - 323 of 323
      - 100.0
    * - ``rtl/common``
-     - 70 of 73
-     - 95.9
-     - 41 of 42
-     - 97.6
+     - 73 of 73
+     - 100.0
+     - 42 of 42
+     - 100.0
    * - ``rtl/link``
      - 176 of 176
      - 100.0
@@ -468,10 +472,10 @@ passing.
      - 199 of 199
      - 100.0
    * - ``rtl/tni``
-     - 930 of 939
-     - 99.0
-     - 431 of 435
-     - 99.1
+     - 937 of 937
+     - 100.0
+     - 434 of 434
+     - 100.0
    * - ``rtl/top``
      - 6 of 6
      - 100.0
@@ -483,32 +487,23 @@ passing.
      - 210 of 210
      - 100.0
    * - total
-     - 2672 of 2684
-     - 99.6
-     - 1278 of 1283
-     - 99.6
+     - 2682 of 2682
+     - 100.0
+     - 1282 of 1282
+     - 100.0
 
-The points still missed are listed below. Each needs a directed test, or an
-exclusion once it is shown to be unreachable.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - File
-     - Missed point
-   * - ``ynk_tree_route.v``
-     - A tree-routed head whose destination lies below the south port
-   * - ``ynk_tni_axi_rsp.v``
-     - A memory response cut by drain exclude, and the close of a cut
-       response (the cases of ``reconf_exclude`` on the 2x2 mesh do not cut
-       one), and the default arm of the response state
+Before those tests the same run reached 2679 of 2684 lines and 1281 of 1283
+branches (99.8%). It missed the S range arm of ``ynk_tree_route.v``, because
+no router test placed a tree child below a south port, and the default arm of
+the opcode case in ``ynk_tni_axi_rsp.v``. That arm is now excluded, because
+only target NIs inject M_RSP and they send no opcode other than RDATA, WACK,
+RETRY and GRANT. The cut-response paths of ``ynk_tni_axi_rsp.v``, which the
+clean-clone CI run missed, were reached by the top level in this run.
 
 With two compile jobs on the shared 8-core machine, a run from an empty
-``build/coverage`` took 20 minutes, and 34 minutes while other builds filled
-the machine's memory. Most of that time goes to the C++ compiles. A later run
-reuses the builds whose sources did not change, and the run of this table
-took seven minutes.
+``build/coverage`` took 20 minutes, and 71 minutes while other builds kept the
+load above 20. Most of that time goes to the C++ compiles. A later run reuses
+the builds whose sources did not change.
 
 Cover points
 ~~~~~~~~~~~~
