@@ -79,9 +79,9 @@ Missed targets
        run on the 8x8 top level. On the 2x2 top level it passes at one error
        per 2,000 words (``make test-top_noise``), because a 2x2 link carries
        too few flits in the window for one error per 10,000. The random test
-       of the mesh testbench starts a packet only when an endpoint's queue
-       is empty, so it offers about 0.16 flits per endpoint per cycle and
-       does not measure the full load.
+       of the mesh testbench offers 0.3 flits per endpoint per cycle open
+       loop and accepts it in full on the 4x4 mesh (``make test-mesh``), and
+       has not been run in that form on the 8x8 mesh.
    * - 480 MHz at the slow corner
      - ``make synth-router-m1`` on the current RTL misses the clock by
        0.21 ns on register-to-register paths (an M input's VC count to a link

@@ -472,3 +472,63 @@ second, so only some tests were run on it.
      - 0.300 at one error per 2,000 words, 15 replays, latency mean 11.7
        and 99th percentile 18 cycles
      - not run in this form (0.179 with the earlier memory mix)
+
+Mesh testbench
+--------------
+
+The mesh testbench (``dv/unit/mesh``) drives every L and M port of
+``ynk_mesh`` with a flit-level endpoint, one per tile and one per controller,
+and checks every delivered flit against one ordered queue per destination,
+source and class. A flit is compared whole apart from its lookahead port, so
+a flit that is lost, duplicated, damaged or reordered within its VC fails the
+test. ``make test-mesh`` runs it on the 4x4 mesh, and ``make test-full-mesh``
+on the 8x8 mesh.
+
+Its ``random`` test offers uniform random load open loop. Each endpoint adds
+0.3 flits to its offer every cycle and queues the packets in a source queue
+of unbounded depth, whatever that queue already holds. Tiles send packets of
+one to three flits to uniformly random other tiles on C_REQ and C_RSP, one
+packet in 32 to a random controller on M_REQ, and one in 8T (T tiles) as a
+snoop broadcast. Controllers send M_RSP packets to random tiles. Every
+endpoint holds back each credit return on one cycle in ten.
+
+The test warms up for 1,000 cycles and then measures 3,000, or 10,000 in
+``noise``. Offered load counts the flits generated in the window, accepted
+load the flits that left the source queues into the mesh, and delivered load
+the flits ejected, snoop copies included. The load is accepted in full when
+no source queue holds more than 16 flits at the end of the window. Latency is
+taken over the flits offered in the window, from the source NI's output
+register to the destination NI's input register, and from the offer with the
+time in the source queue included. ``+load_rate=N`` (flits per 1,000 cycles)
+and ``+load_window=N`` change the rate and the window.
+
+With XY routing these shares load the busiest links of the 4x4 mesh with
+0.47 flits per cycle, and those of the 8x8 mesh (the edge columns between
+rows 3 and 4) with 0.78.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Run (4x4, seed 1)
+     - Offered
+     - Accepted
+     - Largest queue at the end
+     - Latency from injection, mean and 99th percentile
+   * - ``make test-mesh``, ``random``
+     - 0.2999
+     - 0.2999
+     - 0 flits (2 sampled)
+     - 13.0 and 32 cycles
+   * - ``make test-mesh``, ``noise`` (one word in 10,000 damaged)
+     - 0.3000
+     - 0.3000
+     - 0 flits (2 sampled)
+     - 12.8 and 31 cycles
+
+Loads are in flits per endpoint per cycle. Every flit was delivered intact
+and in order, 27,036 in ``random`` and 71,527 in ``noise``, where 16 flits and
+43 sideband words were damaged. Counted from the offer, the mean latency was
+14.7 and 14.5 cycles. The two runs took 13 s of simulation, and ``make
+test-mesh`` took 9 minutes with its build on a loaded machine. The 8x8 mesh
+has not been run with this form of the test.

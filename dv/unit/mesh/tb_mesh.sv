@@ -158,6 +158,7 @@ module tb_mesh #(
   longint unsigned expected_total = 0;
   rf_t expect_q[int][$];
   longint unsigned inject_cycle[longint unsigned];
+  longint unsigned create_cycle[longint unsigned];
   int latency_sum[int];
   int latency_count[int];
   int latency_max[int];
@@ -182,9 +183,20 @@ module tb_mesh #(
   rf_t packet_q[E][$];
   int free_pending[E][NUM_VC];
   longint unsigned flit_id = 0;
-  int inject_percent = 0;
+  real offer_rate = 0.0;
+  real offer_credit[E];
   bit bcast_enable = 1'b0;
   int eject_stall_percent = 0;
+
+  // Load window counters
+  bit measuring = 1'b0;
+  longint unsigned window_offered = 0;
+  longint unsigned window_accepted = 0;
+  longint unsigned window_delivered = 0;
+  longint unsigned window_start = 0;
+  longint unsigned window_end = 0;
+  int window_latency[$];
+  int window_source_latency[$];
 
   function automatic rf_t make_flit(int src, int dst, int cls, bit head, bit tail, bit bcast);
     rf_t flit = '0;
@@ -213,11 +225,12 @@ module tb_mesh #(
   endfunction
 
   // Queue a packet and register what every receiver expects
-  task automatic queue_packet(int src, int dst, int cls, int length, bit bcast);
+  function automatic void queue_packet(int src, int dst, int cls, int length, bit bcast);
     for (int i = 0; i < length; i++) begin
       rf_t flit = make_flit(src, dst, cls, i == 0, i == length - 1, bcast);
       packet_q[src].push_back(flit);
       inject_cycle[flit[PAYLOAD_LSB+:64]] = 0;
+      create_cycle[flit[PAYLOAD_LSB+:64]] = cycle;
       if (bcast) begin
         for (int t = 0; t < T; t++) begin
           if (t != src) begin
@@ -230,10 +243,13 @@ module tb_mesh #(
         expected_total++;
       end
     end
-  endtask
+  endfunction
 
-  // Random packet for one endpoint
-  task automatic random_packet(int src);
+  // Random packet for one endpoint. Tiles send to other tiles on C_REQ and C_RSP, one
+  // packet in 32 to a controller on M_REQ and one in 8T as a snoop, and controllers answer
+  // on M_RSP. Memory and snoop shares are kept small, because every request ends at an
+  // edge column and every snoop reaches every tile.
+  function automatic int random_packet(int src);
     int cls;
     int dst;
     int length;
@@ -241,20 +257,21 @@ module tb_mesh #(
     if (src >= T) begin
       cls = `YNK_CLS_M_RSP;
       dst = int'($urandom % T);
+    end else if (bcast_enable && ($urandom % (8 * T) == 0)) begin
+      cls = `YNK_CLS_C_SNP;
+      dst = src;
+      bcast = 1'b1;
+    end else if ($urandom % 32 == 0) begin
+      cls = `YNK_CLS_M_REQ;
+      dst = T + int'($urandom % K);
     end else begin
-      case ($urandom % 4)
-        0: cls = `YNK_CLS_C_REQ;
-        1: cls = `YNK_CLS_C_RSP;
-        2: cls = bcast_enable && ($urandom % 20 == 0) ? `YNK_CLS_C_SNP : `YNK_CLS_C_REQ;
-        default: cls = `YNK_CLS_M_REQ;
-      endcase
-      if (cls == `YNK_CLS_M_REQ) dst = T + int'($urandom % K);
-      else dst = int'($urandom % T);
-      bcast = cls == `YNK_CLS_C_SNP;
+      cls = ($urandom % 2) ? `YNK_CLS_C_RSP : `YNK_CLS_C_REQ;
+      dst = (src + 1 + int'($urandom % (T - 1))) % T;
     end
     length = 1 + int'($urandom % `YNK_MAX_PKT_FLITS);
     queue_packet(src, dst, cls, length, bcast);
-  endtask
+    return length;
+  endfunction
 
   // Injection, one flit per endpoint per cycle on consecutive credits
   always @(posedge clk) begin
@@ -269,8 +286,16 @@ module tb_mesh #(
           if (credit[e][v] > VC_DEPTH)
             error($sformatf("endpoint %0d VC %0d credit overflow", e, v));
         end
-        if (packet_q[e].size() == 0 && inject_percent > 0 && ($urandom % 1000) < inject_percent)
-          random_packet(e);
+        // Offer packets open loop, whatever the source queue holds
+        if (offer_rate > 0.0) begin
+          offer_credit[e] += offer_rate;
+          while (offer_credit[e] > 0.0) begin
+            int length;
+            length = random_packet(e);
+            offer_credit[e] -= length;
+            if (measuring) window_offered += length;
+          end
+        end
         if (e < T) s_l_valid[e] <= 1'b0;
         else s_mp_valid[e-T] <= 1'b0;
         if (packet_q[e].size() > 0) begin
@@ -282,6 +307,7 @@ module tb_mesh #(
             credit[e][v]--;
             inject_cycle[flit[PAYLOAD_LSB+:64]] = cycle + 1;
             injected++;
+            if (measuring) window_accepted++;
             if (e < T) begin
               s_l_valid[e] <= 1'b1;
               s_l_flit[e*RF_W+:RF_W] <= flit;
@@ -344,6 +370,11 @@ module tb_mesh #(
             latency_sum[distance] += latency;
             latency_count[distance]++;
             if (latency > latency_max[distance]) latency_max[distance] = latency;
+            if (measuring) window_delivered++;
+            if (create_cycle[id] >= window_start && create_cycle[id] < window_end) begin
+              window_latency.push_back(latency);
+              window_source_latency.push_back(int'(cycle - create_cycle[id]));
+            end
           end
         end
         for (int v = 0; v < NUM_VC; v++) begin
@@ -376,7 +407,11 @@ module tb_mesh #(
 
   task automatic restart();
     rst_n = 1'b0;
-    inject_percent = 0;
+    offer_rate = 0.0;
+    for (int e = 0; e < E; e++) offer_credit[e] = 0.0;
+    measuring = 1'b0;
+    window_start = 0;
+    window_end = 0;
     bcast_enable = 1'b0;
     eject_stall_percent = 0;
     expect_q.delete();
@@ -384,6 +419,8 @@ module tb_mesh #(
     latency_sum.delete();
     latency_count.delete();
     latency_max.delete();
+    window_latency.delete();
+    window_source_latency.delete();
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -474,22 +511,98 @@ module tb_mesh #(
     finish_test("broadcast_cross", start);
   endtask
 
-  // Uniform random traffic, with link noise when the plusargs set it
-  task automatic test_random(string name, int rate_per_mille, int cycles, bit with_bcast,
-                             bit need_noise);
+  // Mean and 99th percentile of a latency sample
+  function automatic string latency_text(int samples[$]);
+    real sum = 0.0;
+    int sorted[$];
+    if (samples.size() == 0) return "no samples";
+    sorted = samples;
+    sorted.sort();
+    foreach (sorted[i]) sum += sorted[i];
+    return $sformatf("mean %.1f, 99th percentile %0d, largest %0d cycles", sum / sorted.size(),
+                     sorted[(sorted.size()*99)/100], sorted[$]);
+  endfunction
+
+  // Largest source queue, in flits
+  function automatic int backlog_max(output int endpoint);
+    int largest = 0;
+    endpoint = 0;
+    for (int e = 0; e < E; e++)
+      if (packet_q[e].size() > largest) begin
+        largest  = packet_q[e].size();
+        endpoint = e;
+      end
+    return largest;
+  endfunction
+
+  // Uniform random load offered open loop, with link noise when the plusargs set it.
+  // The load is accepted in full when every source queue holds at most BACKLOG_LIMIT
+  // flits at the end of the window, as in the top-level load tests.
+  localparam int BACKLOG_LIMIT = 16;
+
+  task automatic test_random(string name, int cycles, bit with_bcast, bit need_noise);
     int start = errors;
-    $display("test %s: %0d.%0d flits per node per cycle offered for %0d cycles, snoops %0d", name,
-             rate_per_mille / 1000, rate_per_mille % 1000, cycles, with_bcast);
+    int warmup = 1000;
+    int per_mille = 300;
+    int sampled_max = 0;
+    int backlog;
+    int endpoint;
+    real offered;
+    real accepted;
+    real delivered;
+    void'($value$plusargs("load_rate=%d", per_mille));
+    void'($value$plusargs("load_window=%d", cycles));
+    $display("test %s: %0d.%03d flits per endpoint per cycle offered open loop, %0d endpoints,",
+             name, per_mille / 1000, per_mille % 1000, E);
+    $display("  %0d cycles of warm-up and %0d measured, snoops %0d", warmup, cycles, with_bcast);
     restart();
     eject_stall_percent = 10;
     bcast_enable = with_bcast;
-    // Packets average two flits, so a packet starts at half the flit rate
-    inject_percent = rate_per_mille / 2;
-    repeat (cycles) @(posedge clk);
-    inject_percent = 0;
+    offer_rate = per_mille / 1000.0;
+
+    // Warm up, then count offered, accepted and delivered flits over the window
+    repeat (warmup) @(posedge clk);
+    window_start = cycle;
+    window_end = cycle + cycles;
+    measuring = 1'b1;
+    for (int c = 0; c < cycles; c++) begin
+      @(posedge clk);
+      if (c % 256 == 0) begin
+        backlog = backlog_max(endpoint);
+        if (backlog > sampled_max) sampled_max = backlog;
+      end
+      if (c % 1000 == 999)
+        $display("  %0d of %0d cycles measured, %0d flits accepted, largest queue %0d flits",
+                 c + 1, cycles, window_accepted, sampled_max);
+    end
+    measuring = 1'b0;
+    offer_rate = 0.0;
+    backlog = backlog_max(endpoint);
+
+    // Report the window
+    offered = real'(window_offered) / (E * cycles);
+    accepted = real'(window_accepted) / (E * cycles);
+    delivered = real'(window_delivered) / (E * cycles);
+    $display("  offered %.4f, accepted %.4f, delivered %.4f flits per endpoint per cycle", offered,
+             accepted, delivered);
+    $display("  source queues at the end %0d flits at most (endpoint %0d), %0d sampled, limit %0d",
+             backlog, endpoint, sampled_max, BACKLOG_LIMIT);
+    if (per_mille == 300 && offered < 0.3 - 3.0 / cycles)
+      error($sformatf("offered load %.4f below 0.3", offered));
+    if (window_accepted + E * BACKLOG_LIMIT < window_offered)
+      error($sformatf("%0d flits accepted of %0d offered", window_accepted, window_offered));
+    if (backlog > BACKLOG_LIMIT)
+      error($sformatf("endpoint %0d still holds %0d offered flits, limit %0d", endpoint, backlog,
+                      BACKLOG_LIMIT));
+
+    // Drain, then report latency of the flits offered in the window
     wait_delivered(20000);
     $display("  %0d flits injected, %0d delivered, %0d expected", injected, ejected,
              expected_total);
+    $display("  latency of %0d flits from injection: %s", window_latency.size(),
+             latency_text(window_latency));
+    $display("  latency from the offer, source queue included: %s",
+             latency_text(window_source_latency));
     $display("  %0d of %0d flits and %0d of %0d sideband words damaged",
              ynk_channel_stats_pkg::flit_flips, ynk_channel_stats_pkg::flit_words,
              ynk_channel_stats_pkg::sb_flips, ynk_channel_stats_pkg::sb_words);
@@ -510,8 +623,8 @@ module tb_mesh #(
     if (name == "all" || name == "zero_load") test_zero_load();
     if (name == "all" || name == "stream") test_stream();
     if (name == "all" || name == "broadcast_cross") test_broadcast_cross();
-    if (name == "all" || name == "random") test_random("random", 300, 3000, 1'b1, 1'b0);
-    if (name == "noise") test_random("noise", 300, 10000, 1'b1, 1'b1);
+    if (name == "all" || name == "random") test_random("random", 3000, 1'b1, 1'b0);
+    if (name == "noise") test_random("noise", 10000, 1'b1, 1'b1);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
