@@ -176,8 +176,7 @@ Not built or not run
   Verilator hierarchical blocks, which would cut it further, do not build
   with the timed tasks of the testbench package.
 * ``make coverage`` measures the unit testbenches and the 2x2 top level, not
-  the 8x8 mesh. Seven reachable RTL points have no test yet, as the
-  verification plan lists.
+  the 8x8 mesh.
 * ``make elab`` reads the router and the top level at 2x2, not at 8x8.
   Yosys elaborates every instance as its own module, and the 8x8 mesh alone
   ran for over ten minutes without finishing. The 2x2 top holds every module
