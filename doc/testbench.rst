@@ -41,7 +41,9 @@ non-blocking assignments, so it behaves like registered logic.
      - Send one- and two-beat and header-only messages with random valid
        gaps, and receive with random TREADY. The snoop slave acknowledges
        every snoop on the tile's C_RSP stream unless the test silences the
-       tile.
+       tile. The ack is sent after the message already on the stream and
+       earlier acks, ahead of the messages the tile has not yet offered, as
+       the drain budget of the reconfiguration chapter assumes.
    * - APB4 master
      - Reads and writes registers and compares PSLVERR and read data with
        the register model. It also loads configuration cases. A register

@@ -28,6 +28,16 @@ class axis_master;
     vif.tvalid = 1'b0;
   endfunction
 
+  // Queue a snoop ack behind the message on the bus and earlier acks, ahead of the messages not
+  // yet offered. A tile answers a snoop within a few cycles of its delivery, and an ack queued
+  // behind a backlog of its own traffic would outlast the snoop timeout.
+  function void answer(axis_msg ack);
+    int index = 1;
+    while (index < queue.size() && queue[index].tuser[`YNK_TUSER_ACK]) index++;
+    if (queue.size() == 0) queue.push_back(ack);
+    else queue.insert(index, ack);
+  endfunction
+
   function void idle();
     vif.tvalid = 1'b0;
   endfunction

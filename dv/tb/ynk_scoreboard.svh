@@ -305,7 +305,7 @@ class scoreboard;
     ack.tuser = 16'h8000;
     ack.data.push_back('0);
     ack.keep.push_back('0);
-    ack_port[tile].queue.push_back(ack);
+    ack_port[tile].answer(ack);
   endfunction
 
   function void snoop_done(int tile, axis_msg msg);

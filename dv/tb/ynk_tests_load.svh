@@ -448,17 +448,21 @@
   endtask
 
   // Uniform load of 0.3 flits per tile per cycle over the partners that both configurations
-  // allow, a line request from every tile each 100 cycles and a few snoops
+  // allow, a line request from every tile each 100 cycles and a few snoops. The snoops of every
+  // mesh size fall near the command, so that some are in flight or held by the stops.
   task feed_uniform();
-    int snoop_period = (e.tiles > 4) ? 2000 : 100;
+    int snoop_period = (e.tiles > 16) ? 2000 : (e.tiles > 4) ? 500 : 100;
     real credit[64];
     int line_index[64];
     int cycle = 0;
+    real rate = 0.3;
+    int per_mille;
+    if ($value$plusargs("load_rate=%d", per_mille)) rate = per_mille / 1000.0;
     while (feeding) begin
       for (int tile = 0; tile < e.tiles; tile++) begin
         bit [63:0] members = next_members(tile) & e.model.members_of(tile);
         if (!members[tile]) continue;
-        credit[tile] += 0.3;
+        credit[tile] += rate;
         while (credit[tile] > 0.0) begin
           int partner = draw(e.tiles);
           axis_msg msg;
