@@ -18,20 +18,27 @@ Failing tests
    * - Test
      - Reason
    * - ``top8`` ``reconf_load``
-     - Under the uniform load the sequence commits 1,930 cycles after the
-       command by RECONF_CYCLES, within the 2,000 allowed but above the
-       1,378 of the drain budget. About 30 snoops that the C_SNP stop held
-       in their NIs are injected when the stops are released, and every one
-       of them completes 4,096 cycles later with the timeout flag (the reset
-       snoop timeout), as do snoops sent in the following cycles. The flits
-       of the other classes all arrive. It passes on the 2x2 mesh.
+     - In the last 8x8 run the uniform phase committed 1,930 cycles after
+       the command by RECONF_CYCLES. About 30 snoops held by the C_SNP stop,
+       and the snoops sent after them, then completed 4,096 cycles later with
+       the timeout flag, while every other flit arrived. The tile model
+       queued each snoop ack behind all the messages its tile had not yet
+       offered. Those queues grow through the sequence and keep growing after
+       the commit, because the Up*/Down* routes of the 48-member partition
+       need 2.66 flits per cycle on the link east from (2,2) at this load
+       (``ynk_cfgcheck.py --uniform 0.3``). The model now sends an ack ahead
+       of them. In this form the test passes on the 2x2 mesh (``make
+       test-top``) and has not been run on the 4x4 or 8x8 mesh.
    * - ``top8`` ``reconf_abort``
-     - The 12-cycle drain timeout aborts at step 1 and logs the abort as
-       required. The next command, with the reset DRAIN_TIMEOUT, then aborts
-       at step 2 after 1,759 cycles, because snoops stay outstanding in the
-       broadcast units. A snoop sent before either command and the snoops
-       sent or held during the second sequence complete only by the snoop
-       timeout. It passes on the 2x2 mesh.
+     - In the last 8x8 run the 12-cycle drain timeout aborted at step 1 and
+       logged the abort as required. The next command, with the reset
+       DRAIN_TIMEOUT, then aborted at step 2 after 1,759 cycles, because
+       snoops stayed outstanding in the broadcast units, and snoops sent
+       around both sequences completed only by the snoop timeout. Their acks
+       waited in the tile model behind the messages its tile had not yet
+       offered, as in ``reconf_load``. With acks sent ahead of them the test
+       passes on the 2x2 mesh (``make test-top``) and has not been run on the
+       4x4 or 8x8 mesh.
    * - ``top8`` ``isolation``
      - The idle figure is not steady enough across seeds at 8x8 to resolve
        the 3% limit. With coherence traffic only over a 10,000-cycle window,
@@ -119,7 +126,7 @@ Missed targets
        NIs does not fit under 60,000 cells, because the NIs accept only
        256-bit flit and data widths.
    * - Reconfiguration under load within 2,000 cycles
-     - ``reconf_load`` commits in 83 cycles under the uniform load and in 81
+     - ``reconf_load`` commits in 86 cycles under the uniform load and in 82
        under the hot spot on the 2x2 mesh (``make test-top``). On the 8x8
        mesh it has not given a verdict yet (failing tests above). If every
        class is saturated toward one tile at once, no drain order fits in

@@ -332,8 +332,10 @@ Tests
      - Writes the shadow copies of the two-partition case and commits them
        under load twice, from reset each time. The first load is 0.3 flits
        per tile per cycle of coherence messages between tiles that share a
-       partition in both configurations, a line request from every tile
-       every 100 cycles and a few snoops. The second is the isolation test's
+       partition in both configurations (``+load_rate`` gives another rate
+       in thousandths of a flit), a line request from every tile every 100
+       cycles and a snoop from every tile every 100, 500 or 2,000 cycles on
+       the 2x2, 4x4 and 8x8 meshes. The second is the isolation test's
        hot spot in the tiles that move, with every other tile saturated.
        Each commit must come within 2,000 cycles of the command by
        RECONF_CYCLES, with DRAIN_TIMEOUT at the firmware minimum of 1,536.
