@@ -28,7 +28,10 @@ Failing tests
        need 2.66 flits per cycle on the link east from (2,2) at this load
        (``ynk_cfgcheck.py --uniform 0.3``). The model now sends an ack ahead
        of them. In this form the test passes on the 2x2 mesh (``make
-       test-top``) and has not been run on the 4x4 or 8x8 mesh.
+       test-top``) and on the 4x4 mesh (``dv/tb/run.sh`` with
+       ``MESH_X=4 MESH_Y=4``), also at ``+load_rate=1500``, where acks queued
+       behind the backlog gave the 8x8 symptoms. It has not been run on the
+       8x8 mesh.
    * - ``top8`` ``reconf_abort``
      - In the last 8x8 run the 12-cycle drain timeout aborted at step 1 and
        logged the abort as required. The next command, with the reset
@@ -37,8 +40,7 @@ Failing tests
        around both sequences completed only by the snoop timeout. Their acks
        waited in the tile model behind the messages its tile had not yet
        offered, as in ``reconf_load``. With acks sent ahead of them the test
-       passes on the 2x2 mesh (``make test-top``) and has not been run on the
-       4x4 or 8x8 mesh.
+       passes on the 2x2 and 4x4 meshes and has not been run on the 8x8 mesh.
    * - ``top8`` ``isolation``
      - The idle figure is not steady enough across seeds at 8x8 to resolve
        the 3% limit. With coherence traffic only over a 10,000-cycle window,
