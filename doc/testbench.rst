@@ -41,7 +41,9 @@ non-blocking assignments, so it behaves like registered logic.
      - Send one- and two-beat and header-only messages with random valid
        gaps, and receive with random TREADY. The snoop slave acknowledges
        every snoop on the tile's C_RSP stream unless the test silences the
-       tile.
+       tile. The ack is sent after the message already on the stream and
+       earlier acks, ahead of the messages the tile has not yet offered, as
+       the drain budget of the reconfiguration chapter assumes.
    * - APB4 master
      - Reads and writes registers and compares PSLVERR and read data with
        the register model. It also loads configuration cases. A register
@@ -330,8 +332,10 @@ Tests
      - Writes the shadow copies of the two-partition case and commits them
        under load twice, from reset each time. The first load is 0.3 flits
        per tile per cycle of coherence messages between tiles that share a
-       partition in both configurations, a line request from every tile
-       every 100 cycles and a few snoops. The second is the isolation test's
+       partition in both configurations (``+load_rate`` gives another rate
+       in thousandths of a flit), a line request from every tile every 100
+       cycles and a snoop from every tile every 100, 500 or 2,000 cycles on
+       the 2x2, 4x4 and 8x8 meshes. The second is the isolation test's
        hot spot in the tiles that move, with every other tile saturated.
        Each commit must come within 2,000 cycles of the command by
        RECONF_CYCLES, with DRAIN_TIMEOUT at the firmware minimum of 1,536.
