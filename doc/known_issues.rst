@@ -24,9 +24,10 @@ Failing tests
        the timeout flag, while every other flit arrived. The tile model
        queued each snoop ack behind all the messages its tile had not yet
        offered. Those queues grow through the sequence and keep growing after
-       the commit, because the Up*/Down* routes of the 48-member partition
-       need 2.66 flits per cycle on the link east from (2,2) at this load
-       (``ynk_cfgcheck.py --uniform 0.3``). The model now sends an ack ahead
+       the commit, because the routes of the 48-member partition then needed
+       2.66 flits per cycle on the link east from (2,2) at this load
+       (``ynk_cfgcheck.py --uniform 0.3``), and its turn-model routes now
+       need 1.13 on the link east from (2,0). The model now sends an ack ahead
        of them. In this form the test passes on the 2x2 mesh (``make
        test-top``) and on the 4x4 mesh (``dv/tb/run.sh`` with
        ``MESH_X=4 MESH_Y=4``), also at ``+load_rate=1500``, where acks queued
