@@ -33,16 +33,14 @@ Failing tests
        sent or held during the second sequence complete only by the snoop
        timeout. It passes on the 2x2 mesh.
    * - ``top8`` ``isolation``
-     - The idle figure is not steady enough across seeds at 8x8 to resolve
-       the 3% limit. With coherence traffic only over a 10,000-cycle window,
-       partition 0 alone took 0.06237, 0.06237 and 0.06154 flits per tile per
-       cycle with seeds 1, 2 and 3, a spread of 1.34% against the test's
-       limit of 0.5%. These runs used the 8x8 build of ``make test-full``
-       with the arguments of ``dv/tb/run.sh`` and ``+iso_window=10000``. In
-       that form every phase reloads the whole case, and no run reached its
-       hot phase before it was stopped. The current form, which repeats the
-       idle phase over three seeds in one run, has not been run on the 8x8
-       mesh. An earlier form whose phases did not start from reset measured
+     - Not run on the 8x8 mesh in its current form. One traffic kind with
+       three seeds and 20,000-cycle windows needs about 100,000 cycles, over
+       an hour at 8x8. It passes with coherence only on the 4x4 mesh, with
+       the figures of the README. An earlier form, whose tiles drew every
+       destination independently from one shared stream, spread by 1.34%
+       over seeds 1 to 3 on 8x8 with coherence only over 10,000 cycles
+       (0.06237, 0.06237 and 0.06154 flits per tile per cycle) and reached
+       no hot phase. A form whose phases did not start from reset measured
        -4.01% with coherence only over 3,000 cycles.
    * - ``top8`` ``fuse_part``
      - The uniform load of the test cannot be accepted in ``two_part_fused``.

@@ -307,25 +307,38 @@ Tests
      - 2x2, 8x8
    * - ``isolation``
      - Loads the two-partition case and saturates partition 0 from every
-       member (four C_REQ messages kept queued at each), with coherence
-       requests alone and then with line reads and writes added. Each load is
-       measured over a window (10,000 cycles on 8x8, 2,000 on 2x2, after 500
-       cycles of warm-up, ``+iso_window`` changes it) once with partition 1
-       idle and once with every other member of partition 1 keeping four
-       C_REQ and four C_RSP messages queued to one hot spot, (7,5) on 8x8 and
-       (1,1) on 2x2. Every phase starts from ``rst_n`` with the case loaded
-       again, and the stimulus is drawn from the seed. The idle phase is
-       run again with the next two seeds (``+iso_seeds`` sets the number of
-       seeds), and the test reports the spread of the idle figure, the
-       largest less the smallest over their mean. The delivered flits of
-       partition 0 with the run's own seed must not change by more than 3%,
-       and the spread must be below 0.5%. Partition 1 counts as saturated
-       when its streams wait on TREADY in at least half of the window's
-       cycles. The reload after ``rst_n`` leaves out the writes of values
-       that the register model shows the registers already hold, which on
-       8x8 are 1,638 of the case's 1,921 writes. A full load of the case
-       takes 17,400 cycles on 8x8.
-     - 2x2, 8x8
+       member, with coherence requests alone and then with line reads and
+       writes added. Each member keeps four two-beat C_REQ messages queued
+       and sends to the other members in rounds, each member once per round
+       in an order shuffled afresh. Every tile draws from its own stream,
+       seeded from the run's seed and its number, so the seed changes the
+       order of destinations but not the mix of paths, and a tile makes the
+       same choices in every phase of one seed. With memory traffic each
+       member also keeps two line requests waiting (16 outstanding at most),
+       a read and a write in each pair in drawn order. Each load is measured
+       over a window of 20,000 cycles on 8x8, 32,000 on 4x4 and 16,000 on
+       2x2, after 500 cycles of warm-up (``+iso_window`` changes it), once with
+       partition 1 idle and once with every other member of partition 1
+       keeping four C_REQ and four C_RSP messages queued to one hot spot,
+       (7,5) on 8x8 and the top-right tile on smaller meshes. Partition 1 is
+       saturated when every one of its streams holds a message and asserts
+       TVALID in every cycle of the window, and the test fails if one runs
+       empty. The windows are long because a saturated closed loop drifts
+       slowly. On the 4x4 mesh with coherence only, the idle figure spread
+       1.40% over three seeds at 4,000 cycles, 0.84% at 16,000 and 0.17% at
+       32,000. Every phase starts from ``rst_n`` with the case loaded again.
+       The idle phase is run again with the next two seeds (``+iso_seeds``
+       sets the number of seeds), and the test reports the spread of the
+       idle figure, the largest less the smallest over their mean. The
+       delivered flits of partition 0 with the run's own seed must not
+       change by more than 3%, and the spread must be below 0.5%.
+       ``+iso_traffic=coherence`` or ``+iso_traffic=memory`` runs one of the
+       two loads alone, so that both can run side by side on 8x8. The reload
+       after ``rst_n`` leaves out the writes of values that the register
+       model shows the registers already hold, which on 8x8 are 1,638 of the
+       case's 1,921 writes. A full load of the case takes 17,400 cycles on
+       8x8.
+     - 2x2, 4x4, 8x8
    * - ``reconf_load``
      - Writes the shadow copies of the two-partition case and commits them
        under load twice, from reset each time. The first load is 0.3 flits

@@ -308,24 +308,67 @@
     if (e.stream_tx[tile][cls].queue.size() < depth) e.send(e.message(tile, cls, dst, 2));
   endfunction
 
-  // Keep every quiet tile saturated, and the hot partition too when asked. The hot sources
-  // count as saturated when their streams wait on TREADY for most of the window.
+  // Private stream of each source in the saturation load, so that a source makes the same
+  // choices in every phase of a seed however the network times its messages
+  longint unsigned source_state[64];
+  int source_round[64][$];
+
+  function int source_draw(int tile, int range);
+    source_state[tile] ^= source_state[tile] << 13;
+    source_state[tile] ^= source_state[tile] >> 7;
+    source_state[tile] ^= source_state[tile] << 17;
+    return int'(source_state[tile] % longint'(range));
+  endfunction
+
+  // Seed every source from the run's seed and the tile number, with no round under way
+  function void reseed_sources(int salt, int offset);
+    reseed(salt, offset);
+    for (int tile = 0; tile < 64; tile++) begin
+      source_state[tile] = draw_state ^ ((longint'(tile) + 1) * 64'hbf58_476d_1ce4_e5b9);
+      if (source_state[tile] == 0) source_state[tile] = 1;
+      repeat (8) void'(source_draw(tile, 2));
+      source_round[tile].delete();
+    end
+  endfunction
+
+  // Next destination of a source. Every round visits each other member once in a fresh
+  // shuffle, so the share of traffic on each path is the same for every seed.
+  function int next_partner(int tile, int members[$]);
+    if (source_round[tile].size() == 0) begin
+      foreach (members[index]) begin
+        if (members[index] != tile) source_round[tile].push_back(members[index]);
+      end
+      for (int index = source_round[tile].size() - 1; index > 0; index--) begin
+        int other = source_draw(tile, index + 1);
+        int held = source_round[tile][index];
+        source_round[tile][index] = source_round[tile][other];
+        source_round[tile][other] = held;
+      end
+    end
+    return source_round[tile].pop_front();
+  endfunction
+
+  // Keep every quiet tile saturated, and the hot partition too when asked. A hot source
+  // counts as saturated when its stream holds a message and asserts TVALID in every cycle
+  // of the window.
   task saturate(int quiet[$], int hot[$], int hot_spot, bit memory, bit load_hot, int offset,
                 output real rate);
     int warmup = 500;
-    int window = (e.tiles > 4) ? 10000 : 2000;
+    int window = (e.tiles > 16) ? 20000 : (e.tiles > 4) ? 32000 : 16000;
     int line_index[64];
+    bit write_first[64];
     longint start_flits;
     longint start_hot;
     longint stalls = 0;
     longint offers = 0;
+    longint idle = 0;
+    int idle_tile = -1;
     int spot[$] = '{hot_spot};
     real hot_rate;
-    real stalled;
     string traffic = memory ? "coherence and memory traffic" : "coherence traffic";
     string neighbour = load_hot ? "hot" : "idle";
     void'($value$plusargs("iso_window=%d", window));
-    reseed(memory, offset);
+    reseed_sources(memory, offset);
     $display("[%0d] partition 0 saturated with %s, partition 1 %s, window %0d cycles, seed %0d",
              ynk_tb_cycle, traffic, neighbour, window, run_seed() + offset);
     for (int cycle = 0; cycle < warmup + window; cycle++) begin
@@ -333,39 +376,54 @@
         start_flits = flits_of(quiet);
         start_hot   = flits_of(spot);
       end
+
+      // Quiet sources, line requests in pairs of one read and one write
       foreach (quiet[index]) begin
         int tile = quiet[index];
-        int dst = quiet[draw(quiet.size())];
-        if (dst == tile) dst = quiet[(index+1)%quiet.size()];
-        top_up(tile, `YNK_CLS_C_REQ, dst, 4);
+        if (e.stream_tx[tile][`YNK_CLS_C_REQ].queue.size() < 4)
+          e.send(e.message(tile, `YNK_CLS_C_REQ, next_partner(tile, quiet), 2));
         if (memory && e.master[tile].pending.size() < 2 && e.master[tile].live.size() < 16) begin
-          e.submit(line_burst(tile, e.region(tile), line_index[tile]++));
+          if (line_index[tile] % 2 == 0) write_first[tile] = source_draw(tile, 2);
+          e.submit(e.burst(tile, write_first[tile] ^ line_index[tile][0],
+                           e.region(tile) + (longint'(line_index[tile] % 2048) << 6), 1, 5,
+                           `YNK_BURST_INCR, source_draw(tile, 4)));
+          line_index[tile]++;
         end
       end
+
+      // Hot sources, checked for an empty queue before the top-up
       if (load_hot) begin
         foreach (hot[index]) begin
           if (hot[index] == hot_spot) continue;
           for (int cls = `YNK_CLS_C_REQ; cls <= `YNK_CLS_C_RSP; cls += 2) begin
-            top_up(hot[index], cls, hot_spot, 4);
+            axis_master stream = e.stream_tx[hot[index]][cls];
             if (cycle >= warmup) begin
               offers++;
-              if (e.stream_tx[hot[index]][cls].vif.tvalid && !e.stream_tx[hot[index]][cls].vif.tready)
-                stalls++;
+              if (stream.queue.size() == 0 || !stream.vif.tvalid) begin
+                idle++;
+                idle_tile = hot[index];
+              end
+              if (stream.vif.tvalid && !stream.vif.tready) stalls++;
             end
+            top_up(hot[index], cls, hot_spot, 4);
           end
         end
       end
+
+      if (cycle >= warmup && (cycle - warmup) % 4096 == 4095)
+        $display("[%0d] %0d of %0d cycles measured", ynk_tb_cycle, cycle - warmup + 1, window);
       e.cycles(1);
     end
     rate = real'(flits_of(quiet) - start_flits) / (window * quiet.size());
     hot_rate = real'(flits_of(spot) - start_hot) / window;
-    stalled = offers ? real'(stalls) / offers : 0.0;
     $display("[%0d] partition 0 throughput %.5f flits per tile per cycle", ynk_tb_cycle, rate);
     if (load_hot) begin
-      $display("[%0d] hot spot takes %.3f C_REQ flits per cycle, hot streams wait on TREADY %.1f%% of cycles",
-               ynk_tb_cycle, hot_rate, 100.0 * stalled);
-      if (stalled < 0.5)
-        e.sb.error($sformatf("hot streams waited only %.1f%% of cycles, not saturated", 100.0 * stalled));
+      $display("[%0d] hot spot takes %.3f C_REQ flits per cycle, hot streams wait on TREADY %.1f%%",
+               ynk_tb_cycle, hot_rate, offers ? 100.0 * stalls / offers : 0.0);
+      $display("[%0d] hot sources backlogged: %0d stream cycles of %0d without a message offered",
+               ynk_tb_cycle, idle, offers);
+      if (idle != 0)
+        e.sb.error($sformatf("a hot stream of tile %0d ran empty in the window", idle_tile));
     end
     e.drain(80000);
   endtask
@@ -387,6 +445,8 @@
     int hot[$];
     int hot_spot = (e.mesh_y > 4) ? tile_at(e.mesh_x - 1, 5) : tile_at(e.mesh_x - 1, e.mesh_y - 1);
     int seeds = 3;
+    string traffic = "both";
+    bit first = 1;
     real alone[$];
     real loaded;
     real change;
@@ -397,7 +457,12 @@
     string what;
     if (!need_case()) return;
     void'($value$plusargs("iso_seeds=%d", seeds));
+    void'($value$plusargs("iso_traffic=%s", traffic));
     if (seeds < 1) seeds = 1;
+    if (!(traffic inside {"both", "coherence", "memory"})) begin
+      e.sb.error($sformatf("+iso_traffic=%s, expected both, coherence or memory", traffic));
+      return;
+    end
     restart(1, 1);
     tiles_of(0, 64, quiet);
     tiles_of(1, 64, hot);
@@ -408,13 +473,15 @@
     $display("[%0d] %0d quiet tiles, %0d hot tiles sending to tile %0d, %0d seeds alone",
              ynk_tb_cycle, quiet.size(), hot.size() - 1, hot_spot, seeds);
     for (int memory = 0; memory < 2; memory++) begin
+      if (traffic == (memory ? "coherence" : "memory")) continue;
       what = memory ? "coherence and memory" : "coherence only";
 
       // Run the run's own seed alone and hot, then the next seeds alone
       alone.delete();
       for (int offset = 0; offset < seeds; offset++) begin
         real rate;
-        if (memory || offset > 0) restart(1, 1);
+        if (!first) restart(1, 1);
+        first = 0;
         saturate(quiet, hot, hot_spot, memory, 0, offset, rate);
         alone.push_back(rate);
         if (offset == 0) begin
@@ -446,7 +513,6 @@
                              100.0 * spread, seeds));
     end
   endtask
-
   // Uniform load of 0.3 flits per tile per cycle over the partners that both configurations
   // allow, a line request from every tile each 100 cycles and a few snoops
   task feed_uniform();
