@@ -35,8 +35,8 @@ Failing tests
    * - ``top8`` ``isolation``
      - Not run on the 8x8 mesh in its current form. One traffic kind with
        three seeds and 20,000-cycle windows needs about 100,000 cycles, over
-       an hour at 8x8. It passes with coherence only on the 4x4 mesh, with
-       the figures of the README. An earlier form, whose tiles drew every
+       an hour at 8x8. It passes on the 4x4 mesh with both traffic kinds,
+       with the figures of the README. An earlier form, whose tiles drew every
        destination independently from one shared stream, spread by 1.34%
        over seeds 1 to 3 on 8x8 with coherence only over 10,000 cycles
        (0.06237, 0.06237 and 0.06154 flits per tile per cycle) and reached
