@@ -40,8 +40,15 @@ Failing tests
        destination independently from one shared stream, spread by 1.34%
        over seeds 1 to 3 on 8x8 with coherence only over 10,000 cycles
        (0.06237, 0.06237 and 0.06154 flits per tile per cycle) and reached
-       no hot phase. A form whose phases did not start from reset measured
-       -4.01% with coherence only over 3,000 cycles.
+       no hot phase. That form, run on the 8x8 build of ``make test-full``
+       with ``+iso_seeds=1 +iso_window=5000``, measured no change with
+       coherence only for seeds 1 and 2 (0.06183 and 0.06413 with partition 1
+       idle and hot alike), and +0.79% and +3.63% with memory traffic added
+       (0.15994 to 0.16121, 0.16175 to 0.16762). In that form a memory-network
+       delay changes the order of the shared draws, so the memory figures
+       also carry the spread of the stimulus. A form whose phases did not
+       start from reset measured -4.01% with coherence only over 3,000
+       cycles.
    * - ``top8`` ``fuse_part``
      - The uniform load of the test cannot be accepted in ``two_part_fused``.
        At 0.3 flits per member per cycle to random other members, the
