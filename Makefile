@@ -136,7 +136,7 @@ test-full-noise:
 	  BUILD=$(BUILD)/tb_8x8_noise bash dv/tb/run.sh uniform_noise reset_split
 
 # Every named shape, 1,000 random partitionings and 100 of them with every single fault,
-# outside CI because it takes about 17 minutes with two processes
+# outside CI because it takes 30 to 45 minutes with two processes
 sweep:
 	@$(PYTHON) dv/config/ynk_sweep.py --jobs $(VJOBS)
 
