@@ -178,6 +178,27 @@ Not built or not run
 * The fault tests of the fault chapter have been run on the 2x2 top level
   only (``make test-top``). Their 8x8 cases exist (``bypass_router_3_3``, ``bypass_router_7_5``,
   ``bypass_link_3_3_4_3``, ``two_part`` and ``two_part_fused``).
+* A target NI loses M_RSP credits across a drain exclusion of its own node.
+  While NODE_CTRL bit 0 is set, the router ignores the NI's M input and
+  returns no credits, but the NI keeps sending. After the bit is cleared the
+  NI can stall until its own reset and may send the rest of a packet that
+  the router has already closed. This was found by reading the code and has
+  no test yet. The fault tests set the bit only on a target NI whose router
+  is dead.
+* The 8x8 run of ``fuse_part`` with the turn-model case counted 12
+  MSG_REJECT records and 4 lost events for the 6 messages it sends to fused
+  tiles and to the other partition, where 6 records and none lost were
+  expected. The test's expectation and the tile NI's rejection path have not
+  been traced for it yet.
+* At 8x8, ``fuse_commit`` looks for its SINK records 400 cycles after it
+  releases the held reads, and ``fault_log`` counts events 100 cycles after
+  the 40th. Both waits were sized on the 2x2 mesh, and the larger
+  configuration tree of the 8x8 mesh may need longer.
+* The mesh testbench's ``random`` test now offers 0.3 flits per endpoint per
+  cycle open loop. On the 8x8 mesh its busiest links (the edge columns
+  between rows 3 and 4) would carry about 0.78 flits per cycle, against 0.47
+  on the 4x4 mesh of ``make test-mesh``, and that form has not been run at
+  8x8.
 * Formal proofs are bounded: the link pair to depth 15, clean-link latency to
   depth 20, the single router to depth 10 and the router with NI resets to
   depth 8. Unbounded runs with abc pdr did not converge. They leave out
