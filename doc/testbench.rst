@@ -122,9 +122,12 @@ because it needs most of the machine:
 
 With ``LIGHT_OPT`` and ``JOBS=6`` the 8x8 build took 823 s (Verilator 370 s
 to convert and 436 s to compile the C++ model) on an 8-core machine while
-other builds ran, and Verilator itself peaked at 4.4 GB. The C++ compile jobs
-were not measured together. This is the build of the top-level suite of
-``make test-full``.
+other builds ran, and Verilator itself peaked at 4.4 GB. Each of the six
+compile jobs then takes 1.4 to 2.0 GB. ``run.sh`` starts the compile with
+``make`` after Verilator has exited, so the two peaks no longer add up, and
+the build stays under about 12 GB with six jobs. The build time and peak of
+this two-step form have not been measured on a quiet machine. This is the
+build of the top-level suite of ``make test-full``.
 
 Verilator hierarchical blocks on ``ynk_tile`` were tried and are not used,
 because every block is verilated with the whole file list, and the timed tasks
