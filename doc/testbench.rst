@@ -125,7 +125,7 @@ to convert and 436 s to compile the C++ model) on an 8-core machine while
 other builds ran, and Verilator itself peaked at 4.4 GB. Each of the six
 compile jobs then takes 1.4 to 2.0 GB. ``run.sh`` starts the compile with
 ``make`` after Verilator has exited, so the two peaks no longer add up, and
-the build stays under about 12 GB with six jobs. The build time and peak of
+the peak with six jobs should stay near 12 GB (six jobs of at most 2.0 GB). The build time and peak of
 this two-step form have not been measured on a quiet machine. This is the
 build of the top-level suite of ``make test-full``.
 
