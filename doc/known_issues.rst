@@ -75,6 +75,18 @@ Failing tests
        fuse_part``), where ``two_part_fused_4x4`` needs 0.54 at most and
        0.3000 flits per node per cycle were offered and accepted with a mean
        latency of 15.9 cycles.
+   * - ``top8`` ``link_fail_mid``, ``link_silent``
+     - On the 8x8 top level (the ``make test-full-top`` build of the RTL
+       before the target NI drain exclusion was added) both tests fail on a
+       bound assertion a few cycles after the interrupt. The link from (3,3)
+       to (4,3) is damaged on body flits (``link_fail_mid``, interrupt 46
+       cycles after the damage began, 3 body flits damaged) or loses its
+       sideband (``link_silent``, interrupt after 271 cycles), and 5 and 4
+       cycles after the interrupt the tile NI of (3,3) injects an M_REQ flit
+       whose head bit does not match its open packet
+       (``a_head_when_closed`` in ``ynk_tile_ni_chk.sv``). Its M_REQ packets
+       to the east controllers use that link. On the 2x2 mesh both tests pass.
+       The cause has not been traced.
    * - ``top8`` ``mixed_load``
      - The uniform load with a fifth of its draws as line requests to the
        eight edge controllers accepted 0.202 of 0.301 flits per node per
