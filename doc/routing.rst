@@ -375,8 +375,12 @@ The top-level tests of tree routing are described in the testbench chapter.
 On the 2x2 mesh (``make test-top``, seed 1) every one of them passes, with
 every message delivered once at its own destination and no drop logged. Every
 commit of ``tree_repart`` and ``tree_renumber`` took 74 cycles by
-RECONF_CYCLES. None of them has given a result on the 8x8 mesh (``make
-test-full-top``) yet.
+RECONF_CYCLES. On the 8x8 mesh (``make test-full-top``, seed 1, on the RTL
+before the target NI drain exclusion, which tree routing does not use)
+``tree_repart`` and ``tree_renumber`` pass. Their commits took 74, 85 and 94
+cycles, and 74, 277 and 315 cycles, the last two of ``tree_renumber`` with
+711 and 1,233 C_REQ messages waiting in the NIs. The other three tests had
+not ended on the 8x8 mesh when this was written.
 
 .. list-table::
    :header-rows: 1
@@ -393,10 +397,10 @@ test-full-top``) yet.
      - not run
    * - ``tree_repart``
      - pass, 240 messages
-     - not run
+     - pass, 1,920 messages
    * - ``tree_renumber``
      - pass, 24 messages
-     - not run
+     - pass, 1,944 messages
    * - ``tree_tile_reset``
      - pass, 13 messages
      - not run
