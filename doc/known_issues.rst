@@ -168,8 +168,9 @@ Not built or not run
   13-tile path from (1,0) and the snake, use tree routing. The tree-routing
   top-level tests (``tree_pairs``, ``tree_pairs_path``, ``tree_repart``,
   ``tree_renumber``, ``tree_tile_reset``) run on the 2x2 top level in ``make
-  test``. On the 8x8 top level ``tree_repart`` and ``tree_renumber`` pass
-  (``make test-full-top``), and the other three have no verdict yet. In the
+  test``. On the 8x8 top level ``tree_pairs``, ``tree_repart`` and
+  ``tree_renumber`` pass (``make test-full-top``), and the other two have no
+  verdict yet. In the
   ``bypass_router_3_3`` case the domain network is split into two
   partitions (rows 0 to 3 and 4 to 7).
 * The 48-tile partition of ``two_part`` cannot accept uniform traffic at 0.3
