@@ -164,15 +164,9 @@ Missed targets
 Not built or not run
 --------------------
 
-* Partition shapes that one deroute port per router cannot route, such as the
-  13-tile path from (1,0) and the snake, use tree routing. The tree-routing
-  top-level tests (``tree_pairs``, ``tree_pairs_path``, ``tree_repart``,
-  ``tree_renumber``, ``tree_tile_reset``) run on the 2x2 top level in ``make
-  test``. On the 8x8 top level ``tree_pairs``, ``tree_repart`` and
-  ``tree_renumber`` pass (``make test-full-top``), and the other two have no
-  verdict yet. In the
-  ``bypass_router_3_3`` case the domain network is split into two
-  partitions (rows 0 to 3 and 4 to 7).
+* In the ``bypass_router_3_3`` case the domain network is split into two
+  partitions (rows 0 to 3 and 4 to 7), so that each partition meets the hole
+  at its edge.
 * The 48-tile partition of ``two_part`` cannot accept uniform traffic at 0.3
   flits per member per cycle. Its turn-model routes (X first, Y first to SE)
   would need 1.13 flits per cycle on the link east from (2,0), and 1.12 in

@@ -377,10 +377,9 @@ every message delivered once at its own destination and no drop logged. Every
 commit of ``tree_repart`` and ``tree_renumber`` took 74 cycles by
 RECONF_CYCLES. On the 8x8 mesh (``make test-full-top``, seed 1, on the RTL
 before the target NI drain exclusion, which tree routing does not use)
-``tree_pairs``, ``tree_repart`` and ``tree_renumber`` pass. The commits of the last two took 74, 85 and 94
-cycles, and 74, 277 and 315 cycles, the last two of ``tree_renumber`` with
-711 and 1,233 C_REQ messages waiting in the NIs. The other two tests had
-not ended on the 8x8 mesh when this was written.
+every one of them passes. The commits of ``tree_repart`` took 74, 85 and 94
+cycles, and those of ``tree_renumber`` 74, 277 and 315 cycles, the last two
+with 711 and 1,233 C_REQ messages waiting in the NIs.
 
 .. list-table::
    :header-rows: 1
@@ -394,7 +393,7 @@ not ended on the 8x8 mesh when this was written.
      - pass, 4,348 messages
    * - ``tree_pairs_path``
      - pass, 16 messages
-     - not run
+     - pass, 4,534 messages
    * - ``tree_repart``
      - pass, 240 messages
      - pass, 1,920 messages
@@ -403,4 +402,4 @@ not ended on the 8x8 mesh when this was written.
      - pass, 1,944 messages
    * - ``tree_tile_reset``
      - pass, 13 messages
-     - not run
+     - pass, 28 messages
