@@ -264,8 +264,16 @@ The 2x2 runs of ``make test-top`` (seed 1) gave these figures. Times are
 counted from the cycle at which the testbench stops the router or starts to
 damage the link. The time to the first ``LINK_FAIL`` record is taken from the
 record's timestamp, and the time to the commit includes the APB writes that
-load the bypass case. None of these tests has given a result on the 8x8 mesh
-(``make test-full-top``) yet.
+load the bypass case.
+
+On the 8x8 mesh (``make test-full-top``, seed 1, on the RTL before the target
+NI drain exclusion) ``router_dead`` passes. Router (3,3) stopped under load,
+the interrupt came 242 cycles later, and the bypass committed 18,053 cycles
+after the death, of which 17,175 went to the 1,890 APB writes of
+``bypass_router_3_3`` and 143 to the sequence by RECONF_CYCLES. 19,035 bursts
+and 19,921 messages were checked. ``link_fail_mid`` and ``link_silent`` fail
+there (see the known issues), and the other fault tests had no 8x8 verdict
+when this was written.
 
 .. list-table::
    :header-rows: 1
