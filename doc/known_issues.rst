@@ -183,9 +183,11 @@ Not built or not run
   The top-level test ``coherence`` loads an 8x8 configuration case and runs
   only there. The other tests that load a case use ``two_rows_2x2`` on the
   2x2 mesh.
-* The fault tests of the fault chapter have been run on the 2x2 top level
-  only (``make test-top``). Their 8x8 cases exist (``bypass_router_3_3``, ``bypass_router_7_5``,
-  ``bypass_link_3_3_4_3``, ``two_part`` and ``two_part_fused``).
+* Of the fault tests of the fault chapter, ``router_dead`` passes on the 8x8
+  top level and ``link_fail_mid`` and ``link_silent`` fail there (above). The
+  others have been run on the 2x2 top level only (``make test-top``), and
+  their 8x8 cases exist (``bypass_router_7_5``, ``two_part`` and
+  ``two_part_fused``).
 * A target NI loses M_RSP credits across a drain exclusion of its own node.
   While NODE_CTRL bit 0 is set, the router ignores the NI's M input and
   returns no credits, but the NI keeps sending. After the bit is cleared the
