@@ -271,9 +271,11 @@ NI drain exclusion) ``router_dead`` passes. Router (3,3) stopped under load,
 the interrupt came 242 cycles later, and the bypass committed 18,053 cycles
 after the death, of which 17,175 went to the 1,890 APB writes of
 ``bypass_router_3_3`` and 143 to the sequence by RECONF_CYCLES. 19,035 bursts
-and 19,921 messages were checked. ``link_fail_mid`` and ``link_silent`` fail
-there (see the known issues), and the other fault tests had no 8x8 verdict
-when this was written.
+and 19,921 messages were checked. ``router_hb_stop`` passes with the same
+interrupt time and a commit 18,032 cycles after the heartbeat stopped (124
+cycles by RECONF_CYCLES). ``link_fail_mid`` and ``link_silent`` fail there
+(see the known issues), and the other fault tests had no 8x8 verdict when
+this was written.
 
 .. list-table::
    :header-rows: 1

@@ -183,8 +183,8 @@ Not built or not run
   The top-level test ``coherence`` loads an 8x8 configuration case and runs
   only there. The other tests that load a case use ``two_rows_2x2`` on the
   2x2 mesh.
-* Of the fault tests of the fault chapter, ``router_dead`` passes on the 8x8
-  top level and ``link_fail_mid`` and ``link_silent`` fail there (above). The
+* Of the fault tests of the fault chapter, ``router_dead`` and
+  ``router_hb_stop`` pass on the 8x8 top level and ``link_fail_mid`` and ``link_silent`` fail there (above). The
   others have been run on the 2x2 top level only (``make test-top``), and
   their 8x8 cases exist (``bypass_router_7_5``, ``two_part`` and
   ``two_part_fused``).
