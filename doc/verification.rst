@@ -500,6 +500,10 @@ only target NIs inject M_RSP and they send no opcode other than RDATA, WACK,
 RETRY and GRANT. The cut-response paths of ``ynk_tni_axi_rsp.v``, which the
 clean-clone CI run missed, were reached by the top level in this run.
 
+The ``.ci/run`` on a clean clone of the RTL with the target NI drain
+exclusion measured 2703/2710 lines (99.7%) and 1305/1308 branches (99.8%)
+over the whole suite. Its missed points have not been listed yet.
+
 With two compile jobs on the shared 8-core machine, a run from an empty
 ``build/coverage`` took 20 minutes, and 71 minutes while other builds kept the
 load above 20. Most of that time goes to the C++ compiles. A later run reuses
