@@ -66,6 +66,15 @@
 `define YNK_RF_CTRL_W       33
 `define YNK_RF_W(fw)        (`YNK_RF_CTRL_W + (fw))
 
+// NI request bundle, registered by the tile NI and the target NI beside
+// their output flit and read by the router's SA stage without decoding
+`define YNK_NQ_CLS          4:0
+`define YNK_NQ_PORT         10:5
+`define YNK_NQ_HEAD         11
+`define YNK_NQ_TAIL         12
+`define YNK_NQ_BCAST        13
+`define YNK_NQ_W            14
+
 // Link flit, link fields below the router flit
 `define YNK_LF_VALID        0
 `define YNK_LF_HB           1
