@@ -1,15 +1,18 @@
 Formal proofs
 =============
 
-The proofs run SymbiYosys on two harnesses in ``dv/formal``. Each harness
-instantiates the RTL at a reduced size, drives its inputs only within the
-protocol that the block relies on, and checks the properties with immediate
-assertions that Yosys reads through ``read_slang``. Every property also
-exists as a concurrent assertion in a checker in ``dv/bind``, which the link
-and router unit tests bind and run in Verilator.
+The proofs run SymbiYosys on two harnesses in ``dv/formal``: a link pair
+and a single router. Each harness instantiates the RTL at a
+reduced size, drives its inputs only within the protocol that the block
+relies on, and checks the properties with immediate assertions that Yosys
+reads through ``read_slang``. Every property also exists as a concurrent
+assertion in a checker in ``dv/bind``, which the link and router unit tests
+bind and run in Verilator.
 
-Every run is a bounded model check with ``abc bmc3``, and each states its
-depth. None is an unbounded proof. The section on what is left out says why.
+The failure properties of the link pair are proved for every depth with
+``abc pdr``. Every other run is a bounded model check with ``abc bmc3`` and
+states its depth. The section on what is left out says why the flit path is
+still bounded.
 
 Running the proofs
 ------------------
@@ -110,6 +113,49 @@ Recovery after damage is bounded too. Once the channel is clean, the oldest
 flit must be accepted within the ack timeout plus 16 cycles of being
 written. That bound is checked only in simulation (``a_recovery``), because
 it needs more cycles than any proof depth here.
+
+The task ``failure`` proves the failure properties above (cause, threshold,
+final and quiet) for every depth with ``abc pdr``. It adds these invariants
+as assertions, which the engine proves with the properties:
+
+================================================= ======================================
+Invariant                                         Statement
+================================================= ======================================
+pointers                                          the retry buffer holds at most
+                                                  ``RETRY_DEPTH`` entries, the send
+                                                  pointer lies between its oldest entry
+                                                  and its tail, ``tx_free`` is
+                                                  ``RETRY_DEPTH`` minus the entries, and
+                                                  a failed transmitter is empty
+streams                                           the tail equals the count of flits
+                                                  written and the expected number the
+                                                  count of flits accepted, modulo 16
+sideband word                                     after the first cycle out of reset its
+                                                  acknowledged number is the expected
+                                                  number or the one before, its credit
+                                                  counts are the receiver's, and FAIL
+                                                  is the receiver's failure a cycle late
+episodes                                          the receiver's error count plus a
+                                                  counted episode equals the episodes
+                                                  seen in the sideband plus the toggles
+                                                  still on their way (at least seven
+                                                  past saturation), and the leak never
+                                                  runs
+failure                                           a receiver fails exactly when
+                                                  ``fail_in`` was seen or its error count
+                                                  reaches the threshold, and a failed
+                                                  transmitter saw ``fail_in`` or FAIL
+================================================= ======================================
+
+The exactly-once, window and credit properties and the check that a failure
+reaches the transmitter stay with the bounded task ``bmc``. The harness also
+holds the invariants that would close them by induction (each live retry
+entry holds its own sequence number, a good CRC and its index as payload,
+the flit on the wire and in the receive register is a copy of its live entry,
+and credits, held slots, unaccepted entries and credits on their way sum to
+``VC_DEPTH`` per class). The task ``kind`` runs them with ``smtbmc
+bitwuzla`` at induction length 2, but the solver had not decided the step
+after five minutes, so ``make formal`` does not run it.
 
 Single router
 -------------
@@ -296,15 +342,17 @@ every harness and router signal.
 What is left out
 ----------------
 
-* Unbounded proofs. ``abc pdr`` did not converge within 15 minutes on the
-  link pair, nor on the clean-channel latency alone. Clause learning does
-  poorly on the CRC relations of the retry buffer entries, and k-induction
-  would need invariants on the link internals, which change with timing
-  work. The router is far larger. The link depth covers a damaged flit, its
-  nack over the five-cycle ack loop and the replay that follows. The router
-  depth lets a flit that enters at L in cycle 1 reach the east receiver and
-  a few packets pass each port. Both depths are set by the solver time,
-  which roughly doubles with every cycle added.
+* Unbounded proofs of the flit path. With the flit-path invariants,
+  ``abc pdr`` proved 37 of the 62 assertions within ten minutes, every one
+  of them a pointer, sideband or failure assertion, and none of the
+  assertions on retry entries, copies, the window or credits. k-induction
+  at length 2 with bitwuzla, and at length 4 with yices, was not decided in
+  five minutes. Clause learning does poorly on the CRC relations that tie
+  each copy of a flit to its retry entry. The link depth covers a damaged
+  flit, its nack over the five-cycle ack loop and the replay that follows.
+  The router depth lets a flit that enters at L in cycle 1 reach the east
+  receiver and a few packets pass each port. Both depths are set by the
+  solver time, which roughly doubles with every cycle added.
 * Liveness beyond the link latency bound. No proof shows that a router
   grants every waiting flit.
 * The heartbeat flit (sent after 63 idle cycles), the heartbeat timeout and
@@ -320,14 +368,17 @@ What is left out
 Results
 -------
 
-These runs were made with ``make formal`` (two tasks at a time) and Yosys
-0.69 on a shared eight-core machine under a load of about 16. Frame 0 is
+These runs were made with Yosys 0.69 on a shared eight-core machine under a
+load of about 16. The link ``bmc`` and ``failure`` rows come from single
+runs of their tasks, one at a time, and the other rows from an earlier
+``make formal`` (two tasks at a time). Frame 0 is
 the reset cycle, so a depth of N covers the first N - 1 cycles after reset.
 
 =============== ===== ====== =================================================
 Task            Depth Time   Result
 =============== ===== ====== =================================================
-link bmc        15    343 s  pass, no assertion fails in frames 0 to 14
+link bmc        15    155 s  pass, no assertion fails in frames 0 to 14
+link failure    any   19 s   pass, ``abc pdr`` proved every assertion
 link progress   20    187 s  pass, no assertion fails in frames 0 to 19
 router bmc      10    194 s  fail in frame 5, L output packet check
 router ni_reset 8     195 s  fail in frame 5, L output packet check

@@ -209,14 +209,25 @@ Not built or not run
   between rows 3 and 4) would carry about 0.78 flits per cycle, against 0.47
   on the 4x4 mesh of ``make test-mesh``, and that form has not been run at
   8x8.
-* Formal proofs are bounded: the link pair to depth 15, clean-link latency to
-  depth 20, the single router to depth 10 and the router with NI resets to
-  depth 8. Unbounded runs with abc pdr did not converge. They leave out
-  liveness beyond the two-cycle latency of a clean link, the heartbeat flit,
-  the heartbeat timeout and the error-counter leak, link failure inside the
-  router, drain exclusion, the router's M, N, S and W ports, and the 2x2
-  mesh, whose proof is not written. The recovery bound after link damage is
-  checked in simulation only.
+* Only the failure properties of the link pair are proved for every depth
+  (``abc pdr``). Its exactly-once, window and credit properties are bounded
+  at depth 15, because k-induction with the flit-path invariants of
+  ``doc/formal.rst`` was not decided by ``smtbmc`` with yices or bitwuzla
+  within five minutes, and ``abc pdr`` did not prove them within ten.
+  From the RTL timing, a go-back-N replay of the full four-entry retry
+  buffer ends with its last flit accepted 8 cycles after the damaged flit
+  was on the wire, so depth 15 holds such a replay of flits written from
+  the first cycle after reset.
+* The router proof is bounded at depth 10, and at depth 8 with NI resets. No
+  induction has been tried on it, because its allocation stage is being
+  redesigned. Depth 10 lets a flit that enters at L in cycle 1 reach the
+  east receiver and a few packets pass each port.
+* The 2x2 mesh proof is not written yet.
+* The proofs leave out liveness beyond the two-cycle latency of a clean link
+  and the one-cycle departure of a granted head, the heartbeat flit, the
+  heartbeat timeout, the error-counter leak, link failure inside the router,
+  drain exclusion and the router's M, N, S and W ports. The recovery bound
+  after link damage is checked in simulation only.
 * The 8x8 top-level build takes about 14 minutes with ``LIGHT_OPT`` and six
   jobs (see the testbench chapter), so ``make test-full`` stays outside CI.
   Verilator hierarchical blocks, which would cut it further, do not build

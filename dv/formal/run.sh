@@ -13,6 +13,7 @@ runs=(
   "ynk_formal_router.sby bmc"
   "ynk_formal_router.sby ni_reset"
   "ynk_formal_link.sby bmc"
+  "ynk_formal_link.sby failure"
   "ynk_formal_link.sby progress"
 )
 

@@ -240,6 +240,222 @@ module ynk_formal_link #(
   // Properties
   wire [TAG_W-1:0] in_flight = sent_reg - received_reg;
 
+  // Reset seen in the last cycle, when the sideband register still holds zero
+  logic after_reset_reg;
+  always @(posedge clk) after_reset_reg <= !rst_n;
+
+  // Link state read for the invariants
+  localparam int SEQ_W = `YNK_SEQ_W;
+  localparam int INDEX_W = $clog2(RETRY_DEPTH);
+  localparam int LINK_CTRL_W = `YNK_LF_HB + 1;
+  localparam int ENTRY_W = LF_W - LINK_CTRL_W;
+  localparam int MSG_W = LF_W - 16;
+  localparam int SB_BODY_W = SB_W - 8;
+
+  wire [SEQ_W-1:0] head = u_tx.head_reg;
+  wire [SEQ_W-1:0] tail = u_tx.tail_reg;
+  wire [SEQ_W-1:0] send = u_tx.send_reg;
+  wire [SEQ_W-1:0] expected = u_rx.expected_reg;
+  wire [SEQ_W-1:0] occupancy = tail - head;
+  wire [SEQ_W-1:0] expected_offset = expected - head;
+
+  // Split a retry entry, the link register and the receive register into fields
+  wire [ENTRY_W-1:0] entry[RETRY_DEPTH];
+  wire [RETRY_DEPTH-1:0] entry_live;
+  wire [RETRY_DEPTH-1:0] entry_ok;
+  wire [RETRY_DEPTH-1:0] entry_unsent;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < RETRY_DEPTH; slot = slot + 1) begin : g_entry
+      wire [ENTRY_W-1:0] bits = u_tx.entry_reg[slot];
+      wire [SEQ_W-1:0] seq = bits[SEQ_W-1:0];
+      wire [15:0] crc_field = bits[SEQ_W+:16];
+      wire [RF_W-1:0] flit = bits[SEQ_W+16+:RF_W];
+      wire [15:0] crc;
+      wire [SEQ_W-1:0] offset = seq - head;
+      wire [INDEX_W-1:0] slot_offset = INDEX_W'(slot) - head[INDEX_W-1:0];
+
+      ynk_link_crc #(
+          .CRC_WIDTH(16),
+          .MSG_WIDTH(MSG_W),
+          .INIT     (`YNK_CRC16_INIT)
+      ) u_crc (
+          .msg({flit, seq, 1'b0, 1'b1}),
+          .crc(crc)
+      );
+
+      // An entry in the window holds its own sequence number, a good CRC and its index as tag
+      assign entry[slot] = bits;
+      assign entry_live[slot] = {{(SEQ_W - INDEX_W) {1'b0}}, slot_offset} < occupancy;
+      assign entry_ok[slot] = (seq[INDEX_W-1:0] == INDEX_W'(slot)) && (offset < occupancy) &&
+          (crc == crc_field) && (flit[CTRL_W+:TAG_W] == seq) &&
+          (!watching_reg || (seq != watch_tag_reg) || (flit[CTRL_W-1:0] == watch_ctrl_reg));
+      assign entry_unsent[slot] = entry_live[slot] && (SEQ_W'(seq - expected) < SEQ_W'(tail - expected));
+    end
+  endgenerate
+
+  wire [ENTRY_W-1:0] link_entry = u_tx.link_data_reg;
+  wire [SEQ_W-1:0] link_seq = link_entry[SEQ_W-1:0];
+  wire [15:0] link_crc;
+
+  ynk_link_crc #(
+      .CRC_WIDTH(16),
+      .MSG_WIDTH(MSG_W),
+      .INIT     (`YNK_CRC16_INIT)
+  ) u_link_crc (
+      .msg({link_entry[SEQ_W+16+:RF_W], link_seq, u_tx.link_hb_reg, u_tx.link_valid_reg}),
+      .crc(link_crc)
+  );
+
+  wire [ENTRY_W-1:0] rx_entry = u_rx.rx_flit_reg;
+  wire [SEQ_W-1:0] rx_seq = rx_entry[SEQ_W-1:0];
+  wire rx_data_good = u_rx.rx_valid_reg && !u_rx.rx_hb_reg && u_rx.crc_good;
+
+  // A flit on the wire or in the receive register is a copy of its live entry
+  function automatic logic copy_ok(input logic [ENTRY_W-1:0] bits, input int slack);
+    logic [SEQ_W-1:0] seq;
+    logic [SEQ_W-1:0] behind;
+    seq = bits[SEQ_W-1:0];
+    behind = tail - seq;
+    copy_ok = (behind != '0) && (behind <= SEQ_W'(RETRY_DEPTH + slack)) &&
+        ((SEQ_W'(seq - head) >= occupancy) || (bits == entry[seq[INDEX_W-1:0]]));
+  endfunction
+
+  // Sideband word as the receiver built it
+  wire [7:0] sb_crc;
+
+  ynk_link_crc #(
+      .CRC_WIDTH(8),
+      .MSG_WIDTH(SB_BODY_W),
+      .INIT     (`YNK_CRC8_INIT)
+  ) u_sb_crc (
+      .msg(sb_rx[SB_BODY_W-1:0]),
+      .crc(sb_crc)
+  );
+
+  wire [SEQ_W-1:0] sb_acked = sb_rx[`YNK_SB_ACK_SEQ] + 1'b1;
+
+  // Credits in flight per class, written and not yet accepted or returned
+  logic [COUNT_W:0] unsent[CLS_SLOTS];
+  logic [COUNT_W:0] returning[CLS_SLOTS];
+  integer index;
+  always @(*) begin
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      unsent[vc] = '0;
+      for (index = 0; index < RETRY_DEPTH; index = index + 1) begin
+        if (entry_unsent[index] && (entry[index][SEQ_W+16+:`YNK_CLS_WIDTH] == vc)) begin
+          unsent[vc] = unsent[vc] + 1'b1;
+        end
+      end
+      returning[vc] = (COUNT_W + 1)'(3'(u_rx.credit_count_reg[CW*vc+:CW] -
+          u_tx.credit_seen_reg[CW*vc+:CW]));
+    end
+  end
+
+  // Rx errors counted, and the toggles still on their way to the harness
+  wire [8:0] rx_episodes = 9'(u_rx.err_count_reg) + 9'(u_rx.episode_counted_reg);
+  wire [8:0] seen_episodes = 9'(episodes_reg) + 9'(sb_rx[`YNK_SB_NACK_TGL] != nack_tgl_reg) +
+      9'(u_rx.nack_tgl_reg != sb_rx[`YNK_SB_NACK_TGL]);
+
+`ifdef INVARIANTS
+  // Invariants of pointers, sideband and failure, which abc pdr proves
+  always @(posedge clk) begin
+    if (started_reg) begin
+      assert (occupancy <= SEQ_W'(RETRY_DEPTH));
+      assert (SEQ_W'(send - head) <= occupancy);
+      assert (u_tx.free_reg == SEQ_W'(RETRY_DEPTH) - occupancy);
+      assert (sent_reg == tail);
+      assert (received_reg == expected);
+      if (tx_failed_d1_reg) begin
+        assert ((head == tail) && (send == tail));
+      end
+      assert (!tx_failed_d1_reg || (tx_failed && !u_tx.link_valid_reg && !u_tx.link_hb_reg));
+      assert (!(u_tx.link_valid_reg && u_tx.link_hb_reg));
+      assert (!(u_rx.rx_valid_reg && u_rx.rx_hb_reg));
+
+      // Sideband word
+      if (!after_reset_reg) begin
+        assert (SEQ_W'(expected - sb_acked) <= SEQ_W'(1));
+        assert (sb_rx[`YNK_SB_CREDIT] == u_rx.credit_count_reg);
+        assert (sb_rx[`YNK_SB_FAIL] == rx_failed_d1_reg);
+      end else begin
+        assert (sb_rx == '0);
+        assert ((head == '0) && (tail == '0) && (expected == '0) && !rx_failed_d1_reg);
+        assert (u_tx.credit_seen_reg == '0 && u_rx.credit_count_reg == '0);
+      end
+
+      // Episodes and failure
+      if (rx_episodes < 9'd7) begin
+        assert (seen_episodes == rx_episodes);
+      end else begin
+        assert (seen_episodes >= 9'd7);
+      end
+      assert (!u_rx.episode_counted_reg || u_rx.episode_reg || rx_failed);
+      if (!rx_failed_d1_reg) begin
+        assert (u_rx.episode_counted_reg == (u_rx.nack_tgl_reg != sb_rx[`YNK_SB_NACK_TGL]));
+      end
+      if ((threshold != 2'd0) && (u_rx.err_count_reg >= 8'(threshold))) begin
+        assert (rx_failed);
+      end
+      if (rx_failed) begin
+        assert (rx_fail_in_seen_reg || ((threshold != 2'd0) && (u_rx.err_count_reg >= 8'(threshold))));
+      end
+      if (tx_failed) begin
+        assert (tx_fail_in_seen_reg || rx_failed_d1_reg);
+      end
+      assert (!rx_failed_d1_reg || rx_failed);
+      assert (!rx_failed_d2_reg || rx_failed_d1_reg);
+      assert (!u_tx.nbr_dead_reg);
+      assert (!u_rx.leak_reg);
+    end
+  end
+`endif
+
+`ifdef FLIT_INVARIANTS
+  // Invariants of the flit path, which no engine has closed yet
+  always @(posedge clk) begin
+    if (started_reg) begin
+      assert (SEQ_W'(tail - expected) <= SEQ_W'(RETRY_DEPTH));
+      if (!tx_failed_d1_reg) begin
+        assert (expected_offset <= occupancy);
+      end
+
+      // Entries, the wire and the receive register
+      for (index = 0; index < RETRY_DEPTH; index = index + 1) begin
+        if (entry_live[index]) begin
+          assert (entry_ok[index]);
+        end
+      end
+      if (u_tx.link_valid_reg || u_tx.link_hb_reg) begin
+        assert (link_crc == link_entry[SEQ_W+:16]);
+      end
+      if (u_tx.link_valid_reg) begin
+        assert (copy_ok(link_entry, 1));
+      end
+      if (rx_data_good) begin
+        assert (copy_ok(rx_entry, 2));
+      end
+      if (!after_reset_reg) begin
+        assert (sb_crc == sb_rx[`YNK_SB_CRC]);
+      end
+
+      // Watched flit not yet accepted
+      if (watching_reg) begin
+        assert (SEQ_W'(watch_tag_reg - expected) < SEQ_W'(tail - expected));
+      end
+
+      // Credits conserved per class while both ends are up
+      if (!any_failed) begin
+        for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+          assert ((COUNT_W + 1)'(credit_reg[vc]) + (COUNT_W + 1)'(held_reg[vc]) + unsent[vc] +
+              returning[vc] == (COUNT_W + 1)'(VC_DEPTH));
+        end
+      end
+    end
+  end
+`endif
+
 `ifdef PROGRESS
   always @(posedge clk) begin
     if (rst_n && started_reg) begin
@@ -252,6 +468,7 @@ module ynk_formal_link #(
 `else
   always @(posedge clk) begin
     if (rst_n && started_reg) begin
+`ifndef FAILURE
       // Exactly once and in order, failure or not
       if (sa_accept) begin
         assert (sa_tag == received_reg);
@@ -268,6 +485,8 @@ module ynk_formal_link #(
         end
       end
 
+`endif
+
       // Failure only from fail_in, the error threshold or the far end
       if (rx_failed) begin
         assert (rx_fail_in_seen_reg || ((threshold != 2'd0) && (episodes >= 3'(threshold))));
@@ -278,9 +497,11 @@ module ynk_formal_link #(
       if (tx_failed) begin
         assert (tx_fail_in_seen_reg || rx_failed_d1_reg);
       end
+`ifndef FAILURE
       if (rx_failed_d2_reg && sb_clean_d1_reg) begin
         assert (tx_failed);
       end
+`endif
 
       // Failure is final and silences both ends
       if (tx_failed_d1_reg) begin
