@@ -222,12 +222,23 @@ Not built or not run
   induction has been tried on it, because its allocation stage is being
   redesigned. Depth 10 lets a flit that enters at L in cycle 1 reach the
   east receiver and a few packets pass each port.
-* The 2x2 mesh proof is not written yet.
+* The 2x2 mesh proof is bounded at depth 7, six cycles after reset, and each
+  further frame about triples its run time (frame 6 alone took 84 s). That
+  depth covers a flit from an NI into its own router and across one link
+  receiver, not a second hop, a replay after damage, or a whole packet at
+  its destination. The mesh leaves out NI resets, link failure and drain
+  exclusion.
+* The 2x2 mesh proof run at depth 8 or 10 fails in frame 7 on the check that
+  the first tracked flit leaves each NI port at most once and only at its
+  destination. The witness has not been read, because its replay in
+  Yosys left most flit bits undefined, so it is not yet known whether the
+  router or the free inputs that stand for undefined bits are at fault.
+  ``make formal`` runs the mesh at depth 7, which passes.
 * The proofs leave out liveness beyond the two-cycle latency of a clean link
   and the one-cycle departure of a granted head, the heartbeat flit, the
-  heartbeat timeout, the error-counter leak, link failure inside the router,
-  drain exclusion and the router's M, N, S and W ports. The recovery bound
-  after link damage is checked in simulation only.
+  heartbeat timeout, the error-counter leak, link failure inside the router
+  and drain exclusion. The recovery bound after link damage is checked in
+  simulation only.
 * The 8x8 top-level build takes about 14 minutes with ``LIGHT_OPT`` and six
   jobs (see the testbench chapter), so ``make test-full`` stays outside CI.
   Verilator hierarchical blocks, which would cut it further, do not build

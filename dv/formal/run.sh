@@ -10,6 +10,7 @@ out="$(cd "${FORMAL_BUILD:-${root}/build/formal}" && pwd)"
 
 # Proof file and task of every run, longest first
 runs=(
+  "ynk_formal_mesh.sby bmc"
   "ynk_formal_router.sby bmc"
   "ynk_formal_router.sby ni_reset"
   "ynk_formal_link.sby bmc"
