@@ -321,17 +321,6 @@ Because the tile NI sets ``BCAST`` on every C_SNP flit and no other source
 of C_SNP exists, the constraint matches the flit format and the failure is
 not reachable in the block. It is kept as an assumption.
 
-Open router failure
-~~~~~~~~~~~~~~~~~~~
-
-The task ``ni_reset`` failed in its last run on the packet check at the L
-output, and the unit tests bind the same check as ``a_ni_head_when_free``.
-A packet under way to L when the NI reset begins is closed with an error
-tail, but the sink ends with the reset. The tail is granted after that and
-reaches the NI alone, although the router chapter says that such a packet
-finishes into the sink. The task ``bmc`` failed the same check in frame 5
-before the L sink was taken straight from ``l_ni_reset``, and now passes.
-
 Concurrent twins
 ----------------
 
@@ -448,7 +437,7 @@ Task            Depth Time   Result
 =============== ===== ====== =================================================
 mesh bmc        7     560 s  pass, no assertion fails in frames 0 to 6
 router bmc      10    408 s  pass, no assertion fails in frames 0 to 9
-router ni_reset 8     195 s  fail in frame 5, L output packet check
+router ni_reset 8     101 s  pass, no assertion fails in frames 0 to 7
 link bmc        15    155 s  pass, no assertion fails in frames 0 to 14
 link failure    any   19 s   pass, ``abc pdr`` proved every assertion
 link progress   20    187 s  pass, no assertion fails in frames 0 to 19
@@ -457,14 +446,14 @@ link progress   20    187 s  pass, no assertion fails in frames 0 to 19
 The mesh row comes from a run of the same model at depth 8, which had the
 model ready after seven minutes and no failure in frames 0 to 6 after
 another 145 s of solver time, and then failed in frame 7 (see what is left
-out). The ``ni_reset`` and ``progress`` rows are from an earlier run of
-``make formal``. These times add up to about 26 minutes of processor time,
-or about 16 minutes of wall time on two cores, with the mesh task on one
-core and the others on the second. ``make formal`` has not been run as a
-whole with the mesh task.
+out). The ``progress`` row is from an earlier run of ``make formal``. These
+times add up to about 24 minutes of processor time, or about 15 minutes of
+wall time on two cores, with the mesh task on one core and the others on the
+second. The router tasks failed in frame 5 on an earlier router and pass on
+the current one. ``make formal`` has not been run as a whole with the mesh
+task.
 
 With the twin checkers bound, ``make test-link`` passed its 13 tests and
 ``make test-router`` and ``make test-router_small`` passed their 24 tests
-each. No router test injects in the first cycle after a reset or resets
-an NI with a packet under way to it, so the open router failures do not
-show there.
+each, before the mesh harness was added. They were not run again for
+this change, which touches no checker in ``dv/bind``.
