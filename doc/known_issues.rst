@@ -87,6 +87,20 @@ Failing tests
        (``a_head_when_closed`` in ``ynk_tile_ni_chk.sv``). Its M_REQ packets
        to the east controllers use that link. On the 2x2 mesh both tests pass.
        The cause has not been traced.
+   * - ``mesh8`` ``random``, ``noise``
+     - In ``make test-full-mesh`` on b1cca5a the open-loop random test of
+       the 8x8 mesh testbench (72 endpoints, tiles and controllers, 0.3
+       flits per endpoint per cycle) accepted 0.2801 of 0.3000 over its
+       3,000-cycle window, with 443 flits left in the source queue of
+       endpoint 40, and 0.2785 with one word in 10,000 damaged over
+       10,000 cycles (1,574 flits at endpoint 15). Every flit was delivered
+       intact and in order, and the zero-load, stream and crossing-broadcast
+       tests passed (44 cycles corner to corner). Endpoints 40 and 15 are
+       the tiles at (0,5) and (7,1), whose routers also host a controller
+       endpoint offering 0.3 of its own. With XY routing the busiest links
+       of this mix, the edge columns between rows 3 and 4, carry 0.78 flits
+       per cycle by calculation, and the queues grow at tiles on those
+       columns. Where the router saturates in this mix has not been traced.
    * - ``top8`` ``mixed_load``
      - The uniform load with a fifth of its draws as line requests to the
        eight edge controllers accepted 0.202 of 0.301 flits per node per
@@ -204,11 +218,6 @@ Not built or not run
   releases the held reads, and ``fault_log`` counts events 100 cycles after
   the 40th. Both waits were sized on the 2x2 mesh, and the larger
   configuration tree of the 8x8 mesh may need longer.
-* The mesh testbench's ``random`` test now offers 0.3 flits per endpoint per
-  cycle open loop. On the 8x8 mesh its busiest links (the edge columns
-  between rows 3 and 4) would carry about 0.78 flits per cycle, against 0.47
-  on the 4x4 mesh of ``make test-mesh``, and that form has not been run at
-  8x8.
 * Formal proofs are bounded: the link pair to depth 15, clean-link latency to
   depth 20, the single router to depth 10 and the router with NI resets to
   depth 8. Unbounded runs with abc pdr did not converge. They leave out

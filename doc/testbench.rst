@@ -550,5 +550,8 @@ Loads are in flits per endpoint per cycle. Every flit was delivered intact
 and in order, 27,036 in ``random`` and 71,527 in ``noise``, where 16 flits and
 43 sideband words were damaged. Counted from the offer, the mean latency was
 14.7 and 14.5 cycles. The two runs took 13 s of simulation, and ``make
-test-mesh`` took 9 minutes with its build on a loaded machine. The 8x8 mesh
-has not been run with this form of the test.
+test-mesh`` took 9 minutes with its build on a loaded machine. On the 8x8
+mesh (``make test-full-mesh`` on b1cca5a) ``random`` accepted 0.2801 and
+``noise`` 0.2785 of the 0.3000 offered, so both fail and are listed in the
+known issues. Every flit was still delivered intact and in order, with a mean
+latency from injection of 45.3 and 48.9 cycles.
