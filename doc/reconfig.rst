@@ -102,6 +102,32 @@ shadow registers to the active copies, and the configuration epoch in STATUS
 advances. Eight cycles later, when every node holds the new bits, every stop
 is released in the same cycle.
 
+Snoops across a repartition
+---------------------------
+
+A snoop is counted and replicated with one configuration, the one that is
+active when its head is injected. The broadcast unit takes the member count
+(the bits of the active member mask other than the own tile) in that cycle,
+and every router replicates the head along its active spanning-tree bits. The
+sequence keeps the two in step for every snoop that the tile has handed to its
+NI:
+
+* A snoop injected before C_SNP is stopped completes on the old
+  configuration. Step 2 waits until no C_SNP flit is in the network and no
+  broadcast unit has a snoop waiting for acks, so every copy has been
+  delivered and acked before the commit. The acks travel on C_RSP, which is
+  not stopped until step 4.
+* A snoop still held by the stop at the commit is injected after the stop is
+  released, and it is counted and replicated with the new configuration. If
+  its tile has moved to another partition, the snoop goes to the members of
+  that partition, and its completion counts their acks.
+
+The commit word reaches every node 2 cycles after the controller sends it,
+and the member count follows the new mask 2 cycles after that, well before the
+stops are released. No snoop is therefore counted with one mask and
+replicated with the other. A tile acks every snoop it receives in the same way, whichever
+configuration sent it. The top-level test ``reconf_snoop`` covers this case.
+
 Timeouts and aborts
 -------------------
 

@@ -237,6 +237,15 @@ Tests
        are in flight. The snoops complete with the old membership, and the
        snoops and requests sent after the commit follow the new one.
      - 2x2, 8x8
+   * - ``reconf_snoop``
+     - Writes the shadow registers of the ``two_part`` case (``two_part_4x4``
+       on 4x4, ``two_rows_2x2`` on 2x2), fills every tile's snoop slots and
+       ingress with snoops, and commands the repartition while they are in
+       flight and held in the NIs, with snoops and unicasts offered through
+       the sequence. Every snoop must reach exactly its old or its new
+       members and complete without the timeout flag, and snoops after the
+       commit must reach exactly the new members.
+     - 2x2, 4x4 (manual), 8x8
    * - ``reset_top``
      - ``rst_n`` in mid-traffic. A read, a write, a message and an APB read
        wait at the ports when the reset ends. Nothing may be accepted before

@@ -298,11 +298,14 @@ the ingress until a slot is free. Each snoop gets a 12-bit tag.
      - ``cfg_epoch`` when the snoop was issued
 
 The number of acks expected is the number of bits set in ``cfg_member``
-other than the own tile. It is computed in two registered steps, so it follows
-``cfg_member`` two cycles later. The member mask changes only while C_SNP is
-stopped and drained, and the reconfiguration sequence holds the stop for
-longer than that after a commit. A snoop issued when no other tile is a member
-is not injected and completes at once.
+other than the own tile, taken when the snoop's head is injected. It is
+computed in two registered steps, so it follows ``cfg_member`` two cycles
+later. The member mask changes only while C_SNP is stopped and drained, and
+the reconfiguration sequence holds the stop for longer than that after a
+commit. A snoop held by the stop across a commit is therefore counted against
+the new mask, and a snoop already injected keeps its count when the mask
+changes under it. A snoop issued when no other tile is a member is not
+injected and completes at once.
 
 Every tile that receives the snoop answers with a one-beat, header-only C_RSP
 message with TUSER[15] set, TDEST set to the snooper and TID set to the tag as
@@ -585,6 +588,10 @@ The same tests pass when every flop starts from a random value. Build with
      - With the east link closed, east members are rejected
    * - one-tile partition
      - A snoop with no other member completes without a flit
+   * - snoop across a repartition
+     - A snoop injected before the member mask shrinks completes only with
+       the last ack of its old members, and a snoop held by the stop across
+       the change completes with the last ack of the new members
    * - tile reset
      - Reset in mid-traffic, readies low, a beat taken in the first cycle
        after it, no injection before ``rtr_rx_empty``

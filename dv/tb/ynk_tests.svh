@@ -31,6 +31,8 @@ class tests;
       "same_line_reset": same_line_reset();
       "quota_two_part": quota_two_part();
       "reconf_bcast": reconf_bcast();
+      "reconf_snoop": reconf_snoop();
+      "mem_hot": mem_hot();
       "lat_hop": lat_hop();
       "lat_corner": lat_corner();
       "uniform": uniform();

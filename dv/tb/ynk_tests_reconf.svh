@@ -58,3 +58,102 @@
     // The NI reset register clears at edge R, so edge R + 1 is the first that can complete
     check_taken_at("tile_rst_n", read, msg, released_at + 1);
   endtask
+
+  // Snoops and unicasts to partners that both configurations allow, from every tile
+  task snoop_feed(ref bit running, input int period);
+    int cycle = 0;
+    while (running) begin
+      for (int tile = 0; tile < e.tiles; tile++) begin
+        bit [63:0] members = next_members(tile) & e.model.members_of(tile);
+        if ((cycle + 5 * tile) % period == 0 && e.stream_tx[tile][`YNK_CLS_C_SNP].queue.size() < 4)
+          e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 1 + draw(2)));
+        if ((cycle + 3 * tile) % 4 == 0 && e.stream_tx[tile][`YNK_CLS_C_REQ].queue.size() < 4) begin
+          int partner = draw(e.tiles);
+          for (int step = 0; step < e.tiles && (!members[partner] || partner == tile); step++)
+            partner = (partner + 1) % e.tiles;
+          if (partner != tile && members[partner])
+            e.send(e.message(tile, `YNK_CLS_C_REQ, partner, 1 + draw(2)));
+        end
+      end
+      e.cycles(1);
+      cycle++;
+    end
+  endtask
+
+  // A repartition that moves tiles out of the snooping partition while snoops wait in every
+  // NI and are in flight, and while more are offered through the sequence. Every snoop must
+  // complete without the timeout flag, counted against the membership it was sent with.
+  task reconf_snoop();
+    int moved[$];
+    int stay[$];
+    int hot_spot;
+    bit aborted;
+    int spent;
+    longint waited;
+    bit running = 1;
+    int sent_before;
+    if (!need_case()) return;
+    e.load_case(case_path, 0);
+    if (!moving_tiles(moved, stay, hot_spot)) return;
+    reseed(7);
+    allow_either();
+    e.knobs(0, 0, 0, 4);
+
+    // Fill the snoop slots and both ingress slots of every tile, with more queued behind
+    for (int tile = 0; tile < e.tiles; tile++) begin
+      for (int count = 0; count < 12; count++)
+        e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 1 + count % 2));
+    end
+    fork
+      snoop_feed(running, 24);
+    join_none
+    e.cycles(30);
+    sent_before = e.sb.msgs_sent;
+    $display("[%0d] %0d messages accepted, commanding the repartition with snoops out", ynk_tb_cycle,
+             sent_before);
+    reconf_run(aborted, spent, waited);
+    if (aborted) e.sb.error("reconfiguration with snoops out aborted");
+
+    // Keep offering in the new partitions, then let everything complete
+    e.cycles(300);
+    running = 0;
+    e.drain(40000);
+    e.sb.use_other = 0;
+    $display("[%0d] drained, %0d messages checked", ynk_tb_cycle, e.sb.msgs_checked);
+
+    // Snoops after the commit reach exactly the new members
+    for (int tile = 0; tile < e.tiles; tile++) e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 1));
+    e.drain(20000);
+  endtask
+
+  // Line reads and writes from every tile to the first east controller at saturation, with the
+  // reset timeouts. A network without faults must answer every one of them with OKAY, however
+  // long a request waits for its GRANT.
+  task mem_hot();
+    int ctrl = e.ctrls / 2;
+    int window = (e.tiles > 16) ? 20000 : 40000;
+    int line_index[64];
+    longint start = ynk_tb_cycle;
+    int done_before = e.sb.bursts_checked;
+    void'($value$plusargs("hot_window=%d", window));
+    reseed(11);
+    e.knobs(0, 0, 0, 4);
+    $display("[%0d] every tile sends line requests to controller %0d for %0d cycles", ynk_tb_cycle, ctrl,
+             window);
+    for (int cycle = 0; cycle < window; cycle++) begin
+      for (int tile = 0; tile < e.tiles; tile++) begin
+        if (e.master[tile].pending.size() < 2 && e.master[tile].live.size() < 16) begin
+          e.submit(e.burst(tile, draw(2), line_at(tile, ctrl, line_index[tile] % 512), 1, 5,
+                           `YNK_BURST_INCR, draw(4)));
+          line_index[tile]++;
+        end
+      end
+      if (cycle % 4096 == 4095)
+        $display("[%0d] %0d of %0d cycles offered, %0d bursts checked", ynk_tb_cycle, cycle + 1,
+                 window, e.sb.bursts_checked - done_before);
+      e.cycles(1);
+    end
+    e.drain(80000);
+    $display("[%0d] %0d bursts checked in %0d cycles", ynk_tb_cycle, e.sb.bursts_checked - done_before,
+             ynk_tb_cycle - start);
+  endtask

@@ -1503,6 +1503,70 @@ module ynk_tile_ni_tb;
     report("snoop in a one-tile partition completes at once", e);
   endtask
 
+  // Send acks for one snoop from the first count members of a mask, other than the own tile
+  function automatic void ack_from(logic [NT-1:0] mask, logic [11:0] tag, int first, int count);
+    int n;
+    n = 0;
+    for (int t = 0; t < NT; t++) begin
+      if (mask[t] && t != OWN_TILE) begin
+        if (n >= first && n < first + count) net_ack(t, {4'd0, tag});
+        n++;
+      end
+    end
+  endfunction
+
+  // A snoop is counted against the member mask in force when its head is injected. One
+  // injected before a repartition keeps its count after the mask shrinks, and one held by
+  // the stop across the change is counted against the new mask when the stop is released.
+  task automatic t_snoop_repartition();
+    int e, base, old_count, new_count;
+    logic [NT-1:0] saved, shrunk;
+    logic [11:0] first, held;
+    e = errors;
+    base = snoop_tags.size();
+    saved = cfg_member;
+    shrunk = '0;
+    for (int t = 0; t < NT; t++) if (saved[t] && (t / MX) < 2) shrunk[t] = 1'b1;
+    old_count = member_count();
+
+    // Inject one snoop under the old mask and ack it in part
+    tile_send(C_SNP, 1, 0, 16'hb001, 6'd0, 16'h0);
+    wait_snoops(base + 1, 1000);
+    first = snoop_tags[base];
+    ack_from(saved, first, 0, old_count - 2);
+
+    // Hold a second one at the stop and shrink the partition under it
+    cfg_stop[C_SNP] <= 1'b1;
+    @(posedge clk);
+    tile_send(C_SNP, 2, 0, 16'hb002, 6'd0, 16'h0);
+    repeat (20) @(posedge clk);
+    cfg_member = shrunk;
+    new_count = member_count();
+    $display("  snoop counts: %0d before the change, %0d after it", old_count, new_count);
+    repeat (40) @(posedge clk);
+    if (snoop_tags.size() != base + 1) fail("a snoop left while C_SNP was stopped");
+
+    // The first snoop still waits for its own members, and completes with the last of them
+    ack_from(saved, first, old_count - 2, 1);
+    repeat (60) @(posedge clk);
+    expect_completion(first, 0, cycle);
+    ack_from(saved, first, old_count - 1, 1);
+
+    // Release the stop, after which the held snoop takes the new count
+    cfg_stop[C_SNP] <= 1'b0;
+    wait_snoops(base + 2, 1000);
+    held = snoop_tags[base+1];
+    ack_from(shrunk, held, 0, new_count - 1);
+    repeat (60) @(posedge clk);
+    expect_completion(held, 0, cycle);
+    ack_from(shrunk, held, new_count - 1, 1);
+    wait_done(2000);
+    cfg_member = saved;
+    repeat (4) @(posedge clk);
+    snoop_tid.delete();
+    report("snoop counted against the mask at its injection", e);
+  endtask
+
   // Tree routing from a router numbered 6 with its parent to the west. Members
   // 0 to 15 of the 4x4 get numbers 0 to 15 in a shuffled order, so every
   // range, the parent and an unreachable number are used.
@@ -1606,6 +1670,7 @@ module ynk_tile_ni_tb;
     t_yx_route();
     t_no_route();
     t_lonely_snoop();
+    t_snoop_repartition();
     t_tree_route();
     t_tree_renumber();
     t_tile_reset();
