@@ -29,6 +29,7 @@ CASES = {
     # Controller 6 goes with its router, so the case disables it in CTRL_EN
     "bypass_router_7_5": (ynk_shapes.single, ((7, 5),), (), False),
     "bypass_link_3_3_4_3": (ynk_shapes.single, (), (((3, 3), (4, 3)),), False),
+    "bypass_link_1_1_2_1_4x4": (ynk_shapes.single, (), (((1, 1), (2, 1)),), False),
     "snake": (ynk_shapes.snake, (), (), False),
     "path13": (ynk_shapes.path13_split, (), (), False),
     "path13_renum": (ynk_shapes.path13_split, (), (), False),
@@ -47,7 +48,7 @@ TREE_ROOTS = {"path13_renum": {0: (1, 4)}}
 # Cases on a mesh other than 8x8
 MESH_SIZE = {"two_rows_2x2": (2, 2), "tree_2x2": (2, 2), "tree_rows_2x2": (2, 2),
              "two_part_fused_2x2": (2, 2), "two_part_fused_4x4": (4, 4),
-             "two_part_4x4": (4, 4)}
+             "two_part_4x4": (4, 4), "bypass_link_1_1_2_1_4x4": (4, 4)}
 
 # Fused tiles as (x, y), transit only and left out of every member mask. On 8x8, (2,2) is the
 # root of partition 0 and (6,5) the neighbour of controller 6's router, and on 4x4 (1,1) and

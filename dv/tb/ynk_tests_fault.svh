@@ -1187,11 +1187,13 @@
   endtask
 
   task link_fail_mid();
-    if (e.tiles > 4) link_fail_run(tile_at(3, 3), `YNK_DIR_E, 0);
+    if (e.tiles > 16) link_fail_run(tile_at(3, 3), `YNK_DIR_E, 0);
+    else if (e.tiles > 4) link_fail_run(tile_at(1, 1), `YNK_DIR_E, 0);
     else link_fail_run(tile_at(0, 0), `YNK_DIR_E, 0);
   endtask
 
   task link_silent();
-    if (e.tiles > 4) link_fail_run(tile_at(3, 3), `YNK_DIR_E, 1);
+    if (e.tiles > 16) link_fail_run(tile_at(3, 3), `YNK_DIR_E, 1);
+    else if (e.tiles > 4) link_fail_run(tile_at(1, 1), `YNK_DIR_E, 1);
     else link_fail_run(tile_at(0, 0), `YNK_DIR_N, 1);
   endtask
