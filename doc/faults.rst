@@ -49,7 +49,10 @@ failure bit of its sideband word:
 
 Each end logs ``YNK_EVT_LINK_FAIL``. Until a bypass is committed, a head whose
 route uses the failed link is dropped at the router before it
-(``YNK_EVT_CONN_DROP``) and its memory transaction times out with SLVERR.
+(``YNK_EVT_CONN_DROP``) and its memory transaction times out with SLVERR. A
+tile NI whose first hop was the failed link finishes the coherence message it
+has started, which the router sinks, and rejects later messages that have no
+first hop left.
 Firmware then computes a bypass with the configurator and applies it with the
 reconfiguration sequence. The memory network goes around the link with deroute
 and turn bits. Partitions whose domain routes used the link are routed again
@@ -273,9 +276,10 @@ after the death, of which 17,175 went to the 1,890 APB writes of
 ``bypass_router_3_3`` and 143 to the sequence by RECONF_CYCLES. 19,035 bursts
 and 19,921 messages were checked. ``router_hb_stop`` passes with the same
 interrupt time and a commit 18,032 cycles after the heartbeat stopped (124
-cycles by RECONF_CYCLES). ``link_fail_mid`` and ``link_silent`` fail there
-(see the known issues), and the other fault tests had no 8x8 verdict when
-this was written.
+cycles by RECONF_CYCLES). ``link_fail_mid`` and ``link_silent`` failed there
+before the tile NI fix described in the known issues and have not been run
+there since, and the other fault tests had no 8x8 verdict when this was
+written.
 
 .. list-table::
    :header-rows: 1

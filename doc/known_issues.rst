@@ -76,17 +76,17 @@ Failing tests
        0.3000 flits per node per cycle were offered and accepted with a mean
        latency of 15.9 cycles.
    * - ``top8`` ``link_fail_mid``, ``link_silent``
-     - On the 8x8 top level (the ``make test-full-top`` build of the RTL
-       before the target NI drain exclusion was added) both tests fail on a
-       bound assertion a few cycles after the interrupt. The link from (3,3)
-       to (4,3) is damaged on body flits (``link_fail_mid``, interrupt 46
-       cycles after the damage began, 3 body flits damaged) or loses its
-       sideband (``link_silent``, interrupt after 271 cycles), and 5 and 4
-       cycles after the interrupt the tile NI of (3,3) injects an M_REQ flit
-       whose head bit does not match its open packet
-       (``a_head_when_closed`` in ``ynk_tile_ni_chk.sv``). Its M_REQ packets
-       to the east controllers use that link. On the 2x2 mesh both tests pass.
-       The cause has not been traced.
+     - In the last 8x8 run (``make test-full-top``) both tests failed on
+       ``a_head_when_closed`` of class 0 (C_REQ) in ``ynk_tile_ni_chk.sv`` at
+       the tile NI of (3,3), after the link from (3,3) to (4,3) failed (the
+       interrupt came 46 and 271 cycles after the damage began). The tile NI
+       checked a coherence message's destination in every cycle, so a
+       message to (4,3) whose head had left when the link failed was
+       rejected half injected, and the next message of the class started
+       while its packet was open. The tile NI test ``link cut under a
+       message`` gives the same assertion on the ingress before the fix. The
+       check now decides at the head only, and both tests pass on the 2x2
+       mesh. They have not been run on the 8x8 mesh since the fix.
    * - ``top8`` ``mixed_load``
      - The uniform load with a fifth of its draws as line requests to the
        eight edge controllers accepted 0.202 of 0.301 flits per node per

@@ -246,7 +246,11 @@ definitions (``YNK_HC_*``).
 
 The first-hop port and the destination checks of both slots are evaluated
 every cycle against the active configuration and registered, so a message
-held across a reconfiguration goes out with the new routing bits. A change of
+held across a reconfiguration goes out with the new routing bits. The checks
+decide only when the message's head is loaded. A message whose head has left
+is sent to its tail even if its destination loses its first-hop port in the
+meantime, for example when a link fails, and the router sinks what it can no
+longer forward. A change of
 ``cfg_route`` or ``cfg_member`` takes effect one cycle later, which is well
 inside the time the reconfiguration sequence holds the stop after a commit.
 Under tree routing the destination's number is not registered. It is looked
@@ -586,6 +590,11 @@ The same tests pass when every flop starts from a random value. Build with
      - First-hop port from a bundle with the other turn bits
    * - no first-hop port
      - With the east link closed, east members are rejected
+   * - link cut under a message
+     - The east link closes after a message's head and first data flit have
+       left. The message leaves whole, with the first-hop port of the new
+       bits in its tail, a later message east is rejected and one west goes
+       out
    * - one-tile partition
      - A snoop with no other member completes without a flit
    * - snoop across a repartition

@@ -228,7 +228,10 @@ module ynk_tni_stream_in #(
   assign head_tile = head_tdest[TILE_IDX_W-1:0];
   assign head_bad_len = bad_len_reg[rd_reg];
   assign head_bad_dest = (SNOOP == 0) && !dest_ok_reg[rd_reg];
-  assign head_bad = head_bad_len || head_bad_dest;
+
+  // Decide at the head only. The destination check follows the routing bits every
+  // cycle, and a link that fails after the head has left must not cut the message.
+  assign head_bad = at_header && (head_bad_len || head_bad_dest);
 
   assign head_x_wide = {{`YNK_COORD_W{1'b0}}, head_tile[X_W-1:0]};
   assign head_y_wide = {{`YNK_COORD_W{1'b0}}, head_tile[TILE_IDX_W-1:X_W]};

@@ -1503,6 +1503,42 @@ module ynk_tile_ni_tb;
     report("snoop in a one-tile partition completes at once", e);
   endtask
 
+  // A link that fails while a message is half injected takes away the first-hop port of its
+  // destination. The message must still leave whole, and later messages to that side are
+  // rejected at their head.
+  task automatic t_link_cut();
+    int e, k;
+    logic [5:0] east, west;
+    e = errors;
+    east = 6'(OWN_Y * MX + OWN_X + 1);
+    west = 6'(OWN_Y * MX + OWN_X - 1);
+
+    // Hold the credits so that the second message stops after its first data flit
+    drain_hold = 1;
+    tile_send(C_REQ, 2, 0, 16'hb401, east, 16'h1);
+    tile_send(C_REQ, 2, 0, 16'hb402, east, 16'h2);
+    k = 0;
+    while (exp_inj[C_REQ].size() > 1 && k < 200) begin
+      @(posedge clk);
+      k++;
+    end
+    if (exp_inj[C_REQ].size() != 1) fail("second message not stopped before its tail");
+
+    // Fail the east link, the tail then carries the first-hop port of the new bits
+    cfg_route[15+`YNK_DIR_E] = 1'b0;
+    exp_inj[C_REQ][0][`YNK_RF_LA_PORT] = ref_port(cfg_route[29:15], int'(east) % MX,
+                                                  int'(east) / MX);
+    repeat (10) @(posedge clk);
+    tile_send(C_REQ, 1, 0, 16'hb403, east, 16'h3);
+    tile_send(C_REQ, 1, 0, 16'hb404, west, 16'h4);
+    repeat (10) @(posedge clk);
+    drain_hold = 0;
+    wait_done(2000);
+    cfg_route[15+`YNK_DIR_E] = 1'b1;
+    repeat (2) @(posedge clk);
+    report("message half injected when its link fails leaves whole", e);
+  endtask
+
   // Send acks for one snoop from the first count members of a mask, other than the own tile
   function automatic void ack_from(logic [NT-1:0] mask, logic [11:0] tag, int first, int count);
     int n;
@@ -1669,6 +1705,7 @@ module ynk_tile_ni_tb;
     t_stop_snoop();
     t_yx_route();
     t_no_route();
+    t_link_cut();
     t_lonely_snoop();
     t_snoop_repartition();
     t_tree_route();
