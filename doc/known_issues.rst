@@ -18,20 +18,23 @@ Failing tests
    * - Test
      - Reason
    * - ``top8`` ``reconf_load``
-     - In the last 8x8 run the uniform phase committed 1,930 cycles after
-       the command by RECONF_CYCLES. About 30 snoops held by the C_SNP stop,
-       and the snoops sent after them, then completed 4,096 cycles later with
-       the timeout flag, while every other flit arrived. The tile model
-       queued each snoop ack behind all the messages its tile had not yet
-       offered. Those queues grow through the sequence and keep growing after
-       the commit, because the routes of the 48-member partition then needed
-       2.66 flits per cycle on the link east from (2,2) at this load
-       (``ynk_cfgcheck.py --uniform 0.3``), and its turn-model routes now
-       need 1.13 on the link east from (2,0). The model now sends an ack ahead
-       of them. In this form the test passes on the 2x2 mesh (``make
-       test-top``) and on the 4x4 mesh (``dv/tb/run.sh`` with
-       ``MESH_X=4 MESH_Y=4``), also at ``+load_rate=1500``, where acks queued
-       behind the backlog gave the 8x8 symptoms. It has not been run on the
+     - In the last 8x8 run, with acks sent ahead of the tile's backlog, the
+       uniform phase committed 1,930 cycles after the command and the hot-spot phase
+       536 cycles after it, both by RECONF_CYCLES. Snoops that the tiles had
+       handed to their NIs before the command and that the C_SNP stop held
+       through the commit reached the 47 other members of their new
+       partition and none of the moved tiles, which is the rule of the
+       reconfiguration chapter, but completed by the snoop timeout (41
+       errors). The member count is taken at injection from the active mask
+       (tile NI test ``snoop across a repartition``), and ``reconf_snoop``
+       passes on the 2x2 mesh. The 30 completions that the log prints came
+       in one cycle, 4,096 cycles after the stops were released, and the network
+       drained only 9,300 cycles after the commit. After the commit the
+       48-member partition gets the backlog that its tiles built up during
+       the sequence, on routes that need 2.66 flits per cycle on the link
+       east from (2,2) at this load (``ynk_cfgcheck.py --uniform 0.3``), and
+       the acks travel on C_RSP behind that traffic. That the acks were
+       delayed there, and not lost or miscounted, has not been shown on the
        8x8 mesh.
    * - ``top8`` ``reconf_abort``
      - In the last 8x8 run the 12-cycle drain timeout aborted at step 1 and
@@ -43,7 +46,8 @@ Failing tests
        offered, as in ``reconf_load``. With acks sent ahead of them the test
        passes on the 2x2 and 4x4 meshes and has not been run on the 8x8 mesh.
    * - ``top8`` ``isolation``
-     - Not run on the 8x8 mesh in its current form. One traffic kind with
+     - The current form has no complete 8x8 run (see the error responses
+       below). One traffic kind with
        three seeds and 20,000-cycle windows needs about 100,000 cycles, over
        an hour at 8x8. It passes on the 4x4 mesh with both traffic kinds,
        with the figures of the README. An earlier form, whose tiles drew every
@@ -59,6 +63,18 @@ Failing tests
        also carry the spread of the stimulus. A form whose phases did not
        start from reset measured -4.01% with coherence only over 3,000
        cycles.
+       The 8x8 run of the current form with seed 1 answered reads and writes
+       of tiles 6, 7, 13, 14 and 15, next to controller 4 at (7,1), with
+       SLVERR between cycles 109,130 and 109,194, in the memory phase of
+       partition 0 with partition 1 idle and no fault injected. A network
+       without faults must answer every request with OKAY. The cause has not
+       been found. The errors came within one 64-cycle scan of the tile NI
+       entry timeouts, which points to requests that waited 16,384 cycles
+       (the reset TIMEOUTS) for a response or a GRANT, but that has not been
+       checked. ``mem_hot``, which offers line requests from every tile to
+       one east controller at saturation with the reset timeouts and fails
+       on any SLVERR or logged timeout, passes on the 2x2 mesh and has not
+       been run on the 4x4 or 8x8 mesh.
    * - ``top8`` ``fuse_part``
      - The uniform load of the test cannot be accepted in ``two_part_fused``.
        At 0.3 flits per member per cycle to random other members, the

@@ -127,14 +127,19 @@
   endtask
 
   // Line reads and writes from every tile to the first east controller at saturation, with the
-  // reset timeouts. A network without faults must answer every one of them with OKAY, however
-  // long a request waits for its GRANT.
+  // reset timeouts, then reads alone, whose one-flit requests reach the target NI back to back.
+  // A network without faults must answer every one of them with OKAY, however long a request
+  // waits for its GRANT.
   task mem_hot();
     int ctrl = e.ctrls / 2;
     int window = (e.tiles > 16) ? 20000 : 40000;
     int line_index[64];
     longint start = ynk_tb_cycle;
     int done_before = e.sb.bursts_checked;
+    log_entry_t entries[$];
+    int codes[16];
+    bit [31:0] overflow;
+    bit slverr;
     void'($value$plusargs("hot_window=%d", window));
     reseed(11);
     e.knobs(0, 0, 0, 4);
@@ -143,8 +148,8 @@
     for (int cycle = 0; cycle < window; cycle++) begin
       for (int tile = 0; tile < e.tiles; tile++) begin
         if (e.master[tile].pending.size() < 2 && e.master[tile].live.size() < 16) begin
-          e.submit(e.burst(tile, draw(2), line_at(tile, ctrl, line_index[tile] % 512), 1, 5,
-                           `YNK_BURST_INCR, draw(4)));
+          e.submit(e.burst(tile, (cycle < window / 2) && draw(2), line_at(tile, ctrl,
+                           line_index[tile] % 512), 1, 5, `YNK_BURST_INCR, draw(4)));
           line_index[tile]++;
         end
       end
@@ -156,4 +161,16 @@
     e.drain(80000);
     $display("[%0d] %0d bursts checked in %0d cycles", ynk_tb_cycle, e.sb.bursts_checked - done_before,
              ynk_tb_cycle - start);
+
+    // A network without faults logs no timeout, drop or link event
+    pop_log(entries);
+    e.reg_read(`YNK_G_LOG_OVERFLOW, overflow, slverr);
+    foreach (entries[index]) codes[entries[index].data[27:24]]++;
+    $display("[%0d] log: %0d grant reclaims, %0d entry timeouts, %0d other records, %0d overflowed",
+             ynk_tb_cycle, codes[`YNK_EVT_GRANT_RECLAIM], codes[`YNK_EVT_TNI_TIMEOUT],
+             entries.size() - codes[`YNK_EVT_GRANT_RECLAIM] - codes[`YNK_EVT_TNI_TIMEOUT], overflow);
+    foreach (entries[index]) begin
+      if (entries[index].data[27:24] != `YNK_EVT_GRANT_RECLAIM)
+        e.sb.error($sformatf("fault-free run logged %s", show_entry(entries[index])));
+    end
   endtask
