@@ -133,8 +133,10 @@ Corner cases of the requirements
      - Test
      - Status
    * - reconfiguration with broadcasts in flight across the new boundary
-     - top ``reconf_bcast``
-     - landed
+     - top ``reconf_bcast``, ``reconf_snoop``, tile NI ``snoop across a
+       repartition``
+     - landed, failing on the 8x8 top level in ``reconf_load`` (see the
+       known issues)
    * - CRC error on the last flit of a replay while the retry buffer wraps
      - link ``replay_wrap``
      - landed
@@ -146,7 +148,8 @@ Corner cases of the requirements
      - landed
    * - link that fails mid-packet
      - top ``link_fail_midpkt``, link ``error_threshold``, tile NI AXI
-       ``truncated``, ``truncated head``
+       ``truncated``, ``truncated head``, tile NI ``link cut under a
+       message``
      - top not yet run, link and tile NI AXI landed
 
 Resets
