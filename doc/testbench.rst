@@ -246,6 +246,12 @@ Tests
        members and complete without the timeout flag, and snoops after the
        commit must reach exactly the new members.
      - 2x2, 4x4 (manual), 8x8
+   * - ``mem_hot``
+     - Every tile keeps up to 16 line requests open to the first east
+       controller, reads and writes for half of the window and reads alone
+       for the rest, with the reset timeouts. Every burst must end OKAY with
+       its data, and the fault log must hold nothing but grant reclaims.
+     - 2x2, 8x8
    * - ``reset_top``
      - ``rst_n`` in mid-traffic. A read, a write, a message and an APB read
        wait at the ports when the reset ends. Nothing may be accepted before
