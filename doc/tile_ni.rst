@@ -246,7 +246,11 @@ definitions (``YNK_HC_*``).
 
 The first-hop port and the destination checks of both slots are evaluated
 every cycle against the active configuration and registered, so a message
-held across a reconfiguration goes out with the new routing bits. A change of
+held across a reconfiguration goes out with the new routing bits. The checks
+decide only when the message's head is loaded. A message whose head has left
+is sent to its tail even if its destination loses its first-hop port in the
+meantime, for example when a link fails, and the router sinks what it can no
+longer forward. A change of
 ``cfg_route`` or ``cfg_member`` takes effect one cycle later, which is well
 inside the time the reconfiguration sequence holds the stop after a commit.
 Under tree routing the destination's number is not registered. It is looked
@@ -298,11 +302,14 @@ the ingress until a slot is free. Each snoop gets a 12-bit tag.
      - ``cfg_epoch`` when the snoop was issued
 
 The number of acks expected is the number of bits set in ``cfg_member``
-other than the own tile. It is computed in two registered steps, so it follows
-``cfg_member`` two cycles later. The member mask changes only while C_SNP is
-stopped and drained, and the reconfiguration sequence holds the stop for
-longer than that after a commit. A snoop issued when no other tile is a member
-is not injected and completes at once.
+other than the own tile, taken when the snoop's head is injected. It is
+computed in two registered steps, so it follows ``cfg_member`` two cycles
+later. The member mask changes only while C_SNP is stopped and drained, and
+the reconfiguration sequence holds the stop for longer than that after a
+commit. A snoop held by the stop across a commit is therefore counted against
+the new mask, and a snoop already injected keeps its count when the mask
+changes under it. A snoop issued when no other tile is a member is not
+injected and completes at once.
 
 Every tile that receives the snoop answers with a one-beat, header-only C_RSP
 message with TUSER[15] set, TDEST set to the snooper and TID set to the tag as
@@ -583,8 +590,17 @@ The same tests pass when every flop starts from a random value. Build with
      - First-hop port from a bundle with the other turn bits
    * - no first-hop port
      - With the east link closed, east members are rejected
+   * - link cut under a message
+     - The east link closes after a message's head and first data flit have
+       left. The message leaves whole, with the first-hop port of the new
+       bits in its tail, a later message east is rejected and one west goes
+       out
    * - one-tile partition
      - A snoop with no other member completes without a flit
+   * - snoop across a repartition
+     - A snoop injected before the member mask shrinks completes only with
+       the last ack of its old members, and a snoop held by the stop across
+       the change completes with the last ack of the new members
    * - tile reset
      - Reset in mid-traffic, readies low, a beat taken in the first cycle
        after it, no injection before ``rtr_rx_empty``
