@@ -35,6 +35,9 @@ Command                                            Effect
                                                    link of each partition under
                                                    uniform traffic of R flits per
                                                    member per cycle
+``ynk_cfgcheck.py --uniform R --memory P FILE``    also prints the busiest channel
+                                                   when P percent of those flits
+                                                   are line requests
 ``make sweep``                                     runs the full sweep below
 ``python3 dv/config/test_config.py``               runs the self-tests
 =================================================  ==================================

@@ -310,6 +310,11 @@ Tests
        and 99th percentile of the latency from the first beat taken at the
        source to the last beat delivered.
      - 2x2, 8x8
+   * - ``mixed_load``
+     - The load, windows and checks of ``uniform`` with a fifth of the draws
+       as line reads and writes to the controllers, at the load that the
+       rule below allows.
+     - 2x2, 8x8
    * - ``isolation``
      - Loads the two-partition case and saturates partition 0 from every
        member, with coherence requests alone and then with line reads and
@@ -433,6 +438,64 @@ Tests
        messages to and from it are queued so that they leave in the first
        cycles after the reset. Each must reach its own destination.
      - 2x2, 8x8
+
+Offered load
+------------
+
+``uniform`` offers the 0.3 flits per node per cycle of the requirements to
+the whole mesh. ``fuse_part`` keeps its messages inside each partition of its
+case, and ``mixed_load`` sends a fifth of its draws as line requests to the
+edge controllers, so their routes put more on some channels than a channel
+can carry at that rate. Their load is therefore set from the busiest channel.
+
+Before either test runs, ``dv/tb/run.sh`` asks the configuration checker
+(``mix_load`` in ``dv/config/ynk_cfgcheck.py``) for the flits per cycle on the
+busiest channel for each flit per node per cycle offered. The checker walks
+the routes of the loaded registers with the test's mix, independently of the
+RTL. Channels are the mesh links and the L and M ports in both directions,
+and each carries one flit per cycle. A line request is a read or a write with
+equal odds, so it carries two flits on average each way, as a coherence
+message does, and its responses follow the M_RSP routes back.
+
+The test offers 0.3 flits per node per cycle, or less where 0.3 would ask more
+than 0.9 of a link of the busiest channel. It prints the channel, its figure
+and the load it chose, and then applies the acceptance rule of ``uniform`` at
+that load. ``+load_rate`` replaces the 0.3 before the cap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 22 22 24
+
+   * - Test
+     - Mesh
+     - Busiest channel
+     - Flits per cycle per flit offered
+     - Load offered
+   * - ``fuse_part``
+     - 8x8
+     - (2,0) E
+     - 3.739
+     - 0.240
+   * - ``fuse_part``
+     - 4x4
+     - (1,0) E
+     - 1.800
+     - 0.300
+   * - ``mixed_load``
+     - 8x8
+     - (0,4) N
+     - 3.824
+     - 0.235
+   * - ``mixed_load``
+     - 4x4
+     - (1,1) E
+     - 1.453
+     - 0.300
+   * - ``mixed_load``
+     - 2x2
+     - (0,0) L
+     - 1.000
+     - 0.300
 
 Measured results
 ----------------

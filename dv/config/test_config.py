@@ -327,6 +327,25 @@ def uniform_load_of_xy():
 
 
 @test
+def mixed_load_of_xy():
+    # Under XY, link (0,4) N carries coherence from the 40 tiles of rows 0 to 4 to the 3
+    # tiles above it in column 0, line requests from those 40 tiles to the 2 controllers
+    # above it, and responses from the 4 controllers of rows 1 and 3 to those 3 tiles
+    mesh = Mesh(8, 8)
+    router, port, flits = ynk_cfgcheck.heaviest(
+        ynk_cfgcheck.mix_load(mesh, reset_config(mesh), 1.0, 0.2))
+    expected = 120 * 0.8 / 63 + 40 * 2 * 0.2 / 8 + 4 * 3 * 0.2 / 8
+    assert (mesh.coord(router), port) == ((0, 4), PORT_N), (mesh.coord(router), port)
+    assert abs(flits - expected) < 1e-9, (flits, expected)
+
+    # Without line requests the load is uniform_load's, and no port takes more than it gets
+    load = ynk_cfgcheck.mix_load(mesh, reset_config(mesh), 0.3)
+    [(_, _, router, port, flits)] = ynk_cfgcheck.uniform_load(mesh, reset_config(mesh), 0.3)
+    assert abs(load[(router, port)] - flits) < 1e-9
+    assert abs(max(load.values()) - flits) < 1e-9
+
+
+@test
 def quadrants_take_xy():
     # In a 4x4 partition under XY, link (1,0) E carries the 2 sources west of it in row 0
     # to the 8 members east of it

@@ -503,6 +503,53 @@ def uniform_load(mesh, config, rate):
     return result
 
 
+# Injection channels of the L and M ports, beside the ejection channels L and M
+L_IN, M_IN = 8, 9
+NAME.update({L_IN: "L in", M_IN: "M in"})
+
+
+def mix_load(mesh, config, rate, memory_share=0.0):
+    """Flits per cycle on every channel, as {(router, port): flits}, when every member offers
+    rate flits per cycle. A share of them are line requests spread evenly over the
+    controllers that its CTRL_EN enables, and the rest are coherence messages to uniformly
+    random other members of its partition. A line request is a read (1 request flit, 3
+    response flits) or a write (3 and 1) with equal odds, so M_RSP carries as many flits as
+    M_REQ. Ejection is counted on the L and M output ports and injection on L in and M in."""
+    checker = Checker(mesh, config)
+    hosts = mesh.controllers()
+    load = {}
+
+    def add(channel, flits):
+        load[channel] = load.get(channel, 0.0) + flits
+
+    def follow(bundles, source, inject, dest, dst_m, flits, part=None):
+        add((source, inject), flits)
+        for hop in checker.route(bundles, source, dest, dst_m, part):
+            add(hop, flits)
+        add((dest, M if dst_m else L), flits)
+
+    for part in sorted(config.partitions()):
+        members = config.members(part)
+        for source in members:
+            enabled = [index for index in range(len(hosts)) if (config.ctrl_en[source] >> index) & 1]
+            if len(members) > 1:
+                share = rate * (1.0 - memory_share) / (len(members) - 1)
+                for dest in members:
+                    if dest != source:
+                        follow(config.dom_route, source, L_IN, dest, 0, share, part)
+            for index in enabled:
+                share = rate * memory_share / len(enabled)
+                follow(config.mem_route, source, L_IN, hosts[index], 1, share)
+                follow(config.mrsp_route, hosts[index], M_IN, source, 0, share)
+    return load
+
+
+def heaviest(load):
+    """Busiest channel of a load map, as (router, port, flits)."""
+    (router, port), flits = max(load.items(), key=lambda item: (item[1], -item[0][0], -item[0][1]))
+    return router, port, flits
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check the routing configuration of APB sequences.")
     parser.add_argument("files", nargs="+", help="APB write sequences (.apb)")
@@ -510,6 +557,9 @@ def main():
     parser.add_argument("--uniform", type=float, metavar="RATE",
                         help="also print the heaviest domain link of each partition under "
                              "uniform traffic of RATE flits per member per cycle")
+    parser.add_argument("--memory", type=float, metavar="PERCENT",
+                        help="with --uniform, also print the busiest channel of the mesh when "
+                             "PERCENT of those flits are line requests to the controllers")
     args = parser.parse_args()
     passed = failed = 0
     for path in args.files:
@@ -533,6 +583,11 @@ def main():
                     print("  partition %d: %d members at %.3f, heaviest link %s %s carries %.2f "
                           "flits per cycle" % (part, count, args.uniform, mesh.coord(router),
                                                NAME[port], flits))
+                if args.memory is not None:
+                    router, port, flits = heaviest(mix_load(mesh, config, args.uniform,
+                                                            args.memory / 100.0))
+                    print("  with %g%% line requests the busiest channel %s %s carries %.2f "
+                          "flits per cycle" % (args.memory, mesh.coord(router), NAME[port], flits))
             print("PASS %s" % path)
             passed += 1
     print("%d passed, %d failed" % (passed, failed))

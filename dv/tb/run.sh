@@ -82,6 +82,26 @@ sys.exit(1 if failed else 0)
 CHECK
 }
 
+# Busiest channel of a test's routes, in thousandths of a flit per cycle for each flit offered
+# per node, with the share of line requests in its load (fuse_part none, mixed_load a fifth)
+peak_of() {
+  python3 - "$1" "$2" "$MESH_X" "$MESH_Y" <<'PEAK'
+import sys
+sys.path.insert(0, "dv/config")
+import ynk_cfgcheck
+import ynk_config
+path, share, size_x, size_y = sys.argv[1], float(sys.argv[2]), int(sys.argv[3]), int(sys.argv[4])
+if path:
+    mesh, config = ynk_cfgcheck.load_apb(path, size_x, size_y)
+else:
+    mesh = ynk_config.Mesh(size_x, size_y)
+    config = ynk_config.reset_config(mesh)
+router, port, flits = ynk_cfgcheck.heaviest(ynk_cfgcheck.mix_load(mesh, config, 1.0, share))
+x, y = mesh.coord(router)
+print("+peak_link=%d +peak_at=(%d,%d)%s" % (round(1000 * flits), x, y, ynk_cfgcheck.NAME[port].replace(" ", "_")))
+PEAK
+}
+
 # Tests left out are named: those without a case for this mesh size, and the
 # noise test without the noisy channel build
 tests=("$@")
@@ -147,7 +167,7 @@ fi
 
 # Run one test and leave its verdict in $BUILD/$name.verdict
 run_one() {
-  local name=$1 log="$BUILD/$1.log" cfg flit_period status ok=1
+  local name=$1 log="$BUILD/$1.log" cfg flit_period status peak ok=1
   local args=(+test="$name" +seed="$SEED" +verilator+seed+"$SEED" +verilator+rand+reset+2)
   [ -n "${COVER_DIR:-}" ] && args+=(+verilator+coverage+file+"$COVER_DIR/top_$name.dat")
   rm -f "$BUILD/$name.verdict"
@@ -170,10 +190,24 @@ run_one() {
     args+=(+case="$cfg")
   fi
 
+  # Cap the load of the tests whose routes cannot carry the target
+  local share=""
+  [ "$name" = fuse_part ] && share=0
+  [ "$name" = mixed_load ] && share=0.2
+  if [ $ok -eq 1 ] && [ -n "$share" ]; then
+    if peak=$(peak_of "$cfg" "$share" 2>"$BUILD/$name.peak.log"); then
+      echo "  $peak"
+      args+=($peak)
+    else
+      echo "  the configuration checker could not give the busiest channel"
+      ok=0
+    fi
+  fi
+
   if [ $ok -eq 1 ]; then
     timeout "$TEST_TIMEOUT" "$BUILD/ynk_tb" "${args[@]}" >"$log" 2>&1
     status=$?
-    grep -E "ERROR|%Error|cycles per hop|cycles, budget|offered|first access|change .*limit|spread .* over|damaged|backlog|replays|latency of|by RECONF_CYCLES" "$log" | head -12 | sed 's/^/  /'
+    grep -E "ERROR|%Error|busiest channel|cycles per hop|cycles, budget|offered|first access|change .*limit|spread .* over|damaged|backlog|replays|latency of|by RECONF_CYCLES" "$log" | head -12 | sed 's/^/  /'
     if [ $status -ne 0 ] || ! grep -q "^PASS: $name" "$log"; then ok=0; fi
     [ $status -eq 124 ] && echo "  timed out after $TEST_TIMEOUT s"
   fi

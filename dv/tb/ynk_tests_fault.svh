@@ -582,9 +582,10 @@
     fused_run(fused);
   endtask
 
-  // Offer 0.3 flits per live node per cycle, each message to a random other member of the
+  // Offer a load from every live node, each message to a random other member of the
   // sender's partition, over a warm-up and a measured window
-  task offer_members(int warmup, int window, int live[$], output load_result_t result);
+  task offer_members(int warmup, int window, int live[$], real rate,
+                     output load_result_t result);
     real credit[64];
     int partners[64][$];
     longint start;
@@ -603,8 +604,8 @@
           partners[live[index]].push_back(live[other]);
       end
     end
-    $display("[%0d] offering 0.3 flits per live node per cycle inside each partition, %0d cycles of warm-up and %0d measured",
-             ynk_tb_cycle, warmup, window);
+    $display("[%0d] offering %.3f flits per live node per cycle inside each partition, %0d cycles of warm-up and %0d measured",
+             ynk_tb_cycle, rate, warmup, window);
 
     // Draw and offer
     for (int cycle = 0; cycle < warmup + window; cycle++) begin
@@ -615,7 +616,7 @@
       foreach (live[index]) begin
         int tile = live[index];
         if (partners[tile].size() == 0) continue;
-        credit[tile] += 0.3;
+        credit[tile] += rate;
         while (credit[tile] > 0.0) begin
           axis_msg msg = random_message(tile, partners[tile][draw(partners[tile].size())]);
           credit[tile] -= msg.flits();
@@ -793,11 +794,12 @@
     if (e.tiles > 4) begin
       int warmup;
       int window;
+      real rate = capped_rate("fuse_part", target_rate());
       load_result_t result;
       load_windows(warmup, window);
       e.knobs(0, 0, 0, 0);
-      offer_members(warmup, window, live, result);
-      check_load("fuse_part", window, result, live.size());
+      offer_members(warmup, window, live, rate, result);
+      check_load("fuse_part", window, rate, result, live.size());
       e.drain(80000);
       part_events(fused, 0);
     end

@@ -8,6 +8,9 @@
   // Per-tile backlog allowed at the end of a load window, in flits
   int backlog_limit = 16;
 
+  // Share of a link that a load capped by its routes may ask of the busiest channel
+  real link_margin = 0.9;
+
   typedef struct {
     longint offered;
     longint accepted;
@@ -153,19 +156,46 @@
     return flits;
   endfunction
 
-  // Offer 0.3 flits per node per cycle from every tile to uniformly random other tiles, a
-  // share of the draws as line requests, over a warm-up and a measured window
-  task offer_load(int warmup, int window, int memory_percent, output load_result_t result);
+  // Load of the requirement, or +load_rate in thousandths of a flit per node per cycle
+  function real target_rate();
+    int per_mille;
+    if ($value$plusargs("load_rate=%d", per_mille)) return per_mille / 1000.0;
+    return 0.3;
+  endfunction
+
+  // Cap a load so that the busiest channel of the test's routes carries at most link_margin
+  // flits per cycle. The run script takes that channel from the configuration checker and
+  // passes its flits per cycle for each flit offered per node, in thousandths.
+  function real capped_rate(string what, real target);
+    int peak;
+    string where;
+    real cap;
+    real rate = target;
+    if (!$value$plusargs("peak_link=%d", peak) || peak <= 0) begin
+      e.sb.error($sformatf("%s needs +peak_link from the configuration checker", what));
+      return target;
+    end
+    if (!$value$plusargs("peak_at=%s", where)) where = "unnamed";
+    cap = $floor(1000.0 * link_margin * 1000.0 / peak) / 1000.0;
+    if (cap < rate) rate = cap;
+    $display("[%0d] %s: busiest channel %s carries %.3f flits per cycle per flit offered per node, so %.2f of a link allows %.3f",
+             ynk_tb_cycle, what, where, peak / 1000.0, link_margin, cap);
+    $display("[%0d] %s: offering %.3f flits per node per cycle (target %.3f, %.3f on that channel)",
+             ynk_tb_cycle, what, rate, target, rate * peak / 1000.0);
+    return rate;
+  endfunction
+
+  // Offer a load from every tile to uniformly random other tiles, a share of the draws as
+  // line requests, over a warm-up and a measured window
+  task offer_load(int warmup, int window, int memory_percent, real rate,
+                  output load_result_t result);
     real credit[64];
     longint start;
     longint finish;
     longint delivered_before;
     axis_msg msgs[$];
     axi_burst reqs[$];
-    real rate = 0.3;
-    int per_mille;
     result = '{default: 0};
-    if ($value$plusargs("load_rate=%d", per_mille)) rate = per_mille / 1000.0;
     reseed();
     e.sb.keep_latency = 1;
     $display("[%0d] offering %.3f flits per node per cycle, %0d cycles of warm-up and %0d measured",
@@ -240,7 +270,8 @@
   endtask
 
   // Every offered flit taken, and the backlog bounded independently of the window
-  function void check_load(string what, int window, load_result_t result, int nodes = 0);
+  function void check_load(string what, int window, real wanted, load_result_t result,
+                            int nodes = 0);
     int count = nodes ? nodes : e.tiles;
     real rate = real'(result.offered) / (window * count);
     $display("[%0d] %s: offered %.4f, accepted %.4f, delivered %.4f flits per node per cycle",
@@ -251,8 +282,8 @@
              backlog_limit);
     $display("[%0d] %s: latency of %0d messages, mean %.1f cycles, 99th percentile %0d cycles",
              ynk_tb_cycle, what, result.samples, result.latency_mean, result.latency_p99);
-    if (rate < 0.3 - 3.0 / window && !$test$plusargs("load_rate="))
-      e.sb.error($sformatf("offered load %.4f below 0.3", rate));
+    if (rate < wanted - 3.0 / window)
+      e.sb.error($sformatf("offered load %.4f below %.3f", rate, wanted));
     if (result.backlog_max > backlog_limit)
       e.sb.error($sformatf(
                  "tile %0d still holds %0d offered flits at the end of the window, limit %0d",
@@ -274,21 +305,25 @@
     int warmup;
     int window;
     load_result_t result;
+    real rate = target_rate();
     load_windows(warmup, window);
     e.knobs(0, 0, 0, 0);
-    offer_load(warmup, window, 0, result);
-    check_load("uniform", window, result);
+    offer_load(warmup, window, 0, rate, result);
+    check_load("uniform", window, rate, result);
     e.drain(80000);
   endtask
 
-  // The same load with a fifth of the draws as line requests to the edge controllers.
-  // This is a hot-spot pattern, because every request ends in column 0 or the last column.
+  // A fifth of the draws as line requests to the edge controllers. Every request ends in
+  // column 0 or the last column, so the load is capped by the busiest edge-column link.
   task mixed_load();
-    int window = (e.tiles > 4) ? 1500 : 3000;
+    int warmup;
+    int window;
+    real rate = capped_rate("mixed_load", target_rate());
     load_result_t result;
+    load_windows(warmup, window);
     e.knobs(0, 0, 0, 0);
-    offer_load(300, window, 20, result);
-    check_load("mixed", window, result);
+    offer_load(warmup, window, 20, rate, result);
+    check_load("mixed_load", window, rate, result);
     e.drain(80000);
   endtask
 
@@ -829,10 +864,11 @@
     load_result_t result;
     bit [31:0] status;
     bit slverr;
+    real rate = target_rate();
     load_windows(warmup, window);
     e.knobs(0, 0, 0, 0);
-    offer_load(warmup, window, 0, result);
-    check_load("uniform with link noise", window, result);
+    offer_load(warmup, window, 0, rate, result);
+    check_load("uniform with link noise", window, rate, result);
     e.drain(80000);
 
     // Noise must have reached the links, and no link may have failed
