@@ -120,6 +120,25 @@ You read the oldest entry from LOG_INFO and LOG_DATA and remove it by writing
 LOG_POP. Read LOG_INFO first, because bit 31 tells you whether the entry is
 valid.
 
+Every event ends in exactly one place: an entry of the log, the record still
+held by its node, EVENT_LOST of its node, or LOG_OVERFLOW. A rejected
+coherence message raises one ``MSG_REJECT`` event at the sender's node, and a
+sunk packet one ``SINK`` event at the router's node. When nothing else raises
+events at those nodes, the four therefore add up to the number of rejected
+messages or sunk packets, and that is what the tests check.
+
+A record reaches the log within 3 + 32 × P cycles of its event, where P is the
+number of nodes that hold records. The fault manager reads the pending nodes
+round robin, and one read of a node register completes within 32 cycles (see
+the register section of the interface chapter). The 3 cycles are the pending
+bit's registers in the node, its group and the top, taken from the idle tree,
+because the specification does not state them. The trees have one register
+per level at every mesh size, so the bound grows with P and not with the mesh.
+A node records its next event only after its record has been read, so R events
+raised back to back at one node take R reads. A test that waits for a record
+adds the zero-load time of the packet that raises it, 3 cycles per hop and 8
+for the two NIs (the corner-latency limit of 50 cycles less its 14 hops).
+
 Interrupt
 ---------
 
@@ -213,7 +232,9 @@ at the top of that file.
        while a commit makes the tile transit only and leaves it out of every
        member mask. STATUS bit 4 of its node must read 1, the responses
        released afterwards must be sunk at its router and logged as
-       ``SINK`` of class M_RSP, a message addressed to it must be rejected,
+       ``SINK`` of class M_RSP, with the records and EVENT_LOST of the node
+       adding up to 4 within the bound above, a message addressed to it must
+       be rejected,
        and the other tiles must reach every member and every controller.
      - none
    * - ``fuse_part``
@@ -228,13 +249,15 @@ at the top of that file.
        partition's member count without the timeout flag, and messages to a
        fused tile or to the other partition must be rejected. The fault log
        must hold nothing but those rejections, so no flit was sunk or
-       dropped, and no snoop copy reached a fused router's L port. A watch
-       on every link checks that each domain head stays inside the
-       partition of its source. On 8x8 the live tiles then offer 0.3 flits
-       per node per cycle to random members of their own partition, with
-       the windows and backlog limit of ``uniform``. So do they on 4x4,
-       which only a manual run builds (``MESH_X=4 MESH_Y=4 bash
-       dv/tb/run.sh fuse_part``).
+       dropped, and no snoop copy reached a fused router's L port. The
+       ``MSG_REJECT`` records, EVENT_LOST and LOG_OVERFLOW must add up to
+       the rejected messages. A watch on every link checks that each domain
+       head stays inside the partition of its source. On 8x8 the live tiles
+       then offer load to random members of their own partition, capped by
+       the busiest channel as the testbench chapter describes, with the
+       windows and backlog limit of ``uniform``. So do they on 4x4, which
+       only a manual run builds (``MESH_X=4 MESH_Y=4 bash dv/tb/run.sh
+       fuse_part``).
      - ``two_part_fused``, ``two_part_fused_4x4``, ``two_part_fused_2x2``
    * - ``garbage``
      - Loads the two-partition case. One tile sends messages to a tile of
@@ -250,7 +273,8 @@ at the top of that file.
      - ``two_part``, ``two_rows_2x2``
    * - ``fault_log``
      - Forty rejected messages fill the log: LOG_COUNT must read 32, and
-       LOG_OVERFLOW plus EVENT_LOST the rest. The interrupt must follow
+       LOG_OVERFLOW plus EVENT_LOST the rest, within the bound above after
+       the last one. The interrupt must follow
        IRQ_MASK and the write-one-to-clear of IRQ_STATUS bit 1. Entries must
        pop oldest first with their fields, six new events arriving while
        firmware pops must all be accounted for, and the empty log must read

@@ -60,21 +60,22 @@ Failing tests
        start from reset measured -4.01% with coherence only over 3,000
        cycles.
    * - ``top8`` ``fuse_part``
-     - The uniform load of the test cannot be accepted in ``two_part_fused``.
-       At 0.3 flits per member per cycle to random other members, the
-       turn-model routes of the 47-member partition need 1.12 flits per cycle
-       on the link east from (2,0) (``ynk_cfgcheck.py --uniform 0.3``), and
-       a link carries one. On the 8x8 top level (the ``make test-full``
-       build run with the arguments of ``dv/tb/run.sh``) 0.2060 flits per
-       node per cycle of the 0.3000 offered were accepted, with 3,143 flits
-       left waiting at tile (0,7). Before the load phase the same run reported
-       12 MSG_REJECT records and 4 lost events for the 6 rejected messages.
-       The run was stopped in the drain after the load phase. It passes on
-       the 2x2 mesh, which has no load
-       phase, and on the 4x4 mesh (``MESH_X=4 MESH_Y=4 bash dv/tb/run.sh
-       fuse_part``), where ``two_part_fused_4x4`` needs 0.54 at most and
-       0.3000 flits per node per cycle were offered and accepted with a mean
-       latency of 15.9 cycles.
+     - The last 8x8 run (the ``make test-full`` build with the arguments of
+       ``dv/tb/run.sh``) offered 0.3 flits per member per cycle, which the
+       turn-model routes of the 47-member partition of ``two_part_fused``
+       cannot carry, because they put 1.12 flits per cycle on the link east
+       from (2,0). 0.2060 was accepted, with 3,143 flits left waiting at tile
+       (0,7). The test now offers 0.240, which puts 0.9 flits per cycle on
+       that link (see the testbench chapter), and has not been run at 8x8
+       since. The same run counted 12 ``MSG_REJECT`` records and 4 lost
+       events where the test expected 6 rejections. The 16 events were 16
+       rejected messages, because 10 of the snoops had a header-only first
+       beat followed by a second beat, which the interface chapter rejects
+       for its length. The snoops are now legal, and the test counts the
+       rejections from the error messages that come back. It passes on the
+       2x2 mesh, which has no load phase, and on the 4x4 mesh (``MESH_X=4
+       MESH_Y=4 bash dv/tb/run.sh fuse_part``), where ``two_part_fused_4x4``
+       needs 0.54 at 0.3.
    * - ``top8`` ``link_fail_mid``, ``link_silent``
      - On the 8x8 top level (the ``make test-full-top`` build of the RTL
        before the target NI drain exclusion was added) both tests fail on a
@@ -88,14 +89,13 @@ Failing tests
        to the east controllers use that link. On the 2x2 mesh both tests pass.
        The cause has not been traced.
    * - ``top8`` ``mixed_load``
-     - The uniform load with a fifth of its draws as line requests to the
-       eight edge controllers accepted 0.202 of 0.301 flits per node per
-       cycle. With XY routing every request travels along column 0 or column
-       7 after its row, so the links from (0,4) to (0,5) and from (7,4) to
-       (7,5) would have to carry 1.15 flits per cycle (0.60 M_REQ, 0.46
-       coherence, 0.09 M_RSP). This mix saturates the edge columns from 0.26
-       flits per node per cycle. It is a hot-spot pattern, not the uniform
-       traffic of the requirement, which ``uniform`` offers.
+     - The last 8x8 run offered 0.3 flits per node per cycle with a fifth of
+       its draws as line requests to the eight edge controllers, and 0.202
+       of 0.301 was accepted. With XY routing every request travels along
+       column 0 or column 7 after its row, so the link from (0,4) to (0,5)
+       would have to carry 1.15 flits per cycle. The test now offers 0.235,
+       which puts 0.9 flits per cycle on that link (see the testbench
+       chapter), and has not been run at 8x8 since.
 
 Missed targets
 --------------
@@ -195,15 +195,6 @@ Not built or not run
   the router has already closed. This was found by reading the code and has
   no test yet. The fault tests set the bit only on a target NI whose router
   is dead.
-* The 8x8 run of ``fuse_part`` with the turn-model case counted 12
-  MSG_REJECT records and 4 lost events for the 6 messages it sends to fused
-  tiles and to the other partition, where 6 records and none lost were
-  expected. The test's expectation and the tile NI's rejection path have not
-  been traced for it yet.
-* At 8x8, ``fuse_commit`` looks for its SINK records 400 cycles after it
-  releases the held reads, and ``fault_log`` counts events 100 cycles after
-  the 40th. Both waits were sized on the 2x2 mesh, and the larger
-  configuration tree of the 8x8 mesh may need longer.
 * The mesh testbench's ``random`` test now offers 0.3 flits per endpoint per
   cycle open loop. On the 8x8 mesh its busiest links (the edge columns
   between rows 3 and 4) would carry about 0.78 flits per cycle, against 0.47

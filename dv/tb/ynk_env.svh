@@ -272,6 +272,21 @@ class env;
     return `YNK_NODE_BASE + 20'(node) * `YNK_NODE_STRIDE + 20'(index) * 4;
   endfunction
 
+  // Cycles for records to reach the fault log after their events. A read of one node's
+  // EVENT register is a tree operation, which completes within 32 cycles, and the pending
+  // bit is taken to climb the three registers of the idle tree. The fault manager serves
+  // the pending nodes round robin, and a node records its next event only after a read.
+  // The trees have one stage per level at every mesh size, so only the node count grows.
+  function int event_wait(int records, int nodes = 1);
+    return 3 + 32 * records * nodes;
+  endfunction
+
+  // Zero-load cycles of a packet over a route, 3 per hop and 8 for the two NIs, which is the
+  // corner-latency limit of 50 cycles less its 14 hops
+  function int route_wait(int hops);
+    return 3 * hops + 8;
+  endfunction
+
   // Commit the shadow copies with the reconfiguration sequence
   task reconfigure();
     bit [31:0] status;

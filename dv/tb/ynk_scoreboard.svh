@@ -46,6 +46,7 @@ class scoreboard;
   longint flits_delivered;
   longint flits_sent;
   int truncated;
+  int rejected;
   int rejected_lost;
 
   // Unicast latency samples, first beat accepted to last beat delivered
@@ -410,6 +411,7 @@ class scoreboard;
       if (msg.keep[0] != '0 || msg.data.size() != 1 || msg.tuser != 16'h4000 || msg.data[0] != '0)
         error($sformatf("error message at tile %0d is malformed, %s", tile, msg.show()));
       expect_reject[tile].delete(index);
+      rejected++;
       return;
     end
     if (truncated_seen(tile, `YNK_CLS_C_RSP, msg)) return;

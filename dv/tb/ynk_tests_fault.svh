@@ -182,7 +182,7 @@
     // Fill the log past its depth
     $display("[%0d] sending 40 rejected messages from tile %0d", ynk_tb_cycle, tile);
     reject_events(tile, 40);
-    e.cycles(100);
+    e.cycles(e.event_wait(1));
     e.reg_read(e.node_reg(tile, `YNK_R_EVENT_LOST), lost, slverr);
     e.reg_read(`YNK_G_LOG_COUNT, count, slverr);
     e.reg_read(`YNK_G_LOG_OVERFLOW, overflow, slverr);
@@ -248,7 +248,7 @@
         end
       end
     join
-    e.cycles(50);
+    e.cycles(e.event_wait(1));
     pop_log(more);
     foreach (more[index]) entries.push_back(more[index]);
     e.reg_read(`YNK_G_LOG_OVERFLOW, value, slverr);
@@ -656,16 +656,20 @@
     e.sb.latency_stats(start + 1, finish, result.samples, result.latency_mean, result.latency_p99);
   endtask
 
-  // Read the log and every node's event record, and sort what they hold for fuse_part
-  task part_events(bit [63:0] fused, int rejects);
+  // Read the log and every node's event record, and sort what they hold for fuse_part. Each
+  // rejected message raises one MSG_REJECT event at its sender's node, which ends as a
+  // record in the log or in the node, or as a count in EVENT_LOST or LOG_OVERFLOW.
+  task part_events(bit [63:0] fused, int rejects, int senders, inout bit [31:0] overflow_seen);
     log_entry_t entries[$];
     bit [31:0] data;
     bit [31:0] lost;
+    bit [31:0] overflow;
     bit slverr;
     int seen_rejects = 0;
     int lost_total = 0;
-    e.cycles(200);
+    e.cycles(e.event_wait(1, senders));
     pop_log(entries);
+    e.reg_read(`YNK_G_LOG_OVERFLOW, overflow, slverr);
     for (int node = 0; node < e.tiles; node++) begin
       log_entry_t pending;
       e.reg_read(e.node_reg(node, `YNK_R_EVENT), data, slverr);
@@ -691,11 +695,12 @@
       e.reg_read(e.node_reg(node, `YNK_R_EVENT_LOST), lost, slverr);
       lost_total += lost;
     end
-    $display("[%0d] %0d MSG_REJECT records and %0d lost events for %0d rejected messages, no SINK or drop logged",
-             ynk_tb_cycle, seen_rejects, lost_total, rejects);
-    if (seen_rejects > rejects || seen_rejects + lost_total < rejects)
-      e.sb.error($sformatf("%0d MSG_REJECT records and %0d lost for %0d rejected messages",
-                           seen_rejects, lost_total, rejects));
+    $display("[%0d] %0d MSG_REJECT records, %0d lost events and %0d log overflows for %0d rejected messages",
+             ynk_tb_cycle, seen_rejects, lost_total, overflow - overflow_seen, rejects);
+    if (seen_rejects + lost_total + (overflow - overflow_seen) != rejects)
+      e.sb.error($sformatf("%0d MSG_REJECT records, %0d lost and %0d overflowed for %0d rejected messages",
+                           seen_rejects, lost_total, overflow - overflow_seen, rejects));
+    overflow_seen = overflow;
   endtask
 
   // Fused tiles inside a partitioning that the case loads, one partition per region
@@ -704,6 +709,8 @@
     int live[$];
     int parts[$];
     int rejects = 0;
+    int rejected_before;
+    bit [31:0] overflow_seen = 0;
     bit watching = 1;
     if (!need_case()) return;
 
@@ -741,6 +748,7 @@
       watch_inert(fused, watching);
     join_none
     e.knobs(10, 10, 0, 4);
+    rejected_before = e.sb.rejected;
 
     // Unicasts to the sender's own members, and a snoop from every live tile
     foreach (live[index]) begin
@@ -755,7 +763,8 @@
         e.send(e.message(tile, count % 2 ? `YNK_CLS_C_RSP : `YNK_CLS_C_REQ, other, 1 + count % 2,
                          count % 4 == 2));
       end
-      e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 1 + index % 2, index % 3 == 0));
+      e.send(e.message(tile, `YNK_CLS_C_SNP, 0, index % 3 == 0 ? 1 : 1 + index % 2,
+                       index % 3 == 0));
       if (e.tiles <= 4) e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 2));
 
       // Every controller, so memory traffic crosses the fused routers and the other partition
@@ -788,7 +797,10 @@
       end
     end
     e.drain(60000);
-    part_events(fused, rejects);
+    if (e.sb.rejected - rejected_before != rejects)
+      e.sb.error($sformatf("%0d error messages returned for %0d messages the test addressed to be rejected",
+                           e.sb.rejected - rejected_before, rejects));
+    part_events(fused, e.sb.rejected - rejected_before, parts.size(), overflow_seen);
 
     // Uniform load inside each partition
     if (e.tiles > 4) begin
@@ -801,7 +813,7 @@
       offer_members(warmup, window, live, rate, result);
       check_load("fuse_part", window, rate, result, live.size());
       e.drain(80000);
-      part_events(fused, 0);
+      part_events(fused, 0, 1, overflow_seen);
     end
 
     // No domain head crossed a link out of its partition
@@ -822,6 +834,8 @@
     int seen = e.memory[ctrl].addr_log.size();
     int live[$];
     int sunk;
+    int wait_cycles;
+    bit [31:0] lost;
     bit [63:0] members;
     bit [31:0] part;
     bit [31:0] status;
@@ -854,13 +868,24 @@
     e.reg_read(e.node_reg(victim, `YNK_R_STATUS), status, slverr);
     if (!status[4]) e.sb.error("STATUS bit 4 of the transit-only tile reads 0");
 
-    // The responses still outstanding to the tile are sunk at its router
+    // The responses still outstanding to the tile are sunk at its router, each with one SINK
+    // event. Wait for the controller's eight beats, four packets of three flits over the
+    // route, and the reads of four records at one node.
+    wait_cycles = 8 * (e.memory[ctrl].latency_max + 1) + 4 * 3 +
+        e.route_wait(e.model.hops(victim, ctrl)) + e.event_wait(4);
     e.memory[ctrl].hold_line.delete();
-    e.cycles(400);
+    $display("[%0d] responses released, waiting %0d cycles for their SINK records", ynk_tb_cycle,
+             wait_cycles);
+    e.cycles(wait_cycles);
     pop_log(entries);
+    e.reg_read(e.node_reg(victim, `YNK_R_EVENT_LOST), lost, slverr);
     sunk = count_entries(entries, `YNK_EVT_SINK, victim, `YNK_PORT_L);
-    $display("[%0d] %0d SINK records at node %0d for 4 responses", ynk_tb_cycle, sunk, victim);
+    $display("[%0d] %0d SINK records and %0d lost events at node %0d for 4 responses", ynk_tb_cycle,
+             sunk, lost, victim);
     if (sunk == 0) e.sb.error("no response to the transit-only tile was logged as sunk");
+    if (sunk + lost != 4)
+      e.sb.error($sformatf("%0d SINK records and %0d lost events within %0d cycles for 4 sunk responses",
+                           sunk, lost, wait_cycles));
     foreach (entries[index]) begin
       if (entries[index].data[27:24] == `YNK_EVT_SINK &&
           entries[index].data[`YNK_ED_CLS] != `YNK_CLS_M_RSP)
