@@ -43,22 +43,21 @@ Failing tests
        offered, as in ``reconf_load``. With acks sent ahead of them the test
        passes on the 2x2 and 4x4 meshes and has not been run on the 8x8 mesh.
    * - ``top8`` ``isolation``
-     - Not run on the 8x8 mesh in its current form. One traffic kind with
-       three seeds and 20,000-cycle windows needs about 100,000 cycles, over
-       an hour at 8x8. It passes on the 4x4 mesh with both traffic kinds,
-       with the figures of the README. An earlier form, whose tiles drew every
-       destination independently from one shared stream, spread by 1.34%
-       over seeds 1 to 3 on 8x8 with coherence only over 10,000 cycles
-       (0.06237, 0.06237 and 0.06154 flits per tile per cycle) and reached
-       no hot phase. That form, run on the 8x8 build of ``make test-full``
-       with ``+iso_seeds=1 +iso_window=5000``, measured no change with
-       coherence only for seeds 1 and 2 (0.06183 and 0.06413 with partition 1
-       idle and hot alike), and +0.79% and +3.63% with memory traffic added
-       (0.15994 to 0.16121, 0.16175 to 0.16762). In that form a memory-network
-       delay changes the order of the shared draws, so the memory figures
-       also carry the spread of the stimulus. A form whose phases did not
-       start from reset measured -4.01% with coherence only over 3,000
-       cycles.
+     - The spread of the idle figure cannot be brought well below 1% within
+       an hour of 8x8 simulation with this load. The figure varies like a
+       count of delivered messages (3.48% per 1,000-cycle batch on the 4x4
+       mesh, independent from batch to batch), and on the 8x8 mesh a spread
+       of 0.5% over three seeds needs windows of about 120,000 cycles per
+       phase, where an hour allows 19,000 to 32,000 (see the isolation window
+       in the testbench chapter). On 8x8 with coherence only and
+       20,000-cycle windows, the change was 0.00% and the idle figure spread
+       1.65% over seeds 1 to 3 (0.08284 to 0.08422 flits per tile per
+       cycle), above the test's limit of 0.5%. The 4x4 mesh is no better
+       placed: with coherence only and 64,000-cycle windows the change was
+       0.00% and the idle figure spread 0.90% (0.28310 to 0.28567), where
+       the batches predicted 0.74%, so the 4x4 run fails the limit too. Its
+       earlier spread of 0.17% at 32,000 cycles was a favourable draw. The
+       test passes on the 2x2 mesh, whose partition 0 has two tiles.
    * - ``top8`` ``fuse_part``
      - The last 8x8 run (the ``make test-full`` build with the arguments of
        ``dv/tb/run.sh``) offered 0.3 flits per member per cycle, which the
@@ -188,6 +187,13 @@ Not built or not run
   others have been run on the 2x2 top level only (``make test-top``), and
   their 8x8 cases exist (``bypass_router_7_5``, ``two_part`` and
   ``two_part_fused``).
+* The controller models of the testbench pick among the responses that are
+  ready with ``$urandom``, and the hot phase of ``isolation`` draws the data
+  of its messages with ``$urandom`` too. Where the simulator keeps one
+  generator for both, the idle and hot phases of one seed with memory traffic
+  differ in the controllers' response order as well as in the hot neighbour,
+  which adds to the noise of the change. This was found by reading the
+  testbench, has not been checked in a run and is not fixed.
 * A target NI loses M_RSP credits across a drain exclusion of its own node.
   While NODE_CTRL bit 0 is set, the router ignores the NI's M input and
   returns no credits, but the NI keeps sending. After the bit is cleared the

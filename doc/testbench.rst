@@ -333,10 +333,13 @@ Tests
        (7,5) on 8x8 and the top-right tile on smaller meshes. Partition 1 is
        saturated when every one of its streams holds a message and asserts
        TVALID in every cycle of the window, and the test fails if one runs
-       empty. The windows are long because a saturated closed loop drifts
-       slowly. On the 4x4 mesh with coherence only, the idle figure spread
-       1.40% over three seeds at 4,000 cycles, 0.84% at 16,000 and 0.17% at
-       32,000. Every phase starts from ``rst_n`` with the case loaded again.
+       empty. Each phase prints its figure for every batch of 1,000 cycles
+       (``+iso_batch``), the standard error of its window figure and the
+       window that would bring that error to 0.15%, and the test prints the
+       standard error of the change from the batches of the idle and hot
+       phases of one seed (see the isolation window below).
+       ``+iso_warmup`` changes the warm-up. Every phase starts from
+       ``rst_n`` with the case loaded again.
        The idle phase is run again with the next two seeds (``+iso_seeds``
        sets the number of seeds), and the test reports the spread of the
        idle figure, the largest less the smallest over their mean. The
@@ -496,6 +499,43 @@ that load. ``+load_rate`` replaces the 0.3 before the cap.
      - (0,0) L
      - 1.000
      - 0.300
+
+Isolation window
+----------------
+
+The partition 0 figure of ``isolation`` varies from window to window like a
+count of independent arrivals. On the 4x4 mesh, 64 batches of 1,000 cycles of
+the idle phase with coherence only (seed 1, ``+iso_window=64000``) gave 0.28500
+flits per tile per cycle with a deviation of 3.48% per batch and a lag-1
+correlation of 0.02. Batches of 2, 4 and 8 thousand cycles deviated by 2.29%,
+1.89% and 1.19%, close to 3.48% over the square root of their length, so the
+standard error of a window of W cycles is 3.48% × √(1,000 / W), 0.44% at
+64,000 cycles. The largest less the smallest of three seeds is about 1.7
+standard errors, so a spread of 0.5% needs a standard error of 0.3% and a
+window of about 140,000 cycles on the 4x4 mesh, and a spread of 0.25% about
+550,000. Seeds 1 to 3 at 64,000 cycles gave 0.28500, 0.28310 and 0.28567, a
+spread of 0.90% against the 0.74% expected.
+
+The error comes from the number of messages delivered in the window, so it
+falls with the square root of the message rate. Partition 0 of the 8x8 mesh
+delivered 0.0835 flits per tile per cycle, which with 48 tiles and three-flit
+messages is 1.34 messages per cycle against 1.14 on the 4x4 mesh, so its
+batches should deviate by about 3.2%. The expected spread of three seeds at
+20,000 cycles is then 1.2%, in line with the 1.65% measured there (the spread
+of three samples itself varies by about half its value). On the 8x8 mesh a
+spread of 0.5% needs about 120,000 cycles per phase and a spread of 0.25%
+about 460,000.
+
+One load takes four phases (three seeds idle and one hot), each with about
+3,500 cycles of reload, warm-up and drain. At 25 to 40 cycles per second, one
+8x8 run of one load within an hour allows windows of 19,000 to 32,000 cycles,
+for an expected spread of 1.2% to 1.0%. Run the two loads side by side with
+``+iso_traffic``, because together they take eight phases, about 190,000
+cycles at the default window of 20,000. Within an hour the 8x8 spread cannot
+be brought well below 1% with this load (see the known issues). The change
+with coherence traffic alone does not depend on the window, because partition
+0 then shares no router or link with partition 1. The idle and hot phases of
+one seed delivered the same flits in every batch on the 2x2 and 4x4 meshes.
 
 Measured results
 ----------------

@@ -387,7 +387,7 @@
   // counts as saturated when its stream holds a message and asserts TVALID in every cycle
   // of the window.
   task saturate(int quiet[$], int hot[$], int hot_spot, bit memory, bit load_hot, int offset,
-                output real rate);
+                output real rate, output real batches[$]);
     int warmup = 500;
     int window = (e.tiles > 16) ? 20000 : (e.tiles > 4) ? 32000 : 16000;
     int line_index[64];
@@ -400,9 +400,15 @@
     int idle_tile = -1;
     int spot[$] = '{hot_spot};
     real hot_rate;
+    int batch = 1000;
+    longint batch_flits;
     string traffic = memory ? "coherence and memory traffic" : "coherence traffic";
     string neighbour = load_hot ? "hot" : "idle";
     void'($value$plusargs("iso_window=%d", window));
+    void'($value$plusargs("iso_warmup=%d", warmup));
+    void'($value$plusargs("iso_batch=%d", batch));
+    if (batch < 1) batch = 1;
+    batches.delete();
     reseed_sources(memory, offset);
     $display("[%0d] partition 0 saturated with %s, partition 1 %s, window %0d cycles, seed %0d",
              ynk_tb_cycle, traffic, neighbour, window, run_seed() + offset);
@@ -410,6 +416,16 @@
       if (cycle == warmup) begin
         start_flits = flits_of(quiet);
         start_hot   = flits_of(spot);
+        batch_flits = start_flits;
+      end
+
+      // Report each batch of the window
+      if (cycle > warmup && (cycle - warmup) % batch == 0) begin
+        longint now = flits_of(quiet);
+        batches.push_back(real'(now - batch_flits) / (batch * quiet.size()));
+        batch_flits = now;
+        $display("[%0d] batch %0d: %.5f flits per tile per cycle", ynk_tb_cycle, batches.size(),
+                 batches[$]);
       end
 
       // Quiet sources, line requests in pairs of one read and one write
@@ -444,14 +460,17 @@
           end
         end
       end
-
-      if (cycle >= warmup && (cycle - warmup) % 4096 == 4095)
-        $display("[%0d] %0d of %0d cycles measured", ynk_tb_cycle, cycle - warmup + 1, window);
       e.cycles(1);
+    end
+    if (window % batch == 0) begin
+      batches.push_back(real'(flits_of(quiet) - batch_flits) / (batch * quiet.size()));
+      $display("[%0d] batch %0d: %.5f flits per tile per cycle", ynk_tb_cycle, batches.size(),
+               batches[$]);
     end
     rate = real'(flits_of(quiet) - start_flits) / (window * quiet.size());
     hot_rate = real'(flits_of(spot) - start_hot) / window;
     $display("[%0d] partition 0 throughput %.5f flits per tile per cycle", ynk_tb_cycle, rate);
+    batch_error(batches, batch, rate);
     if (load_hot) begin
       $display("[%0d] hot spot takes %.3f C_REQ flits per cycle, hot streams wait on TREADY %.1f%%",
                ynk_tb_cycle, hot_rate, offers ? 100.0 * stalls / offers : 0.0);
@@ -462,6 +481,45 @@
     end
     e.drain(80000);
   endtask
+
+  // Standard error of a window figure from its batches, with the lag-1 correlation of the
+  // batches standing in for the correlation time of the closed loop. The window printed
+  // beside it would bring the error to 0.15%, at which three seeds spread by about 0.25%.
+  function void batch_error(real batches[$], int batch, real rate);
+    real mean = 0.0;
+    real variance = 0.0;
+    real covariance = 0.0;
+    real correlation;
+    real error;
+    int count = batches.size();
+    if (count < 4 || rate <= 0.0) return;
+    foreach (batches[index]) mean += batches[index] / count;
+    foreach (batches[index]) begin
+      variance += (batches[index] - mean) * (batches[index] - mean) / (count - 1);
+      if (index > 0) covariance += (batches[index] - mean) * (batches[index-1] - mean) / (count - 1);
+    end
+    correlation = variance > 0.0 ? covariance / variance : 0.0;
+    if (correlation < 0.0) correlation = 0.0;
+    if (correlation > 0.95) correlation = 0.95;
+    error = $sqrt(variance / count * (1.0 + correlation) / (1.0 - correlation)) / rate;
+    $display("[%0d] %0d batches of %0d cycles: deviation %.2f%% per batch, lag-1 correlation %.2f, standard error of the window figure %.2f%%",
+             ynk_tb_cycle, count, batch, 100.0 * $sqrt(variance) / rate, correlation, 100.0 * error);
+    $display("[%0d] a standard error of 0.15%% needs a window of about %0d cycles", ynk_tb_cycle,
+             longint'(count * batch * (error / 0.0015) * (error / 0.0015)));
+  endfunction
+
+  // Standard error of the change from the batches of the idle and hot phases of one seed
+  function real change_error(real idle[$], real loaded[$], real rate);
+    real mean = 0.0;
+    real variance = 0.0;
+    int count = idle.size() < loaded.size() ? idle.size() : loaded.size();
+    if (count < 4 || rate <= 0.0) return 0.0;
+    for (int index = 0; index < count; index++) mean += (loaded[index] - idle[index]) / count;
+    for (int index = 0; index < count; index++)
+      variance += (loaded[index] - idle[index] - mean) * (loaded[index] - idle[index] - mean) /
+          (count - 1);
+    return $sqrt(variance / count) / rate;
+  endfunction
 
   // Start a phase from reset with the case loaded again, so that the phases compared begin in
   // one state and no arbiter keeps the state that the last phase left.
@@ -484,6 +542,8 @@
     bit first = 1;
     real alone[$];
     real loaded;
+    real idle_batches[$];
+    real hot_batches[$];
     real change;
     real low;
     real high;
@@ -515,13 +575,15 @@
       alone.delete();
       for (int offset = 0; offset < seeds; offset++) begin
         real rate;
+        real batches[$];
         if (!first) restart(1, 1);
         first = 0;
-        saturate(quiet, hot, hot_spot, memory, 0, offset, rate);
+        saturate(quiet, hot, hot_spot, memory, 0, offset, rate, batches);
         alone.push_back(rate);
         if (offset == 0) begin
+          idle_batches = batches;
           restart(1, 1);
-          saturate(quiet, hot, hot_spot, memory, 1, 0, loaded);
+          saturate(quiet, hot, hot_spot, memory, 1, 0, loaded, hot_batches);
         end
       end
 
@@ -538,6 +600,8 @@
       change = (loaded - alone[0]) / alone[0];
       $display("[%0d] %s: alone %.5f, neighbour hot %.5f, change %.2f%%, limit 3%%", ynk_tb_cycle,
                what, alone[0], loaded, 100.0 * change);
+      $display("[%0d] %s: standard error of the change %.2f%% from the batches of both phases",
+               ynk_tb_cycle, what, 100.0 * change_error(idle_batches, hot_batches, alone[0]));
       $display("[%0d] %s: alone from %.5f to %.5f, mean %.5f, spread %.2f%% over %0d seeds",
                ynk_tb_cycle, what, low, high, mean, 100.0 * spread, seeds);
       if (change > 0.03 || change < -0.03)
