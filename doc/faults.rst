@@ -155,8 +155,12 @@ The link layer's own testbench covers bit errors, replays and the failure
 rules of one link (see the link chapter). The top-level tests below cover
 every behaviour of this chapter through the ports of ``ynk_noc_top``, with the
 reference model and scoreboard checking each transaction. They run on the 2x2
-mesh in ``make test`` and on the 8x8 mesh in ``make test-full``. So far they
-have been run on the 2x2 mesh only.
+mesh in ``make test`` and on the 8x8 mesh in ``make test-full``. Every one
+has been run on the 2x2 mesh, and ``fuse_part``, ``fuse_commit`` and
+``fault_log`` also on the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh``). There
+``fuse_commit`` found 4 ``SINK`` records and no lost event 168 cycles after it
+released the reads, ``fault_log`` read 32, 8 and 0, and ``fuse_part`` found 4
+``MSG_REJECT`` records and 2 lost events for its 6 rejected messages.
 
 Faults are injected by the testbench, never by the design. The bound module
 ``ynk_fault_inject`` (``dv/tb/ynk_fault_inject.sv``) forces the link channels
