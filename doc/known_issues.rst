@@ -18,20 +18,23 @@ Failing tests
    * - Test
      - Reason
    * - ``top8`` ``reconf_load``
-     - In the last 8x8 run the uniform phase committed 1,930 cycles after
-       the command by RECONF_CYCLES. About 30 snoops held by the C_SNP stop,
-       and the snoops sent after them, then completed 4,096 cycles later with
-       the timeout flag, while every other flit arrived. The tile model
-       queued each snoop ack behind all the messages its tile had not yet
-       offered. Those queues grow through the sequence and keep growing after
-       the commit, because the routes of the 48-member partition then needed
-       2.66 flits per cycle on the link east from (2,2) at this load
-       (``ynk_cfgcheck.py --uniform 0.3``), and its turn-model routes now
-       need 1.13 on the link east from (2,0). The model now sends an ack ahead
-       of them. In this form the test passes on the 2x2 mesh (``make
-       test-top``) and on the 4x4 mesh (``dv/tb/run.sh`` with
-       ``MESH_X=4 MESH_Y=4``), also at ``+load_rate=1500``, where acks queued
-       behind the backlog gave the 8x8 symptoms. It has not been run on the
+     - In the last 8x8 run, with acks sent ahead of the tile's backlog, the
+       uniform phase committed 1,930 cycles after the command and the hot-spot phase
+       536 cycles after it, both by RECONF_CYCLES. Snoops that the tiles had
+       handed to their NIs before the command and that the C_SNP stop held
+       through the commit reached the 47 other members of their new
+       partition and none of the moved tiles, which is the rule of the
+       reconfiguration chapter, but completed by the snoop timeout (41
+       errors). The member count is taken at injection from the active mask
+       (tile NI test ``snoop across a repartition``), and ``reconf_snoop``
+       passes on the 2x2 mesh. The 30 completions that the log prints came
+       in one cycle, 4,096 cycles after the stops were released, and the network
+       drained only 9,300 cycles after the commit. After the commit the
+       48-member partition gets the backlog that its tiles built up during
+       the sequence, on routes that need 2.66 flits per cycle on the link
+       east from (2,2) at this load (``ynk_cfgcheck.py --uniform 0.3``), and
+       the acks travel on C_RSP behind that traffic. That the acks were
+       delayed there, and not lost or miscounted, has not been shown on the
        8x8 mesh.
    * - ``top8`` ``reconf_abort``
      - In the last 8x8 run the 12-cycle drain timeout aborted at step 1 and
@@ -43,59 +46,84 @@ Failing tests
        offered, as in ``reconf_load``. With acks sent ahead of them the test
        passes on the 2x2 and 4x4 meshes and has not been run on the 8x8 mesh.
    * - ``top8`` ``isolation``
-     - Not run on the 8x8 mesh in its current form. One traffic kind with
-       three seeds and 20,000-cycle windows needs about 100,000 cycles, over
-       an hour at 8x8. It passes on the 4x4 mesh with both traffic kinds,
-       with the figures of the README. An earlier form, whose tiles drew every
-       destination independently from one shared stream, spread by 1.34%
-       over seeds 1 to 3 on 8x8 with coherence only over 10,000 cycles
-       (0.06237, 0.06237 and 0.06154 flits per tile per cycle) and reached
-       no hot phase. That form, run on the 8x8 build of ``make test-full``
-       with ``+iso_seeds=1 +iso_window=5000``, measured no change with
-       coherence only for seeds 1 and 2 (0.06183 and 0.06413 with partition 1
-       idle and hot alike), and +0.79% and +3.63% with memory traffic added
-       (0.15994 to 0.16121, 0.16175 to 0.16762). In that form a memory-network
-       delay changes the order of the shared draws, so the memory figures
-       also carry the spread of the stimulus. A form whose phases did not
-       start from reset measured -4.01% with coherence only over 3,000
-       cycles.
+     - The spread of the idle figure cannot be brought well below 1% within
+       an hour of 8x8 simulation with this load. The figure varies like a
+       count of delivered messages (3.48% per 1,000-cycle batch on the 4x4
+       mesh, independent from batch to batch), and on the 8x8 mesh a spread
+       of 0.5% over three seeds needs windows of about 120,000 cycles per
+       phase, where an hour allows 19,000 to 32,000 (see the isolation window
+       in the testbench chapter). On 8x8 with coherence only and
+       20,000-cycle windows, the change was 0.00% and the idle figure spread
+       1.65% over seeds 1 to 3 (0.08284 to 0.08422 flits per tile per
+       cycle), above the test's limit of 0.5%. The 4x4 mesh is no better
+       placed: with coherence only and 64,000-cycle windows the change was
+       0.00% and the idle figure spread 0.90% (0.28310 to 0.28567), where
+       the batches predicted 0.74%, so the 4x4 run fails the limit too. Its
+       earlier spread of 0.17% at 32,000 cycles was a favourable draw. The
+       test passes on the 2x2 mesh, whose partition 0 has two tiles.
+       The 8x8 run of the current form with seed 1 answered reads and writes
+       of tiles 6, 7, 13, 14 and 15, next to controller 4 at (7,1), with
+       SLVERR between cycles 109,130 and 109,194, in the memory phase of
+       partition 0 with partition 1 idle and no fault injected. A network
+       without faults must answer every request with OKAY. The cause has not
+       been found. The errors came within one 64-cycle scan of the tile NI
+       entry timeouts, which points to requests that waited 16,384 cycles
+       (the reset TIMEOUTS) for a response or a GRANT, but that has not been
+       checked. ``mem_hot``, which offers line requests from every tile to
+       one east controller at saturation with the reset timeouts and fails
+       on any SLVERR or logged timeout, passes on the 2x2 mesh and has not
+       been run on the 4x4 or 8x8 mesh.
    * - ``top8`` ``fuse_part``
-     - The uniform load of the test cannot be accepted in ``two_part_fused``.
-       At 0.3 flits per member per cycle to random other members, the
-       turn-model routes of the 47-member partition need 1.12 flits per cycle
-       on the link east from (2,0) (``ynk_cfgcheck.py --uniform 0.3``), and
-       a link carries one. On the 8x8 top level (the ``make test-full``
-       build run with the arguments of ``dv/tb/run.sh``) 0.2060 flits per
-       node per cycle of the 0.3000 offered were accepted, with 3,143 flits
-       left waiting at tile (0,7). Before the load phase the same run reported
-       12 MSG_REJECT records and 4 lost events for the 6 rejected messages.
-       The run was stopped in the drain after the load phase. It passes on
-       the 2x2 mesh, which has no load
-       phase, and on the 4x4 mesh (``MESH_X=4 MESH_Y=4 bash dv/tb/run.sh
-       fuse_part``), where ``two_part_fused_4x4`` needs 0.54 at most and
-       0.3000 flits per node per cycle were offered and accepted with a mean
-       latency of 15.9 cycles.
+     - The last 8x8 run (the ``make test-full`` build with the arguments of
+       ``dv/tb/run.sh``) offered 0.3 flits per member per cycle, which the
+       turn-model routes of the 47-member partition of ``two_part_fused``
+       cannot carry, because they put 1.12 flits per cycle on the link east
+       from (2,0). 0.2060 was accepted, with 3,143 flits left waiting at tile
+       (0,7). The test now offers 0.240, which puts 0.9 flits per cycle on
+       that link (see the testbench chapter), and has not been run at 8x8
+       since. The same run counted 12 ``MSG_REJECT`` records and 4 lost
+       events where the test expected 6 rejections. The 16 events were 16
+       rejected messages, because 10 of the snoops had a header-only first
+       beat followed by a second beat, which the interface chapter rejects
+       for its length. The snoops are now legal, and the test counts the
+       rejections from the error messages that come back. It passes on the
+       2x2 mesh, which has no load phase, and on the 4x4 mesh (``MESH_X=4
+       MESH_Y=4 bash dv/tb/run.sh fuse_part``), where ``two_part_fused_4x4``
+       needs 0.54 at 0.3.
    * - ``top8`` ``link_fail_mid``, ``link_silent``
-     - On the 8x8 top level (the ``make test-full-top`` build of the RTL
-       before the target NI drain exclusion was added) both tests fail on a
-       bound assertion a few cycles after the interrupt. The link from (3,3)
-       to (4,3) is damaged on body flits (``link_fail_mid``, interrupt 46
-       cycles after the damage began, 3 body flits damaged) or loses its
-       sideband (``link_silent``, interrupt after 271 cycles), and 5 and 4
-       cycles after the interrupt the tile NI of (3,3) injects an M_REQ flit
-       whose head bit does not match its open packet
-       (``a_head_when_closed`` in ``ynk_tile_ni_chk.sv``). Its M_REQ packets
-       to the east controllers use that link. On the 2x2 mesh both tests pass.
-       The cause has not been traced.
+     - In the last 8x8 run (``make test-full-top``) both tests failed on
+       ``a_head_when_closed`` of class 0 (C_REQ) in ``ynk_tile_ni_chk.sv`` at
+       the tile NI of (3,3), after the link from (3,3) to (4,3) failed (the
+       interrupt came 46 and 271 cycles after the damage began). The tile NI
+       checked a coherence message's destination in every cycle, so a
+       message to (4,3) whose head had left when the link failed was
+       rejected half injected, and the next message of the class started
+       while its packet was open. The tile NI test ``link cut under a
+       message`` gives the same assertion on the ingress before the fix. The
+       check now decides at the head only, and both tests pass on the 2x2
+       mesh. They have not been run on the 8x8 mesh since the fix.
+   * - ``mesh8`` ``random``, ``noise``
+     - In ``make test-full-mesh`` on b1cca5a the open-loop random test of
+       the 8x8 mesh testbench (72 endpoints, tiles and controllers, 0.3
+       flits per endpoint per cycle) accepted 0.2801 of 0.3000 over its
+       3,000-cycle window, with 443 flits left in the source queue of
+       endpoint 40, and 0.2785 with one word in 10,000 damaged over
+       10,000 cycles (1,574 flits at endpoint 15). Every flit was delivered
+       intact and in order, and the zero-load, stream and crossing-broadcast
+       tests passed (44 cycles corner to corner). Endpoints 40 and 15 are
+       the tiles at (0,5) and (7,1), whose routers also host a controller
+       endpoint offering 0.3 of its own. With XY routing the busiest links
+       of this mix, the edge columns between rows 3 and 4, carry 0.78 flits
+       per cycle by calculation, and the queues grow at tiles on those
+       columns. Where the router saturates in this mix has not been traced.
    * - ``top8`` ``mixed_load``
-     - The uniform load with a fifth of its draws as line requests to the
-       eight edge controllers accepted 0.202 of 0.301 flits per node per
-       cycle. With XY routing every request travels along column 0 or column
-       7 after its row, so the links from (0,4) to (0,5) and from (7,4) to
-       (7,5) would have to carry 1.15 flits per cycle (0.60 M_REQ, 0.46
-       coherence, 0.09 M_RSP). This mix saturates the edge columns from 0.26
-       flits per node per cycle. It is a hot-spot pattern, not the uniform
-       traffic of the requirement, which ``uniform`` offers.
+     - The last 8x8 run offered 0.3 flits per node per cycle with a fifth of
+       its draws as line requests to the eight edge controllers, and 0.202
+       of 0.301 was accepted. With XY routing every request travels along
+       column 0 or column 7 after its row, so the link from (0,4) to (0,5)
+       would have to carry 1.15 flits per cycle. The test now offers 0.235,
+       which puts 0.9 flits per cycle on that link (see the testbench
+       chapter), and has not been run at 8x8 since.
 
 Missed targets
 --------------
@@ -188,6 +216,13 @@ Not built or not run
   others have been run on the 2x2 top level only (``make test-top``), and
   their 8x8 cases exist (``bypass_router_7_5``, ``two_part`` and
   ``two_part_fused``).
+* The controller models of the testbench pick among the responses that are
+  ready with ``$urandom``, and the hot phase of ``isolation`` draws the data
+  of its messages with ``$urandom`` too. Where the simulator keeps one
+  generator for both, the idle and hot phases of one seed with memory traffic
+  differ in the controllers' response order as well as in the hot neighbour,
+  which adds to the noise of the change. This was found by reading the
+  testbench, has not been checked in a run and is not fixed.
 * A target NI loses M_RSP credits across a drain exclusion of its own node.
   While NODE_CTRL bit 0 is set, the router ignores the NI's M input and
   returns no credits, but the NI keeps sending. After the bit is cleared the
@@ -195,20 +230,6 @@ Not built or not run
   the router has already closed. This was found by reading the code and has
   no test yet. The fault tests set the bit only on a target NI whose router
   is dead.
-* The 8x8 run of ``fuse_part`` with the turn-model case counted 12
-  MSG_REJECT records and 4 lost events for the 6 messages it sends to fused
-  tiles and to the other partition, where 6 records and none lost were
-  expected. The test's expectation and the tile NI's rejection path have not
-  been traced for it yet.
-* At 8x8, ``fuse_commit`` looks for its SINK records 400 cycles after it
-  releases the held reads, and ``fault_log`` counts events 100 cycles after
-  the 40th. Both waits were sized on the 2x2 mesh, and the larger
-  configuration tree of the 8x8 mesh may need longer.
-* The mesh testbench's ``random`` test now offers 0.3 flits per endpoint per
-  cycle open loop. On the 8x8 mesh its busiest links (the edge columns
-  between rows 3 and 4) would carry about 0.78 flits per cycle, against 0.47
-  on the 4x4 mesh of ``make test-mesh``, and that form has not been run at
-  8x8.
 * Only the failure properties of the link pair are proved for every depth
   (``abc pdr``). Its exactly-once, window and credit properties are bounded
   at depth 15, because k-induction with the flit-path invariants of

@@ -237,6 +237,21 @@ Tests
        are in flight. The snoops complete with the old membership, and the
        snoops and requests sent after the commit follow the new one.
      - 2x2, 8x8
+   * - ``reconf_snoop``
+     - Writes the shadow registers of the ``two_part`` case (``two_part_4x4``
+       on 4x4, ``two_rows_2x2`` on 2x2), fills every tile's snoop slots and
+       ingress with snoops, and commands the repartition while they are in
+       flight and held in the NIs, with snoops and unicasts offered through
+       the sequence. Every snoop must reach exactly its old or its new
+       members and complete without the timeout flag, and snoops after the
+       commit must reach exactly the new members.
+     - 2x2, 4x4 (manual), 8x8
+   * - ``mem_hot``
+     - Every tile keeps up to 16 line requests open to the first east
+       controller, reads and writes for half of the window and reads alone
+       for the rest, with the reset timeouts. Every burst must end OKAY with
+       its data, and the fault log must hold nothing but grant reclaims.
+     - 2x2, 8x8
    * - ``reset_top``
      - ``rst_n`` in mid-traffic. A read, a write, a message and an APB read
        wait at the ports when the reset ends. Nothing may be accepted before
@@ -310,6 +325,11 @@ Tests
        and 99th percentile of the latency from the first beat taken at the
        source to the last beat delivered.
      - 2x2, 8x8
+   * - ``mixed_load``
+     - The load, windows and checks of ``uniform`` with a fifth of the draws
+       as line reads and writes to the controllers, at the load that the
+       rule below allows.
+     - 2x2, 8x8
    * - ``isolation``
      - Loads the two-partition case and saturates partition 0 from every
        member, with coherence requests alone and then with line reads and
@@ -328,10 +348,13 @@ Tests
        (7,5) on 8x8 and the top-right tile on smaller meshes. Partition 1 is
        saturated when every one of its streams holds a message and asserts
        TVALID in every cycle of the window, and the test fails if one runs
-       empty. The windows are long because a saturated closed loop drifts
-       slowly. On the 4x4 mesh with coherence only, the idle figure spread
-       1.40% over three seeds at 4,000 cycles, 0.84% at 16,000 and 0.17% at
-       32,000. Every phase starts from ``rst_n`` with the case loaded again.
+       empty. Each phase prints its figure for every batch of 1,000 cycles
+       (``+iso_batch``), the standard error of its window figure and the
+       window that would bring that error to 0.15%, and the test prints the
+       standard error of the change from the batches of the idle and hot
+       phases of one seed (see the isolation window below).
+       ``+iso_warmup`` changes the warm-up. Every phase starts from
+       ``rst_n`` with the case loaded again.
        The idle phase is run again with the next two seeds (``+iso_seeds``
        sets the number of seeds), and the test reports the spread of the
        idle figure, the largest less the smallest over their mean. The
@@ -433,6 +456,101 @@ Tests
        messages to and from it are queued so that they leave in the first
        cycles after the reset. Each must reach its own destination.
      - 2x2, 8x8
+
+Offered load
+------------
+
+``uniform`` offers the 0.3 flits per node per cycle of the requirements to
+the whole mesh. ``fuse_part`` keeps its messages inside each partition of its
+case, and ``mixed_load`` sends a fifth of its draws as line requests to the
+edge controllers, so their routes put more on some channels than a channel
+can carry at that rate. Their load is therefore set from the busiest channel.
+
+Before either test runs, ``dv/tb/run.sh`` asks the configuration checker
+(``mix_load`` in ``dv/config/ynk_cfgcheck.py``) for the flits per cycle on the
+busiest channel for each flit per node per cycle offered. The checker walks
+the routes of the loaded registers with the test's mix, independently of the
+RTL. Channels are the mesh links and the L and M ports in both directions,
+and each carries one flit per cycle. A line request is a read or a write with
+equal odds, so it carries two flits on average each way, as a coherence
+message does, and its responses follow the M_RSP routes back.
+
+The test offers 0.3 flits per node per cycle, or less where 0.3 would ask more
+than 0.9 of a link of the busiest channel. It prints the channel, its figure
+and the load it chose, and then applies the acceptance rule of ``uniform`` at
+that load. ``+load_rate`` replaces the 0.3 before the cap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 22 22 24
+
+   * - Test
+     - Mesh
+     - Busiest channel
+     - Flits per cycle per flit offered
+     - Load offered
+   * - ``fuse_part``
+     - 8x8
+     - (2,0) E
+     - 3.739
+     - 0.240
+   * - ``fuse_part``
+     - 4x4
+     - (1,0) E
+     - 1.800
+     - 0.300
+   * - ``mixed_load``
+     - 8x8
+     - (0,4) N
+     - 3.824
+     - 0.235
+   * - ``mixed_load``
+     - 4x4
+     - (1,1) E
+     - 1.453
+     - 0.300
+   * - ``mixed_load``
+     - 2x2
+     - (0,0) L
+     - 1.000
+     - 0.300
+
+Isolation window
+----------------
+
+The partition 0 figure of ``isolation`` varies from window to window like a
+count of independent arrivals. On the 4x4 mesh, 64 batches of 1,000 cycles of
+the idle phase with coherence only (seed 1, ``+iso_window=64000``) gave 0.28500
+flits per tile per cycle with a deviation of 3.48% per batch and a lag-1
+correlation of 0.02. Batches of 2, 4 and 8 thousand cycles deviated by 2.29%,
+1.89% and 1.19%, close to 3.48% over the square root of their length, so the
+standard error of a window of W cycles is 3.48% × √(1,000 / W), 0.44% at
+64,000 cycles. The largest less the smallest of three seeds is about 1.7
+standard errors, so a spread of 0.5% needs a standard error of 0.3% and a
+window of about 140,000 cycles on the 4x4 mesh, and a spread of 0.25% about
+550,000. Seeds 1 to 3 at 64,000 cycles gave 0.28500, 0.28310 and 0.28567, a
+spread of 0.90% against the 0.74% expected.
+
+The error comes from the number of messages delivered in the window, so it
+falls with the square root of the message rate. Partition 0 of the 8x8 mesh
+delivered 0.0835 flits per tile per cycle, which with 48 tiles and three-flit
+messages is 1.34 messages per cycle against 1.14 on the 4x4 mesh, so its
+batches should deviate by about 3.2%. The expected spread of three seeds at
+20,000 cycles is then 1.2%, in line with the 1.65% measured there (the spread
+of three samples itself varies by about half its value). On the 8x8 mesh a
+spread of 0.5% needs about 120,000 cycles per phase and a spread of 0.25%
+about 460,000.
+
+One load takes four phases (three seeds idle and one hot), each with about
+3,500 cycles of reload, warm-up and drain. At 25 to 40 cycles per second, one
+8x8 run of one load within an hour allows windows of 19,000 to 32,000 cycles,
+for an expected spread of 1.2% to 1.0%. Run the two loads side by side with
+``+iso_traffic``, because together they take eight phases, about 190,000
+cycles at the default window of 20,000. Within an hour the 8x8 spread cannot
+be brought well below 1% with this load (see the known issues). The change
+with coherence traffic alone does not depend on the window, because partition
+0 then shares no router or link with partition 1. The idle and hot phases of
+one seed delivered the same flits in every batch on the 2x2 and 4x4 meshes.
 
 Measured results
 ----------------
@@ -550,5 +668,8 @@ Loads are in flits per endpoint per cycle. Every flit was delivered intact
 and in order, 27,036 in ``random`` and 71,527 in ``noise``, where 16 flits and
 43 sideband words were damaged. Counted from the offer, the mean latency was
 14.7 and 14.5 cycles. The two runs took 13 s of simulation, and ``make
-test-mesh`` took 9 minutes with its build on a loaded machine. The 8x8 mesh
-has not been run with this form of the test.
+test-mesh`` took 9 minutes with its build on a loaded machine. On the 8x8
+mesh (``make test-full-mesh`` on b1cca5a) ``random`` accepted 0.2801 and
+``noise`` 0.2785 of the 0.3000 offered, so both fail and are listed in the
+known issues. Every flit was still delivered intact and in order, with a mean
+latency from injection of 45.3 and 48.9 cycles.
