@@ -427,31 +427,24 @@ What is left out
 Results
 -------
 
-These runs were made with Yosys 0.69 on a shared eight-core machine under a
-load of about 16, each task run alone through SymbiYosys, one at a time,
-and not through ``make formal``. Frame 0 is the reset cycle, so a depth of
-N covers the first N - 1 cycles after reset.
+This run was made with ``make formal`` (two tasks at a time) and Yosys 0.69
+on a shared eight-core machine under a load of about 16. Frame 0 is the
+reset cycle, so a depth of N covers the first N - 1 cycles after reset.
 
 =============== ===== ====== =================================================
 Task            Depth Time   Result
 =============== ===== ====== =================================================
-mesh bmc        7     560 s  pass, no assertion fails in frames 0 to 6
-router bmc      10    408 s  pass, no assertion fails in frames 0 to 9
-router ni_reset 8     101 s  pass, no assertion fails in frames 0 to 7
-link bmc        15    155 s  pass, no assertion fails in frames 0 to 14
-link failure    any   19 s   pass, ``abc pdr`` proved every assertion
-link progress   20    187 s  pass, no assertion fails in frames 0 to 19
+mesh bmc        7     537 s  pass, no assertion fails in frames 0 to 6
+router bmc      10    492 s  pass, no assertion fails in frames 0 to 9
+router ni_reset 8     92 s   pass, no assertion fails in frames 0 to 7
+link bmc        15    138 s  pass, no assertion fails in frames 0 to 14
+link failure    any   20 s   pass, ``abc pdr`` proved every assertion
+link progress   20    116 s  pass, no assertion fails in frames 0 to 19
 =============== ===== ====== =================================================
 
-The mesh row comes from a run of the same model at depth 8, which had the
-model ready after seven minutes and no failure in frames 0 to 6 after
-another 145 s of solver time, and then failed in frame 7 (see what is left
-out). The ``progress`` row is from an earlier run of ``make formal``. These
-times add up to about 24 minutes of processor time, or about 15 minutes of
-wall time on two cores, with the mesh task on one core and the others on the
-second. The router tasks failed in frame 5 on an earlier router and pass on
-the current one. ``make formal`` has not been run as a whole with the mesh
-task.
+The whole run took 721 s of wall time, 6 passed and 0 failed. About seven
+minutes of the mesh task go to Yosys preparing its model. The router tasks
+failed in frame 5 on an earlier router and pass on the current one.
 
 With the twin checkers bound, ``make test-link`` passed its 13 tests and
 ``make test-router`` and ``make test-router_small`` passed their 24 tests

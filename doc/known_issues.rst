@@ -244,7 +244,7 @@ Not built or not run
   redesigned. Depth 10 lets a flit that enters at L in cycle 1 reach the
   east receiver and a few packets pass each port.
 * The 2x2 mesh proof is bounded at depth 7, six cycles after reset, and each
-  further frame about triples its run time (frame 6 alone took 84 s). That
+  further frame about triples its solver time (frame 6 alone took 84 s). That
   depth covers a flit from an NI into its own router and across one link
   receiver, not a second hop, a replay after damage, or a whole packet at
   its destination. The mesh leaves out NI resets, link failure and drain
