@@ -1,0 +1,79 @@
+#!/usr/bin/env python3
+"""Layout summary of one or more ORFS runs."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNER_LINE = re.compile(
+    r"^(\w+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+) power (\S+)$")
+
+
+def fail(message):
+    print(f"pnr_report: FAILED: {message}")
+    sys.exit(1)
+
+
+def read_metrics(path, keys):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    metrics = json.loads(path.read_text())
+    for key in keys:
+        if key not in metrics:
+            fail(f"{path.name} has no {key}")
+    return [float(metrics[key]) for key in keys]
+
+
+def read_corners(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    corners = {}
+    for line in path.read_text().splitlines():
+        match = CORNER_LINE.match(line)
+        if not match:
+            fail(f"cannot parse '{line}' in {path}")
+        corners[match.group(1)] = [float(value) for value in match.groups()[1:]]
+    for corner in ("WC", "BC"):
+        if corner not in corners:
+            fail(f"{path} has no {corner} corner")
+    return corners
+
+
+def report(work, nickname):
+    logs = work / "logs" / "asap7" / nickname / "base"
+    reports = work / "reports" / "asap7" / nickname / "base"
+
+    # Read the finished design, the corners and the router's checks
+    cells, area, utilization = read_metrics(logs / "6_report.json", [
+        "finish__design__instance__count", "finish__design__instance__area",
+        "finish__design__instance__utilization"])
+    drc, antenna = read_metrics(logs / "5_2_route.json", [
+        "detailedroute__route__drc_errors", "detailedroute__antenna__violating__nets"])
+    corners = read_corners(reports / "6_corners.rpt")
+    wc_setup_ws, wc_setup_tns, _, _, wc_power = corners["WC"]
+    _, _, bc_hold_ws, _, _ = corners["BC"]
+
+    # Print one block per run, slack in ns
+    print(f"{nickname}:")
+    print(f"  cells {cells:.0f}, area {area:.1f} um2, utilization {utilization * 100:.1f}%")
+    print(f"  WC setup worst {wc_setup_ws / 1000:+.3f} ns, total {wc_setup_tns / 1000:.3f} ns")
+    print(f"  BC hold worst {bc_hold_ws / 1000:+.3f} ns")
+    print(f"  power at WC {wc_power * 1000:.2f} mW")
+    print(f"  detailed route: {drc:.0f} DRC violations, {antenna:.0f} antenna nets")
+    return wc_setup_ws >= 0 and bc_hold_ws >= 0 and drc == 0 and antenna == 0
+
+
+def main():
+    if len(sys.argv) < 3:
+        fail("usage: pnr_report.py WORK_HOME NICKNAME...")
+    work = Path(sys.argv[1])
+    closed = [report(work, nickname) for nickname in sys.argv[2:]]
+    if not all(closed):
+        print("pnr_report: NOT CLOSED")
+        sys.exit(1)
+    print("pnr_report: closed")
+
+
+if __name__ == "__main__":
+    main()
