@@ -46,10 +46,12 @@ syn/tile_ni/        ``synth-tile-ni``               full-size tile NI
 syn/target_ni/      ``synth-target-ni``             full-size target NI, CTRL_INDEX 0
 syn/cfg_fabric/     ``synth-cfg-fabric``            configuration fabric at 8x8
 syn/tile/           ``synth-tile``                  full-size tile, ``TILE_HAS_M``
-syn/pnr/            ``synth-pnr-router``, ``pnr``   reduced router and 2x2 mesh
+syn/pnr/            ``synth-pnr-router``, ``pnr``   reduced blocks and 2x2 mesh
 syn/constraint.sdc  every run                       clock and port delays
 syn/sta_synth.tcl   every synthesis run             slow-corner report
 syn/synth_unit.sh   every target                    snapshot, flow and timing of a unit
+syn/pnr_report.py   ``pnr``                         layout summary of each run
+dv/gate/            ``gate-pnr-router``             gate-level reset check
 =================== =============================== ==================================
 
 Constraints
@@ -285,36 +287,131 @@ Target NI
 Layout
 ------
 
-``make pnr`` runs the full flow on a reduced router and on the 2x2 mesh with
-its interfaces, both from ``syn/pnr/config.mk`` (``PNR_TOP`` selects
-``router`` or ``mesh``). ``make synth-pnr-router`` stops after synthesis and
-gives the cell count.
+``make pnr`` lays out the 2x2 mesh with its interfaces hierarchically. The
+router, the tile NI and the target NI are each hardened as a macro in a run
+of their own, and the mesh (``ynk_noc_top`` at ``MESH_X`` and ``MESH_Y`` of 2,
+with four tile NIs and two target NIs) is then placed and routed from their
+abstracts. Every run reads ``syn/pnr/config.mk`` and ``syn/constraint.sdc``,
+and ``PNR_TOP`` selects the run:
 
-The layout runs use a reduced configuration, so that each run stays under
-about 60,000 cells:
+============== ================ =================================================
+``PNR_TOP``    Top module       Run
+============== ================ =================================================
+``router``     ynk_router       router with the M port, to its abstract
+``tile_ni``    ynk_tile_ni      tile NI, to its abstract
+``target_ni``  ynk_target_ni    target NI, to its abstract
+``mesh``       ynk_noc_top      2x2 mesh from the three macros, to the end
+``all``                         the four runs above in this order (default)
+============== ================ =================================================
+
+You run one part with, for example, ``make pnr PNR_TOP=router NUM_CORES=4``.
+The mesh run reads the abstracts from ``$(BUILD)/pnr/<run>/work``, so the
+three block runs must have finished first. Each run copies ``rtl/`` and
+``syn/`` into ``$(BUILD)/pnr/<run>/src`` as synthesis does. After each run
+``syn/pnr_report.py`` prints its cells, area and utilization, the worst
+setup slack and total negative slack at WC, the worst hold slack at BC, the
+power at WC, and the DRC and antenna counts after detailed routing. It fails
+when a report or a figure is missing or a line cannot be parsed, and when a
+run does not close. The per-corner figures come from
+``syn/pnr/corners.tcl``, which the flow runs after its final report and which
+writes ``6_corners.rpt``. The flow's own reports give the worst slack over
+both corners only.
+
+The block runs are chained by ``make pnr`` rather than by the flow's
+``BLOCKS`` variable. With two corners the flow writes one abstract library
+per corner (``ynk_router_WC.lib`` and ``ynk_router_BC.lib``), while
+``BLOCKS`` expects a single typical library. The mesh run lists the WC
+libraries for setup and the BC libraries for hold, and uses the platform's
+power grid for blocks.
+
+Reduced configuration
+~~~~~~~~~~~~~~~~~~~~~
+
+The reduced parameters are set once, at the top of ``syn/pnr/config.mk``,
+and every run takes them from there. Header fields keep their full width, so
+route compute, the partition check, the CRC-16 and the sideband are the
+product's logic.
 
 ================ ============== ==================================================
 Parameter        Reduced value  Reason
 ================ ============== ==================================================
 ``HAS_M``        1              the 6x6 router has every port kind
 ``FLIT_WIDTH``   8              routers never read the payload
-``VC_DEPTH``     2              as in the proofs
-``RETRY_DEPTH``  8              as in the product, set by the 4-bit sequence number
-``TNI_ENTRIES``  8              mesh run only
-``XNI_ENTRIES``  8              mesh run only
+``VC_DEPTH``     2              as in the router proof
+``RETRY_DEPTH``  4              as in the router and link proofs
+``TNI_ENTRIES``  8              NI runs and mesh run
+``XNI_ENTRIES``  8              NI runs and mesh run
+``DATA_WIDTH``   256            the product's, NI runs and mesh run
+``ADDR_WIDTH``   40             the product's, NI runs and mesh run
 ================ ============== ==================================================
 
-Synthesis of the reduced router (``make synth-pnr-router``) gives 59,349
-cells and 7,496 flops. Its worst register path is the router's full-size
-path in short: the M input unit's VC count, the S output arbiter, the N
-input unit's pop and the N receiver's sideband register, at -0.45 ns. The
-worst port path, from ``mp_ni_reset`` to the same register, is at -1.05 ns.
-A layout run will not close timing before the router paths are fixed.
+The NIs need ``FLIT_WIDTH`` and ``DATA_WIDTH`` of 256 (see the NI chapters),
+so the tile NI, target NI and mesh runs have not been built. They wait for
+NIs that take the reduced widths.
 
-The 2x2 mesh with its interfaces does not fit the cell budget today. The tile
-NI and target NI build their header flit in the payload and need
-``FLIT_WIDTH`` of at least 256 with ``DATA_WIDTH`` of 256, so the four
-routers of the mesh keep 256-bit buffers, retry buffers and crossbars. A
-full-size router alone is 350,636 cells, and even the router at
-``FLIT_WIDTH`` 32 is 74,234 cells. The mesh run can be reduced only once the
-NIs accept a narrower flit and data width.
+The mesh uses one router macro, the one with the M port, at all four tiles.
+The flow maps every instance of a module to one macro by name, and the
+routers without the M port differ only in a parameter, so they cannot have a
+macro of their own. At tiles (0,0) and (1,0) the M port of the macro is held
+in reset, as the mesh ties it, and the layout carries its unused area.
+
+What the reduced runs do not show
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reduced runs show placement, clock tree, routing and hold repair of the
+product's control logic. They do not show:
+
+* the 256-bit datapath. A full-size router carries a 256-bit payload in
+  every buffer entry, retry buffer entry and crossbar leg. At 321,358 and
+  374,133 cells (see the synthesis results above) it is beyond the memory of one flat run
+  on ASAP7. Its wiring congestion and the CRC-16 over a link flit of more
+  than 300 bits are timed only before placement, by ``make synth-router-m0``
+  and ``make synth-router-m1``;
+* the 8x8 configuration fabric. Its 64 nodes, the depth of its broadcast and
+  reduce trees and its wire lengths across the die appear only in
+  ``make synth-cfg-fabric``;
+* the full NI tables. At 64 entries the line RAMs map to register-file
+  macros, and at 8 entries they stay in flops.
+
+Results
+~~~~~~~
+
+No layout run has finished, so the table below has no layout figure yet.
+Synthesis of the reduced router ran on the current RTL.
+
+================================== ================ ==========================
+Figure                             Reduced router   Target
+================================== ================ ==========================
+Cells after synthesis              72,433           ``synth-pnr-router``
+Flops                              7,390            ``synth-pnr-router``
+Register to register, WC           -0.08 ns         ``synth-pnr-router``
+Input port to register, WC         -0.53 ns         ``synth-pnr-router``
+Register to output, WC             +1.03 ns         ``synth-pnr-router``
+Input port to output, WC           +0.56 ns         ``synth-pnr-router``
+Reset from X, netlist in Icarus    passes           ``gate-pnr-router``
+Layout (setup, hold, DRC)          not run          ``pnr``, ``PNR_TOP=router``
+================================== ================ ==========================
+
+The reduced router is over the 60,000-cell guide of a layout run, although
+its payload is 8 bits. Most of its cells are control logic that the reduced
+configuration keeps whole. The six input units come to 33,018 cells and
+their twelve route computes (one for the picked head and one for the snoop
+VC of each input) to 14,640. The link transmitters take 9,908, the
+allocator 5,179 and the link receivers 5,136 with their CRC-8 words. Going
+further would remove product logic, so the configuration stops here and the
+miss is listed in the known issues. Both worst paths end in the L input's VC
+count and lookahead register (``g_in[4]``), as in the full-size router
+without the M port, and the port path is that path started at an input with
+the 625 ps input delay.
+
+``make gate-pnr-router`` reads the netlist of ``make synth-pnr-router`` with
+the ASAP7 RVT cell models and ``empty.v`` in Icarus, with every flop unknown
+at time 0. It drives every input to an idle value, holds ``rst_n`` low for
+one clock edge and then checks that every control output is known: the valid
+and heartbeat bits of each link flit, each sideband word, the L and M valid
+and credit outputs, ``idle``, ``rt_export``, the event valid and lost bits,
+``link_failed`` and the NI receive-empty flags. Every valid must be low in
+reset, and the check runs for 200 cycles after reset. Flit fields other than
+valid and heartbeat, and the event code and data, are not checked. The
+testbench also fails if the outputs are known before the first edge, which
+would mean that the cell models did not start from X.

@@ -151,9 +151,18 @@ Missed targets
        The router's best figure is the +0.07 ns register to register and
        -0.35 ns from ``s_l_valid`` of the RTL before tree routing.
    * - ``make pnr``
-     - Not run. The reduced router is 59,349 cells. The 2x2 mesh with its
-       NIs does not fit under 60,000 cells, because the NIs accept only
-       256-bit flit and data widths.
+     - Not run. No run has reached detailed routing, so there is no layout
+       figure of setup, hold or DRC. The reduced router synthesizes to
+       72,433 cells (``make synth-pnr-router``), over the 60,000-cell guide
+       of a layout run, and by the figure of about 18 GB for 60,000 cells it
+       needs more memory than one run should take. Its cells are control
+       logic that the reduced configuration keeps (see the implementation
+       chapter). Before placement it misses the clock at the slow corner by
+       0.08 ns register to register and 0.53 ns from ports. The tile NI,
+       target NI and mesh runs have not been built, because the NIs accept
+       only 256-bit flit and data widths and the runs use ``FLIT_WIDTH`` 8.
+       The mesh places the router with the M port at all
+       four tiles, because the router without it has no macro of its own.
    * - Reconfiguration under load within 2,000 cycles
      - ``reconf_load`` commits in 86 cycles under the uniform load and in 82
        under the hot spot on the 2x2 mesh (``make test-top``). On the 8x8

@@ -5,7 +5,7 @@
 module tb_gate_router;
 
   parameter int FLIT_WIDTH = 8;
-  parameter int RESET_CYCLES = 4;
+  parameter int RESET_CYCLES = 1;
   parameter int IDLE_CYCLES = 200;
 
   localparam int NM = `YNK_NUM_MESH_PORTS;
@@ -125,6 +125,13 @@ module tb_gate_router;
 
   initial begin
     $display("gate: ynk_router netlist from X, %0d reset cycles", RESET_CYCLES);
+
+    // Confirm that the flops start unknown
+    #0.5;
+    if (^control !== 1'bx) begin
+      errors = errors + 1;
+      $display("gate: control outputs are known before the first clock edge, not from X");
+    end
 
     // Hold reset, then check the outputs in the last reset cycle
     repeat (RESET_CYCLES) @(posedge clk);
