@@ -308,7 +308,8 @@ You run one part with, for example, ``make pnr PNR_TOP=router NUM_CORES=4``.
 The mesh run reads the abstracts from ``$(BUILD)/pnr/<run>/work``, so the
 three block runs must have finished first. Each run copies ``rtl/`` and
 ``syn/`` into ``$(BUILD)/pnr/<run>/src`` as synthesis does. After each run
-``syn/pnr_report.py`` prints its cells, area and utilization, the worst
+``syn/pnr_report.py`` prints its cells (every instance but fillers, with
+macros and tap cells), area and utilization, the worst
 setup slack and total negative slack at WC, the worst hold slack at BC, the
 power at WC, and the DRC and antenna counts after detailed routing. It fails
 when a report or a figure is missing or a line cannot be parsed, and when a

@@ -45,9 +45,9 @@ def report(work, nickname):
     reports = work / "reports" / "asap7" / nickname / "base"
 
     # Read the finished design, the corners and the router's checks
-    cells, area, utilization = read_metrics(logs / "6_report.json", [
-        "finish__design__instance__count", "finish__design__instance__area",
-        "finish__design__instance__utilization"])
+    cells, macros, area, utilization = read_metrics(logs / "6_report.json", [
+        "finish__design__instance__count", "finish__design__instance__count__macros",
+        "finish__design__instance__area", "finish__design__instance__utilization"])
     drc, antenna = read_metrics(logs / "5_2_route.json", [
         "detailedroute__route__drc_errors", "detailedroute__antenna__violating__nets"])
     corners = read_corners(reports / "6_corners.rpt")
@@ -56,7 +56,8 @@ def report(work, nickname):
 
     # Print one block per run, slack in ns
     print(f"{nickname}:")
-    print(f"  cells {cells:.0f}, area {area:.1f} um2, utilization {utilization * 100:.1f}%")
+    print(f"  cells {cells:.0f} ({macros:.0f} macros), area {area:.1f} um2, "
+          f"utilization {utilization * 100:.1f}%")
     print(f"  WC setup worst {wc_setup_ws / 1000:+.3f} ns, total {wc_setup_tns / 1000:.3f} ns")
     print(f"  BC hold worst {bc_hold_ws / 1000:+.3f} ns")
     print(f"  power at WC {wc_power * 1000:.2f} mW")
