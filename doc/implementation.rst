@@ -323,7 +323,11 @@ The block runs are chained by ``make pnr`` rather than by the flow's
 per corner (``ynk_router_WC.lib`` and ``ynk_router_BC.lib``), while
 ``BLOCKS`` expects a single typical library. The mesh run lists the WC
 libraries for setup and the BC libraries for hold, and uses the platform's
-power grid for blocks.
+power grid for blocks. In its synthesis the router and the NIs are black
+boxes, and ``syn/pnr/blocks.tcl`` removes the parameters of their instances
+before the netlist is written. Yosys rejects a parameter on an instance of a
+library cell and OpenROAD cannot read one, so every instance takes the macro
+built with the values of ``syn/pnr/config.mk``.
 
 Reduced configuration
 ~~~~~~~~~~~~~~~~~~~~~

@@ -38,8 +38,6 @@ export VERILOG_FILES      = $(call rtl_files,rtl/common/*.v rtl/xni/*.v)
 export VERILOG_TOP_PARAMS = $(PNR_NI_PARAMS) XNI_ENTRIES $(PNR_XNI_ENTRIES)
 endif
 
-PNR_RAM_LIB = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
-
 # 2x2 mesh with four tile NIs and two target NIs, from the block macros
 ifeq ($(PNR_TOP),mesh)
 PNR_BLOCKS = router tile_ni target_ni
@@ -50,11 +48,16 @@ export VERILOG_FILES      = $(call file_list,rtl/ynk_noc_top.f)
 export VERILOG_TOP_PARAMS = $(PNR_NI_PARAMS) RETRY_DEPTH $(PNR_RETRY_DEPTH) \
                             TNI_ENTRIES $(PNR_TNI_ENTRIES) XNI_ENTRIES $(PNR_XNI_ENTRIES)
 
-export ADDITIONAL_LEFS  = $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),ynk_$(block).lef))
-export ADDITIONAL_GDS   = $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),6_final.gds))
-export ADDITIONAL_LIBS  = $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),ynk_$(block)_WC.lib))
-export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(PNR_RAM_LIB) \
-                          $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),ynk_$(block)_BC.lib))
+# Blackbox the blocks in synthesis and give their libraries to timing only,
+# because the flow rejects a parameterized instance of a library cell.
+export SYNTH_BLACKBOXES       = $(addprefix ynk_,$(PNR_BLOCKS))
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/pnr/blocks.tcl
+export ADDITIONAL_LEFS = $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),ynk_$(block).lef))
+export ADDITIONAL_GDS  = $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),6_final.gds))
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+                         $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),ynk_$(block)_WC.lib))
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+                         $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),ynk_$(block)_BC.lib))
 
 # Connect the block grids on M5 and M6, as the platform does for BLOCKS
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
@@ -66,12 +69,12 @@ endif
 ifneq ($(PNR_TOP),router)
 export VERILOG_DEFINES  = -DYNK_RAM_MACRO
 export ADDITIONAL_LEFS += $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
-export ADDITIONAL_LIBS += $(PNR_RAM_LIB)
+export ADDITIONAL_LIBS += $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 endif
 
-# Block runs are the flow's hierarchical blocks, chained by make pnr instead of
-# the BLOCKS variable, because with two corners the abstract holds one library
-# per corner and BLOCKS expects a single typical one.
+# Chain the block runs from make pnr instead of the BLOCKS variable, because
+# with two corners an abstract holds one library per corner and BLOCKS expects
+# a single typical one.
 export DESIGN_NICKNAME = pnr_$(PNR_TOP)
 
 # Keep the VC buffers in flops, because the input unit reads the head of
