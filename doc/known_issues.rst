@@ -163,6 +163,10 @@ Missed targets
        only 256-bit flit and data widths and the runs use ``FLIT_WIDTH`` 8.
        The mesh places the router with the M port at all
        four tiles, because the router without it has no macro of its own.
+       A synthesis of the mesh glue at the product's widths, with the blocks
+       as black boxes, stopped in the flow's hierarchy pass for lack of a
+       size for the black boxes. The mesh config now flattens the glue and
+       strips every block parameter, and that synthesis has not run again.
    * - Reconfiguration under load within 2,000 cycles
      - ``reconf_load`` commits in 86 cycles under the uniform load and in 82
        under the hot spot on the 2x2 mesh (``make test-top``). On the 8x8

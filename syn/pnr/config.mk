@@ -52,6 +52,11 @@ export VERILOG_TOP_PARAMS = $(PNR_NI_PARAMS) RETRY_DEPTH $(PNR_RETRY_DEPTH) \
 # because the flow rejects a parameterized instance of a library cell.
 export SYNTH_BLACKBOXES       = $(addprefix ynk_,$(PNR_BLOCKS))
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/pnr/blocks.tcl
+
+# Flatten the glue around the blocks, because the pass that keeps large
+# modules needs a size for every black box and stops without one.
+export SYNTH_HIERARCHICAL = 0
+
 export ADDITIONAL_LEFS = $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),ynk_$(block).lef))
 export ADDITIONAL_GDS  = $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),6_final.gds))
 export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
