@@ -37,14 +37,16 @@ Failing tests
        delayed there, and not lost or miscounted, has not been shown on the
        8x8 mesh.
    * - ``top8`` ``reconf_abort``
-     - In the last 8x8 run the 12-cycle drain timeout aborted at step 1 and
-       logged the abort as required. The next command, with the reset
-       DRAIN_TIMEOUT, then aborted at step 2 after 1,759 cycles, because
-       snoops stayed outstanding in the broadcast units, and snoops sent
-       around both sequences completed only by the snoop timeout. Their acks
-       waited in the tile model behind the messages its tile had not yet
-       offered, as in ``reconf_load``. With acks sent ahead of them the test
-       passes on the 2x2 and 4x4 meshes and has not been run on the 8x8 mesh.
+     - In the last 8x8 run, with acks sent ahead of the tile's backlog, the
+       12-cycle drain timeout aborted at step 1 and logged the abort as
+       required. The next command, with the reset DRAIN_TIMEOUT, aborted at
+       step 2 after 1,759 cycles, because snoops stayed outstanding in the
+       broadcast units. Snoops then completed by the snoop timeout although
+       every member had received them, among them one that tile 0 sent at
+       the start of the load, 1,000 cycles before the first command. Late
+       acks are therefore not limited to snoops held across a commit (see
+       ``reconf_load``), and their cause has not been traced. The test
+       passes on the 2x2 and 4x4 meshes.
    * - ``top8`` ``isolation``
      - The current form has no complete 8x8 run (see the error responses
        below). One traffic kind with
