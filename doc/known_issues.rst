@@ -64,7 +64,7 @@ Failing tests
        turn-model routes of the 47-member partition of ``two_part_fused``
        cannot carry, because they put 1.12 flits per cycle on the link east
        from (2,0). 0.2060 was accepted, with 3,143 flits left waiting at tile
-       (0,7). The test now offers 0.240, which puts 0.9 flits per cycle on
+       (0,7). The test now offers 0.133, which puts 0.5 flits per cycle on
        that link (see the testbench chapter), and has not been run at 8x8
        since. The same run counted 12 ``MSG_REJECT`` records and 4 lost
        events where the test expected 6 rejections. The 16 events were 16
@@ -74,7 +74,7 @@ Failing tests
        rejections from the error messages that come back. It passes on the
        2x2 mesh, which has no load phase, and on the 4x4 mesh (``MESH_X=4
        MESH_Y=4 bash dv/tb/run.sh fuse_part``), where ``two_part_fused_4x4``
-       needs 0.54 at 0.3.
+       needs 0.54 at 0.3 and the test offers 0.277.
    * - ``top8`` ``link_fail_mid``, ``link_silent``
      - On the 8x8 top level (the ``make test-full-top`` build of the RTL
        before the target NI drain exclusion was added) both tests fail on a
@@ -92,8 +92,8 @@ Failing tests
        its draws as line requests to the eight edge controllers, and 0.202
        of 0.301 was accepted. With XY routing every request travels along
        column 0 or column 7 after its row, so the link from (0,4) to (0,5)
-       would have to carry 1.15 flits per cycle. The test now offers 0.235,
-       which puts 0.9 flits per cycle on that link (see the testbench
+       would have to carry 1.15 flits per cycle. The test now offers 0.130,
+       which puts 0.5 flits per cycle on that link (see the testbench
        chapter), and has not been run at 8x8 since.
 
 Missed targets

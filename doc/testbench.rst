@@ -461,9 +461,19 @@ equal odds, so it carries two flits on average each way, as a coherence
 message does, and its responses follow the M_RSP routes back.
 
 The test offers 0.3 flits per node per cycle, or less where 0.3 would ask more
-than 0.9 of a link of the busiest channel. It prints the channel, its figure
+than 0.5 of a link of the busiest channel. It prints the channel, its figure
 and the load it chose, and then applies the acceptance rule of ``uniform`` at
 that load. ``+load_rate`` replaces the 0.3 before the cap.
+
+The margin is wide because the mesh saturates well before its busiest link
+is full. On the 4x4 mesh with ``+load_rate=1000``
+and a margin of 0.9, ``mixed_load`` offered 0.619 flits per node per cycle and
+the NIs took 0.416, and ``fuse_part`` offered 0.500 and took 0.459, both with
+thousands of flits left waiting. That is 0.60 and 0.83 of a link on their
+busiest channels. With the margin of 0.5, ``mixed_load`` at 0.344 (again
+``+load_rate=1000``) and ``fuse_part`` at 0.277 were accepted in full on the
+4x4 mesh, with at most 3 flits waiting at a tile, and ``uniform`` is accepted
+in full on the 8x8 mesh with 0.61 of a link on its busiest channel.
 
 .. list-table::
    :header-rows: 1
@@ -478,17 +488,17 @@ that load. ``+load_rate`` replaces the 0.3 before the cap.
      - 8x8
      - (2,0) E
      - 3.739
-     - 0.240
+     - 0.133
    * - ``fuse_part``
      - 4x4
      - (1,0) E
      - 1.800
-     - 0.300
+     - 0.277
    * - ``mixed_load``
      - 8x8
      - (0,4) N
      - 3.824
-     - 0.235
+     - 0.130
    * - ``mixed_load``
      - 4x4
      - (1,1) E

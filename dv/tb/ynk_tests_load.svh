@@ -9,7 +9,7 @@
   int backlog_limit = 16;
 
   // Share of a link that a load capped by its routes may ask of the busiest channel
-  real link_margin = 0.9;
+  real link_margin = 0.5;
 
   typedef struct {
     longint offered;
