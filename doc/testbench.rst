@@ -592,9 +592,10 @@ second, so only some tests were run on it.
    * - partition 0 saturation throughput change, partition 1 hot
        (coherence only, then with memory traffic)
      - 3% at most
-     - 0.00%, 0.00% (seed 1)
-     - not run in this form (idle figure 0.06237, 0.06237 and 0.06154 with
-       seeds 1 to 3 over 10,000 cycles, a spread of 1.34%, see known issues)
+     - 0.00%, +0.07% (seed 1), idle spreads 0.00% and 0.22% over three
+       seeds
+     - 0.00% with coherence only at 20,000 cycles, idle spread 1.65% over
+       three seeds (see the isolation window), memory traffic not reported
    * - reconfiguration under load, RECONF_CYCLES (uniform load, then hot
        spot)
      - 2,000
