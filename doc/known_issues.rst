@@ -56,7 +56,9 @@ Failing tests
        placed: with coherence only and 64,000-cycle windows the change was
        0.00% and the idle figure spread 0.90% (0.28310 to 0.28567), where
        the batches predicted 0.74%, so the 4x4 run fails the limit too. Its
-       earlier spread of 0.17% at 32,000 cycles was a favourable draw. The
+       earlier spread of 0.17% at 32,000 cycles was a favourable draw. With
+       memory traffic at 32,000 cycles the 4x4 change was +0.13%, with a
+       standard error of 0.41% from the paired batches, and the spread 0.69%. The
        test passes on the 2x2 mesh, whose partition 0 has two tiles.
    * - ``top8`` ``fuse_part``
      - The last 8x8 run (the ``make test-full`` build with the arguments of

@@ -524,7 +524,11 @@ standard error of a window of W cycles is 3.48% × √(1,000 / W), 0.44% at
 standard errors, so a spread of 0.5% needs a standard error of 0.3% and a
 window of about 140,000 cycles on the 4x4 mesh, and a spread of 0.25% about
 550,000. Seeds 1 to 3 at 64,000 cycles gave 0.28500, 0.28310 and 0.28567, a
-spread of 0.90% against the 0.74% expected.
+spread of 0.90% against the 0.74% expected. With memory traffic added and
+32,000-cycle windows (``+iso_traffic=memory``), the 4x4 batches deviated by
+1.3% to 1.7%, the three seeds spread by 0.69% (0.49989, 0.49742 and 0.50089),
+and the change with partition 1 hot was +0.13% with a standard error of 0.41%
+from the paired batches, so the change itself resolves 3% there.
 
 The error comes from the number of messages delivered in the window, so it
 falls with the square root of the message rate. Partition 0 of the 8x8 mesh
