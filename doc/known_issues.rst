@@ -61,7 +61,9 @@ Failing tests
        placed: with coherence only and 64,000-cycle windows the change was
        0.00% and the idle figure spread 0.90% (0.28310 to 0.28567), where
        the batches predicted 0.74%, so the 4x4 run fails the limit too. Its
-       earlier spread of 0.17% at 32,000 cycles was a favourable draw. The
+       earlier spread of 0.17% at 32,000 cycles was a favourable draw. With
+       memory traffic at 32,000 cycles the 4x4 change was +0.13%, with a
+       standard error of 0.41% from the paired batches, and the spread 0.69%. The
        test passes on the 2x2 mesh, whose partition 0 has two tiles.
        The 8x8 run of the current form with seed 1 answered reads and writes
        of tiles 6, 7, 13, 14 and 15, next to controller 4 at (7,1), with
@@ -81,7 +83,7 @@ Failing tests
        turn-model routes of the 47-member partition of ``two_part_fused``
        cannot carry, because they put 1.12 flits per cycle on the link east
        from (2,0). 0.2060 was accepted, with 3,143 flits left waiting at tile
-       (0,7). The test now offers 0.240, which puts 0.9 flits per cycle on
+       (0,7). The test now offers 0.133, which puts 0.5 flits per cycle on
        that link (see the testbench chapter), and has not been run at 8x8
        since. The same run counted 12 ``MSG_REJECT`` records and 4 lost
        events where the test expected 6 rejections. The 16 events were 16
@@ -91,7 +93,7 @@ Failing tests
        rejections from the error messages that come back. It passes on the
        2x2 mesh, which has no load phase, and on the 4x4 mesh (``MESH_X=4
        MESH_Y=4 bash dv/tb/run.sh fuse_part``), where ``two_part_fused_4x4``
-       needs 0.54 at 0.3.
+       needs 0.54 at 0.3 and the test offers 0.277.
    * - ``top8`` ``link_fail_mid``, ``link_silent``
      - In the last 8x8 run (``make test-full-top``) both tests failed on
        ``a_head_when_closed`` of class 0 (C_REQ) in ``ynk_tile_ni_chk.sv`` at
@@ -123,8 +125,8 @@ Failing tests
        its draws as line requests to the eight edge controllers, and 0.202
        of 0.301 was accepted. With XY routing every request travels along
        column 0 or column 7 after its row, so the link from (0,4) to (0,5)
-       would have to carry 1.15 flits per cycle. The test now offers 0.235,
-       which puts 0.9 flits per cycle on that link (see the testbench
+       would have to carry 1.15 flits per cycle. The test now offers 0.130,
+       which puts 0.5 flits per cycle on that link (see the testbench
        chapter), and has not been run at 8x8 since.
 
 Missed targets

@@ -476,9 +476,19 @@ equal odds, so it carries two flits on average each way, as a coherence
 message does, and its responses follow the M_RSP routes back.
 
 The test offers 0.3 flits per node per cycle, or less where 0.3 would ask more
-than 0.9 of a link of the busiest channel. It prints the channel, its figure
+than 0.5 of a link of the busiest channel. It prints the channel, its figure
 and the load it chose, and then applies the acceptance rule of ``uniform`` at
 that load. ``+load_rate`` replaces the 0.3 before the cap.
+
+The margin is wide because the mesh saturates well before its busiest link
+is full. On the 4x4 mesh with ``+load_rate=1000``
+and a margin of 0.9, ``mixed_load`` offered 0.619 flits per node per cycle and
+the NIs took 0.416, and ``fuse_part`` offered 0.500 and took 0.459, both with
+thousands of flits left waiting. That is 0.60 and 0.83 of a link on their
+busiest channels. With the margin of 0.5, ``mixed_load`` at 0.344 (again
+``+load_rate=1000``) and ``fuse_part`` at 0.277 were accepted in full on the
+4x4 mesh, with at most 3 flits waiting at a tile, and ``uniform`` is accepted
+in full on the 8x8 mesh with 0.61 of a link on its busiest channel.
 
 .. list-table::
    :header-rows: 1
@@ -493,17 +503,17 @@ that load. ``+load_rate`` replaces the 0.3 before the cap.
      - 8x8
      - (2,0) E
      - 3.739
-     - 0.240
+     - 0.133
    * - ``fuse_part``
      - 4x4
      - (1,0) E
      - 1.800
-     - 0.300
+     - 0.277
    * - ``mixed_load``
      - 8x8
      - (0,4) N
      - 3.824
-     - 0.235
+     - 0.130
    * - ``mixed_load``
      - 4x4
      - (1,1) E
@@ -529,7 +539,11 @@ standard error of a window of W cycles is 3.48% × √(1,000 / W), 0.44% at
 standard errors, so a spread of 0.5% needs a standard error of 0.3% and a
 window of about 140,000 cycles on the 4x4 mesh, and a spread of 0.25% about
 550,000. Seeds 1 to 3 at 64,000 cycles gave 0.28500, 0.28310 and 0.28567, a
-spread of 0.90% against the 0.74% expected.
+spread of 0.90% against the 0.74% expected. With memory traffic added and
+32,000-cycle windows (``+iso_traffic=memory``), the 4x4 batches deviated by
+1.3% to 1.7%, the three seeds spread by 0.69% (0.49989, 0.49742 and 0.50089),
+and the change with partition 1 hot was +0.13% with a standard error of 0.41%
+from the paired batches, so the change itself resolves 3% there.
 
 The error comes from the number of messages delivered in the window, so it
 falls with the square root of the message rate. Partition 0 of the 8x8 mesh
@@ -597,9 +611,10 @@ second, so only some tests were run on it.
    * - partition 0 saturation throughput change, partition 1 hot
        (coherence only, then with memory traffic)
      - 3% at most
-     - 0.00%, 0.00% (seed 1)
-     - not run in this form (idle figure 0.06237, 0.06237 and 0.06154 with
-       seeds 1 to 3 over 10,000 cycles, a spread of 1.34%, see known issues)
+     - 0.00%, +0.07% (seed 1), idle spreads 0.00% and 0.22% over three
+       seeds
+     - 0.00% with coherence only at 20,000 cycles, idle spread 1.65% over
+       three seeds (see the isolation window), memory traffic not reported
    * - reconfiguration under load, RECONF_CYCLES (uniform load, then hot
        spot)
      - 2,000
