@@ -11,8 +11,18 @@ SHIPPED    := ynk_router ynk_mesh ynk_noc_top
 SUITE      := $(PYTHON) dv/run_suite.py
 SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small tni tni_axi top top_noise
 
+# The suites that coverage measures build once, with coverage counters, and leave their data
+# in COVER_DATA. Their C++ is compiled at -O0, because the compile takes minutes and each
+# run takes seconds.
+COVER_SUITES := alloc router_small link cfg xni_small tni tni_axi top
+COVER_DATA   := $(BUILD)/coverage/data
+COVER_FLAGS  := --coverage-line --coverage-user --coverage-per-instance
+COVER_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+COVER_SIM    := $(VERILATOR) $(SIM_FLAGS) $(COVER_FLAGS) $(addprefix -MAKEFLAGS ,$(COVER_OPT))
+COVER_FILE    = +verilator+coverage+file+$(COVER_DATA)/$(1).dat
+
 # A clean clone has no build folder; the suites write their logs into it
-$(shell mkdir -p $(BUILD))
+$(shell mkdir -p $(BUILD) $(COVER_DATA))
 
 .PHONY: all lint $(addprefix lint-,$(SHIPPED)) elab test test-full test-full-mesh test-full-top test-full-noise sweep coverage model formal mutants clean $(addprefix test-,$(SUITES))
 
@@ -55,22 +65,26 @@ test-cases:
 	@$(SUITE) cases -- $(PYTHON) dv/config/ynk_cfgcheck.py $(wildcard dv/tests/cases/*.apb)
 
 test-alloc:
-	@$(SUITE) alloc -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/alloc/tb_alloc.f --top-module tb_alloc \
-	  -Mdir $(BUILD)/alloc -o tb_alloc > $(BUILD)/alloc.log 2>&1 && $(BUILD)/alloc/tb_alloc"
+	@rm -f $(COVER_DATA)/alloc.dat
+	@$(SUITE) alloc -- bash -c "$(COVER_SIM) -f dv/unit/alloc/tb_alloc.f --top-module tb_alloc \
+	  -Mdir $(BUILD)/alloc -o tb_alloc > $(BUILD)/alloc.log 2>&1 && $(BUILD)/alloc/tb_alloc $(call COVER_FILE,alloc)"
 
 test-router:
 	@$(SUITE) router -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/router/tb_router.f dv/bind/ynk_formal_router_chk.sv dv/bind/ynk_formal_bind.sv --top-module tb_router \
 	  -Mdir $(BUILD)/router -o tb_router > $(BUILD)/router.log 2>&1 && $(BUILD)/router/tb_router"
 
 test-router_small:
-	@$(SUITE) router_small -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/router/tb_router.f dv/bind/ynk_formal_router_chk.sv dv/bind/ynk_formal_bind.sv --top-module tb_router \
+	@rm -f $(COVER_DATA)/router_small.dat
+	@$(SUITE) router_small -- bash -c "$(COVER_SIM) -f dv/unit/router/tb_router.f dv/bind/ynk_formal_router_chk.sv dv/bind/ynk_formal_bind.sv \
+	  dv/bind/ynk_cover_router.sv dv/bind/ynk_cover_link.sv --top-module tb_router \
 	  -GVC_DEPTH=2 -GFW=64 -Mdir $(BUILD)/router_small -o tb_router > $(BUILD)/router_small.log 2>&1 \
-	  && $(BUILD)/router_small/tb_router"
+	  && $(BUILD)/router_small/tb_router $(call COVER_FILE,router_small)"
 
 test-link:
-	@$(SUITE) link -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/link/tb_link.f \
-	  dv/bind/ynk_formal_link_chk.sv dv/bind/ynk_formal_link_bind.sv --top-module tb_link \
-	  -Mdir $(BUILD)/link -o tb_link > $(BUILD)/link.log 2>&1 && $(BUILD)/link/tb_link +verilator+seed+1"
+	@rm -f $(COVER_DATA)/link.dat
+	@$(SUITE) link -- bash -c "$(COVER_SIM) -f dv/unit/link/tb_link.f \
+	  dv/bind/ynk_formal_link_chk.sv dv/bind/ynk_formal_link_bind.sv dv/bind/ynk_cover_link.sv --top-module tb_link \
+	  -Mdir $(BUILD)/link -o tb_link > $(BUILD)/link.log 2>&1 && $(BUILD)/link/tb_link +verilator+seed+1 $(call COVER_FILE,link)"
 
 # The mesh runs at 4x4 here; the 8x8 mesh is in test-full because of its build time
 MESH_RUN = $(VERILATOR) $(SIM_FLAGS) -fno-inline -f dv/unit/mesh/tb_mesh.f --top-module tb_mesh
@@ -81,28 +95,36 @@ test-mesh:
 	  && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000"
 
 test-cfg:
-	@$(SUITE) cfg -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/cfg/tb_cfg.f --top-module tb_cfg \
-	  -Mdir $(BUILD)/cfg -o tb_cfg > $(BUILD)/cfg.log 2>&1 && $(BUILD)/cfg/tb_cfg"
+	@rm -f $(COVER_DATA)/cfg.dat
+	@$(SUITE) cfg -- bash -c "$(COVER_SIM) -f dv/unit/cfg/tb_cfg.f dv/bind/ynk_cover_cfg.sv --top-module tb_cfg \
+	  -Mdir $(BUILD)/cfg -o tb_cfg > $(BUILD)/cfg.log 2>&1 && $(BUILD)/cfg/tb_cfg $(call COVER_FILE,cfg)"
 
 test-xni:
 	@$(SUITE) xni -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/xni/tb_xni.f --top-module tb_xni \
 	  -Mdir $(BUILD)/xni -o tb_xni > $(BUILD)/xni.log 2>&1 && $(BUILD)/xni/tb_xni"
 
 test-xni_small:
-	@$(SUITE) xni_small -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/xni/tb_xni.f --top-module tb_xni \
+	@rm -f $(COVER_DATA)/xni_small.dat
+	@$(SUITE) xni_small -- bash -c "$(COVER_SIM) -f dv/unit/xni/tb_xni.f dv/bind/ynk_cover_xni.sv --top-module tb_xni \
 	  -GXNI_ENTRIES=8 -GVC_DEPTH=2 -Mdir $(BUILD)/xni_small -o tb_xni > $(BUILD)/xni_small.log 2>&1 \
-	  && $(BUILD)/xni_small/tb_xni"
+	  && $(BUILD)/xni_small/tb_xni $(call COVER_FILE,xni_small)"
 
 test-tni:
-	@$(SUITE) tni -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/tni/ynk_tile_ni_tb.f --top-module ynk_tile_ni_tb \
-	  -Mdir $(BUILD)/tni -o tni_tb > $(BUILD)/tni.log 2>&1 && $(BUILD)/tni/tni_tb"
+	@rm -f $(COVER_DATA)/tni.dat
+	@$(SUITE) tni -- bash -c "$(COVER_SIM) -f dv/unit/tni/ynk_tile_ni_tb.f dv/bind/ynk_cover_tni.sv dv/bind/ynk_cover_tni_axi.sv \
+	  --top-module ynk_tile_ni_tb -Mdir $(BUILD)/tni -o tni_tb > $(BUILD)/tni.log 2>&1 && $(BUILD)/tni/tni_tb $(call COVER_FILE,tni)"
 
 test-tni_axi:
-	@$(SUITE) tni_axi -- env BUILD_DIR=$(BUILD)/tni_axi bash dv/unit/tni_axi/run.sh
+	@rm -f $(COVER_DATA)/tni_axi*.dat
+	@$(SUITE) tni_axi -- env BUILD_DIR=$(BUILD)/tni_axi COVER_DIR=$(COVER_DATA) \
+	  VFLAGS="$(COVER_FLAGS) $(addprefix -MAKEFLAGS ,$(COVER_OPT)) dv/bind/ynk_cover_tni_axi.sv" \
+	  bash dv/unit/tni_axi/run.sh
 
 # Top-level testbench on the 2x2 mesh; test-full runs it on the 8x8 mesh
 test-top:
-	@$(SUITE) top -- env MESH_X=2 MESH_Y=2 JOBS=$(VJOBS) BUILD=$(BUILD)/tb_2x2 bash dv/tb/run.sh
+	@rm -f $(COVER_DATA)/top_*.dat
+	@$(SUITE) top -- env MESH_X=2 MESH_Y=2 JOBS=$(VJOBS) BUILD=$(BUILD)/tb_2x2 COVER_DIR=$(COVER_DATA) \
+	  VFLAGS="$(COVER_FLAGS)" MAKE_VARS="$(COVER_OPT)" bash dv/tb/run.sh
 
 # The 2x2 links carry about 2,000 flits each in the window, so they get one bit error per 2,000
 test-top_noise:
@@ -140,9 +162,9 @@ test-full-noise:
 sweep:
 	@$(PYTHON) dv/config/ynk_sweep.py --jobs $(VJOBS)
 
-# Line, branch and cover-point coverage of the RTL
-coverage:
-	@BUILD=$(BUILD)/coverage JOBS=$(VJOBS) bash dv/coverage/run.sh
+# Line, branch and cover-point coverage of the RTL, merged from the data of the test suites
+coverage: $(addprefix test-,$(COVER_SUITES))
+	@BUILD=$(BUILD)/coverage bash dv/coverage/run.sh $(COVER_SUITES)
 
 # Bounded proofs, two tasks at a time
 formal:

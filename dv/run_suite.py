@@ -2,8 +2,10 @@
 """Run one test suite, apply the known-failure list and record the counts."""
 import os
 import re
+import resource
 import subprocess
 import sys
+import time
 
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 FAIL = re.compile(r"^\s*(?:\[\S+\]\s*)?FAIL(?:ED)?[:\s]+([A-Za-z0-9_.\-/]+)")
@@ -38,15 +40,18 @@ def main():
     results = os.path.join(root, "build", "results")
     os.makedirs(results, exist_ok=True)
 
-    # Run and echo the suite
+    # Run and echo the suite, keeping its output beside the result
     print("test: %s: %s" % (suite, " ".join(command)), flush=True)
+    start = time.monotonic()
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                text=True, errors="replace")
     passed = failed = None
     failures = []
     listed = 0
+    log = open(os.path.join(results, suite + ".log"), "w")
     for line in process.stdout:
         sys.stdout.write("  " + line)
+        log.write(line)
         match = SUMMARY.match(line)
         if match:
             passed = (passed or 0) + int(match.group(1))
@@ -57,6 +62,10 @@ def main():
         if LISTED.match(line):
             listed += 1
     code = process.wait()
+    log.close()
+    elapsed = time.monotonic() - start
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    processor = usage.ru_utime + usage.ru_stime
 
     # Decide, counting only listed failures as known
     unknown = [name for name in failures if name not in known]
@@ -77,6 +86,8 @@ def main():
         handle.write("%s %d %d %d %s\n" % (verdict, passed or 0, failed_count,
                                              len(failures) - len(unknown) + listed, reason))
     print("test: %s: %s %s" % (suite, verdict, reason), flush=True)
+    print("test: %s: %.0f s elapsed, %.0f s of processor time" % (suite, elapsed, processor),
+          flush=True)
     return 0 if verdict in ("PASS", "KNOWN") else 1
 
 

@@ -15,14 +15,16 @@ for build in 64 16 64macro; do
   fi
   obj=$out/obj$build
   echo "building testbench $build"
-  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style ${VFLAGS:-} \
       -DTB_ENTRIES=$entries $extra -f dv/unit/tni_axi/tb_tni_axi.f --top-module tb_tni_axi \
       -Mdir "$obj" -o tb > "$out/build$build.log" 2>&1; then
     echo "FAIL build $build (see $out/build$build.log)"
     status=1
     continue
   fi
-  "$obj/tb" +seed=$seed | tee "$out/run$build.log"
+  cover=()
+  [ -n "${COVER_DIR:-}" ] && cover=(+verilator+coverage+file+"$COVER_DIR/tni_axi$build.dat")
+  "$obj/tb" +seed=$seed "${cover[@]}" | tee "$out/run$build.log"
   if ! grep -q "^[0-9]* passed, 0 failed$" "$out/run$build.log"; then
     status=1
   fi
