@@ -12,14 +12,16 @@ SUITE      := $(PYTHON) dv/run_suite.py
 SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small tni tni_axi top top_noise
 
 # The suites that coverage measures build once, with coverage counters, and leave their data
-# in COVER_DATA. Their C++ is compiled at -O0, because the compile takes minutes and each
-# run takes seconds.
+# in COVER_DATA
 COVER_SUITES := alloc router_small link cfg xni_small tni tni_axi top
 COVER_DATA   := $(BUILD)/coverage/data
 COVER_FLAGS  := --coverage-line --coverage-user --coverage-per-instance
-COVER_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
-COVER_SIM    := $(VERILATOR) $(SIM_FLAGS) $(COVER_FLAGS) $(addprefix -MAKEFLAGS ,$(COVER_OPT))
 COVER_FILE    = +verilator+coverage+file+$(COVER_DATA)/$(1).dat
+
+# Compile the C++ of a unit whose tests run for seconds at -O0, which halves its compile.
+# The cfg unit and the top level run for minutes, so they keep the default -Os.
+QUICK_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+QUICK_SIM    := $(VERILATOR) $(SIM_FLAGS) $(addprefix -MAKEFLAGS ,$(QUICK_OPT))
 
 # A clean clone has no build folder; the suites write their logs into it
 $(shell mkdir -p $(BUILD) $(COVER_DATA))
@@ -66,23 +68,23 @@ test-cases:
 
 test-alloc:
 	@rm -f $(COVER_DATA)/alloc.dat
-	@$(SUITE) alloc -- bash -c "$(COVER_SIM) -f dv/unit/alloc/tb_alloc.f --top-module tb_alloc \
+	@$(SUITE) alloc -- bash -c "$(QUICK_SIM) $(COVER_FLAGS) -f dv/unit/alloc/tb_alloc.f --top-module tb_alloc \
 	  -Mdir $(BUILD)/alloc -o tb_alloc > $(BUILD)/alloc.log 2>&1 && $(BUILD)/alloc/tb_alloc $(call COVER_FILE,alloc)"
 
 test-router:
-	@$(SUITE) router -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/router/tb_router.f dv/bind/ynk_formal_router_chk.sv dv/bind/ynk_formal_bind.sv --top-module tb_router \
+	@$(SUITE) router -- bash -c "$(QUICK_SIM) -f dv/unit/router/tb_router.f dv/bind/ynk_formal_router_chk.sv dv/bind/ynk_formal_bind.sv --top-module tb_router \
 	  -Mdir $(BUILD)/router -o tb_router > $(BUILD)/router.log 2>&1 && $(BUILD)/router/tb_router"
 
 test-router_small:
 	@rm -f $(COVER_DATA)/router_small.dat
-	@$(SUITE) router_small -- bash -c "$(COVER_SIM) -f dv/unit/router/tb_router.f dv/bind/ynk_formal_router_chk.sv dv/bind/ynk_formal_bind.sv \
+	@$(SUITE) router_small -- bash -c "$(QUICK_SIM) $(COVER_FLAGS) -f dv/unit/router/tb_router.f dv/bind/ynk_formal_router_chk.sv dv/bind/ynk_formal_bind.sv \
 	  dv/bind/ynk_cover_router.sv dv/bind/ynk_cover_link.sv --top-module tb_router \
 	  -GVC_DEPTH=2 -GFW=64 -Mdir $(BUILD)/router_small -o tb_router > $(BUILD)/router_small.log 2>&1 \
 	  && $(BUILD)/router_small/tb_router $(call COVER_FILE,router_small)"
 
 test-link:
 	@rm -f $(COVER_DATA)/link.dat
-	@$(SUITE) link -- bash -c "$(COVER_SIM) -f dv/unit/link/tb_link.f \
+	@$(SUITE) link -- bash -c "$(QUICK_SIM) $(COVER_FLAGS) -f dv/unit/link/tb_link.f \
 	  dv/bind/ynk_formal_link_chk.sv dv/bind/ynk_formal_link_bind.sv dv/bind/ynk_cover_link.sv --top-module tb_link \
 	  -Mdir $(BUILD)/link -o tb_link > $(BUILD)/link.log 2>&1 && $(BUILD)/link/tb_link +verilator+seed+1 $(call COVER_FILE,link)"
 
@@ -96,35 +98,35 @@ test-mesh:
 
 test-cfg:
 	@rm -f $(COVER_DATA)/cfg.dat
-	@$(SUITE) cfg -- bash -c "$(COVER_SIM) -f dv/unit/cfg/tb_cfg.f dv/bind/ynk_cover_cfg.sv --top-module tb_cfg \
+	@$(SUITE) cfg -- bash -c "$(VERILATOR) $(SIM_FLAGS) $(COVER_FLAGS) -f dv/unit/cfg/tb_cfg.f dv/bind/ynk_cover_cfg.sv --top-module tb_cfg \
 	  -Mdir $(BUILD)/cfg -o tb_cfg > $(BUILD)/cfg.log 2>&1 && $(BUILD)/cfg/tb_cfg $(call COVER_FILE,cfg)"
 
 test-xni:
-	@$(SUITE) xni -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/xni/tb_xni.f --top-module tb_xni \
+	@$(SUITE) xni -- bash -c "$(QUICK_SIM) -f dv/unit/xni/tb_xni.f --top-module tb_xni \
 	  -Mdir $(BUILD)/xni -o tb_xni > $(BUILD)/xni.log 2>&1 && $(BUILD)/xni/tb_xni"
 
 test-xni_small:
 	@rm -f $(COVER_DATA)/xni_small.dat
-	@$(SUITE) xni_small -- bash -c "$(COVER_SIM) -f dv/unit/xni/tb_xni.f dv/bind/ynk_cover_xni.sv --top-module tb_xni \
+	@$(SUITE) xni_small -- bash -c "$(QUICK_SIM) $(COVER_FLAGS) -f dv/unit/xni/tb_xni.f dv/bind/ynk_cover_xni.sv --top-module tb_xni \
 	  -GXNI_ENTRIES=8 -GVC_DEPTH=2 -Mdir $(BUILD)/xni_small -o tb_xni > $(BUILD)/xni_small.log 2>&1 \
 	  && $(BUILD)/xni_small/tb_xni $(call COVER_FILE,xni_small)"
 
 test-tni:
 	@rm -f $(COVER_DATA)/tni.dat
-	@$(SUITE) tni -- bash -c "$(COVER_SIM) -f dv/unit/tni/ynk_tile_ni_tb.f dv/bind/ynk_cover_tni.sv dv/bind/ynk_cover_tni_axi.sv \
+	@$(SUITE) tni -- bash -c "$(QUICK_SIM) $(COVER_FLAGS) -f dv/unit/tni/ynk_tile_ni_tb.f dv/bind/ynk_cover_tni.sv dv/bind/ynk_cover_tni_axi.sv \
 	  --top-module ynk_tile_ni_tb -Mdir $(BUILD)/tni -o tni_tb > $(BUILD)/tni.log 2>&1 && $(BUILD)/tni/tni_tb $(call COVER_FILE,tni)"
 
 test-tni_axi:
 	@rm -f $(COVER_DATA)/tni_axi*.dat
 	@$(SUITE) tni_axi -- env BUILD_DIR=$(BUILD)/tni_axi COVER_DIR=$(COVER_DATA) \
-	  VFLAGS="$(COVER_FLAGS) $(addprefix -MAKEFLAGS ,$(COVER_OPT)) dv/bind/ynk_cover_tni_axi.sv" \
+	  VFLAGS="$(COVER_FLAGS) $(addprefix -MAKEFLAGS ,$(QUICK_OPT)) dv/bind/ynk_cover_tni_axi.sv" \
 	  bash dv/unit/tni_axi/run.sh
 
 # Top-level testbench on the 2x2 mesh; test-full runs it on the 8x8 mesh
 test-top:
 	@rm -f $(COVER_DATA)/top_*.dat
 	@$(SUITE) top -- env MESH_X=2 MESH_Y=2 JOBS=$(VJOBS) BUILD=$(BUILD)/tb_2x2 COVER_DIR=$(COVER_DATA) \
-	  VFLAGS="$(COVER_FLAGS)" MAKE_VARS="$(COVER_OPT)" bash dv/tb/run.sh
+	  VFLAGS="$(COVER_FLAGS)" bash dv/tb/run.sh
 
 # The 2x2 links carry about 2,000 flits each in the window, so they get one bit error per 2,000
 test-top_noise:

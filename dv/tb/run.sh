@@ -133,6 +133,7 @@ fi
 opt_flags+=(${MAKE_VARS:-})
 # Verilate, then compile in a separate step, so that Verilator's memory is freed before
 # the compile jobs start
+build_start=$SECONDS
 if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-WIDTH -Wno-TIMESCALEMOD -Wno-lint -Wno-style \
   -fno-inline -Irtl/include -Idv/tb -Idv/bind -j "$JOBS" -GMESH_X="$MESH_X" -GMESH_Y="$MESH_Y" ${VFLAGS:-} \
   "${noise_flags[@]}" --top-module ynk_tb_top -Mdir "$BUILD" -o ynk_tb \
@@ -144,6 +145,7 @@ if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-WIDTH -Wno-TI
   echo "0 passed, ${#tests[@]} failed"
   exit 1
 fi
+echo "  built in $((SECONDS - build_start)) s"
 
 # Run one test and leave its verdict in $BUILD/$name.verdict
 run_one() {
