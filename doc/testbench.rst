@@ -107,6 +107,18 @@ ends with ``N passed, N failed``. It exits non-zero on any failure.
        ``OPT_GLOBAL``) and its construction code with ``-O0``
        (``OPT_SLOW``) instead of the Verilator default ``-Os``. It is 1
        unless set for meshes of more than 16 tiles and 0 for smaller ones.
+   * - ``VFLAGS``
+     - Extra Verilator options, for example the coverage options.
+   * - ``MAKE_VARS``
+     - Extra variables for the C++ compile, for example ``OPT_FAST=-O0``.
+   * - ``COVER_DIR``
+     - Folder into which each test of a coverage build writes its data file,
+       ``top_NAME.dat``.
+
+``make test`` builds the 2x2 bench once, with the coverage options and the
+C++ at ``-O0``, and each test writes its data for ``make coverage``. The
+noisy-channel build of ``make test-top_noise`` is a second build without
+coverage.
 
 Building the 8x8 bench
 ~~~~~~~~~~~~~~~~~~~~~~

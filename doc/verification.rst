@@ -364,28 +364,54 @@ Coverage
 --------
 
 ``make coverage`` measures how much of the RTL under ``rtl/`` the tests
-exercise, and whether they reach the key events of this plan. It runs
-``dv/coverage/run.sh``, which builds every unit testbench and the 2x2
-top-level testbench again with Verilator's ``--coverage-line``,
-``--coverage-user`` and ``--coverage-per-instance``, runs each one on its
-usual seed, merges the data files with ``verilator_coverage`` and prints the
-figures per RTL file and in total. Its files go to ``build/coverage``, with
-the missed points in ``missed.txt`` and an annotated copy of the sources in
-``annotated/``.
+exercise, and whether they reach the key events of this plan. It does not
+build or run anything of its own. The suites that it measures are built once,
+by ``make test``, with Verilator's ``--coverage-line``, ``--coverage-user``
+and ``--coverage-per-instance``, and each run writes its data file into
+``build/make/coverage/data``. ``make coverage`` depends on those suites, so
+``make coverage`` alone runs them first. ``dv/coverage/run.sh`` then checks
+their verdicts, merges the data files with ``verilator_coverage`` and prints
+the figures per RTL file and in total. Its files go to
+``build/make/coverage``, with the missed points in ``missed.txt`` and an
+annotated copy of the sources in ``annotated/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Suite
+     - Build measured
+   * - ``alloc``, ``link``, ``cfg``, ``tni``
+     - the unit testbench, with the unit's cover points bound in
+   * - ``router_small``
+     - the router testbench with two-flit VCs and 64-bit flits
+   * - ``xni_small``
+     - the target NI testbench with eight entries
+   * - ``tni_axi``
+     - the tile NI AXI side with 64 and 16 entries, and with 64 entries on
+       the register-file macro model
+   * - ``top``
+     - the 2x2 top-level testbench, one data file per test
 
 The run fails when any of these holds:
 
-* a build or a test fails, or a test leaves no data file
+* a measured suite has no result, a unit suite has a failure, or the top
+  level has a failure that ``dv/known_failures.txt`` does not list
+* a build or test leaves no data file, apart from a listed known failure of
+  the top level
 * lines or branches of the whole RTL are below 90% after the exclusions
 * a cover point of ``dv/bind/ynk_cover_*.sv`` is never hit and is not
   excluded
 * an exclusion matches no point
 
-To keep the run short, the C++ is compiled at ``-O0`` with at most ``JOBS``
-(2) compile jobs. The router runs with two-flit VCs and 64-bit flits, the
-target NI with eight entries and the tile NI AXI side with 16 entries, as in
-their small test builds. The mesh testbench is left out, because the 2x2 top
-level contains the same mesh.
+Every build uses at most ``VJOBS`` (2) compile jobs. The C++ of a unit whose
+tests run for seconds is compiled at ``-O0``, which halves its compile. The
+``cfg`` unit and the 2x2 top level keep Verilator's default ``-Os``, because
+at ``-O0`` with coverage counters their tests ran 4 to 20 times longer (the
+``cfg`` tests 110 s against 5 s, ``uniform`` 90 s against 10 s). The other
+suites of ``make test`` (``router``, ``xni``, ``mesh`` and ``top_noise``) are
+not measured. The mesh testbench is left out because the 2x2 top level
+contains the same mesh.
 
 Lines and branches
 ~~~~~~~~~~~~~~~~~~
@@ -504,10 +530,9 @@ The ``.ci/run`` on a clean clone of the RTL with the target NI drain
 exclusion measured 2703/2710 lines (99.7%) and 1305/1308 branches (99.8%)
 over the whole suite. Its missed points have not been listed yet.
 
-With two compile jobs on the shared 8-core machine, a run from an empty
-``build/coverage`` took 20 minutes, and 71 minutes while other builds kept the
-load above 20. Most of that time goes to the C++ compiles. A later run reuses
-the builds whose sources did not change.
+``make coverage`` itself only merges and reports, in under a minute. The
+time of the instrumented builds is given with the test suites under
+continuous integration below.
 
 Cover points
 ~~~~~~~~~~~~
@@ -606,6 +631,115 @@ places both 5-port routers on the south edge and both controllers on row 1.
 They have no S link, memory requests never reach them from the north, and
 memory responses never leave them to the north or cross row 0. The 8x8 mesh
 of ``make test-full`` reaches these points, but it is not measured.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what is missing and runs ``make -O -j "$(nproc)" lint
+test elab coverage formal mutants``. It must finish within 60 minutes on a
+machine with two cores, where ``make`` runs two targets at a time. A tool
+that is missing and has no Debian package (slang, sby, eqy) stops the run at
+once. ``run_suite.py`` prints the elapsed and the processor time of every
+suite, and ``dv/tb/run.sh`` its build time.
+
+Each testbench of ``make test`` is built once. Before, ``make coverage``
+built every measured unit testbench and the 2x2 top level a second time with
+coverage counters, one after another, and ran the 46 top-level tests again at
+``-O0``. That second pass took 28 minutes of an 8-core CI run, and a run
+pinned to two cores was stopped after 71 minutes with it still running. Now
+``make coverage`` only merges and reports.
+
+The figures below were measured with ``make -O -j2 test coverage`` on a clean
+clone, on the shared 8-core machine with a load average of 11 to 14 from
+other builds and simulations. The processor time is that of the suite's
+build and run together, summed over its processes. Elapsed times on that
+machine are up to three times the processor time, because the suites waited
+for the processors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 18 18 16
+
+   * - Suite
+     - Build
+     - Processor time
+     - Elapsed
+     - Tests passed
+   * - ``regs``, ``cases``
+     - none
+     - 2 s
+     - 3 s
+     - 434, 23
+   * - ``config``
+     - none
+     - 147 s
+     - 171 s
+     - 31
+   * - ``alloc``
+     - coverage, ``-O0``
+     - 102 s
+     - 122 s
+     - 9
+   * - ``router_small``
+     - coverage, ``-O0``
+     - 255 s
+     - 305 s
+     - 35
+   * - ``link``
+     - coverage, ``-O0``
+     - 51 s
+     - 52 s
+     - 13
+   * - ``xni_small``
+     - coverage, ``-O0``
+     - 104 s
+     - 269 s
+     - 13
+   * - ``tni``
+     - coverage, ``-O0``
+     - 110 s
+     - 206 s
+     - 26
+   * - ``tni_axi``
+     - three, coverage, ``-O0``
+     - 204 s
+     - 431 s
+     - 84
+   * - ``mesh``
+     - ``-Os``, 4x4
+     - 471 s
+     - 801 s
+     - 2
+   * - ``top_noise``
+     - ``-Os``, 2x2 noisy channel
+     - 270 s
+     - 289 s
+     - 2
+   * - ``router``
+     - ``-Os``
+     - 534 s
+     - 649 s
+     - 35
+   * - ``xni``
+     - ``-Os``
+     - 210 s
+     - 477 s
+     - 13
+   * - ``cfg``
+     - coverage, ``-O0``
+     - 169 s
+     - 311 s
+     - 19
+
+The ``router``, ``xni`` and ``cfg`` rows were measured before ``router`` and
+``xni`` moved to ``-O0`` and ``cfg`` to ``-Os``. In the run before the change,
+on the same machine, the ``-Os`` builds of ``alloc`` and ``router_small``
+took 232 s and 454 s of elapsed time in Verilator alone, against 122 s and
+305 s for the whole coverage suite now.
+
+Every test of the suites above gave the same verdict with coverage counters
+as without them. Of the 46 tests of ``top``, the 14 that ran before the run was
+stopped passed at ``-O0`` with counters, as they do without.
 
 Known issues
 ------------
