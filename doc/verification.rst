@@ -741,6 +741,15 @@ Every test of the suites above gave the same verdict with coverage counters
 as without them. Of the 46 tests of ``top``, the 14 that ran before the run was
 stopped passed at ``-O0`` with counters, as they do without.
 
+The suites above add up to 2,629 s of processor time. In the run before the
+change, the 2x2 top level without counters took 65 s to convert, 404 s to
+compile and 291 s to run its 46 tests, in elapsed time on the same machine.
+Counted at those figures, ``make test`` and ``make coverage`` together need
+about 57 minutes of processor time, which gives an estimate of 29 minutes on
+two cores. The 2x2 top level with counters at ``-Os``, and
+``lint``, ``elab``, ``formal`` and ``mutants``, have not been timed with
+this change, so the two-core time of the whole ``.ci/run`` is not known yet.
+
 Known issues
 ------------
 
