@@ -5,8 +5,9 @@ The plan was reviewed against the requirements by reviewers who had no part in
 it. They worked concrete cases through it and reported only faults they could
 show. Findings 1 to 16 come from the review of the plan and 17 to 22 from the
 review of its fixes. Finding 23 was found by the target NI testbench,
-findings 24 and 25 come from the review of the tree-routing change, and
-finding 27 was found by the top-level fault tests. Every fix is in the specification, and each row names the
+findings 24 and 25 come from the review of the tree-routing change,
+finding 27 was found by the top-level fault tests, and findings 28 to 32 come
+from the review of the change that builds every SA request from registers. Every fix is in the specification, and each row names the
 test or run that shows it works. A test marked "not yet run" has not landed.
 
 .. list-table::
@@ -239,3 +240,51 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        without issuing it, and logs TRUNCATED.
      - top ``router_dead_edge``, configuration ``isolate_xni``, target NI
        ``drain_cut``
+   * - 28
+     - Single-flit C_RSP acks queued in one VC for a free port. A request
+       formed a cycle early still shows the first ack when SA grants the
+       second, so a mask kills it and the VC sends a flit every two cycles.
+     - serious
+     - Each VC registers a description of its head and of the flit behind
+       the picked head, and a flop of the VC popped in the cycle before
+       chooses between them in SA.
+     - router ``stream_one_vc_from_4``, ``_3``,
+       ``stream_1_flit_class_2_from_4``, ``_3``,
+       ``stream_3_flit_class_3_from_4``, ``_3`` (the rate is checked at
+       ``VC_DEPTH`` = 5, not yet run)
+   * - 29
+     - A C_REQ head dropped at a partition boundary leaves a live request,
+       so its body could be granted into the other partition. A lone flit
+       whose CRC-16 fails leaves a request on an empty VC.
+     - serious
+     - Occupancy and mode come from the SA-time VC registers, which are
+       written from the state after cancels, and a dropped head moves its VC
+       to DROP, which requests nothing.
+     - router ``partition_drop_then_head``, ``crc_error_lone_flit`` (credit
+       and ownership checkers on)
+   * - 30
+     - A C_SNP body with pending set {N, E, L} sends on N and E while L
+       loses, and a stale request would send it again on N and E. A mask
+       that removes one port from an acquisition makes it partial.
+     - serious
+     - A body takes its ports from the registered pending set, and a head
+       acquires its whole registered set or nothing.
+     - router ``broadcast_stalled_copies``, ``opposing_broadcasts``
+   * - 31
+     - During a nack episode with two free retry entries and one flit in
+       ST, a stale request is granted the entry that the ST flit takes.
+     - serious
+     - Each mesh output is masked in SA with its retry-buffer room from
+       registers.
+     - router ``nack_episode_sustained_load``, ``random_seed_3``, ``_4``,
+       ``_6`` (bit errors)
+   * - 32
+     - The L and M inputs have no LT stage, so an arrival's request would
+       be decoded in SA or wait a cycle, which moves the corner latency from
+       48 to 49 of 50 cycles.
+     - serious
+     - The tile NI and the target NI register a one-hot class and output
+       port and the head, tail and broadcast bits with their output flit.
+     - router ``latency_l_to_output``, router checker ``a_l_bundle``,
+       ``a_mp_bundle``, tile NI testbench bundle check, top ``lat_hop``,
+       ``lat_corner`` (not yet run)

@@ -152,8 +152,9 @@ cell. Slack is in ns.
      - +0.51
      - ``synth-tile``
 
-The rows of the router with the M port and of the tile were run on the
-current RTL. The other rows were run before the fuse strap was taken to the
+The rows of the router with the M port and of the tile were run on the RTL
+before the router built every SA request from registers, and that change
+has not been timed yet. The other rows were run before the fuse strap was taken to the
 tile NI through the tile's NI reset register. That change is in the tile
 wrapper only, so the RTL of those units is the same. On an RTL before tree routing, the router event handshake and the link
 heartbeat watch after failure, the router with the M port gave +0.07 ns

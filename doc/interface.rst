@@ -348,6 +348,49 @@ class that reaches the NI after a reset is a head.
 A fused tile's NI is held in reset for as long as ``rst_n`` is high. Its
 router stays in service for transit.
 
+NI request bundle
+~~~~~~~~~~~~~~~~~
+
+The tile NI and the target NI drive the router's L and M inputs inside the
+block. Each NI registers a request bundle (``YNK_NQ_W`` = 14 bits, on
+``s_l_req`` and ``s_mp_req`` of the router) in the same flop stage as its
+output flit and valid, so the router can form the request of a flit that
+arrives into an empty VC without decoding it. The valid, the flit and the
+bundle leave the NI straight from their flops, with no gate of the NI reset
+after them. In the cycle in which the NI enters reset its valid can still be
+high, and the router ignores the flit there through its own registered copy
+of the NI reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bits
+     - Value
+   * - ``YNK_NQ_CLS``
+     - 4:0
+     - One-hot class of the flit, bit c for class code c. All zero when the
+       NI offers no flit.
+   * - ``YNK_NQ_PORT``
+     - 10:5
+     - One-hot output port of the flit at this router, decoded from the
+       ``LA_PORT`` field that the NI writes. Bits 0 to 5 stand for N, E, S,
+       W, L and M. A port code of 6 or 7 gives all zeros.
+   * - ``YNK_NQ_HEAD``
+     - 11
+     - Head bit of the flit
+   * - ``YNK_NQ_TAIL``
+     - 12
+     - Tail bit of the flit
+   * - ``YNK_NQ_BCAST``
+     - 13
+     - ``BCAST`` bit of the flit
+
+The router reads the bundle only while the valid is high and the NI is not in
+reset, and then the bundle must match the flit (``a_l_bundle`` and
+``a_mp_bundle`` in the router checker).
+
 Address map
 -----------
 

@@ -150,6 +150,14 @@ Missed targets
        paths start at the quasi-static ``link_present`` and ``cfg_route``).
        The router's best figure is the +0.07 ns register to register and
        -0.35 ns from ``s_l_valid`` of the RTL before tree routing.
+
+       The figures above were measured before the router built every SA
+       request from registers (request descriptions per VC, the registered
+       drop decision, the NI request bundle and the quasi-static input
+       delays of ``syn/constraint.sdc``). That RTL has not been timed yet,
+       so ``make synth-router-m1``, ``make synth-router-m0`` and ``make
+       synth-tile`` have no figure for it, and the target stays missed until
+       they have run.
    * - ``make pnr``
      - Not run. The reduced router is 59,349 cells. The 2x2 mesh with its
        NIs does not fit under 60,000 cells, because the NIs accept only
@@ -227,6 +235,14 @@ Not built or not run
   Yosys elaborates every instance as its own module, and the 8x8 mesh alone
   ran for over ten minutes without finishing. The 2x2 top holds every module
   kind and the same generate loops. ``make lint`` checks the 8x8 top.
+* The router's SA requests are built from registers, and so far only ``make
+  test-router_small`` (43 tests, ``VC_DEPTH`` = 2), ``make test-tni``,
+  ``make test-xni`` and ``make test-xni_small`` have run on that RTL and
+  passed. ``make test-router``, ``make test-alloc``, ``make test-mesh``,
+  ``make test-top``, ``make test-top_noise``, the router tasks of ``make
+  formal`` and ``make elab`` have not run on it yet.
+* ``ynk_input_unit`` holds about 840 lines of logic, past the 600 at which a
+  module is split.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
   which can interleave with a broadcast that takes the VC in the same cycle.
   The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the

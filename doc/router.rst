@@ -46,6 +46,7 @@ s_link_sb             in    4 x YNK_SB_W         sideband words for the outgoing
 s_link_flit           in    4 x LF_W             incoming link flits
 m_link_sb             out   4 x YNK_SB_W         sideband words for the incoming links
 s_l_valid, s_l_flit   in    1, RF_W              flit from the tile NI output register
+s_l_req               in    YNK_NQ_W             request bundle of that flit, from the same register
 m_l_credit            out   5                    one pulse per freed L input slot, per VC
 m_l_valid, m_l_flit   out   1, RF_W              flit to the tile NI, from the output register
 s_l_credit            in    5                    one pulse per freed NI eject slot, per VC
@@ -71,10 +72,12 @@ Stage            Work and registers
 LT               The flit crosses the wire. The link receiver checks its sequence number and
                  shows it as ``lt_valid``. Each mesh input picks one VC for the next cycle,
                  either a VC head or the arriving flit, from the registered credit, ownership
-                 and retry-buffer state. The flit and the pick are registered.
-SA               The link receiver checks the CRC-16 of the registered flit. In parallel the
-                 input checks its pick again, route compute runs on the picked head, and the
-                 allocator arbitrates every output. A bad CRC or a dropped head cancels the
+                 and retry-buffer state. The flit, the pick, the arriving flit's request
+                 bundle and broadcast set, and the request descriptions of every VC head are
+                 registered.
+SA               The link receiver checks the CRC-16 of the registered flit. In parallel each
+                 input forms its request from registers, route compute runs on the picked
+                 head, and the allocator arbitrates every output. A bad CRC or a dropped head cancels the
                  grant, the FIFO write and every credit and ownership update. The arriving
                  flit is written into its VC at the end of SA, and the grants are registered.
 ST               The granted flit is read from the VC buffer, passes the crossbar and is
@@ -84,8 +87,10 @@ ST               The granted flit is read from the VC buffer, passes the crossba
 The L and M inputs have no LT stage, because the NI output register feeds SA
 directly. Their VC pick is made a cycle early among the flits they already
 hold and registered, as on the mesh inputs. When the picked VC is empty in SA,
-the input takes the class of the flit arriving from the NI instead. From the
-NI output register to a router output register takes two cycles (SA and ST).
+the input takes the class of the flit arriving from the NI instead, from the
+one-hot class of the NI request bundle (``s_l_req``, ``s_mp_req``, fields in
+the interface chapter). From the NI output register to a router output
+register takes two cycles (SA and ST).
 
 An arriving flit whose VC is empty can be granted in its own SA cycle. It is
 still written into the VC buffer at the end of SA, and ST reads it from
@@ -175,6 +180,47 @@ is cleared by a grant, so a starving domain request wins once and then falls
 back below memory traffic. The age limit and the starvation bound come from
 ARB_CFG through ``cfg_link``.
 
+Request registers
+~~~~~~~~~~~~~~~~~
+
+The request that an input presents to the output arbiters is built from
+registers only, so the grant is the only late signal in SA. Each input
+registers, at the end of every cycle, two descriptions of the head that each
+VC will show in the next cycle (head bit, broadcast bit, one-hot output port
+and the drop decision of route compute):
+
+* the stay description, for the VC's present head (or, when the VC is empty,
+  for the flit being written into it), which holds if the VC is not popped;
+* the behind description, for the flit behind the picked VC's head (the
+  second FIFO entry, else the arriving flit), which holds if it is popped.
+
+A per-VC flop marks the VC that was popped in the cycle before, and SA takes
+the behind description for that VC and the stay description for the others.
+The snoop VC also registers the broadcast set of its head. A VC that is empty
+in SA takes its description from the arriving flit's bundle, which a mesh
+input registers in LT from the link flit and an NI registers beside its
+output flit. Mode, owned port and pending broadcast set come from the SA-time
+VC registers, so a request after a tail, a drop or a broadcast acquisition
+follows the new mode at once.
+
+A request is never granted against a credit, an output VC or a retry entry
+that it no longer holds, for these reasons:
+
+* Credits, the free output VC and the retry-buffer room are not part of the
+  registered request. SA masks the request with the output's credit counter,
+  owner and retry room registers of that same cycle, and the output unit
+  updates those registers with the grants it issues.
+* Occupancy is read from the VC's count register of the SA cycle. The count
+  is written at the end of SA from the state after every cancel (a write that
+  failed its CRC-16 is never counted, a dropped head is popped), so a VC
+  emptied by a drop or by a cancelled write requests nothing.
+* A popped VC uses the description of the flit that is now its head, and a
+  head dropped by route compute moves its VC to DROP mode, which requests
+  nothing, so a body behind it is never granted.
+* The drop decision of a unicast head comes from the same registers, and a
+  head whose output link failed after the decision was registered is dropped
+  as well. The cancel of a dropped head removes its grant at the end of SA.
+
 Heads request speculatively, in the same cycle as the VC check. A speculative
 grant counts only if the output VC is free, or, for a broadcast, if the
 broadcast acquired its set in that cycle. A request needs a credit for its
@@ -196,6 +242,15 @@ over the inputs, and only when every port of the set has a free snoop VC and
 credits for a whole packet (three flits, or ``VC_DEPTH`` if smaller). Each
 copy then leaves when its output grants it, and the flit leaves its VC when
 the last copy has gone.
+
+The set that a head acquires is the registered one. In SA it is masked with
+the live C bits, so a link that fails in the cycle before is left out as
+route compute would leave it out. A body takes its ports from the registered
+pending set. A snoop head has no registered set in two cases, and then it
+acquires one cycle later, from its VC:
+
+* it arrives from the tile NI or the target NI into an empty snoop VC;
+* it follows, in its VC, a flit that was popped in the cycle before.
 
 Output unit and crossbar
 ------------------------
@@ -267,13 +322,21 @@ input VCs of that port are closed with synthesized error tails.
 Timing
 ------
 
-The longest SA path runs from the pick register through the head mux, the
-request vector and the output arbiters to the counted grant, and from there
-to the credit event that loads the sideband register. Route compute is kept
-off this path. A dropped head still requests its lookahead port, and its
-cancel removes the grant at the end of SA, in parallel with the CRC-16 check.
-The next step, if ``make synth`` still shows SA too long, is to register the
-picked head's request vector in LT like the pick itself.
+In SA the output arbiters see requests built from registers through a few
+AND-OR levels: the stay or behind description, the VC mode, the occupancy,
+the credit, owner and retry-room masks and the pick select. The drop decision
+of the picked head is registered in the same way, so the cancel of a dropped
+head reaches the grant beside the CRC-16 check. Route compute still runs in
+SA on the picked head, for the lookahead port written in ST and for the drop
+event, and neither is on the grant path. Route compute of an NI flit that
+arrives into an empty VC starts at the NI's output flop.
+
+After the grant, the freed VC is the picked one, which is known a cycle early.
+The link receiver selects the sideband word of that VC from words whose
+CRC-8 is built from registers, and the credit valid drives only the last
+2:1 mux into the sideband register. The age and starvation bits of the
+allocator compare the registered wait count and its increment with their
+limits, and the grant only picks one of the results.
 
 Differences from the plan
 -------------------------
@@ -281,6 +344,9 @@ Differences from the plan
 * The L and M inputs register their pick a cycle early like the mesh inputs,
   but they fall back to the arriving flit's class in SA, because they have no
   LT stage.
+* A snoop head from an NI into an empty snoop VC, or behind a flit popped in
+  the cycle before, acquires one cycle later than the plan allows, because
+  its broadcast set is not registered yet.
 * On an NI reset the output VC owners are released by the sink as the owning
   packets finish, not cleared at once. Clearing an owner while its packet
   still has flits on the way would let a second packet interleave with it.
@@ -331,6 +397,8 @@ Router test                         What it shows
 =================================== ==================================================================
 latency_l_to_output                 two cycles from the L input register to the E and L output registers
 stream_one_vc_from_4, _3            one VC streams a flit per cycle on five credits, from L and from W
+stream_3_flit_class_3_from_4, _3    three-flit M_REQ packets stream at a flit per cycle, from L and from W
+stream_1_flit_class_2_from_4, _3    single-flit C_RSP packets stream at a flit per cycle, from L and from W
 routing_lbdr_both_networks          LBDR ports and lookahead for every input and class, XY and YX
 broadcast_tree, broadcast_trimmed   tree replication, L copy, trimmed edges logged
 drops_logged                        partition, connectivity, no-port and U-turn drops with events
@@ -341,9 +409,15 @@ drain_exclude_sink                  idle forced, L sinks
 opposing_broadcasts                 three-flit snoops crossing under backpressure
 link_failure_mid_packet             traffic keeps flowing around a link that fails mid-packet
 reset_mid_traffic                   rst_n under traffic, clean state, traffic right after
+partition_drop_then_head            a three-flit packet dropped at the partition boundary, followed at once
+                                    by heads for the same and other ports, from W and from L
+crc_error_lone_flit                 a lone flit into an empty VC fails its CRC-16 and is replayed
+broadcast_stalled_copies            crossing snoops while copies wait for ports drained at 8 percent
+nack_episode_sustained_load         sustained load on E while every ninth cycle damages a flit on it
 random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit errors on all links
 =================================== ==================================================================
 
-Every test passes at the product size and at ``VC_DEPTH`` = 2. The link
+Every test passes at ``VC_DEPTH`` = 2 (``make test-router_small``). The
+product size (``make test-router``) has not been run on the current RTL. The link
 failure test checks the end state (credits, idle, assertions) and the traffic
 that follows, but it does not yet compare the truncated packets flit by flit.

@@ -18,6 +18,11 @@ module ynk_router_chk #(
     input logic [NUM_PORTS-1:0] req_head,
     input logic s_l_valid,
     input logic [`YNK_RF_W(FLIT_WIDTH)-1:0] s_l_flit,
+    input logic [`YNK_NQ_W-1:0] s_l_req,
+    input logic s_mp_valid,
+    input logic [`YNK_RF_W(FLIT_WIDTH)-1:0] s_mp_flit,
+    input logic [`YNK_NQ_W-1:0] s_mp_req,
+    input logic mp_ni_reset,
     input logic [`YNK_NUM_VC-1:0] m_l_credit,
     input logic m_l_valid,
     input logic [`YNK_RF_W(FLIT_WIDTH)-1:0] m_l_flit,
@@ -30,6 +35,26 @@ module ynk_router_chk #(
   localparam int NUM_VC = `YNK_NUM_VC;
   localparam int RF_W = `YNK_RF_W(FLIT_WIDTH);
   localparam int NUM_MESH = `YNK_NUM_MESH_PORTS;
+
+  // Each NI request bundle describes the flit it comes with
+  function automatic logic [`YNK_NQ_W-1:0] bundle_of(input logic [RF_W-1:0] flit);
+    bundle_of = '0;
+    bundle_of[`YNK_NQ_CLS] = 5'd1 << flit[`YNK_RF_CLS];
+    bundle_of[`YNK_NQ_PORT] = 6'd1 << flit[`YNK_RF_LA_PORT];
+    bundle_of[`YNK_NQ_HEAD] = flit[`YNK_RF_HEAD];
+    bundle_of[`YNK_NQ_TAIL] = flit[`YNK_RF_TAIL];
+    bundle_of[`YNK_NQ_BCAST] = flit[`YNK_RF_BCAST];
+  endfunction
+
+  a_l_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_l_valid && !l_ni_reset |-> s_l_req == bundle_of(s_l_flit))
+  else $error("L request bundle does not match its flit");
+
+  a_mp_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (NUM_PORTS > `YNK_PORT_M) && s_mp_valid && !mp_ni_reset |-> s_mp_req == bundle_of(s_mp_flit))
+  else $error("M request bundle does not match its flit");
 
   // No head leaves through a mesh port whose C bit is clear
   for (genvar d = 0; d < NUM_MESH; d++) begin : g_mesh

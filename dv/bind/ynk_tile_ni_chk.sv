@@ -56,10 +56,16 @@ module ynk_tile_ni_chk #(
   assert property (@(posedge clk) !ni_rst_n |-> (s_axi_ready == 3'b000))
   else $error("AXI ready during reset");
 
-  // Nothing leaves while the NI is in reset
+  // Nothing leaves while the NI is in reset. The router port valid comes
+  // straight from its flop, which clears at the first reset edge, and the
+  // router masks that first cycle with its own copy of the reset.
   a_no_flit_in_reset :
-  assert property (@(posedge clk) !ni_rst_n |-> !m_rtr_valid && (m_tvalid == 3'b000))
+  assert property (@(posedge clk) !ni_rst_n |-> (m_tvalid == 3'b000))
   else $error("transfer offered during reset");
+
+  a_no_router_flit_in_reset :
+  assert property (@(posedge clk) !ni_rst_n && $past(!ni_rst_n) |-> !m_rtr_valid)
+  else $error("router flit offered after the first cycle of reset");
 
   // Injection credits, mirrored from the router side
   logic reload_wait;

@@ -97,6 +97,15 @@ module ynk_formal_router #(
 
   wire [RF_W-1:0] l_flit = {l_tag, l_ctrl};
 
+  // Request bundle that the tile NI registers with its flit
+  wire [`YNK_NQ_W-1:0] l_req = {
+    l_ctrl[`YNK_RF_BCAST],
+    l_ctrl[`YNK_RF_TAIL],
+    l_ctrl[`YNK_RF_HEAD],
+    6'd1 << l_ctrl[`YNK_RF_LA_PORT],
+    5'd1 << l_ctrl[`YNK_RF_CLS]
+  };
+
   // Tile NI reset, free in every cycle when the NI_RESET task runs
 `ifdef NI_RESET
   wire l_ni_reset = l_reset_in;
@@ -128,6 +137,7 @@ module ynk_formal_router #(
       .m_link_sb        (m_link_sb),
       .s_l_valid        (l_valid),
       .s_l_flit         (l_flit),
+      .s_l_req          (l_req),
       .m_l_credit       (m_l_credit),
       .m_l_valid        (m_l_valid),
       .m_l_flit         (m_l_flit),
@@ -136,6 +146,7 @@ module ynk_formal_router #(
       .l_ni_rx_empty    (l_ni_rx_empty),
       .s_mp_valid       (1'b0),
       .s_mp_flit        ({RF_W{1'b0}}),
+      .s_mp_req         ({`YNK_NQ_W{1'b0}}),
       .m_mp_credit      (m_mp_credit),
       .m_mp_valid       (m_mp_valid),
       .m_mp_flit        (m_mp_flit),

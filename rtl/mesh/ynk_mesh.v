@@ -21,6 +21,7 @@ module ynk_mesh #(
     // Tile NI ports
     input  wire [                      MESH_X*MESH_Y-1:0] s_l_valid,
     input  wire [MESH_X*MESH_Y*`YNK_RF_W(FLIT_WIDTH)-1:0] s_l_flit,
+    input  wire [            MESH_X*MESH_Y*`YNK_NQ_W-1:0] s_l_req,
     output wire [          MESH_X*MESH_Y*`YNK_NUM_VC-1:0] m_l_credit,
     output wire [                      MESH_X*MESH_Y-1:0] m_l_valid,
     output wire [MESH_X*MESH_Y*`YNK_RF_W(FLIT_WIDTH)-1:0] m_l_flit,
@@ -31,6 +32,7 @@ module ynk_mesh #(
     // Target NI ports, controller k at [k*W +: W]
     input  wire [                      MESH_Y-1:0] s_mp_valid,
     input  wire [MESH_Y*`YNK_RF_W(FLIT_WIDTH)-1:0] s_mp_flit,
+    input  wire [            MESH_Y*`YNK_NQ_W-1:0] s_mp_req,
     output wire [          MESH_Y*`YNK_NUM_VC-1:0] m_mp_credit,
     output wire [                      MESH_Y-1:0] m_mp_valid,
     output wire [MESH_Y*`YNK_RF_W(FLIT_WIDTH)-1:0] m_mp_flit,
@@ -122,6 +124,7 @@ module ynk_mesh #(
         // Target NI port, only where a controller sits
         wire mp_valid_in;
         wire [RF_W-1:0] mp_flit_in;
+        wire [`YNK_NQ_W-1:0] mp_req_in;
         wire [NUM_VC-1:0] mp_credit_in;
         wire mp_reset_in;
         /* verilator lint_off UNUSEDSIGNAL */  // open on a router without a controller
@@ -134,6 +137,7 @@ module ynk_mesh #(
         if (IS_CTRL) begin : g_ctrl
           assign mp_valid_in = s_mp_valid[CTRL];
           assign mp_flit_in = s_mp_flit[CTRL*RF_W+:RF_W];
+          assign mp_req_in = s_mp_req[CTRL*`YNK_NQ_W+:`YNK_NQ_W];
           assign mp_credit_in = s_mp_credit[CTRL*NUM_VC+:NUM_VC];
           assign mp_reset_in = mp_ni_reset[CTRL];
           assign m_mp_credit[CTRL*NUM_VC+:NUM_VC] = mp_credit_out;
@@ -143,6 +147,7 @@ module ynk_mesh #(
         end else begin : g_no_ctrl
           assign mp_valid_in  = 1'b0;
           assign mp_flit_in   = {RF_W{1'b0}};
+          assign mp_req_in    = {`YNK_NQ_W{1'b0}};
           assign mp_credit_in = {NUM_VC{1'b0}};
           assign mp_reset_in  = 1'b1;
         end
@@ -170,6 +175,7 @@ module ynk_mesh #(
             .m_link_sb        (sb_out[TILE*NUM_DIRS*SB_W+:NUM_DIRS*SB_W]),
             .s_l_valid        (s_l_valid[TILE]),
             .s_l_flit         (s_l_flit[TILE*RF_W+:RF_W]),
+            .s_l_req          (s_l_req[TILE*`YNK_NQ_W+:`YNK_NQ_W]),
             .m_l_credit       (m_l_credit[TILE*NUM_VC+:NUM_VC]),
             .m_l_valid        (m_l_valid[TILE]),
             .m_l_flit         (m_l_flit[TILE*RF_W+:RF_W]),
@@ -178,6 +184,7 @@ module ynk_mesh #(
             .l_ni_rx_empty    (l_ni_rx_empty[TILE]),
             .s_mp_valid       (mp_valid_in),
             .s_mp_flit        (mp_flit_in),
+            .s_mp_req         (mp_req_in),
             .m_mp_credit      (mp_credit_out),
             .m_mp_valid       (mp_valid_out),
             .m_mp_flit        (mp_flit_out),

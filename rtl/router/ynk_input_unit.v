@@ -18,16 +18,20 @@ module ynk_input_unit #(
     input wire [                    `YNK_RX_W-1:0] own_export,
     input wire [`YNK_NUM_MESH_PORTS*`YNK_RX_W-1:0] nbr_export,
     input wire [                  `YNK_NUM_VC-1:0] cfg_drain_prio,
+    input wire [          `YNK_NUM_MESH_PORTS-1:0] link_up,
 
     // Link traversal view of the next flit
     /* verilator lint_off UNUSEDSIGNAL */  // read only when LT_PICK is set
     input wire                      lt_valid,
-    input wire [`YNK_CLS_WIDTH-1:0] lt_cls,
+    input wire [`YNK_RF_CTRL_W-1:0] lt_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Flit in the allocation stage
+    // Flit in the allocation stage, with the NI request bundle on L and M
     input wire                             s_valid,
     input wire [`YNK_RF_W(FLIT_WIDTH)-1:0] s_flit,
+    /* verilator lint_off UNUSEDSIGNAL */  // read only when LT_PICK is clear
+    input wire [          `YNK_NQ_W-1:0] s_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire                             s_accept,
     input wire                             close,
 
@@ -80,6 +84,7 @@ module ynk_input_unit #(
   localparam integer IN_PORT_INT = IN_PORT;
   localparam [PORT_W-1:0] IN_PORT_CODE = IN_PORT_INT[PORT_W-1:0];
   localparam KEY_W = 4;
+  localparam NQ_W = `YNK_NQ_W;
 
   // VC modes
   localparam [1:0] MODE_IDLE = 2'd0;
@@ -112,8 +117,106 @@ module ynk_input_unit #(
   reg [PORT_W-1:0] st_la_reg;
   reg [CTRL_W-1:0] st_ctrl_reg;
 
-  wire [CLS_W-1:0] s_cls = s_flit[`YNK_RF_CLS];
+  // Describe a flit by its request bundle
+  function [NQ_W-1:0] bundle_of;
+    /* verilator lint_off UNUSEDSIGNAL */  // only the request fields are read
+    input [CTRL_W-1:0] ctrl;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      bundle_of = {NQ_W{1'b0}};
+      bundle_of[`YNK_NQ_CLS] = 5'd1 << ctrl[`YNK_RF_CLS];
+      bundle_of[`YNK_NQ_PORT] = 6'd1 << ctrl[`YNK_RF_LA_PORT];
+      bundle_of[`YNK_NQ_HEAD] = ctrl[`YNK_RF_HEAD];
+      bundle_of[`YNK_NQ_TAIL] = ctrl[`YNK_RF_TAIL];
+      bundle_of[`YNK_NQ_BCAST] = ctrl[`YNK_RF_BCAST];
+    end
+  endfunction
+
+  // One-hot port of a port code, zero for a code past the last port
+  localparam [NP-1:0] PORT_ONE = 1;
+
+  // Take the bundle of the flit in SA
+  // A mesh input builds it in LT from the link flit, with the broadcast set
+  // of a snoop head. The NI registers it beside its output flit, so an L or M
+  // arrival has no registered set and acquires a cycle later from its VC.
+  /* verilator lint_off UNUSEDSIGNAL */  // the pop reads the tail from the flit
+  wire [NQ_W-1:0] arr_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NP-1:0] arr_set;
+  wire arr_set_ok;
+  wire arr_drop_ok;
+  wire arr_drop;
+  generate
+    if (LT_PICK != 0) begin : g_lt_bundle
+      reg [NQ_W-1:0] arr_req_reg;
+      reg [NP-1:0] arr_set_reg;
+      reg arr_drop_reg;
+
+      /* verilator lint_off UNUSEDSIGNAL */  // only the broadcast set is read
+      wire [PORT_W-1:0] lt_out_port;
+      wire [PORT_W-1:0] lt_la_next;
+      wire lt_drop;
+      wire [`YNK_EVT_CODE_W-1:0] lt_drop_code;
+      wire [2:0] lt_drop_reason;
+      wire lt_bcast;
+      wire [NP-1:0] lt_set;
+      wire lt_trim;
+      wire [`YNK_EVT_CODE_W-1:0] lt_trim_code;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      ynk_route_compute #(
+          .NUM_PORTS(NP),
+          .IN_PORT  (IN_PORT),
+          .HAS_M    (HAS_M)
+      ) u_lt_route (
+          .coord_x        (coord_x),
+          .coord_y        (coord_y),
+          .own_export     (own_export),
+          .nbr_export     (nbr_export),
+          .head_ctrl      (lt_ctrl),
+          .out_port       (lt_out_port),
+          .la_next        (lt_la_next),
+          .drop           (lt_drop),
+          .drop_code      (lt_drop_code),
+          .drop_reason    (lt_drop_reason),
+          .bcast          (lt_bcast),
+          .bcast_set      (lt_set),
+          .bcast_trim     (lt_trim),
+          .bcast_trim_code(lt_trim_code)
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          arr_req_reg  <= {NQ_W{1'b0}};
+          arr_set_reg  <= {NP{1'b0}};
+          arr_drop_reg <= 1'b0;
+        end else begin
+          arr_req_reg  <= lt_valid ? bundle_of(lt_ctrl) : {NQ_W{1'b0}};
+          arr_set_reg  <= lt_set;
+          arr_drop_reg <= lt_drop;
+        end
+      end
+
+      assign arr_req = arr_req_reg;
+      assign arr_set = arr_set_reg;
+      assign arr_set_ok = 1'b1;
+      assign arr_drop_ok = 1'b1;
+      assign arr_drop = arr_drop_reg;
+    end else begin : g_ni_bundle
+      assign arr_req = s_req;
+      assign arr_set = {NP{1'b0}};
+      assign arr_set_ok = 1'b0;
+      assign arr_drop_ok = 1'b0;
+      assign arr_drop = 1'b0;
+    end
+  endgenerate
+
   wire arrive_any = s_valid && !close;
+  wire [NUM_VC-1:0] arr_cls = arr_req[`YNK_NQ_CLS];
+  /* verilator lint_off UNUSEDSIGNAL */  // M is not a port of a 5-port router
+  wire [5:0] arr_port_all = arr_req[`YNK_NQ_PORT];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NP-1:0] arr_ports = arr_port_all[NP-1:0];
 
   // Find the head of every VC
   reg [NUM_VC-1:0] has_fifo;
@@ -125,7 +228,7 @@ module ynk_input_unit #(
   always @(*) begin : find_head
     integer vc;
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-      arrive[vc] = arrive_any && (s_cls == vc[CLS_W-1:0]);
+      arrive[vc] = arrive_any && arr_cls[vc];
       has_fifo[vc] = count_reg[vc] != {COUNT_W{1'b0}};
       synth[vc] = !has_fifo[vc] && open_reg[vc] && closing_reg[vc];
       from_arrival[vc] = !has_fifo[vc] && !synth[vc] && arrive[vc];
@@ -199,7 +302,7 @@ module ynk_input_unit #(
       wire [NUM_VC-1:0] pick_next;
       genvar lane;
       for (lane = 0; lane < NUM_VC; lane = lane + 1) begin : g_lane
-        assign lt_arrive[lane] = lt_valid && (lt_cls == lane);
+        assign lt_arrive[lane] = lt_valid && (lt_ctrl[`YNK_RF_CLS] == lane);
       end
       assign candidate = elig | (lt_arrive & ~has_flit);
 
@@ -305,11 +408,15 @@ module ynk_input_unit #(
   // Route the picked head
   wire [PORT_W-1:0] rc_out_port;
   wire [PORT_W-1:0] rc_la_next;
+  /* verilator lint_off UNUSEDSIGNAL */  // the drop itself comes from the registers
   wire rc_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [`YNK_EVT_CODE_W-1:0] rc_drop_code;
   wire [2:0] rc_drop_reason;
   wire rc_bcast;
+  /* verilator lint_off UNUSEDSIGNAL */  // acquisitions use the registered set
   wire [NP-1:0] rc_bcast_set;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire rc_bcast_trim;
   wire [`YNK_EVT_CODE_W-1:0] rc_bcast_trim_code;
 
@@ -345,8 +452,6 @@ module ynk_input_unit #(
   wire kind_bbody = sel_mode == MODE_BCAST;
   wire kind_drop = sel_mode == MODE_DROP;
 
-  wire route_drop = kind_uhead && rc_drop;
-  wire bcast_empty = kind_bhead && (rc_bcast_set == {NP{1'b0}});
 
   // Build the snoop VC's broadcast set beside the picked route
   /* verilator lint_off UNUSEDSIGNAL */  // only the broadcast set is read
@@ -382,40 +487,254 @@ module ynk_input_unit #(
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Form the request of every VC, then select the picked one
-  // The whole set needs free VCs and packet credits before a broadcast head
-  // requests. A dropped head still requests and its cancel kills the grant,
-  // which keeps route compute off the path into the output arbiters.
+  // Describe each VC head for the next cycle, if it is not popped now
+  // An empty VC describes the arrival, which is the head next cycle when it
+  // is written.
+  reg [NP-1:0] stay_ports[0:NUM_VC-1];
+  reg [NUM_VC-1:0] stay_head;
+  reg [NUM_VC-1:0] stay_bcast;
+  always @(*) begin : describe_heads
+    integer vc;
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      if (has_fifo[vc]) begin
+        stay_head[vc] = head_ctrl[vc][`YNK_RF_HEAD];
+        stay_bcast[vc] = head_ctrl[vc][`YNK_RF_BCAST] && (vc[CLS_W-1:0] == `YNK_CLS_C_SNP);
+        stay_ports[vc] = (PORT_ONE << head_ctrl[vc][`YNK_RF_LA_PORT]);
+      end else begin
+        stay_head[vc] = arr_req[`YNK_NQ_HEAD];
+        stay_bcast[vc] = arr_req[`YNK_NQ_BCAST] && (vc[CLS_W-1:0] == `YNK_CLS_C_SNP);
+        stay_ports[vc] = arr_ports;
+      end
+    end
+  end
+
+  // Describe the flit behind the picked head, for the cycle after its pop
+  reg [NP-1:0] behind_ports;
+  reg behind_head;
+  reg behind_bcast;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the request fields are read
+  reg [CTRL_W-1:0] next_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  always @(*) begin : describe_behind
+    integer vc;
+    behind_ports = arr_ports;
+    behind_head = arr_req[`YNK_NQ_HEAD];
+    behind_bcast = arr_req[`YNK_NQ_BCAST] && pick[`YNK_CLS_C_SNP];
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      next_ctrl = buf_mem[vc][(rd_ptr_reg[vc] == LAST_SLOT) ? {PTR_W{1'b0}} : rd_ptr_reg[vc] + 1'b1][CTRL_W-1:0];
+      if (pick[vc] && (count_reg[vc] > 1)) begin
+        behind_ports = (PORT_ONE << next_ctrl[`YNK_RF_LA_PORT]);
+        behind_head = next_ctrl[`YNK_RF_HEAD];
+        behind_bcast = next_ctrl[`YNK_RF_BCAST] && (vc[CLS_W-1:0] == `YNK_CLS_C_SNP);
+      end
+    end
+  end
+
+  // Check the drop of every VC head and of the flit behind the pick
+  // The drop decision is registered with the descriptions, so route compute
+  // is off the path from the pick to the cancel. A mesh arrival takes its
+  // decision from LT, and an NI arrival from the NI flop through the head
+  // route compute of its VC.
+  wire [NUM_VC-1:0] head_drop;
+  reg [CTRL_W-1:0] behind_ctrl;
+  wire behind_drop;
+  genvar head_vc;
+  generate
+    for (head_vc = 0; head_vc < NUM_VC; head_vc = head_vc + 1) begin : g_head_route
+      /* verilator lint_off UNUSEDSIGNAL */  // only the drop is read
+      wire [PORT_W-1:0] out_port;
+      wire [PORT_W-1:0] la_next;
+      wire [`YNK_EVT_CODE_W-1:0] drop_code;
+      wire [2:0] drop_reason;
+      wire bcast;
+      wire [NP-1:0] bcast_set;
+      wire bcast_trim;
+      wire [`YNK_EVT_CODE_W-1:0] bcast_trim_code;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      ynk_route_compute #(
+          .NUM_PORTS(NP),
+          .IN_PORT  (IN_PORT),
+          .HAS_M    (HAS_M)
+      ) u_head_route (
+          .coord_x        (coord_x),
+          .coord_y        (coord_y),
+          .own_export     (own_export),
+          .nbr_export     (nbr_export),
+          .head_ctrl      (head_ctrl[head_vc]),
+          .out_port       (out_port),
+          .la_next        (la_next),
+          .drop           (head_drop[head_vc]),
+          .drop_code      (drop_code),
+          .drop_reason    (drop_reason),
+          .bcast          (bcast),
+          .bcast_set      (bcast_set),
+          .bcast_trim     (bcast_trim),
+          .bcast_trim_code(bcast_trim_code)
+      );
+    end
+  endgenerate
+
+  always @(*) begin : select_behind
+    integer vc;
+    behind_ctrl = s_flit[CTRL_W-1:0];
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      if (pick[vc] && (count_reg[vc] > 1)) begin
+        behind_ctrl = buf_mem[vc][(rd_ptr_reg[vc] == LAST_SLOT) ? {PTR_W{1'b0}} : rd_ptr_reg[vc] + 1'b1][CTRL_W-1:0];
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // only the drop is read
+  wire [PORT_W-1:0] behind_out_port;
+  wire [PORT_W-1:0] behind_la_next;
+  wire [`YNK_EVT_CODE_W-1:0] behind_drop_code;
+  wire [2:0] behind_drop_reason;
+  wire behind_is_bcast;
+  wire [NP-1:0] behind_set;
+  wire behind_trim;
+  wire [`YNK_EVT_CODE_W-1:0] behind_trim_code;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ynk_route_compute #(
+      .NUM_PORTS(NP),
+      .IN_PORT  (IN_PORT),
+      .HAS_M    (HAS_M)
+  ) u_behind_route (
+      .coord_x        (coord_x),
+      .coord_y        (coord_y),
+      .own_export     (own_export),
+      .nbr_export     (nbr_export),
+      .head_ctrl      (behind_ctrl),
+      .out_port       (behind_out_port),
+      .la_next        (behind_la_next),
+      .drop           (behind_drop),
+      .drop_code      (behind_drop_code),
+      .drop_reason    (behind_drop_reason),
+      .bcast          (behind_is_bcast),
+      .bcast_set      (behind_set),
+      .bcast_trim     (behind_trim),
+      .bcast_trim_code(behind_trim_code)
+  );
+
+  // Register both descriptions and which VC was popped
+  reg [NP-1:0] stay_ports_reg[0:NUM_VC-1];
+  reg [NUM_VC-1:0] stay_head_reg;
+  reg [NUM_VC-1:0] stay_bcast_reg;
+  reg [NP-1:0] stay_set_reg;
+  reg [NUM_VC-1:0] stay_drop_reg;
+  reg [NP-1:0] pop_ports_reg;
+  reg pop_head_reg;
+  reg pop_bcast_reg;
+  reg pop_drop_reg;
+  reg [NUM_VC-1:0] popped_reg;
+  wire [NUM_VC-1:0] popped_now;
+  always @(posedge clk) begin : register_requests
+    integer vc;
+    if (!rst_n) begin
+      for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+        stay_ports_reg[vc] <= {NP{1'b0}};
+      end
+      stay_head_reg <= {NUM_VC{1'b0}};
+      stay_bcast_reg <= {NUM_VC{1'b0}};
+      stay_set_reg <= {NP{1'b0}};
+      stay_drop_reg <= {NUM_VC{1'b0}};
+      pop_ports_reg <= {NP{1'b0}};
+      pop_head_reg <= 1'b0;
+      pop_bcast_reg <= 1'b0;
+      pop_drop_reg <= 1'b0;
+      popped_reg <= {NUM_VC{1'b0}};
+    end else begin
+      for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+        stay_ports_reg[vc] <= stay_ports[vc];
+      end
+      stay_head_reg <= stay_head;
+      stay_bcast_reg <= stay_bcast;
+      stay_set_reg <= snoop_set;
+      stay_drop_reg <= head_drop;
+      pop_ports_reg <= behind_ports;
+      pop_head_reg <= behind_head;
+      pop_bcast_reg <= behind_bcast;
+      pop_drop_reg <= behind_drop;
+      popped_reg <= popped_now;
+    end
+  end
+
+  // Form the request of every VC from registers, then select the picked one
+  // Modes, occupancy and credits are the SA-time registers. A head after a pop
+  // in the last cycle takes the description of the flit behind. A broadcast
+  // head acquires only from a registered set, and the whole set needs free
+  // VCs and packet credits. A dropped head still requests and its cancel kills
+  // the grant, which keeps route compute off the path into the arbiters.
+  // Drop a failed link from a registered set, as route compute does
+  /* verilator lint_off UNUSEDSIGNAL */  // only the C bits are read
+  wire [`YNK_NR_W-1:0] own_dom = own_export[`YNK_RX_DOM];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NP-1:0] set_live = {{(NP - `YNK_NUM_MESH_PORTS) {1'b1}}, own_dom[`YNK_NR_C]};
+
   reg [NUM_VC*NP-1:0] vc_req;
   reg [NUM_VC-1:0] vc_spec;
   reg snoop_acq;
+  reg snoop_set_ok;
+  reg [NP-1:0] snoop_set_now;
   reg [NP-1:0] vc_credit;
   reg [NP-1:0] vc_ports;
   reg [NP-1:0] snoop_room;
+  reg [NP-1:0] hd_ports;
+  reg hd_head;
+  reg hd_bcast;
+  reg [NUM_VC-1:0] vc_drop;
   always @(*) begin : form_requests
     integer vc;
     integer port;
     snoop_acq = 1'b0;
+    snoop_set_ok = 1'b0;
+    snoop_set_now = {NP{1'b0}};
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
       for (port = 0; port < NP; port = port + 1) begin
         vc_credit[port]  = out_credit_ok[port*NUM_VC+vc] && out_tx_ok[port];
         snoop_room[port] = out_pkt_ok[port*NUM_VC+vc] && out_vc_free[port*NUM_VC+vc];
       end
-      vc_spec[vc] = (mode_reg[vc] == MODE_IDLE) && head_ctrl[vc][`YNK_RF_HEAD];
+      if (!has_fifo[vc]) begin
+        hd_ports = arr_ports;
+        hd_head  = arr_req[`YNK_NQ_HEAD];
+        hd_bcast = arr_req[`YNK_NQ_BCAST] && (vc[CLS_W-1:0] == `YNK_CLS_C_SNP);
+        vc_drop[vc] = arr_drop_ok ? arr_drop : head_drop[vc];
+      end else if (popped_reg[vc]) begin
+        hd_ports = pop_ports_reg;
+        hd_head  = pop_head_reg;
+        hd_bcast = pop_bcast_reg;
+        vc_drop[vc] = pop_drop_reg;
+      end else begin
+        hd_ports = stay_ports_reg[vc];
+        hd_head  = stay_head_reg[vc];
+        hd_bcast = stay_bcast_reg[vc];
+        vc_drop[vc] = stay_drop_reg[vc];
+      end
+
+      // Drop a head for a link that failed after its decision was registered
+      if ((hd_ports[`YNK_NUM_MESH_PORTS-1:0] & ~link_up) != {`YNK_NUM_MESH_PORTS{1'b0}}) begin
+        vc_drop[vc] = 1'b1;
+      end
+      vc_spec[vc] = (mode_reg[vc] == MODE_IDLE) && hd_head;
       vc_ports = {NP{1'b0}};
-      if (vc_spec[vc] && head_ctrl[vc][`YNK_RF_BCAST] && (vc[CLS_W-1:0] == `YNK_CLS_C_SNP)) begin
-        snoop_acq = (snoop_set != {NP{1'b0}}) && ((snoop_set & ~snoop_room) == {NP{1'b0}});
+      if (vc_spec[vc] && hd_bcast) begin
+        if (has_fifo[vc]) begin
+          snoop_set_ok  = !popped_reg[vc];
+          snoop_set_now = stay_set_reg & set_live;
+        end else begin
+          snoop_set_ok  = arr_set_ok;
+          snoop_set_now = arr_set & set_live;
+        end
+        snoop_acq = snoop_set_ok && (snoop_set_now != {NP{1'b0}}) &&
+            ((snoop_set_now & ~snoop_room) == {NP{1'b0}});
         if (snoop_acq) begin
-          vc_ports = snoop_set;
+          vc_ports = snoop_set_now;
         end
       end else if (vc_spec[vc]) begin
-        if (head_ctrl[vc][`YNK_RF_LA_PORT] < NP) begin
-          vc_ports[head_ctrl[vc][`YNK_RF_LA_PORT]] = 1'b1;
-        end
+        vc_ports = hd_ports;
       end else if (mode_reg[vc] == MODE_UNI) begin
-        if (out_reg[vc] < NP) begin
-          vc_ports[out_reg[vc]] = 1'b1;
-        end
+        vc_ports = (PORT_ONE << out_reg[vc]);
       end else if (mode_reg[vc] == MODE_BCAST) begin
         vc_ports = pend_reg;
       end
@@ -436,12 +755,21 @@ module ynk_input_unit #(
     req_out = use_arrival ? arrival_req : held_req;
   end
 
+  // Select the drop decision of the picked head
+  wire held_drop = |(pick_held & vc_drop);
+  wire arrival_drop = |(arrive & vc_drop);
+  wire sel_drop = use_arrival ? arrival_drop : held_drop;
+  wire route_drop = kind_uhead && sel_drop;
+
+  // Consume a snoop whose registered set is empty
+  wire bcast_empty = kind_bhead && snoop_set_ok && (snoop_set_now == {NP{1'b0}});
+
   wire pick_snoop = use_arrival ? arrive[`YNK_CLS_C_SNP] : pick_held[`YNK_CLS_C_SNP];
 
   assign req_cls  = pick_cls;
   assign req_spec = use_arrival ? |(arrive & vc_spec) : |(pick_held & vc_spec);
   assign req_acq  = pick_snoop && has_flit[`YNK_CLS_C_SNP] && snoop_acq;
-  assign acq_set  = rc_bcast_set;
+  assign acq_set  = snoop_set_now;
   assign req_head = sel_is_head;
   assign req_tail = sel_is_tail;
 
@@ -453,16 +781,17 @@ module ynk_input_unit #(
   wire drop_pop = pick_live && !crc_cancel && (kind_drop || route_drop || kind_stray || bcast_empty);
   wire granted = |gnt_out;
   wire uni_pop = (kind_uhead || kind_body) && granted;
-  wire [NP-1:0] pend_now = kind_bhead ? (acq_win ? rc_bcast_set : {NP{1'b0}}) : pend_reg;
+  wire [NP-1:0] pend_now = kind_bhead ? (acq_win ? snoop_set_now : {NP{1'b0}}) : pend_reg;
   wire [NP-1:0] pend_left = pend_now & ~gnt_out;
   wire bcast_held = (kind_bhead && acq_win) || kind_bbody;
   wire bcast_pop = bcast_held && (pend_left == {NP{1'b0}});
   wire pop = uni_pop || drop_pop || bcast_pop;
+  assign popped_now = pick & {NUM_VC{pop}};
 
   // Return the credit with the grant as the only late term
   wire credit_uni = (kind_uhead || kind_body) && !sel_synth;
   wire credit_drop = drop_pop && !sel_synth;
-  wire credit_bhead = kind_bhead && !sel_synth && acq_win && ((rc_bcast_set & ~gnt_out) == {NP{1'b0}});
+  wire credit_bhead = kind_bhead && !sel_synth && acq_win && ((snoop_set_now & ~gnt_out) == {NP{1'b0}});
   wire credit_bbody = kind_bbody && !sel_synth && ((pend_reg & ~gnt_out) == {NP{1'b0}});
   assign credit_valid = (credit_uni && granted) || credit_drop || credit_bhead || credit_bbody;
   assign credit_vc = pick_cls;
@@ -545,9 +874,9 @@ module ynk_input_unit #(
       // Track broadcast copies still owed
       if (bcast_held) begin
         if (kind_bhead) begin
-          set_reg <= rc_bcast_set;
+          set_reg <= snoop_set_now;
         end
-        pend_reg <= bcast_pop ? (kind_bhead ? rc_bcast_set : set_reg) : pend_left;
+        pend_reg <= bcast_pop ? (kind_bhead ? snoop_set_now : set_reg) : pend_left;
       end
     end
   end
@@ -600,7 +929,7 @@ module ynk_input_unit #(
     integer vc;
     all_empty = 1'b1;
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-      busy[vc] = has_fifo[vc] || synth[vc] || (s_valid && (s_cls == vc[CLS_W-1:0]));
+      busy[vc] = has_fifo[vc] || synth[vc] || (s_valid && arr_cls[vc]);
       if (has_fifo[vc] || synth[vc]) begin
         all_empty = 1'b0;
       end

@@ -30,6 +30,7 @@ module ynk_router #(
     // Tile NI port
     input  wire                             s_l_valid,
     input  wire [`YNK_RF_W(FLIT_WIDTH)-1:0] s_l_flit,
+    input  wire [            `YNK_NQ_W-1:0] s_l_req,
     output wire [          `YNK_NUM_VC-1:0] m_l_credit,
     output wire                             m_l_valid,
     output wire [`YNK_RF_W(FLIT_WIDTH)-1:0] m_l_flit,
@@ -41,6 +42,7 @@ module ynk_router #(
     /* verilator lint_off UNUSEDSIGNAL */  // inputs are left open when HAS_M is 0
     input  wire                             s_mp_valid,
     input  wire [`YNK_RF_W(FLIT_WIDTH)-1:0] s_mp_flit,
+    input  wire [            `YNK_NQ_W-1:0] s_mp_req,
     output wire [          `YNK_NUM_VC-1:0] m_mp_credit,
     output wire                             m_mp_valid,
     output wire [`YNK_RF_W(FLIT_WIDTH)-1:0] m_mp_flit,
@@ -68,6 +70,8 @@ module ynk_router #(
   localparam RX_W = `YNK_RX_W;
   localparam NR_W = `YNK_NR_W;
   localparam CLS_W = `YNK_CLS_WIDTH;
+  localparam CTRL_W = `YNK_RF_CTRL_W;
+  localparam NQ_W = `YNK_NQ_W;
   localparam CW = `YNK_SB_CREDIT_CW;
   localparam SEQ_W = `YNK_SEQ_W;
   localparam PORT_L = 4;
@@ -109,9 +113,10 @@ module ynk_router #(
 
   // Per-port buses
   wire [NP-1:0] in_lt_valid;
-  wire [NP*CLS_W-1:0] in_lt_cls;
+  wire [NP*CTRL_W-1:0] in_lt_ctrl;
   wire [NP-1:0] in_valid;
   wire [NP*RF_W-1:0] in_flit;
+  wire [NP*NQ_W-1:0] in_req;
   wire [NP-1:0] in_accept;
   wire [NP-1:0] in_close;
 
@@ -167,7 +172,7 @@ module ynk_router #(
   generate
     for (dir = 0; dir < NUM_MESH; dir = dir + 1) begin : g_link
       wire lt_valid;
-      /* verilator lint_off UNUSEDSIGNAL */  // only the class is read in LT
+      /* verilator lint_off UNUSEDSIGNAL */  // only the route fields are read in LT
       wire [RF_W-1:0] lt_flit;
       /* verilator lint_on UNUSEDSIGNAL */
       reg sa_valid_reg;
@@ -203,7 +208,8 @@ module ynk_router #(
       end
 
       assign in_lt_valid[dir] = lt_valid;
-      assign in_lt_cls[dir*CLS_W+:CLS_W] = lt_flit[`YNK_RF_CLS];
+      assign in_lt_ctrl[dir*CTRL_W+:CTRL_W] = lt_flit[CTRL_W-1:0];
+      assign in_req[dir*NQ_W+:NQ_W] = {NQ_W{1'b0}};
       assign in_valid[dir] = sa_valid_reg;
       assign in_close[dir] = link_failed[dir];
 
@@ -244,9 +250,10 @@ module ynk_router #(
 
   // Connect the tile NI port
   assign in_lt_valid[PORT_L] = 1'b0;
-  assign in_lt_cls[PORT_L*CLS_W+:CLS_W] = {CLS_W{1'b0}};
+  assign in_lt_ctrl[PORT_L*CTRL_W+:CTRL_W] = {CTRL_W{1'b0}};
   assign in_valid[PORT_L] = s_l_valid && !l_ni_reset;
   assign in_flit[PORT_L*RF_W+:RF_W] = s_l_flit;
+  assign in_req[PORT_L*NQ_W+:NQ_W] = s_l_req;
   assign in_accept[PORT_L] = 1'b1;
   assign in_close[PORT_L] = l_ni_reset;
 
@@ -289,9 +296,10 @@ module ynk_router #(
   generate
     if (HAS_M != 0) begin : g_m
       assign in_lt_valid[PORT_M] = 1'b0;
-      assign in_lt_cls[PORT_M*CLS_W+:CLS_W] = {CLS_W{1'b0}};
+      assign in_lt_ctrl[PORT_M*CTRL_W+:CTRL_W] = {CTRL_W{1'b0}};
       assign in_valid[PORT_M] = s_mp_valid && !mp_ni_reset;
       assign in_flit[PORT_M*RF_W+:RF_W] = s_mp_flit;
+      assign in_req[PORT_M*NQ_W+:NQ_W] = s_mp_req;
       assign in_accept[PORT_M] = 1'b1;
       assign in_close[PORT_M] = mp_ni_reset;
 
@@ -353,10 +361,12 @@ module ynk_router #(
           .own_export    (own_export),
           .nbr_export    (nbr_export),
           .cfg_drain_prio(cfg_drain_prio),
+          .link_up       (link_up),
           .lt_valid      (in_lt_valid[port]),
-          .lt_cls        (in_lt_cls[port*CLS_W+:CLS_W]),
+          .lt_ctrl       (in_lt_ctrl[port*CTRL_W+:CTRL_W]),
           .s_valid       (in_valid[port]),
           .s_flit        (in_flit[port*RF_W+:RF_W]),
+          .s_req         (in_req[port*NQ_W+:NQ_W]),
           .s_accept      (in_accept[port]),
           .close         (in_close[port]),
           .vc_aged       (vc_aged[port*NUM_VC+:NUM_VC]),

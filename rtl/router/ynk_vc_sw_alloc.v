@@ -142,24 +142,25 @@ module ynk_vc_sw_alloc #(
   end
 
   // Count waiting cycles per input VC
-  reg [WAIT_W-1:0] wait_reg [0:NP*NUM_VC-1];
-  reg [WAIT_W-1:0] wait_next[0:NP*NUM_VC-1];
-  always @(*) begin : wait_next_calc
+  // Both limit compares are made on the registered count and its increment,
+  // and the grant only picks one of them.
+  reg [WAIT_W-1:0] wait_reg[0:NP*NUM_VC-1];
+  reg [NP*NUM_VC-1:0] wait_clear;
+  reg [NP*NUM_VC-1:0] wait_full;
+  always @(*) begin : wait_select
     integer input_port;
     integer vc;
     for (input_port = 0; input_port < NP; input_port = input_port + 1) begin
       for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-        if (!vc_busy[input_port*NUM_VC+vc] ||
-            (cls_hot[input_port][vc] && (|in_gnt[input_port*NP+:NP]))) begin
-          wait_next[input_port*NUM_VC+vc] = {WAIT_W{1'b0}};
-        end else if (wait_reg[input_port*NUM_VC+vc] != {WAIT_W{1'b1}}) begin
-          wait_next[input_port*NUM_VC+vc] = wait_reg[input_port*NUM_VC+vc] + 1'b1;
-        end else begin
-          wait_next[input_port*NUM_VC+vc] = wait_reg[input_port*NUM_VC+vc];
-        end
+        wait_clear[input_port*NUM_VC+vc] = !vc_busy[input_port*NUM_VC+vc] ||
+            (cls_hot[input_port][vc] && (|in_gnt[input_port*NP+:NP]));
+        wait_full[input_port*NUM_VC+vc] = wait_reg[input_port*NUM_VC+vc] == {WAIT_W{1'b1}};
       end
     end
   end
+
+  wire zero_aged = cfg_age_limit == 8'd0;
+  wire zero_starve = cfg_starve_limit == 8'd0;
 
   always @(posedge clk) begin : wait_update
     integer lane;
@@ -171,9 +172,18 @@ module ynk_vc_sw_alloc #(
       vc_starve <= {NP * NUM_VC{1'b0}};
     end else begin
       for (lane = 0; lane < NP * NUM_VC; lane = lane + 1) begin
-        wait_reg[lane]  <= wait_next[lane];
-        vc_aged[lane]   <= wait_next[lane] >= cfg_age_limit;
-        vc_starve[lane] <= wait_next[lane] >= cfg_starve_limit;
+        if (wait_clear[lane]) begin
+          wait_reg[lane]  <= {WAIT_W{1'b0}};
+          vc_aged[lane]   <= zero_aged;
+          vc_starve[lane] <= zero_starve;
+        end else if (!wait_full[lane]) begin
+          wait_reg[lane]  <= wait_reg[lane] + 1'b1;
+          vc_aged[lane]   <= (wait_reg[lane] + 1'b1) >= cfg_age_limit;
+          vc_starve[lane] <= (wait_reg[lane] + 1'b1) >= cfg_starve_limit;
+        end else begin
+          vc_aged[lane]   <= wait_reg[lane] >= cfg_age_limit;
+          vc_starve[lane] <= wait_reg[lane] >= cfg_starve_limit;
+        end
       end
     end
   end

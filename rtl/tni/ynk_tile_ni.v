@@ -152,6 +152,7 @@ module ynk_tile_ni #(
     // Router L port, injection
     output wire                             m_rtr_valid,
     output wire [`YNK_RF_W(FLIT_WIDTH)-1:0] m_rtr_flit,
+    output wire [            `YNK_NQ_W-1:0] m_rtr_req,
     input  wire [          `YNK_NUM_VC-1:0] s_rtr_credit,
 
     // Router L port, ejection
@@ -671,6 +672,7 @@ module ynk_tile_ni #(
       .s_flit      (side_flit),
       .m_rtr_valid (m_rtr_valid),
       .m_rtr_flit  (m_rtr_flit),
+      .m_rtr_req   (m_rtr_req),
       .s_rtr_credit(s_rtr_credit),
       .busy        (inject_busy)
   );

@@ -14,6 +14,7 @@ module ynk_tni_inject #(
     input  wire [`YNK_NUM_VC*`YNK_RF_W(FLIT_WIDTH)-1:0] s_flit,
     output wire                                         m_rtr_valid,
     output wire [            `YNK_RF_W(FLIT_WIDTH)-1:0] m_rtr_flit,
+    output wire [                        `YNK_NQ_W-1:0] m_rtr_req,
     input  wire [                      `YNK_NUM_VC-1:0] s_rtr_credit,
     output wire [                      `YNK_NUM_VC-1:0] busy
 );
@@ -28,6 +29,7 @@ module ynk_tni_inject #(
   reg                       out_valid_reg;
   reg  [`YNK_RF_CTRL_W-1:0] out_ctrl_reg;
   reg  [    FLIT_WIDTH-1:0] out_payload_reg;
+  reg  [     `YNK_NQ_W-1:0] out_req_reg;
   reg  [          RF_W-1:0] grant_flit;
 
   wire [        NUM_VC-1:0] has_credit;
@@ -117,13 +119,26 @@ module ynk_tni_inject #(
     end
   end
 
+  // Build the router's request bundle beside the flit
+  reg [`YNK_NQ_W-1:0] grant_req;
+  always @(*) begin
+    grant_req = {`YNK_NQ_W{1'b0}};
+    grant_req[`YNK_NQ_CLS] = grant;
+    grant_req[`YNK_NQ_PORT] = 6'd1 << grant_flit[`YNK_RF_LA_PORT];
+    grant_req[`YNK_NQ_HEAD] = grant_head;
+    grant_req[`YNK_NQ_TAIL] = grant_tail;
+    grant_req[`YNK_NQ_BCAST] = grant_flit[`YNK_RF_BCAST];
+  end
+
   // Output register into the router's SA stage
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
       out_ctrl_reg  <= {`YNK_RF_CTRL_W{1'b0}};
+      out_req_reg   <= {`YNK_NQ_W{1'b0}};
     end else begin
       out_valid_reg <= |grant;
+      out_req_reg   <= grant_req;
       if (|grant) begin
         out_ctrl_reg <= grant_flit[`YNK_RF_CTRL_W-1:0];
       end
@@ -136,8 +151,11 @@ module ynk_tni_inject #(
     end
   end
 
-  assign m_rtr_valid = out_valid_reg && rst_n;
+  // The router masks this port with its own copy of the NI reset, so the
+  // valid leaves straight from the flop.
+  assign m_rtr_valid = out_valid_reg;
   assign m_rtr_flit  = {out_payload_reg, out_ctrl_reg};
+  assign m_rtr_req   = out_req_reg;
 
   // Report classes still in flight
   generate

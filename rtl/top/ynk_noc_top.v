@@ -216,6 +216,7 @@ module ynk_noc_top #(
   // Target NI to router
   wire [              CTRLS-1:0] mp_in_valid;
   wire [         CTRLS*RF_W-1:0] mp_in_flit;
+  wire [    CTRLS*`YNK_NQ_W-1:0] mp_in_req;
   wire [       CTRLS*NUM_VC-1:0] mp_in_credit;
   wire [              CTRLS-1:0] mp_out_valid;
   wire [         CTRLS*RF_W-1:0] mp_out_flit;
@@ -326,6 +327,7 @@ module ynk_noc_top #(
         // Target NI port, only where a controller sits
         wire mp_valid_in;
         wire [RF_W-1:0] mp_flit_in;
+        wire [`YNK_NQ_W-1:0] mp_req_in;
         wire [NUM_VC-1:0] mp_credit_in;
         wire mp_reset_in;
         /* verilator lint_off UNUSEDSIGNAL */  // open on a tile without a controller
@@ -338,6 +340,7 @@ module ynk_noc_top #(
         if (IS_CTRL) begin : g_ctrl
           assign mp_valid_in = mp_in_valid[CTRL];
           assign mp_flit_in = mp_in_flit[CTRL*RF_W+:RF_W];
+          assign mp_req_in = mp_in_req[CTRL*`YNK_NQ_W+:`YNK_NQ_W];
           assign mp_credit_in = mp_out_credit[CTRL*NUM_VC+:NUM_VC];
           assign mp_reset_in = mp_ni_reset[CTRL];
           assign mp_in_credit[CTRL*NUM_VC+:NUM_VC] = mp_credit_out;
@@ -347,6 +350,7 @@ module ynk_noc_top #(
         end else begin : g_no_ctrl
           assign mp_valid_in  = 1'b0;
           assign mp_flit_in   = {RF_W{1'b0}};
+          assign mp_req_in    = {`YNK_NQ_W{1'b0}};
           assign mp_credit_in = {NUM_VC{1'b0}};
           assign mp_reset_in  = 1'b1;
         end
@@ -387,6 +391,7 @@ module ynk_noc_top #(
             .m_link_sb     (sb_out[TILE*NUM_DIRS*SB_W+:NUM_DIRS*SB_W]),
             .s_mp_valid    (mp_valid_in),
             .s_mp_flit     (mp_flit_in),
+            .s_mp_req      (mp_req_in),
             .m_mp_credit   (mp_credit_out),
             .m_mp_valid    (mp_valid_out),
             .m_mp_flit     (mp_flit_out),
@@ -569,6 +574,7 @@ module ynk_noc_top #(
           .m_axi_rlast      (m_axi_rlast[ctrl]),
           .m_rtr_valid      (mp_in_valid[ctrl]),
           .m_rtr_flit       (mp_in_flit[ctrl*RF_W+:RF_W]),
+          .m_rtr_req        (mp_in_req[ctrl*`YNK_NQ_W+:`YNK_NQ_W]),
           .s_rtr_credit     (mp_in_credit[ctrl*NUM_VC+:NUM_VC]),
           .s_rtr_valid      (mp_out_valid[ctrl]),
           .s_rtr_flit       (mp_out_flit[ctrl*RF_W+:RF_W]),

@@ -46,6 +46,7 @@ module ynk_tile #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                             s_mp_valid,
     input  wire [`YNK_RF_W(FLIT_WIDTH)-1:0] s_mp_flit,
+    input  wire [            `YNK_NQ_W-1:0] s_mp_req,
     output wire [          `YNK_NUM_VC-1:0] m_mp_credit,
     output wire                             m_mp_valid,
     output wire [`YNK_RF_W(FLIT_WIDTH)-1:0] m_mp_flit,
@@ -211,6 +212,7 @@ module ynk_tile #(
   // L port
   wire                           l_in_valid;
   wire [               RF_W-1:0] l_in_flit;
+  wire [          `YNK_NQ_W-1:0] l_in_req;
   wire [             NUM_VC-1:0] l_in_credit;
   wire                           l_out_valid;
   wire [               RF_W-1:0] l_out_flit;
@@ -294,6 +296,7 @@ module ynk_tile #(
       .m_link_sb        (m_link_sb),
       .s_l_valid        (l_in_valid),
       .s_l_flit         (l_in_flit),
+      .s_l_req          (l_in_req),
       .m_l_credit       (l_in_credit),
       .m_l_valid        (l_out_valid),
       .m_l_flit         (l_out_flit),
@@ -302,6 +305,7 @@ module ynk_tile #(
       .l_ni_rx_empty    (l_ni_rx_empty),
       .s_mp_valid       (s_mp_valid),
       .s_mp_flit        (s_mp_flit),
+      .s_mp_req         (s_mp_req),
       .m_mp_credit      (m_mp_credit),
       .m_mp_valid       (m_mp_valid),
       .m_mp_flit        (m_mp_flit),
@@ -440,6 +444,7 @@ module ynk_tile #(
       .m_crsp_tuser  (m_crsp_tuser),
       .m_rtr_valid   (l_in_valid),
       .m_rtr_flit    (l_in_flit),
+      .m_rtr_req     (l_in_req),
       .s_rtr_credit  (l_in_credit),
       .s_rtr_valid   (l_out_valid),
       .s_rtr_flit    (l_out_flit),

@@ -28,6 +28,7 @@ module ynk_target_ni #(
     // Injection into the router M port
     output wire                             m_rtr_valid,
     output wire [`YNK_RF_W(FLIT_WIDTH)-1:0] m_rtr_flit,
+    output wire [            `YNK_NQ_W-1:0] m_rtr_req,
     input  wire [          `YNK_NUM_VC-1:0] s_rtr_credit,
 
     // Ejection from the router M port
@@ -674,7 +675,8 @@ module ynk_target_ni #(
       .busy(pack_busy),
       .send(flit_sent),
       .m_valid(m_rtr_valid),
-      .m_flit(m_rtr_flit)
+      .m_flit(m_rtr_flit),
+      .m_req(m_rtr_req)
   );
 
 

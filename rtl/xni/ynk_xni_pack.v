@@ -50,7 +50,8 @@ module ynk_xni_pack #(
     output wire                             busy,
     output wire                             send,
     output reg                              m_valid,
-    output reg  [`YNK_RF_W(FLIT_WIDTH)-1:0] m_flit
+    output reg  [`YNK_RF_W(FLIT_WIDTH)-1:0] m_flit,
+    output reg  [            `YNK_NQ_W-1:0] m_req
 );
 
   localparam E = XNI_ENTRIES;
@@ -258,6 +259,29 @@ module ynk_xni_pack #(
   always @(posedge clk) begin
     if (start) m_flit <= {hdr_payload, hdr_ctrl};
     else if (send_data) m_flit <= {data_payload, data_ctrl};
+  end
+
+  // Register the router's request bundle beside the flit
+  reg [`YNK_NQ_W-1:0] send_req;
+  always @(*) begin
+    send_req = {`YNK_NQ_W{1'b0}};
+    send_req[`YNK_NQ_CLS] = 5'd1 << `YNK_CLS_M_RSP;
+    if (start) begin
+      send_req[`YNK_NQ_PORT] = 6'd1 << hdr_ctrl[`YNK_RF_LA_PORT];
+      send_req[`YNK_NQ_HEAD] = 1'b1;
+      send_req[`YNK_NQ_TAIL] = hdr_ctrl[`YNK_RF_TAIL];
+    end else begin
+      send_req[`YNK_NQ_PORT] = 6'd1 << data_ctrl[`YNK_RF_LA_PORT];
+      send_req[`YNK_NQ_TAIL] = data_ctrl[`YNK_RF_TAIL];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_req <= {`YNK_NQ_W{1'b0}};
+    end else if (start || send_data) begin
+      m_req <= send_req;
+    end
   end
 
   // Merge stage, one R beat per cycle

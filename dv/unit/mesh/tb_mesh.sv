@@ -35,6 +35,7 @@ module tb_mesh #(
   wire [T*RX_W-1:0] rt_export;
   logic [T-1:0] s_l_valid = '0;
   logic [T*RF_W-1:0] s_l_flit = '0;
+  logic [T*`YNK_NQ_W-1:0] s_l_req = '0;
   wire [T*NUM_VC-1:0] m_l_credit;
   wire [T-1:0] m_l_valid;
   wire [T*RF_W-1:0] m_l_flit;
@@ -43,6 +44,7 @@ module tb_mesh #(
   wire [T-1:0] l_ni_rx_empty;
   logic [K-1:0] s_mp_valid = '0;
   logic [K*RF_W-1:0] s_mp_flit = '0;
+  logic [K*`YNK_NQ_W-1:0] s_mp_req = '0;
   wire [K*NUM_VC-1:0] m_mp_credit;
   wire [K-1:0] m_mp_valid;
   wire [K*RF_W-1:0] m_mp_flit;
@@ -72,6 +74,7 @@ module tb_mesh #(
       .rt_export        (rt_export),
       .s_l_valid        (s_l_valid),
       .s_l_flit         (s_l_flit),
+      .s_l_req          (s_l_req),
       .m_l_credit       (m_l_credit),
       .m_l_valid        (m_l_valid),
       .m_l_flit         (m_l_flit),
@@ -80,6 +83,7 @@ module tb_mesh #(
       .l_ni_rx_empty    (l_ni_rx_empty),
       .s_mp_valid       (s_mp_valid),
       .s_mp_flit        (s_mp_flit),
+      .s_mp_req         (s_mp_req),
       .m_mp_credit      (m_mp_credit),
       .m_mp_valid       (m_mp_valid),
       .m_mp_flit        (m_mp_flit),
@@ -95,6 +99,16 @@ module tb_mesh #(
   );
 
   // Endpoint positions, tiles first, then controllers
+  // Build the NI request bundle from the flit, as an NI output register does
+  function automatic logic [`YNK_NQ_W-1:0] ni_bundle(input rf_t f);
+    ni_bundle = '0;
+    ni_bundle[`YNK_NQ_CLS] = 5'd1 << f[`YNK_RF_CLS];
+    ni_bundle[`YNK_NQ_PORT] = 6'd1 << f[`YNK_RF_LA_PORT];
+    ni_bundle[`YNK_NQ_HEAD] = f[`YNK_RF_HEAD];
+    ni_bundle[`YNK_NQ_TAIL] = f[`YNK_RF_TAIL];
+    ni_bundle[`YNK_NQ_BCAST] = f[`YNK_RF_BCAST];
+  endfunction
+
   function automatic int endpoint_x(int e);
     if (e < T) return e % MESH_X;
     return (e - T < K / 2) ? 0 : MESH_X - 1;
@@ -311,9 +325,11 @@ module tb_mesh #(
             if (e < T) begin
               s_l_valid[e] <= 1'b1;
               s_l_flit[e*RF_W+:RF_W] <= flit;
+              s_l_req[e*`YNK_NQ_W+:`YNK_NQ_W] <= ni_bundle(flit);
             end else begin
               s_mp_valid[e-T] <= 1'b1;
               s_mp_flit[(e-T)*RF_W+:RF_W] <= flit;
+              s_mp_req[(e-T)*`YNK_NQ_W+:`YNK_NQ_W] <= ni_bundle(flit);
             end
           end
         end

@@ -45,9 +45,20 @@ module tb_router;
   logic [NM*LF_W-1:0] in_error = '0;
   logic [NM*LF_W-1:0] out_error = '0;
 
+  // Build the NI request bundle from the flit, as an NI output register does
+  function automatic logic [`YNK_NQ_W-1:0] ni_bundle(input flit_t f);
+    ni_bundle = '0;
+    ni_bundle[`YNK_NQ_CLS] = 5'd1 << f[`YNK_RF_CLS];
+    ni_bundle[`YNK_NQ_PORT] = 6'd1 << f[`YNK_RF_LA_PORT];
+    ni_bundle[`YNK_NQ_HEAD] = f[`YNK_RF_HEAD];
+    ni_bundle[`YNK_NQ_TAIL] = f[`YNK_RF_TAIL];
+    ni_bundle[`YNK_NQ_BCAST] = f[`YNK_RF_BCAST];
+  endfunction
+
   // Local ports
   logic s_l_valid = 1'b0;
   flit_t s_l_flit = '0;
+  logic [`YNK_NQ_W-1:0] s_l_req = '0;
   logic [NV-1:0] m_l_credit;
   logic m_l_valid;
   flit_t m_l_flit;
@@ -56,6 +67,7 @@ module tb_router;
   logic l_ni_rx_empty;
   logic s_mp_valid = 1'b0;
   flit_t s_mp_flit = '0;
+  logic [`YNK_NQ_W-1:0] s_mp_req = '0;
   logic [NV-1:0] m_mp_credit;
   logic m_mp_valid;
   flit_t m_mp_flit;
@@ -93,6 +105,7 @@ module tb_router;
       .m_link_sb        (dut_m_sb),
       .s_l_valid        (s_l_valid),
       .s_l_flit         (s_l_flit),
+      .s_l_req          (s_l_req),
       .m_l_credit       (m_l_credit),
       .m_l_valid        (m_l_valid),
       .m_l_flit         (m_l_flit),
@@ -101,6 +114,7 @@ module tb_router;
       .l_ni_rx_empty    (l_ni_rx_empty),
       .s_mp_valid       (s_mp_valid),
       .s_mp_flit        (s_mp_flit),
+      .s_mp_req         (s_mp_req),
       .m_mp_credit      (m_mp_credit),
       .m_mp_valid       (m_mp_valid),
       .m_mp_flit        (m_mp_flit),
@@ -481,6 +495,7 @@ module tb_router;
         s_l_valid <= go_l;
         if (go_l) begin
           s_l_flit <= src_q[PL][0];
+          s_l_req  <= ni_bundle(src_q[PL][0]);
           credit[PL][src_q[PL][0][2:0]]--;
           void'(src_q[PL].pop_front());
         end
@@ -492,6 +507,7 @@ module tb_router;
         s_mp_valid <= go_m;
         if (go_m) begin
           s_mp_flit <= src_q[PM][0];
+          s_mp_req  <= ni_bundle(src_q[PM][0]);
           credit[PM][src_q[PM][0][2:0]]--;
           void'(src_q[PM].pop_front());
         end

@@ -725,12 +725,115 @@
     configure_default();
   endtask
 
+  // Back-to-back packets of one class and length stream at a flit per cycle
+  task automatic test_stream_packets(input int src, input int cls, input int len);
+    int n = 20;
+    reset_all();
+    arm_monitors();
+    for (int i = 0; i < n; i++)
+      send_packet(src, cls, len, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+    repeat (3 * n * len + 40) @(posedge clk);
+    if (out_count[1] != n * len || (VC_DEPTH >= 5 && out_gap_max[1] > 1)) begin
+      $display("ERROR: %0d-flit stream of class %0d from %0d: %0d flits, largest gap %0d", len,
+               cls, src, out_count[1], out_gap_max[1]);
+      errors++;
+    end
+    finish_test($sformatf("stream_%0d_flit_class_%0d_from_%0d", len, cls, src));
+  endtask
+
+  // A packet dropped at the partition boundary, then at once more heads to the same port
+  task automatic test_drop_then_head();
+    reset_all();
+    nbr_export[1*RX_W+30+:4] = 4'd1;
+    for (int k = 0; k < 4; k++) begin
+      for (int s = 3; s <= PL; s += PL - 3) begin
+        send_packet(s, `YNK_CLS_C_REQ, 3, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+        send_packet(s, `YNK_CLS_C_REQ, 3, 3'd3, 3'd7, 1'b0, 4'd0, 1'b0, `YNK_PORT_N);
+        send_packet(s, `YNK_CLS_M_REQ, 3, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+        send_packet(s, `YNK_CLS_C_REQ, 1, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+      end
+    end
+    finish_test("partition_drop_then_head");
+    configure_default();
+  endtask
+
+  // A lone flit from W fails its CRC on arrival and is replayed
+  task automatic test_crc_lone_flit();
+    reset_all();
+    for (int k = 0; k < 4; k++) begin
+      send_packet(3, `YNK_CLS_C_RSP, 1, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+      fork
+        begin
+          do @(negedge clk);
+          while (!(up_link[3*LF_W+`YNK_LF_VALID] && !up_link[3*LF_W+`YNK_LF_HB]));
+          in_error[3*LF_W+`YNK_LF_RF_LSB+40] = 1'b1;
+          injected_errors++;
+          @(negedge clk);
+          in_error = '0;
+        end
+      join
+      repeat (40) @(posedge clk);
+    end
+    finish_test("crc_error_lone_flit");
+  endtask
+
+  // Crossing broadcasts while copies wait for slow ports
+  task automatic test_broadcast_stalled_copies();
+    reset_all();
+    drain_pct = 8;
+    for (int k = 0; k < 12; k++) begin
+      send_packet(3, `YNK_CLS_C_SNP, 3, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0, 3'd0, 3'd3);
+      send_packet(1, `YNK_CLS_C_SNP, 3, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0, 3'd7, 3'd3);
+      send_packet(PL, `YNK_CLS_C_SNP, 2, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0, OWN_X, OWN_Y);
+      send_packet(0, `YNK_CLS_C_SNP, 1, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0, 3'd3, 3'd7);
+    end
+    finish_test("broadcast_stalled_copies", 40000);
+  endtask
+
+  // Sustained load on E through a long run of damaged flits and replays. The
+  // error threshold is raised so that the link stays up.
+  task automatic test_nack_episode_load();
+    reset_all();
+    cfg_link[`YNK_LC_ERR_THRESH] = 8'd255;
+    for (int k = 0; k < 30; k++) begin
+      send_packet(3, `YNK_CLS_M_REQ, 3, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+      send_packet(PL, `YNK_CLS_C_REQ, 3, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+      send_packet(2, `YNK_CLS_M_RSP, 1, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+    end
+    fork
+      begin
+        int count = 0;
+        while (pending_flits() > 0 && count < 400) begin
+          @(posedge clk);
+          count++;
+          out_error <= '0;
+          if (count % 9 == 0) begin
+            out_error[1*LF_W+`YNK_LF_RF_LSB+7] <= 1'b1;
+            injected_errors++;
+          end
+        end
+        out_error <= '0;
+      end
+    join_none
+    finish_test("nack_episode_sustained_load", 40000);
+    if (link_failed != 0) begin
+      $display("ERROR: link failed during the nack episode (%b)", link_failed);
+      errors++;
+      failed++;
+    end
+    cfg_link[`YNK_LC_ERR_THRESH] = 8'd8;
+  endtask
+
   initial begin
     for (int o = 0; o < NP; o++) last_rx_cycle[o] = 0;
     configure_default();
     test_latency();
     test_stream(PL);
     test_stream(3);
+    test_stream_packets(PL, `YNK_CLS_M_REQ, 3);
+    test_stream_packets(3, `YNK_CLS_M_REQ, 3);
+    test_stream_packets(PL, `YNK_CLS_C_RSP, 1);
+    test_stream_packets(3, `YNK_CLS_C_RSP, 1);
     test_routing();
     test_broadcast();
     test_drops();
@@ -744,6 +847,10 @@
     test_link_failure();
     test_link_failure_classes();
     test_reset_mid_traffic();
+    test_drop_then_head();
+    test_crc_lone_flit();
+    test_broadcast_stalled_copies();
+    test_nack_episode_load();
     test_tree_routes();
     test_tree_dest();
     test_tree_corners();

@@ -63,6 +63,7 @@ module ynk_tile_ni_tb;
 
   // Router port
   logic m_rtr_valid;
+  logic [`YNK_NQ_W-1:0] m_rtr_req;
   flit_t m_rtr_flit;
   logic [NVC-1:0] s_rtr_credit;
   logic s_rtr_valid;
@@ -202,6 +203,7 @@ module ynk_tile_ni_tb;
       .m_crsp_tdest  (m_beat[2].tdest),
       .m_crsp_tuser  (m_beat[2].tuser),
       .m_rtr_valid   (m_rtr_valid),
+      .m_rtr_req     (m_rtr_req),
       .m_rtr_flit    (m_rtr_flit),
       .s_rtr_credit  (s_rtr_credit),
       .s_rtr_valid   (s_rtr_valid),
@@ -243,6 +245,16 @@ module ynk_tile_ni_tb;
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Build the router request bundle from a flit
+  function automatic logic [`YNK_NQ_W-1:0] ni_bundle(input flit_t f);
+    ni_bundle = '0;
+    ni_bundle[`YNK_NQ_CLS] = 5'd1 << f[`YNK_RF_CLS];
+    ni_bundle[`YNK_NQ_PORT] = 6'd1 << f[`YNK_RF_LA_PORT];
+    ni_bundle[`YNK_NQ_HEAD] = f[`YNK_RF_HEAD];
+    ni_bundle[`YNK_NQ_TAIL] = f[`YNK_RF_TAIL];
+    ni_bundle[`YNK_NQ_BCAST] = f[`YNK_RF_BCAST];
+  endfunction
 
   function automatic void fail(string msg);
     errors++;
@@ -502,8 +514,10 @@ module ynk_tile_ni_tb;
     flit_t f, e;
     int c;
     credit = '0;
-    if (m_rtr_valid) begin
+    // The router masks the port with the NI reset, as the NI valid is not gated
+    if (m_rtr_valid && !ni_reset) begin
       f = m_rtr_flit;
+      if (m_rtr_req !== ni_bundle(f)) fail("router request bundle does not match the flit");
       c = f[`YNK_RF_CLS];
       if (rtr_vc[c].size() >= VCD) fail($sformatf("router VC %0d overflow", c));
       rtr_vc[c].push_back(f);
