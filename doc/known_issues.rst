@@ -235,12 +235,13 @@ Not built or not run
   Yosys elaborates every instance as its own module, and the 8x8 mesh alone
   ran for over ten minutes without finishing. The 2x2 top holds every module
   kind and the same generate loops. ``make lint`` checks the 8x8 top.
-* The router's SA requests are built from registers, and so far only ``make
-  test-router_small`` (43 tests, ``VC_DEPTH`` = 2), ``make test-tni``,
-  ``make test-xni`` and ``make test-xni_small`` have run on that RTL and
-  passed. ``make test-router``, ``make test-alloc``, ``make test-mesh``,
-  ``make test-top``, ``make test-top_noise``, the router tasks of ``make
-  formal`` and ``make elab`` have not run on it yet.
+* The router's SA requests are built from registers, and so far ``make
+  test-router_small`` (43 tests, ``VC_DEPTH`` = 2), ``make test-mesh`` (4x4,
+  3 cycles per hop, one VC streaming 400 flits on five credits, random and
+  noise), ``make test-tni``, ``make test-xni`` and ``make test-xni_small``
+  have run on that RTL and passed. ``make test-router``, ``make
+  test-alloc``, ``make test-top``, ``make test-top_noise``, the router tasks
+  of ``make formal`` and ``make elab`` have not run on it yet.
 * ``ynk_input_unit`` holds about 840 lines of logic, past the 600 at which a
   module is split.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
