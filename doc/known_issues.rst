@@ -96,6 +96,16 @@ Failing tests
        coherence, 0.09 M_RSP). This mix saturates the edge columns from 0.26
        flits per node per cycle. It is a hot-spot pattern, not the uniform
        traffic of the requirement, which ``uniform`` offers.
+   * - ``formal`` ``ynk_formal_router_bmc``
+     - On the router that builds every SA request from registers the task
+       passed frames 0 to 8 and did not finish frame 9 of its depth of 10
+       within the 1,800 s limit (frame 8 took 247 s under a load of about
+       12), so it counts as failed. The registered requests add a route
+       compute per VC head to every input, which enlarges the model. The
+       run read the RTL before the port decode of the input unit was
+       written without a function, which Yosys had turned into latches on
+       the function's argument. ``ynk_formal_router_ni_reset`` passed to
+       its depth of 8 in the same run.
 
 Missed targets
 --------------
@@ -235,13 +245,15 @@ Not built or not run
   Yosys elaborates every instance as its own module, and the 8x8 mesh alone
   ran for over ten minutes without finishing. The 2x2 top holds every module
   kind and the same generate loops. ``make lint`` checks the 8x8 top.
-* The router's SA requests are built from registers, and so far ``make
+* The router's SA requests are built from registers. On that RTL ``make
   test-router_small`` (43 tests, ``VC_DEPTH`` = 2), ``make test-mesh`` (4x4,
   3 cycles per hop, one VC streaming 400 flits on five credits, random and
-  noise), ``make test-tni``, ``make test-xni`` and ``make test-xni_small``
-  have run on that RTL and passed. ``make test-router``, ``make
-  test-alloc``, ``make test-top``, ``make test-top_noise``, the router tasks
-  of ``make formal`` and ``make elab`` have not run on it yet.
+  noise), ``make test-top`` (46 tests, ``lat_hop`` 3.00 cycles per hop on
+  both networks, ``lat_corner`` 13 cycles against the scaled budget of 14),
+  ``make test-tni``, ``make test-xni``, ``make test-xni_small`` and the
+  router ``ni_reset`` proof passed. ``make test-router``, ``make
+  test-alloc``, ``make test-top_noise`` and ``make elab`` have not run on
+  it yet, and the router ``bmc`` proof is in the failing tests above.
 * ``ynk_input_unit`` holds about 840 lines of logic, past the 600 at which a
   module is split.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
