@@ -250,10 +250,10 @@ Not built or not run
   3 cycles per hop, one VC streaming 400 flits on five credits, random and
   noise), ``make test-top`` (46 tests, ``lat_hop`` 3.00 cycles per hop on
   both networks, ``lat_corner`` 13 cycles against the scaled budget of 14),
-  ``make test-tni``, ``make test-xni``, ``make test-xni_small`` and the
-  router ``ni_reset`` proof passed. ``make test-router``, ``make
-  test-alloc``, ``make test-top_noise`` and ``make elab`` have not run on
-  it yet, and the router ``bmc`` proof is in the failing tests above.
+  ``make test-tni``, ``make test-xni``, ``make test-xni_small``, ``make
+  elab`` and the router ``ni_reset`` proof passed. ``make test-router``,
+  ``make test-alloc`` and ``make test-top_noise`` have not run on it yet,
+  and the router ``bmc`` proof is in the failing tests above.
 * ``ynk_input_unit`` holds about 840 lines of logic, past the 600 at which a
   module is split.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
