@@ -128,6 +128,14 @@ Failing tests
        would have to carry 1.15 flits per cycle. The test now offers 0.130,
        which puts 0.5 flits per cycle on that link (see the testbench
        chapter), and has not been run at 8x8 since.
+   * - ``formal`` ``ynk_formal_router_bmc``
+     - On the router that builds every SA request from registers the task
+       passed frames 0 to 8 and did not finish frame 9 of its depth of 10
+       within the 1,800 s limit (frame 8 took 247 s under a load of about
+       12), so it counts as failed. The registered requests add a route
+       compute per VC head to every input, which enlarges the model.
+       ``ynk_formal_router_ni_reset`` passed to its depth of 8 in the same
+       run.
 
 Missed targets
 --------------
@@ -182,6 +190,14 @@ Missed targets
        paths start at the quasi-static ``link_present`` and ``cfg_route``).
        The router's best figure is the +0.07 ns register to register and
        -0.35 ns from ``s_l_valid`` of the RTL before tree routing.
+
+       The figures above were measured before the router built every SA
+       request from registers (request descriptions per VC, the registered
+       drop decision, the NI request bundle and the quasi-static input
+       delays of ``syn/constraint.sdc``). That RTL has not been timed yet,
+       so ``make synth-router-m1``, ``make synth-router-m0`` and ``make
+       synth-tile`` have no figure for it, and the target stays missed until
+       they have run.
    * - ``make pnr``
      - Not run. No run has reached detailed routing, so there is no layout
        figure of setup, hold or DRC. The reduced router synthesizes to
@@ -287,6 +303,17 @@ Not built or not run
   Yosys elaborates every instance as its own module, and the 8x8 mesh alone
   ran for over ten minutes without finishing. The 2x2 top holds every module
   kind and the same generate loops. ``make lint`` checks the 8x8 top.
+* The router's SA requests are built from registers. On that RTL ``make
+  test-router_small`` (43 tests, ``VC_DEPTH`` = 2), ``make test-mesh`` (4x4,
+  3 cycles per hop, one VC streaming 400 flits on five credits, random and
+  noise), ``make test-top`` (46 tests, ``lat_hop`` 3.00 cycles per hop on
+  both networks, ``lat_corner`` 13 cycles against the scaled budget of 14),
+  ``make test-tni``, ``make test-xni``, ``make test-xni_small``, ``make
+  elab`` and the router ``ni_reset`` proof passed. ``make test-router``,
+  ``make test-alloc`` and ``make test-top_noise`` have not run on it yet,
+  and the router ``bmc`` proof is in the failing tests above.
+* ``ynk_input_unit`` holds about 840 lines of logic, past the 600 at which a
+  module is split.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
   which can interleave with a broadcast that takes the VC in the same cycle.
   The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the
