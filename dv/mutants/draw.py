@@ -26,6 +26,35 @@ HEADER = """\
 
 UNITS = ["cfg", "xni", "router", "link", "tni"]
 
+# Lines of the fault manager in the controller, and of the quota logic in the target NI
+FAULT_LINES = re.compile(
+    r"evt|event|dead_|isolat|link_fail|irq|log_|timestamp|abort_|overflow|failed_|report|cut_off"
+)
+QUOTA_LINES = re.compile(
+    r"quota|pool_room|eligible|claimed|count_reg|accept|refuse|offer_take|use_take|reclaim|free_part"
+)
+
+# Places of the per-unit draws: the test that must catch them, then files with an
+# optional filter on the line text
+PLACES = {
+    "tree_route": ("router", [("rtl/common/ynk_tree_route.v", None)]),
+    "bcast": ("tni", [("rtl/tni/ynk_tni_bcast.v", None)]),
+    "regulator": ("tni_axi", [("rtl/tni/ynk_tni_regulator.v", None)]),
+    "fault": ("cfg", [("rtl/cfg/ynk_cfg_log.v", None), ("rtl/cfg/ynk_part_ctrl.v", FAULT_LINES)]),
+    "reconf": ("cfg", [("rtl/cfg/ynk_reconf_seq.v", None)]),
+    "cfg_node": ("cfg", [("rtl/cfg/ynk_cfg_node.v", None)]),
+    "output": ("router", [("rtl/router/ynk_crossbar.v", None),
+                          ("rtl/router/ynk_output_unit.v", None)]),
+    "link": ("link", [("rtl/link/ynk_link_crc.v", None), ("rtl/link/ynk_link_rx.v", None),
+                      ("rtl/link/ynk_link_tx.v", None)]),
+    "quota": ("xni", [("rtl/xni/ynk_xni_grant.v", None), ("rtl/xni/ynk_target_ni.v", QUOTA_LINES),
+                      ("rtl/xni/ynk_xni_table.v", QUOTA_LINES)]),
+    "top": ("top", [("rtl/top/ynk_noc_top.v", None), ("rtl/top/ynk_tile.v", None),
+                    ("rtl/cfg/ynk_cfg_fabric.v", None), ("rtl/cfg/ynk_cfg_tree.v", None),
+                    ("rtl/cfg/ynk_cfg_down_stage.v", None),
+                    ("rtl/cfg/ynk_cfg_reduce_stage.v", None), ("rtl/cfg/ynk_xni_node.v", None)]),
+}
+
 # Keywords that open a line holding no logic
 SKIP_START = re.compile(
     r"^(module|endmodule|input|output|inout|reg|integer|genvar|localparam|parameter|"
@@ -266,39 +295,47 @@ def scan_unit(unit):
     folder = os.path.join(ROOT, "rtl", unit)
     rows = []
     for name in sorted(os.listdir(folder)):
-        if not name.endswith(".v"):
+        if name.endswith(".v"):
+            path = os.path.join("rtl", unit, name)
+            rows += scan_file(unit, path, test_of(unit, path))
+    return rows
+
+
+def scan_file(unit, path, test, keep=None):
+    """Return the logic lines of one file as dicts, optionally only those that keep matches."""
+    rows = []
+    with open(os.path.join(ROOT, path)) as handle:
+        raw = handle.read().split("\n")
+    codes = strip_comments(raw)
+    lhs = ""
+    for number, (text, code) in enumerate(zip(raw, codes), start=1):
+        if not is_logic(code):
             continue
-        path = os.path.join("rtl", unit, name)
-        with open(os.path.join(ROOT, path)) as handle:
-            raw = handle.read().split("\n")
-        codes = strip_comments(raw)
-        lhs = ""
-        for number, (text, code) in enumerate(zip(raw, codes), start=1):
-            if not is_logic(code):
-                continue
-            parts = assign_split(code.strip())
-            if parts:
-                lhs = parts[0]
-            conditional = condition_span(code.strip()) is not None
-            decision = re.search(r"&&|\|\||==|!=", code)
-            name = parts[0] if parts else lhs
-            control = conditional or bool(decision) or bool(CONTROL_NAME.search(name))
-            faults = []
-            # Only lines whose code is the whole line, so old text matches exactly
-            if code.strip() == text.strip():
-                for operator, function in OPERATORS:
-                    variants = [v for v in function(code.strip()) if v != code.strip()]
-                    if variants:
-                        faults.append((operator, variants))
-            rows.append({
-                "unit": unit,
-                "file": path,
-                "line": number,
-                "kind": "control" if control else "data",
-                "old": text.strip(),
-                "faults": faults,
-                "test": test_of(unit, path),
-            })
+        parts = assign_split(code.strip())
+        if parts:
+            lhs = parts[0]
+        if keep is not None and not keep.search(code):
+            continue
+        conditional = condition_span(code.strip()) is not None
+        decision = re.search(r"&&|\|\||==|!=", code)
+        name = parts[0] if parts else lhs
+        control = conditional or bool(decision) or bool(CONTROL_NAME.search(name))
+        faults = []
+        # Only lines whose code is the whole line, so old text matches exactly
+        if code.strip() == text.strip():
+            for operator, function in OPERATORS:
+                variants = [v for v in function(code.strip()) if v != code.strip()]
+                if variants:
+                    faults.append((operator, variants))
+        rows.append({
+            "unit": unit,
+            "file": path,
+            "line": number,
+            "kind": "control" if control else "data",
+            "old": text.strip(),
+            "faults": faults,
+            "test": test,
+        })
     return rows
 
 
@@ -334,6 +371,30 @@ def quotas(sizes, total):
     return counts
 
 
+def pick(folder, batch, unit, kind, pool, want):
+    """Draw want lines of one kind from pool, then one operator and one place on each."""
+    drawn = []
+    picked = shuf(folder, "%d/%s/%s" % (batch, unit, kind), sorted(pool), want)
+    for key in picked:
+        row = dict(pool[key])
+        names = [operator for operator, _ in row["faults"]]
+        operator = shuf(folder, "%d/%s/operator" % (batch, key), names, 1)[0]
+        variants = dict(row["faults"])[operator]
+        new = shuf(folder, "%d/%s/variant" % (batch, key), variants, 1)[0]
+        row.update(operator=operator, new=new)
+        drawn.append(row)
+        print("drew %s line %d (%s, %s)" % (row["file"], row["line"], kind, operator))
+    return drawn
+
+
+def open_lines(rows, kind, taken):
+    return {
+        "%s:%d" % (row["file"], row["line"]): row
+        for row in rows
+        if row["kind"] == kind and row["faults"] and (row["file"], row["old"]) not in taken
+    }
+
+
 def draw(count, batch, taken):
     lines = {unit: scan_unit(unit) for unit in UNITS}
     per_unit = quotas({unit: len(rows) for unit, rows in lines.items()}, count)
@@ -346,22 +407,27 @@ def draw(count, batch, taken):
             control = max(0, min(control, share))
             control_left -= control
             for kind, want in (("control", control), ("data", share - control)):
-                pool = {
-                    "%s:%d" % (row["file"], row["line"]): row
-                    for row in lines[unit]
-                    if row["kind"] == kind and row["faults"]
-                    and (row["file"], row["old"]) not in taken
-                }
-                picked = shuf(folder, "%d/%s/%s" % (batch, unit, kind), sorted(pool), want)
-                for key in picked:
-                    row = dict(pool[key])
-                    names = [operator for operator, _ in row["faults"]]
-                    operator = shuf(folder, "%d/%s/operator" % (batch, key), names, 1)[0]
-                    variants = dict(row["faults"])[operator]
-                    new = shuf(folder, "%d/%s/variant" % (batch, key), variants, 1)[0]
-                    row.update(operator=operator, new=new)
-                    drawn.append(row)
-                    print("drew %s line %d (%s, %s)" % (row["file"], row["line"], kind, operator))
+                drawn += pick(folder, batch, unit, kind, open_lines(lines[unit], kind, taken), want)
+    return drawn
+
+
+def draw_place(place, count, batch, taken):
+    """Draw count rows from one place of PLACES, half of them control lines where it has them."""
+    test, files = PLACES[place]
+    lines = []
+    for path, keep in files:
+        lines += scan_file(place, path, test, keep)
+    drawn = []
+    with tempfile.TemporaryDirectory() as folder:
+        control = open_lines(lines, "control", taken)
+        data = open_lines(lines, "data", taken)
+        want_control = min(count - count // 2, len(control))
+        want_data = min(count - want_control, len(data))
+        want_control = min(count - want_data, len(control))
+        drawn += pick(folder, batch, place, "control", control, want_control)
+        drawn += pick(folder, batch, place, "data", data, want_data)
+    if len(drawn) < count:
+        print("warning: %s has only %d open lines for %d rows" % (place, len(drawn), count))
     return drawn
 
 
@@ -389,6 +455,8 @@ def write_table(rows):
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL mutants.")
     parser.add_argument("--add", type=int, metavar="N", help="append N rows to the existing table")
+    parser.add_argument("--place", choices=sorted(PLACES),
+                        help="draw the --add rows from one place of PLACES only")
     parser.add_argument("--ready", nargs="+", metavar="UNIT", help="mark the rows of these units active")
     args = parser.parse_args()
 
@@ -411,7 +479,11 @@ def main():
     count = args.add if args.add else FIRST_DRAW
     number = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     taken = {(row["file"], row["old"]) for row in rows}
-    for row in draw(count, number, taken):
+    if args.place and not args.add:
+        print("error: --place needs --add N")
+        return 1
+    rows_new = draw_place(args.place, count, number, taken) if args.place else draw(count, number, taken)
+    for row in rows_new:
         row.update(id="M%02d" % number, status="pending", waiver="")
         rows.append(row)
         number += 1
