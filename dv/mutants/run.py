@@ -36,7 +36,29 @@ TESTS = {
         "dv/unit/tni_axi/tb_tni_axi.f", "tb_tni_axi",
         ["-Wno-lint", "-Wno-style", "-DTB_ENTRIES=64"], ["+seed=1"],
     ),
+    "top": (
+        "rtl/ynk_noc_top.f", "ynk_tb_top",
+        ["-Wno-WIDTH", "-Wno-TIMESCALEMOD", "-Wno-lint", "-Wno-style", "-fno-inline",
+         "-Irtl/include", "-Idv/tb", "-Idv/bind", "-GMESH_X=2", "-GMESH_Y=2"],
+        ["+seed=1", "+verilator+seed+1", "+verilator+rand+reset+2"],
+    ),
 }
+
+# Top-level tests on the 2x2 mesh that the top rows run, one after another, with their cases
+TOP_TESTS = [
+    ("regs", ""),
+    ("fault_log", ""),
+    ("quota_two_part", "dv/tests/cases/two_rows_2x2.apb"),
+    ("reset_ctrl", ""),
+    ("reconf_exclude", ""),
+    ("grant_reclaim", ""),
+]
+TOP_SOURCES = ["dv/model/ynk_model_pkg.sv", "dv/tb/ynk_tb_if.sv", "dv/tb/ynk_fault_inject.sv",
+               "dv/tb/ynk_tb_pkg.sv"]
+TOP_MAIN = "dv/tb/ynk_tb_top.sv"
+
+# Longest builds first, so that the two build slots end close together
+BUILD_ORDER = ["top", "router", "cfg", "tni", "xni", "tni_axi", "alloc", "link"]
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 CYCLES = re.compile(r"^mutant watchdog: (\d+) cycles", re.MULTILINE)
@@ -59,8 +81,13 @@ def build(folder, test):
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "1"]
     # Compile the C++ at -O0, because the compile takes minutes and every test runs in seconds
     command += ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
-    command += extra + [SELECT, WATCHDOG, "mutant_bind.sv"]
-    command += ["-f", flist, "--top-module", top, "-Mdir", "obj", "-o", "tb"]
+    command += extra + [SELECT, WATCHDOG, "mutant_bind.sv", "-f", flist]
+    if test == "top":
+        binds = sorted(os.path.join("dv", "bind", name)
+                       for name in os.listdir(os.path.join(folder, "dv", "bind"))
+                       if name.endswith(".sv"))
+        command += TOP_SOURCES + binds + [TOP_MAIN]
+    command += ["--top-module", top, "-Mdir", "obj", "-o", "tb"]
     with open(os.path.join(folder, "build.log"), "w") as log:
         try:
             built = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
@@ -73,6 +100,8 @@ def build(folder, test):
 
 def run(folder, test, mutant, log_name, cycles=0):
     """Run a built test and return (verdict, detail, cycles) from its own report."""
+    if test == "top":
+        return run_top(folder, mutant, log_name, cycles or {})
     plusargs = TESTS[test][3] + ["+ynk_mutant=%d" % mutant]
     if cycles:
         plusargs.append("+ynk_mutant_cycles=%d" % cycles)
@@ -99,6 +128,39 @@ def run(folder, test, mutant, log_name, cycles=0):
     if ran.returncode != 0 and re.search(r"%Error: dv/", output):
         return "fails", "testbench error", used
     return "no verdict", "exit %d without a summary line" % ran.returncode, used
+
+
+def run_top(folder, mutant, log_name, limits):
+    """Run the chosen top-level tests until one fails. Return cycles per test as a dict."""
+    used = {}
+    for name, case in TOP_TESTS:
+        plusargs = TESTS["top"][3] + ["+test=%s" % name, "+ynk_mutant=%d" % mutant]
+        if case:
+            plusargs.append("+case=%s" % case)
+        if limits.get(name):
+            plusargs.append("+ynk_mutant_cycles=%d" % limits[name])
+        try:
+            ran = subprocess.run([os.path.join("obj", "tb")] + plusargs, cwd=folder,
+                                 capture_output=True, text=True, timeout=RUN_LIMIT)
+        except subprocess.TimeoutExpired:
+            return "no verdict", "%s: wall-clock time-out" % name, used
+        output = ran.stdout + ran.stderr
+        with open(os.path.join(folder, log_name.replace(".log", "_%s.log" % name)), "w") as log:
+            log.write(output)
+        found = CYCLES.findall(output)
+        used[name] = int(found[-1]) if found else 0
+
+        # The testbench ends with PASS or FAIL and the test name, and the watchdog with FAIL
+        if re.search(r"^FAIL", output, re.MULTILINE):
+            watchdog = " (watchdog)" if "FAIL mutant watchdog" in output else ""
+            return "fails", "%s failed%s" % (name, watchdog), used
+        if "Assertion failed" in output:
+            return "fails", "%s: assertion" % name, used
+        if ran.returncode != 0 and re.search(r"%Error: dv/", output):
+            return "fails", "%s: testbench error" % name, used
+        if not (ran.returncode == 0 and re.search(r"^PASS: %s$" % name, output, re.MULTILINE)):
+            return "no verdict", "%s: exit %d without a verdict" % (name, ran.returncode), used
+    return "passes", "%d passed" % len(TOP_TESTS), used
 
 
 def copy_tree(folder):
@@ -138,6 +200,9 @@ def guarded(row):
                 if depth == 0:
                     spans.append((match.end(), i))
                     break
+        # A generate condition is fixed at elaboration
+        if re.search(r"begin\s*:\s*g_", old):
+            return None
         if len(spans) == 2 and old[spans[0][1]:] == new[spans[1][1]:]:
             old_condition = old[spans[0][0]:spans[0][1]]
             new_condition = new[spans[1][0]:spans[1][1]]
@@ -146,6 +211,8 @@ def guarded(row):
         return None
     if re.match(r"^(end|else|if|for|case)\b", old):
         return None
+    if not (ASSIGN.match(old) and ASSIGN.match(new)):
+        return group(old, new, pick)
 
     # Right-hand sides of assignments and declarations
     old_match, new_match = ASSIGN.match(old), ASSIGN.match(new)
@@ -158,6 +225,35 @@ def guarded(row):
                                        new_match.group("rhs"), old_match.group("rhs"))
 
 
+def group(old, new, pick):
+    """Choose between the innermost parenthesized groups that hold the change, or None."""
+    first = 0
+    while first < min(len(old), len(new)) and old[first] == new[first]:
+        first += 1
+    last = 0
+    while last < min(len(old), len(new)) - first and old[-1 - last] == new[-1 - last]:
+        last += 1
+    opens = []
+    for i, char in enumerate(old[:first]):
+        if char == "(":
+            opens.append(i)
+        elif char == ")" and opens:
+            opens.pop()
+    for start in reversed(opens):
+        ends = []
+        for text in (old, new):
+            depth = 0
+            for i in range(start, len(text)):
+                depth += {"(": 1, ")": -1}.get(text[i], 0)
+                if depth == 0:
+                    ends.append(i)
+                    break
+        if len(ends) == 2 and ends[0] >= len(old) - last and old[ends[0]:] == new[ends[1]:]:
+            return "%s(%s ? %s : %s)%s" % (old[:start], pick, new[start:ends[1] + 1],
+                                           old[start:ends[0] + 1], old[ends[0] + 1:])
+    return None
+
+
 def edit(folder, row, text):
     """Replace the row's line in the copy with text. Return False if the line is gone."""
     path = os.path.join(folder, row["file"])
@@ -168,6 +264,7 @@ def edit(folder, row, text):
     index = locate(lines, row)
     if index is None:
         return False
+    row["at"] = index + 1
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + text
     with open(path, "w") as handle:
@@ -192,9 +289,24 @@ def prepare(test, rows):
         else:
             gone.append(row)
 
-    # Fall back to one build per mutant when the shared copy does not build
+    # Build the rows that Verilator rejects in the shared copy separately, then any others
     start = time.time()
     failure = build(folder, test)
+    while failure and placed:
+        with open(os.path.join(folder, "build.log")) as handle:
+            named = set(re.findall(r"%Error[^:]*: ([\w/.]+):(\d+)", handle.read()))
+        rejected = [row for row in placed if (row["file"], str(row.get("at", 0))) in named]
+        if not rejected:
+            break
+        say("schema   %-8s rejected %s, built separately" % (
+            test, " ".join(row["id"] for row in rejected)))
+        for row in rejected:
+            placed.remove(row)
+            separate.append(row)
+        copy_tree(folder)
+        for row in placed:
+            edit(folder, row, guarded(row))
+        failure = build(folder, test)
     if failure and placed:
         say("schema   %-8s not built (%s), building each mutant separately" % (test, failure))
         copy_tree(folder)
@@ -204,11 +316,15 @@ def prepare(test, rows):
         say("baseline %-8s not built (%s)" % (test, failure))
         return False, "unmutated %s test does not build" % test, placed, separate, gone
     verdict, detail, cycles = run(folder, test, 0, "run.log")
-    say("baseline %-8s %s (%s), %d cycles, %.0f s" % (test, verdict, detail, cycles,
+    total = sum(cycles.values()) if isinstance(cycles, dict) else cycles
+    say("baseline %-8s %s (%s), %d cycles, %.0f s" % (test, verdict, detail, total,
                                                      time.time() - start))
     if verdict != "passes":
         return False, "unmutated %s test does not pass" % test, placed, separate, gone
-    LIMITS[test] = CYCLE_FACTOR * cycles
+    if isinstance(cycles, dict):
+        LIMITS[test] = {name: CYCLE_FACTOR * count for name, count in cycles.items()}
+    else:
+        LIMITS[test] = CYCLE_FACTOR * cycles
     return True, "", placed, separate, gone
 
 
@@ -233,7 +349,7 @@ def run_separate(row):
 
 
 def prove(row):
-    """Prove a waived mutant equivalent with its eqy script. Return None, or why not."""
+    """Prove a mutant equivalent with its eqy script. Return None, or why not."""
     script = os.path.join("dv", "mutants", "%s.eqy" % row["id"])
     if not os.path.exists(os.path.join(ROOT, script)):
         return "no %s" % script
@@ -259,12 +375,14 @@ def attempt(row, job):
     verdict, detail, seconds = job(row)
     result = {"fails": "killed", "passes": "survived"}.get(verdict, verdict)
 
-    # A waiver holds only while its equivalence proof passes
-    if result == "survived" and row["waiver"]:
+    # An equivalence holds only while its proof passes, and a waiver stands on its reason
+    if result == "survived" and row["waiver"].startswith("equivalent:"):
         start = time.time()
         failure = prove(row)
         seconds += time.time() - start
-        result, detail = ("survived", failure) if failure else ("waived", "eqy proof")
+        result, detail = ("survived", failure) if failure else ("equivalent", "eqy proof")
+    elif result == "survived" and row["waiver"].startswith("waived:"):
+        result, detail = "waived", row["waiver"][len("waived:"):].strip()
     return result, detail, seconds
 
 
@@ -287,7 +405,7 @@ def main():
     if not rows:
         print("error: no mutant selected")
         return 1
-    waivers = sum(1 for row in table if row["waiver"])
+    waivers = sum(1 for row in table if row["waiver"].startswith("waived:"))
     if waivers > MAX_WAIVERS:
         print("error: %d waivers in the table, at most %d allowed" % (waivers, MAX_WAIVERS))
         return 1
@@ -300,7 +418,7 @@ def main():
     os.makedirs(OUT, exist_ok=True)
     started = time.time()
     jobs = max(1, min(args.jobs, 2))
-    tests = sorted({row["test"] for row in rows})
+    tests = sorted({row["test"] for row in rows}, key=lambda test: BUILD_ORDER.index(test))
     by_test = {test: [row for row in rows if row["test"] == test] for test in tests}
     if args.separate:
         by_test = {test: [] for test in tests}
@@ -350,13 +468,14 @@ def main():
         tally[result] = tally.get(result, 0) + 1
     print("%d killed, %d survived, %d not built" % (
         tally.get("killed", 0), tally.get("survived", 0), tally.get("not built", 0)))
-    others = ["%d %s" % (tally[name], name) for name in ("waived", "line gone", "no verdict")
+    others = ["%d %s" % (tally[name], name) for name in ("equivalent", "waived", "line gone",
+                                                        "no verdict")
               if name in tally]
     if others:
         print(", ".join(others))
     print("mutant run took %.0f s" % (time.time() - started))
-    passed = tally.get("killed", 0)
-    failed = len(rows) - passed - tally.get("waived", 0)
+    passed = tally.get("killed", 0) + tally.get("equivalent", 0)
+    failed = len(rows) - passed - tally.get("equivalent", 0) - tally.get("waived", 0)
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
