@@ -1035,6 +1035,76 @@ module tb_cfg;
     finish_test("commit_tree_busy");
   endtask
 
+  // TIMESTAMP advances by one every cycle
+  longint stamp_cycle = 0;
+  always @(posedge clk) stamp_cycle <= stamp_cycle + 1;
+
+  // Note the command handshake and the release of the last stop
+  longint command_cycle = 0;
+  longint release_cycle = 0;
+  logic [VC-1:0] stop_before = '0;
+  always @(posedge clk) begin
+    if (psel && penable && pready && pwrite && paddr == `YNK_G_RECONF_CMD) command_cycle <= stamp_cycle;
+    if (stop_before != 0 && tni_stop == 0) release_cycle <= stamp_cycle;
+    stop_before <= tni_stop;
+  end
+
+  task automatic test_reconf_cycles();
+    logic [31:0] status;
+    logic [31:0] cycles;
+    $display("test reconf_cycles: RECONF_CYCLES against the command and the release seen at the NIs");
+    apb_write(`YNK_G_RECONF_CMD, 1);
+    wait_reconf(status);
+    check(!status[2], "not aborted");
+    apb_read(`YNK_G_RECONF_CYCLES, cycles);
+    $display("  RECONF_CYCLES %0d, command to release %0d cycles", cycles,
+             release_cycle - command_cycle);
+    check(longint'(cycles) == release_cycle - command_cycle, "RECONF_CYCLES differs from the sequence length");
+    apb_write(`YNK_G_IRQ_STATUS, 4);
+    finish_test("reconf_cycles");
+  endtask
+
+  // An abort leaves no class with drain priority
+  task automatic test_abort_prio();
+    logic [31:0] status;
+    $display("test abort_prio: drain priority cleared by an abort");
+    apb_write(`YNK_G_DRAIN_TIMEOUT, 200);
+    rt_idle[12*VC+`YNK_CLS_C_REQ] <= 1'b0;
+    apb_write(`YNK_G_RECONF_CMD, 1);
+    repeat (50) @(posedge clk);
+    check(rt_drain_prio == 5'b00001, "C_REQ has drain priority during its step");
+    wait_reconf(status);
+    check(status[2], "aborted");
+    check(rt_drain_prio == 0, $sformatf("drain priority %b after the abort", rt_drain_prio));
+    rt_idle[12*VC+`YNK_CLS_C_REQ] <= 1'b1;
+    apb_write(`YNK_G_DRAIN_TIMEOUT, 1536);
+    repeat (10) @(posedge clk);
+    apb_write(`YNK_G_LOG_POP, 1);
+    apb_write(`YNK_G_IRQ_STATUS, 4);
+    finish_test("abort_prio");
+  endtask
+
+  task automatic test_timestamp_step();
+    logic [31:0] stamp[3];
+    longint when[3];
+    $display("test timestamp_step: three TIMESTAMP reads against the testbench's own cycle count");
+
+    // Space the reads by one extra cycle once, so that one of the two gaps is odd
+    for (int k = 0; k < 3; k++) begin
+      if (k == 2) @(negedge clk);
+      apb_read(`YNK_G_TIMESTAMP, stamp[k]);
+      when[k] = stamp_cycle;
+    end
+    $display("  TIMESTAMP %0d, %0d, %0d at testbench cycles %0d, %0d, %0d", stamp[0], stamp[1], stamp[2],
+             when[0], when[1], when[2]);
+    check((when[2] - when[1]) == (when[1] - when[0]) + 1, "the reads are not one cycle apart in spacing");
+    for (int k = 1; k < 3; k++)
+      check(longint'(stamp[k] - stamp[k-1]) == when[k] - when[k-1],
+            $sformatf("TIMESTAMP moved by %0d in %0d cycles", stamp[k] - stamp[k-1],
+                      when[k] - when[k-1]));
+    finish_test("timestamp_step");
+  endtask
+
   initial begin
     test_init();
     test_reset_values();
@@ -1055,6 +1125,9 @@ module tb_cfg;
     test_abort_steps();
     test_arb_cfg();
     test_commit_tree_busy();
+    test_timestamp_step();
+    test_reconf_cycles();
+    test_abort_prio();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

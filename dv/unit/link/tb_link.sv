@@ -760,6 +760,85 @@ module tb_link;
     finish_test("reset_mid_traffic", start);
   endtask
 
+  // Good words as each end samples them
+  function automatic bit good_flit(logic [LF_W-1:0] flit);
+    return (flit[`YNK_LF_VALID] || flit[`YNK_LF_HB]) && crc16_serial(flit) == flit[`YNK_LF_CRC];
+  endfunction
+
+  function automatic bit good_sb(logic [SB_W-1:0] word);
+    return word != '0 && crc8_serial(word) == word[`YNK_SB_CRC];
+  endfunction
+
+  // Cycles from the last good word, or from reset, until the end reports the failure
+  task automatic cycles_to_fail(input bit receiver, output int count);
+    count = 0;
+    do begin
+      @(negedge clk);
+      count++;
+    end while (!(receiver ? rx_failed : tx_failed) && count < 1000);
+  endtask
+
+  // Cut one direction in the cycle after a good word has been sampled
+  task automatic cut_after_good(input bit receiver);
+    do @(negedge clk); while (!(receiver ? good_flit(link_rx) : good_sb(sb_tx)));
+    @(negedge clk);
+    if (receiver) cut_link = 1'b1;
+    else cut_sb = 1'b1;
+  endtask
+
+  task automatic test_timeout_symmetry();
+    int start;
+    int tx_reset;
+    int tx_cut;
+    int rx_reset;
+    int rx_cut;
+    start = errors;
+    $display("test timeout_symmetry: both ends, after reset and after a cut, time out alike");
+
+    // Sideband dead from reset
+    restart(0, 0);
+    rst_n = 1'b0;
+    cut_sb = 1'b1;
+    set_link_cfg(8, 64, 20, 32);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    cycles_to_fail(1'b0, tx_reset);
+
+    // Forward wires dead from reset
+    restart(0, 0);
+    rst_n = 1'b0;
+    cut_link = 1'b1;
+    set_link_cfg(8, 64, 20, 32);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    cycles_to_fail(1'b1, rx_reset);
+
+    // Sideband cut after a good word
+    restart(0, 0);
+    set_link_cfg(8, 64, 20, 32);
+    repeat (100) @(posedge clk);
+    cut_after_good(1'b0);
+    cycles_to_fail(1'b0, tx_cut);
+
+    // Forward wires cut after a heartbeat
+    restart(0, 0);
+    set_link_cfg(8, 64, 20, 32);
+    repeat (100) @(posedge clk);
+    cut_after_good(1'b1);
+    cycles_to_fail(1'b1, rx_cut);
+
+    $display("  transmitter %0d and %0d cycles, receiver %0d and %0d cycles (reset, cut), 4H = %0d",
+             tx_reset, tx_cut, rx_reset, rx_cut, 20 * 4);
+    // The receiver checks a flit's CRC in SA, a cycle after it arrives, so its count of
+    // cycles without a good word starts a cycle after the cut
+    if (tx_reset != tx_cut || rx_reset != rx_cut - 1 || tx_cut != rx_reset)
+      error("the two ends or the two starts time out after different counts");
+    if (tx_cut < 20 * 4 || tx_cut > 20 * 4 + 2) error("timeout outside 4H to 4H + 2 cycles");
+    finish_test("timeout_symmetry", start);
+  endtask
+
   initial begin
     string name;
     set_link_cfg(8, 64, 64, 32);
@@ -777,6 +856,7 @@ module tb_link;
     if (name == "all" || name == "nack_names_tail") test_nack_names_tail();
     if (name == "all" || name == "back_to_back") test_back_to_back();
     if (name == "all" || name == "reset_mid_traffic") test_reset_mid_traffic();
+    if (name == "all" || name == "timeout_symmetry") test_timeout_symmetry();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -470,6 +470,59 @@
     finish_test("regulator");
   endtask
 
+  // Exact bucket count with no refill
+  task automatic t_regulator_exact();
+    int start_count;
+    $display("regulator exact: depth 6, no refill, one 32-byte read at a time");
+
+    // Fill the bucket to its cap while it is disabled, then enable it
+    cfg_token = {1'b0, 15'd6, 16'd0};
+    wait_cycles(4);
+    cfg_token = {1'b1, 15'd6, 16'd0};
+    wait_cycles(4);
+
+    // Charge 3 flits per read, so the level goes 6, 3, 0 and the third read waits
+    start_count = mreq_packets;
+    for (int k = 0; k < 2; k++) begin
+      axi_read(k, MEM_BASE + 40'h7c00 + addr_t'(k * 64), 0, 5, 1);
+      drain();
+    end
+    if (mreq_packets != start_count + 2) error("first two reads not injected from a full bucket");
+    axi_read(2, MEM_BASE + 40'h7c80, 0, 5, 1);
+    wait_cycles(600);
+    if (mreq_packets != start_count + 2) error("read injected from an empty bucket with no refill");
+
+    // Disabling the bucket lets the held read go
+    cfg_token = 0;
+    drain();
+    if (mreq_packets != start_count + 3) error("held read not injected after the bucket was disabled");
+    finish_test("regulator exact");
+  endtask
+
+  // A bucket enabled with no depth and no refill lets nothing through
+  task automatic t_regulator_empty();
+    int start_count;
+    $display("regulator empty: enabled with depth 0 and rate 0 while a read waits at the stop");
+    cfg_token = 32'd0;
+    cfg_stop_mreq = 1;
+    start_count = mreq_packets;
+    axi_read(0, MEM_BASE + 40'h7d00, 0, 5, 1);
+    wait_cycles(60);
+    if (mreq_packets != start_count) error("read injected while M_REQ was stopped");
+
+    // Enable the bucket in the cycle the stop is released, so the read meets its first level
+    @(negedge clk);
+    cfg_token = {1'b1, 15'd0, 16'd0};
+    cfg_stop_mreq = 0;
+    wait_cycles(300);
+    if (mreq_packets != start_count) error("read injected from a bucket held at a cap of zero");
+
+    cfg_token = 0;
+    drain();
+    if (mreq_packets != start_count + 1) error("held read not injected after the bucket was disabled");
+    finish_test("regulator empty");
+  endtask
+
   // Random traffic with back-pressure on every channel
   task automatic t_random(string name, int count, int gap, int stall, int retries, bit errors_on);
     $display("%s: %0d random bursts", name, count);
@@ -744,6 +797,8 @@
     t_stop();
     t_stop_loaded();
     t_regulator();
+    t_regulator_exact();
+    t_regulator_empty();
     t_random("backpressure", 300, 50, 50, 0, 0);
     t_random("random", 800, 10, 20, 10, 1);
     t_random("retry storm", 300, 20, 30, 50, 0);
