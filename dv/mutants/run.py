@@ -457,6 +457,8 @@ def main():
 
     # Record and summarize
     label = "_".join(args.ids or args.units or ["active"])
+    if len(label) > 80:
+        label = "%d_rows" % len(rows)
     with open(os.path.join(OUT, "results_%s.tsv" % label), "w") as handle:
         handle.write("id\tunit\ttest\tresult\tdetail\tseconds\n")
         for row in rows:
