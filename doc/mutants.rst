@@ -222,8 +222,8 @@ PLACE``, which changes nothing but the status column.
 Results
 -------
 
-The 30 rows M01 to M30 and the places ``reconf`` and ``cfg_node`` are
-active and run in CI. The other new rows are pending until every row of
+The 30 rows M01 to M30 and the places ``tree_route``, ``reconf`` and
+``cfg_node`` are active and run in CI. The other new rows are pending until every row of
 their place is killed or proved. The table below gives the state of each
 place from the runs named under it, with ``run.py --ids`` and two jobs on an
 8-core machine shared with other builds.
@@ -242,12 +242,12 @@ place from the runs named under it, with ``run.py --ids`` and two jobs on an
      - 29 killed and M26 equivalent in the last ``make mutants`` run
    * - tree_route
      - M31 to M35
-     - pending
-     - not run
+     - active
+     - all killed
    * - bcast
      - M36 to M40
      - pending
-     - not run. M40 is waived (below)
+     - M36 to M38 killed, M40 waived (below). M39 survives (below)
    * - regulator
      - M41 to M45
      - pending
@@ -279,7 +279,8 @@ place from the runs named under it, with ``run.py --ids`` and two jobs on an
    * - quota
      - M66 to M70
      - pending
-     - not run. M66 is waived (below)
+     - M68 to M70 killed, M66 waived (below). M67 survived, and the test
+       ``grant_queue_full`` written for it has not run
    * - top
      - M71 to M80
      - pending
@@ -287,7 +288,9 @@ place from the runs named under it, with ``run.py --ids`` and two jobs on an
        ``grant_reclaim`` written for it has not run. The eqy proof of M79
        has not run. M74 was removed (below)
 
-The first run took 545 s for 35 rows (regulator, fault, reconf,
+The run of the tree_route, bcast and quota rows took 297 s for 15 rows, with
+the router build and baseline 208 s, tni 88 s, xni 82 s and the separate
+build of M68 85 s. The first run took 545 s for 35 rows (regulator, fault, reconf,
 cfg_node, link and top), of which the 2x2 top level took 244 s to build and
 pass its baseline, cfg 123 s, tni_axi 70 s and link 51 s. A top row runs in
 7 to 40 s, a unit row in 3 to 28 s, and a row that hangs its test runs to
@@ -305,7 +308,7 @@ Tests for the former survivors
 These mutants survived their first run, and each has a directed test in its
 testbench, with expected values from the interface or unit chapter. The
 tests for M01 to M23 and for M42, M44, M45, M53 and M55 have killed their
-mutants and pass on the product RTL. The tests for M41, M49, M63, M65 and
+mutants and pass on the product RTL. The tests for M41, M49, M63, M65, M67 and
 M76 have not run yet in their final form.
 
 .. list-table::
@@ -377,6 +380,13 @@ M76 have not run yet in their final form.
        the last tile. Every GRANT is reclaimed before a resend can use it,
        and every GRANT_RECLAIM record names the controller's node and the
        waiting tile as destination.
+   * - M67
+     - xni ``grant_queue_full``
+     - With M_RSP credits held, RETRY messages fill the credits and the
+       message queue. The quota of partition 1 is then raised, so a GRANT is
+       offered while the queue is full. Once the credits return every
+       request completes, and no GRANT is reclaimed, because the testbench
+       resends at once on every GRANT it receives.
 
 Equivalent and waived mutants
 -----------------------------
@@ -409,6 +419,14 @@ passes. The scripts of M50 and M79 have not run to a result yet.
        ``dv/mutants/ynk_mutant_xni_env.v``, which applies the map of
        ``ynk_part_ctrl``, with the nets between the map and the read mux
        left unmatched so that the map is inside the proof.
+
+M39 reads ``partial[node-step]`` in the adder tree of the member count, which
+for node 0 is below the array. Verilator masks the index to the array's
+three bits, so the reads land on elements 7, 6 and 4, and the mutated tree
+still adds every group once. The count, and so every test, is unchanged in
+simulation. In Verilog the reads return X, and the synthesized tree would
+differ, so the mutant is not equivalent and no eqy script is given. It is
+left as a survivor, because the two waivers are taken.
 
 Two mutants change only the reset value of a register that is never read
 before it is written. eqy starts both designs from any state, so it cannot
