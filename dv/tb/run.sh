@@ -19,7 +19,7 @@ tree_repart tree_renumber tree_pairs tree_pairs_path tree_tile_reset uniform uni
 mixed_load reconf_exclude retry_repartition garbage fuse_one fuse_two fuse_commit lat_corner
 smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line same_line_reset
 quota_two_part reconf_bcast reconf_snoop mem_hot reset_top reset_tile reset_ctrl reset_status stale_rsp partial_pkt lat_hop
-bcast_opposing bcast_cross fault_log first_access"
+bcast_opposing bcast_cross fault_log grant_reclaim first_access"
 
 # Configuration case each test loads, checked before the test runs
 needs_case() {

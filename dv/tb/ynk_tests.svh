@@ -26,6 +26,7 @@ class tests;
       "partial_pkt": partial_pkt();
       "device_order": device_order();
       "regs": regs();
+      "grant_reclaim": grant_reclaim();
       "two_writers": two_writers();
       "same_line": same_line();
       "same_line_reset": same_line_reset();

@@ -164,6 +164,46 @@
     end
   endtask
 
+  // A grant not used within GRANT_TIMEOUT is reclaimed and logged with the waiting tile
+  task grant_reclaim();
+    int ctrl = 0;
+    int tile = e.tiles - 1;
+    int node = `YNK_NODE_XNI_BASE + ctrl;
+    int found = 0;
+    log_entry_t entries[$];
+    quiet_irq();
+
+    // Admit one request at a time and hold it at the controller
+    e.reg_write(e.node_reg(node, `YNK_X_QUOTA0), 32'h0000_0001);
+    e.reconfigure();
+    e.reg_write(e.node_reg(node, `YNK_X_GRANT_TIMEOUT), 32'd1);
+    e.knobs(0, 0, 150, 200);
+    for (int count = 0; count < 4; count++)
+      e.submit(full_line(tile, count % 2, line_at(tile, ctrl, 700 + count), count));
+
+    // No resend can arrive within one cycle of its GRANT, so every grant is reclaimed
+    e.cycles(800);
+    pop_log(entries);
+    foreach (entries[index]) begin
+      if (entries[index].data[27:24] != `YNK_EVT_GRANT_RECLAIM) continue;
+      found++;
+      if (entries[index].info[30:24] != node || entries[index].data[`YNK_ED_DST] != tile ||
+          entries[index].data[`YNK_ED_SRC] != 0 || entries[index].data[`YNK_ED_DETAIL] != 0)
+        e.sb.error($sformatf("GRANT_RECLAIM record %s, want node %0d and destination %0d",
+                             show_entry(entries[index]), node, tile));
+    end
+    $display("[%0d] %0d GRANT_RECLAIM records from target NI %0d", ynk_tb_cycle, found, ctrl);
+    if (found == 0) e.sb.error("no GRANT_RECLAIM logged with a one-cycle grant timeout");
+
+    // Restore the timeout and the quota, and let every request finish
+    e.reg_write(e.node_reg(node, `YNK_X_GRANT_TIMEOUT), 32'd256);
+    e.reg_write(e.node_reg(node, `YNK_X_QUOTA0), 32'h0000_0040);
+    e.reconfigure();
+    e.knobs(0, 0, 0, 0);
+    e.drain(60000);
+    quiet_irq();
+  endtask
+
   task fault_log();
     int tile = e.tiles - 1;
     bit [31:0] value;
