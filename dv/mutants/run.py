@@ -61,6 +61,7 @@ TOP_MAIN = "dv/tb/ynk_tb_top.sv"
 BUILD_ORDER = ["top", "router", "cfg", "tni", "xni", "tni_axi", "alloc", "link"]
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+FAIL_LINE = re.compile(r"^FAIL ([A-Za-z0-9_]+)", re.MULTILINE)
 CYCLES = re.compile(r"^mutant watchdog: (\d+) cycles", re.MULTILINE)
 ASSIGN = re.compile(r"^(?P<lhs>[^=!<>]*?[^=!<>\s]\s*)(?P<op><=|=)(?!=)\s*(?P<rhs>.+?)\s*;\s*$")
 CONDITION = re.compile(r"^(?P<head>(?:end\s+)?(?:else\s+)?if\s*)\(")
@@ -116,8 +117,14 @@ def run(folder, test, mutant, log_name, cycles=0):
     used = CYCLES.findall(output)
     used = int(used[-1]) if used else 0
 
-    # A failed check, the cycle watchdog and an assertion all count as a failure
+    # A failed check, the cycle watchdog and an assertion all count as a failure, except
+    # tests that dv/known_failures.txt lists for this suite
     counts = [(int(passed), int(failed)) for passed, failed in SUMMARY.findall(output)]
+    failing = FAIL_LINE.findall(output)
+    if counts and counts[-1][1] and failing and set(failing) <= known_failures(test):
+        if "Assertion failed" in output:
+            return "fails", "assertion", used
+        return "passes", "%d passed, %d known failures" % (counts[-1][0], counts[-1][1]), used
     if counts and counts[-1][1]:
         watchdog = " (watchdog)" if re.search(r"FAIL.*watchdog|time-out", output) else ""
         return "fails", "%d failed%s" % (counts[-1][1], watchdog), used
@@ -128,6 +135,18 @@ def run(folder, test, mutant, log_name, cycles=0):
     if ran.returncode != 0 and re.search(r"%Error: dv/", output):
         return "fails", "testbench error", used
     return "no verdict", "exit %d without a summary line" % ran.returncode, used
+
+
+def known_failures(test):
+    """Return the tests that dv/known_failures.txt lists for one suite."""
+    names = set()
+    path = os.path.join(ROOT, "dv", "known_failures.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.startswith(test + ":"):
+                    names.add(line[len(test) + 1:].split()[0])
+    return names
 
 
 def run_top(folder, mutant, log_name, limits):

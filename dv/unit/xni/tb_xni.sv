@@ -605,6 +605,7 @@ module tb_xni #(
   // ---------------------------------------------------------------------------
   int tx_credit = VC_DEPTH;
   bit fast_credits = 0;
+  bit hold_rsp_credits = 0;
   bit stream_check = 0;
   int b_job = -1;
   int r_job = -1;
@@ -635,7 +636,7 @@ module tb_xni #(
       check(0, "gap inside an M_RSP packet");
     end
     s_rtr_credit = '0;
-    if (credit_pending.size() > 0 && credit_pending[0] <= cycle) begin
+    if (!hold_rsp_credits && credit_pending.size() > 0 && credit_pending[0] <= cycle) begin
       void'(credit_pending.pop_front());
       router_credit_used--;
       s_rtr_credit[`YNK_CLS_M_RSP] = 1'b1;
@@ -1013,6 +1014,44 @@ module tb_xni #(
     finish_test("reclaim");
   endtask
 
+  // A GRANT waits for room in the message queue and is never lost
+
+  task automatic test_grant_queue_full();
+    int start_reclaim = reclaim_events;
+    $display("test grant_queue_full: GRANT offered while RETRY messages fill the queue");
+    cfg_quota = {16{16'h0040}};
+    set_quota(1, 1, 0);
+    cfg_grant_timeout = 16'd2000;
+    for (int t = 30; t < 34; t++) tile_part[t] = 1;
+    retry_seen = 0;
+    grant_seen = 0;
+    slave_hold = 1;
+
+    // One request holds the quota, and the refused ones fill the credits and the queue
+    void'(random_request(30, 1'b1, 64'h6800_0000));
+    send_request(next_req_id - 1, 1'b0);
+    wait_cycles(100);
+    hold_rsp_credits = 1;
+    for (int n = 1; n < 12; n++) begin
+      void'(random_request(30 + n % 4, 1'b1, 64'h6800_0000 + n * 64));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(300);
+
+    // Raise the quota while the queue is full, so that a GRANT must wait for room
+    set_quota(1, 16, 0);
+    wait_cycles(300);
+    hold_rsp_credits = 0;
+    slave_hold = 0;
+    wait_drain(40000, "grant_queue_full");
+    check(grant_seen > 0, "no GRANT after the quota was raised");
+    check(reclaim_events == start_reclaim, $sformatf(
+          "%0d grants reclaimed although every tile resends on its GRANT",
+          reclaim_events - start_reclaim));
+    cfg_grant_timeout = 16'd256;
+    finish_test("grant_queue_full");
+  endtask
+
   task automatic test_ctrl_reset();
     int dropped;
     int gap_saved;
@@ -1235,6 +1274,7 @@ module tb_xni #(
     test_reservation();
     test_reclaim();
     test_full_table();
+    test_grant_queue_full();
     test_stop();
     test_ctrl_reset();
     test_rsp_bundle();
