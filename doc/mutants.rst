@@ -222,8 +222,8 @@ PLACE``, which changes nothing but the status column.
 Results
 -------
 
-The 30 rows M01 to M30 and the places ``tree_route``, ``reconf`` and
-``cfg_node`` are active and run in CI. The other new rows are pending until every row of
+The 30 rows M01 to M30 and the places ``tree_route``, ``regulator``,
+``reconf``, ``cfg_node``, ``link`` and ``top`` are active and run in CI. The other new rows are pending until every row of
 their place is killed or proved. The table below gives the state of each
 place from the runs named under it, with ``run.py --ids`` and two jobs on an
 8-core machine shared with other builds.
@@ -250,15 +250,13 @@ place from the runs named under it, with ``run.py --ids`` and two jobs on an
      - M36 to M38 killed, M40 waived (below). M39 survives (below)
    * - regulator
      - M41 to M45
-     - pending
-     - M42 to M45 killed. M41 survived the first two runs, and the test
-       ``regulator empty`` written for it has not run
+     - active
+     - all killed
    * - fault
      - M46 to M50
      - pending
-     - M46 to M48 killed. M49 survived with the first form of
-       ``timestamp_step``, whose reads were evenly spaced, and the final
-       form has not run. The eqy proof of M50 at 8x8 did not finish (the
+     - M46 to M49 killed (M49 by the second form of ``timestamp_step``,
+       after the first, with evenly spaced reads, missed it). The eqy proof of M50 at 8x8 did not finish (the
        partitioning of the whole 8x8 controller ran out of time, and with
        every partition merged it crashed), and the 2x2 proof has not run
    * - reconf
@@ -271,23 +269,24 @@ place from the runs named under it, with ``run.py --ids`` and two jobs on an
      - all killed
    * - link
      - M61 to M65
-     - pending
-     - M61, M62 and M64 killed. M63 and M65 survived, and the final form of
-       ``timeout_symmetry`` has not run with them. On the product it
-       measured 81 cycles at both ends from reset and after a cut, and 82
-       for the receiver after a cut, which the test accepts
+     - active
+     - all killed. On the product ``timeout_symmetry`` measured 81 cycles at
+       both ends from reset and after a cut, and 82 for the receiver after a
+       cut
    * - quota
      - M66 to M70
      - pending
-     - M68 to M70 killed, M66 waived (below). M67 survived, and the test
-       ``grant_queue_full`` written for it has not run
+     - M68 to M70 killed, M66 waived (below). M67 survives. The test
+       ``grant_queue_full`` written for it fails on the product RTL and is
+       a known failure (``doc/known_issues.rst``)
    * - top
      - M71 to M80
-     - pending
-     - M71 to M73, M75, M77, M78 and M80 killed. M76 survived, and the test
-       ``grant_reclaim`` written for it has not run. The eqy proof of M79
-       has not run. M74 was removed (below)
+     - active
+     - M74 removed (below), M79 equivalent, all others killed
 
+A third run of M41, M49, M50, M63, M65, M67, M76 and M79 after the new
+tests and the merge of the fault fixes killed M41, M49, M63, M65 and M76 and
+proved M79 (162 s for its eqy proof), with the 2x2 top level built in 219 s.
 The run of the tree_route, bcast and quota rows took 297 s for 15 rows, with
 the router build and baseline 208 s, tni 88 s, xni 82 s and the separate
 build of M68 85 s. The first run took 545 s for 35 rows (regulator, fault, reconf,
@@ -306,10 +305,9 @@ Tests for the former survivors
 ------------------------------
 
 These mutants survived their first run, and each has a directed test in its
-testbench, with expected values from the interface or unit chapter. The
-tests for M01 to M23 and for M42, M44, M45, M53 and M55 have killed their
-mutants and pass on the product RTL. The tests for M41, M49, M63, M65, M67 and
-M76 have not run yet in their final form.
+testbench, with expected values from the interface or unit chapter. The test
+for M67 fails on the product RTL and is a known failure. Every other test
+killed its mutants and passes on the product RTL.
 
 .. list-table::
    :header-rows: 1
@@ -394,7 +392,7 @@ Equivalent and waived mutants
 Three mutants cannot be told apart from the product at the block's ports,
 and each has an eqy script that ``run.py`` runs every time the row survives.
 eqy runs temporal induction of depth 1 on each partition. The proof of M26
-passes. The scripts of M50 and M79 have not run to a result yet.
+and M79 pass. The script of M50 has not run to a result yet.
 
 .. list-table::
    :header-rows: 1
