@@ -262,10 +262,10 @@ Not built or not run
   which can interleave with a broadcast that takes the VC in the same cycle.
   The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the
   block, and the router proof assumes BCAST on C_SNP.
-* Mutants M31 to M80 were drawn per unit. Only the places whose rows are all
-  killed (tree route, reconfiguration sequence, configuration node) run in
-  ``make mutants``. The others are pending with a survivor each whose new test
-  or eqy script has not run to a verdict (M41, M49, M50, M63, M65, M67, M76,
-  M79), and M39 in the broadcast unit survives because Verilator masks the
-  out-of-range index that the mutant reads, so no test can see it. The whole
-  table has not been run in one ``make mutants``. See ``doc/mutants.rst``.
+* Mutants M31 to M80 were drawn per unit. Three places stay pending and
+  out of ``make mutants``: the broadcast unit, because M39 survives (it reads
+  an index below its array, which Verilator masks back into the array, so no
+  test can see it), the target NI quotas, because M67 survives and its test
+  ``grant_queue_full`` fails on the product (above), and the fault manager,
+  because the eqy proof of M50 does not finish within 600 s. The whole table
+  has not been run in one ``make mutants``. See ``doc/mutants.rst``.

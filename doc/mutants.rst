@@ -256,9 +256,11 @@ place from the runs named under it, with ``run.py --ids`` and two jobs on an
      - M46 to M50
      - pending
      - M46 to M49 killed (M49 by the second form of ``timestamp_step``,
-       after the first, with evenly spaced reads, missed it). The eqy proof of M50 at 8x8 did not finish (the
-       partitioning of the whole 8x8 controller ran out of time, and with
-       every partition merged it crashed), and the 2x2 proof has not run
+       after the first, with evenly spaced reads, missed it). M50 has no
+       verdict. Its eqy proof splits ``ynk_part_ctrl`` into about 8,000
+       partitions, because the event picker has 128 leaves at any mesh
+       size, and does not finish within the 600 s limit. With every
+       partition merged, eqy crashed while partitioning
    * - reconf
      - M51 to M55
      - active
@@ -392,7 +394,8 @@ Equivalent and waived mutants
 Three mutants cannot be told apart from the product at the block's ports,
 and each has an eqy script that ``run.py`` runs every time the row survives.
 eqy runs temporal induction of depth 1 on each partition. The proof of M26
-and M79 pass. The script of M50 has not run to a result yet.
+and M79 pass. The proof of M50 does not finish within the 600 s limit
+(see Results), so M50 has no verdict.
 
 .. list-table::
    :header-rows: 1
@@ -407,8 +410,7 @@ and M79 pass. The script of M50 has not run to a result yet.
    * - M50
      - Bit 0 of the isolate word is forced to one. That bit belongs to the
        op code ``YNK_CTOP_WRITE``, which is 1. ``dv/mutants/M50.eqy`` proves
-       ``ynk_part_ctrl`` at MESH_X = MESH_Y = 2, because at 8x8 the event
-       picker splits into thousands of partitions.
+       ``ynk_part_ctrl`` at MESH_X = MESH_Y = 2.
    * - M79
      - The default arm of the target NI node's read mux returns 1. The
        controller's register map passes only reads of readable indices to a

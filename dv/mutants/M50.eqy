@@ -1,7 +1,6 @@
 # Mutant M50 equivalence, run by dv/mutants/run.py from the repository root.
-# The controller is proved at 2x2, because the 8x8 event picker splits into
-# thousands of partitions. The mutated bit is the op code of the isolate word,
-# which no mesh size changes.
+# The controller is read at 2x2. The mutated bit is the op code of the isolate
+# word, which no mesh size changes.
 [gold]
 read_verilog -Irtl/include rtl/cfg/ynk_part_ctrl.v rtl/cfg/ynk_cfg_log.v rtl/cfg/ynk_reconf_seq.v rtl/xni/ynk_rr_pick.v
 chparam -set MESH_X 2 -set MESH_Y 2 ynk_part_ctrl
