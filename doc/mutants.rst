@@ -297,11 +297,13 @@ pass its baseline, cfg 123 s, tni_axi 70 s and link 51 s. A top row runs in
 7 to 40 s, a unit row in 3 to 28 s, and a row that hangs its test runs to
 the cycle watchdog at four times the baseline, 83 s for cfg.
 
-The whole table has not been run in one ``make mutants`` yet, so its time is
-an estimate from these runs and the last run of M01 to M30. The seven test
-builds with their baselines and the separate build of M68 take about 1,000 s
-of job time (router about 200 s on a lightly loaded machine), and the 79 rows
-about 1,300 s, so two jobs need about 20 minutes.
+``make mutants`` with its 64 active rows has not been run in one piece, so
+its time is an estimate from these runs, not a measurement. The seven test
+builds with their baselines took 805 s of job time in the runs above (top
+219 s, router 208 s, cfg 103 s, tni 88 s, xni 87 s, tni_axi 60 s, link
+40 s), and the rows take about 1,200 s, with the eqy proofs of M26 and M79
+at about 165 s each. With two jobs that comes to about 17 minutes on this
+machine.
 
 Tests for the former survivors
 ------------------------------
