@@ -223,8 +223,9 @@ Results
 -------
 
 The 30 rows M01 to M30 and the places ``tree_route``, ``regulator``,
-``reconf``, ``cfg_node``, ``link`` and ``top`` are active and run in CI. The other new rows are pending until every row of
-their place is killed or proved. The table below gives the state of each
+``reconf``, ``cfg_node``, ``link`` and ``top`` are active and run in CI. The
+other new rows are pending until every row of their place is killed or
+proved. The table below gives the state of each
 place from the runs named under it, with ``run.py --ids`` and two jobs on an
 8-core machine shared with other builds.
 
@@ -289,10 +290,11 @@ place from the runs named under it, with ``run.py --ids`` and two jobs on an
 A third run of M41, M49, M50, M63, M65, M67, M76 and M79 after the new
 tests and the merge of the fault fixes killed M41, M49, M63, M65 and M76 and
 proved M79 (162 s for its eqy proof), with the 2x2 top level built in 219 s.
+It took 879 s, of which the eqy proof of M50 ran 617 s to its time-out.
 The run of the tree_route, bcast and quota rows took 297 s for 15 rows, with
 the router build and baseline 208 s, tni 88 s, xni 82 s and the separate
-build of M68 85 s. The first run took 545 s for 35 rows (regulator, fault, reconf,
-cfg_node, link and top), of which the 2x2 top level took 244 s to build and
+build of M68 85 s. The first run took 545 s for 35 rows (regulator, fault,
+reconf, cfg_node, link and top), of which the 2x2 top level took 244 s to build and
 pass its baseline, cfg 123 s, tni_axi 70 s and link 51 s. A top row runs in
 7 to 40 s, a unit row in 3 to 28 s, and a row that hangs its test runs to
 the cycle watchdog at four times the baseline, 83 s for cfg.
