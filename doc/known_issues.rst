@@ -137,6 +137,16 @@ Failing tests
        ``ynk_formal_router_ni_reset`` passed to its depth of 8 in the same
        run.
 
+   * - ``xni`` ``grant_queue_full``
+     - M_RSP credits are held until RETRY messages fill the target NI's
+       message queue, and the quota of partition 1 is then raised so that a
+       GRANT must wait for room. After the credits return, three GRANTs were
+       reclaimed although the testbench resends a request on every GRANT it
+       receives. Whether GRANTs are lost at the full queue or the test's
+       bookkeeping of held requests is wrong has not been traced. The test
+       was written against mutant M67, which drops the queue-room term of
+       the GRANT handshake.
+
 Missed targets
 --------------
 
@@ -318,3 +328,10 @@ Not built or not run
   which can interleave with a broadcast that takes the VC in the same cycle.
   The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the
   block, and the router proof assumes BCAST on C_SNP.
+* Mutants M31 to M80 were drawn per unit. Three places stay pending and
+  out of ``make mutants``: the broadcast unit, because M39 survives (it reads
+  an index below its array, which Verilator masks back into the array, so no
+  test can see it), the target NI quotas, because M67 survives and its test
+  ``grant_queue_full`` fails on the product (above), and the fault manager,
+  because the eqy proof of M50 does not finish within 600 s. The whole table
+  has not been run in one ``make mutants``. See ``doc/mutants.rst``.
