@@ -101,6 +101,17 @@ module ynk_formal_mesh #(
   wire [NUM_NI*RF_W-1:0] ni_out_flit;
   wire [NUM_NI*NUM_VC-1:0] ni_credit;
 
+  // Request bundle that the NI registers with its flit
+  function automatic logic [`YNK_NQ_W-1:0] request_of(input logic [CTRL_W-1:0] flit_ctrl);
+    request_of = {
+      flit_ctrl[`YNK_RF_BCAST],
+      flit_ctrl[`YNK_RF_TAIL],
+      flit_ctrl[`YNK_RF_HEAD],
+      6'd1 << flit_ctrl[`YNK_RF_LA_PORT],
+      5'd1 << flit_ctrl[`YNK_RF_CLS]
+    };
+  endfunction
+
   genvar d;
   generate
     for (t = 0; t < NUM_TILES; t = t + 1) begin : g_tile
@@ -133,6 +144,8 @@ module ynk_formal_mesh #(
       wire [RF_W-1:0] m_flit = {
         ni_tag[(t+2)*FLIT_WIDTH+:FLIT_WIDTH], ni_ctrl[(t+2)*CTRL_W+:CTRL_W]
       };
+      wire [`YNK_NQ_W-1:0] l_req = request_of(ni_ctrl[t*CTRL_W+:CTRL_W]);
+      wire [`YNK_NQ_W-1:0] m_req = request_of(ni_ctrl[(t+2)*CTRL_W+:CTRL_W]);
       wire [NUM_VC-1:0] m_credit;
       wire m_valid;
       wire [RF_W-1:0] m_out_flit;
@@ -167,6 +180,7 @@ module ynk_formal_mesh #(
           .m_link_sb        (sb_out[t*NUM_DIRS*SB_W+:NUM_DIRS*SB_W]),
           .s_l_valid        (ni_valid[t]),
           .s_l_flit         (l_flit),
+          .s_l_req          (l_req),
           .m_l_credit       (ni_credit[t*NUM_VC+:NUM_VC]),
           .m_l_valid        (ni_out_valid[t]),
           .m_l_flit         (ni_out_flit[t*RF_W+:RF_W]),
@@ -175,6 +189,7 @@ module ynk_formal_mesh #(
           .l_ni_rx_empty    (l_rx_empty),
           .s_mp_valid       (HAS_M ? ni_valid[t+2] : 1'b0),
           .s_mp_flit        (HAS_M ? m_flit : {RF_W{1'b0}}),
+          .s_mp_req         (HAS_M ? m_req : {`YNK_NQ_W{1'b0}}),
           .m_mp_credit      (m_credit),
           .m_mp_valid       (m_valid),
           .m_mp_flit        (m_out_flit),
