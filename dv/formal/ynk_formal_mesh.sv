@@ -318,8 +318,11 @@ module ynk_formal_mesh #(
           assume (ctrl[ni][`YNK_RF_BCAST]);
         end
 
-        // Only the two controller tiles have an M port to address
+        // Only memory requests address an M port, at a controller tile
+        // The tile NI sets DST_M on M_REQ only. Tree routing ejects every domain head at L,
+        // so DST_M on C_REQ or C_RSP would be delivered at L.
         if (ctrl[ni][`YNK_RF_DST_M]) begin
+          assume (cls[ni] == `YNK_CLS_M_REQ);
           assume ((ctrl[ni][`YNK_RF_DST_Y] == 3'd1) && (ctrl[ni][`YNK_RF_DST_X] <= 3'd1));
         end
 
