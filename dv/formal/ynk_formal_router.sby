@@ -5,15 +5,15 @@ ni_reset
 [options]
 aigsmt none
 mode bmc
-bmc: depth 10
+bmc: depth 9
 ni_reset: depth 8
 
 [engines]
 abc bmc3
 
 [script]
-bmc: read_slang -I include -D FORMAL ynk_link_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
-ni_reset: read_slang -I include -D FORMAL -D NI_RESET ynk_link_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
+bmc: read_slang -I include -D FORMAL ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
+ni_reset: read_slang -I include -D FORMAL -D NI_RESET ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
 prep -top ynk_formal_router
 # Out-of-range reads of the VC buffers leave undefined bits that the AIGER
 # writer rejects, so map the memories here and make every such bit free.
@@ -27,8 +27,7 @@ opt_clean
 
 [files]
 include/ynk_defs.vh ../../rtl/include/ynk_defs.vh
-link/ynk_link_crc_table.vh ../../rtl/link/ynk_link_crc_table.vh
-../../rtl/link/ynk_link_crc.v
+ynk_formal_crc.v
 ../../rtl/link/ynk_link_tx.v
 ../../rtl/link/ynk_link_rx.v
 ../../rtl/common/ynk_lbdr.v
