@@ -43,7 +43,9 @@ Sizes
 =============== ======= ===================================================
 Parameter       Proof   Note
 =============== ======= ===================================================
-``FLIT_WIDTH``  4       payload bits, the control and route fields are kept
+``FLIT_WIDTH``  4, 2    payload bits, 4 in the link and router proofs and 2
+                        in the mesh, and the control and route fields are
+                        kept
 ``VC_DEPTH``    2       two-flit VC buffers and credit counts
 ``RETRY_DEPTH`` 4       retry buffer entries, with 4-bit sequence numbers
 classes         5       all five VCs on every port
@@ -212,10 +214,48 @@ above then also shows that ``l_ni_rx_empty`` is never raised too early.
 The head departure check reads ``out_gnt``, ``req_head``, ``st_valid`` and
 ``xbar_flit`` inside the router through ``ynk_formal_router_grant``.
 
+Router depth
+~~~~~~~~~~~~
+
+The task ``bmc`` runs to depth 9, which is eight cycles after reset. From the
+pipeline timing in ``doc/router.rst`` and the two-cycle latency of a clean
+link, a flit that the NI presents in cycle 1 is written into the east retry
+buffer in cycle 2 and accepted by the east receiver in cycle 4, and a flit
+that the east transmitter takes in cycle 1 is accepted by the router in
+cycle 3 and is in the L output register in cycle 5. Within depth 9 the two
+inputs therefore contend for the L output VCs from cycle 3 on, a packet of
+the longest length (three flits) is injected whole at L in cycles 1 to 3
+with the next head behind it in its VC, the two-cycle credit loop of the L
+input turns several times and the five-cycle credit loop of the east output
+turns once. Depth 10, which the router passed before its SA requests were
+registered, would add one cycle after these. The router harness has no
+damage, so no replay has to fit.
+
+The bound is set by the solver. The tracked-flit checks take most of it,
+because they pull the payload path and the unreset contents of every VC and
+retry buffer into the problem. With the real CRC, frame 9 did not end within
+the 1,800 s limit. With the CRC model below, frame 8 alone took 173 s, frame 7
+19 s, and frame 9 was stopped unfinished. Without the tracked flits frame 8
+took 35 s.
+
 Reads of the VC buffers at an index past their last entry leave undefined
 bits, which the AIGER writer of ``abc bmc3`` rejects. The router proof file
 therefore maps the memories itself and turns every undefined bit into a free
 input. This can only add behaviours, so a pass still holds.
+
+Link CRC model
+~~~~~~~~~~~~~~
+
+The router and mesh proofs read ``dv/formal/ynk_formal_crc.v`` in place of
+``rtl/link/ynk_link_crc.v``. The model gives every CRC its init value, so the
+transmitter stores and sends a constant and the receiver compares it with
+the same constant. The harnesses damage a flit or a sideband word only by
+flipping one of its CRC bits, and the check then fails with the model exactly
+as with the XOR network. A pass with the model therefore holds for the real
+CRC as long as both ends cover the same message bits, which the link pair
+tasks ``bmc`` and ``progress`` check with the real CRC. The model spares the
+solver the XOR trees that tie each stored CRC to its flit through the
+retry-buffer read.
 
 2x2 mesh
 --------
@@ -228,11 +268,14 @@ bit of the flit and a CRC-8 bit of the sideband word in any cycle. The
 error threshold is zero, so damage causes replays and never a link failure.
 
 Six NI drivers (L of every tile and M of the two controller tiles) inject
-legal packets under the rules of the router harness. A head that an NI
-addresses to its own tile goes to its own L or M port, and every other head
-names a mesh port or no port, because the NI's route compute never ejects a
-packet at its source router. A head addresses an M port only at (0, 1) or
-(1, 1), where the controllers are. The six sinks free slots freely. The
+legal packets under the rules of the router harness, and each presents the
+request bundle (``s_l_req``, ``s_mp_req``) that the NI registers beside its
+flit, built from the flit's class, LA_PORT, HEAD, TAIL and BCAST. A head that
+an NI addresses to its own tile goes to its own L or M port, and every other
+head names a mesh port or no port, because the NI's route compute never
+ejects a packet at its source router. Only an M_REQ head sets DST_M, as from
+the tile NI, and only toward (0, 1) or (1, 1), where the controllers are.
+The six sinks free slots freely. The
 configuration of every router is free and sampled in reset, which covers
 LBDR and tree routing, partition IDs and member bits. Only the spanning-tree
 bits are held to what the configurator can produce: they name present links
@@ -277,6 +320,33 @@ The link counts are read from the ports of ``ynk_link_tx`` and
 ``ynk_link_rx`` inside each router, and the grant check from ``out_gnt``,
 ``req_head``, ``st_valid`` and ``xbar_flit``, as in the router harness. The
 proof file maps the memories the same way as the router proof.
+
+Two harness faults
+~~~~~~~~~~~~~~~~~~
+
+Two earlier failures of the mesh task were faults of the harness, and both
+are fixed in it.
+
+* The harness left ``s_l_req`` and ``s_mp_req`` of every router open, so
+  their bits were free in every cycle. On the router that builds its SA
+  requests from registers the task then failed in frame 3: at (1, 1) the L
+  input requested two classes for one C_SNP head, a grant was recorded for
+  a head that ST did not carry, and the head departure check fired.
+* With the bundles driven, the task failed in frame 7 on the destination
+  check. The NI at L of (1, 1) sent a one-flit C_REQ, the first tracked
+  flit, toward (0, 1) with DST_M set. The route compute at (1, 1) found
+  (0, 1) in tree mode, where ``ynk_tree_route`` ejects a head whose number
+  matches at L whatever DST_M says, and the flit left at L of (0, 1) in
+  frame 6 instead of at M. The tile NI sets DST_M on M_REQ only, which
+  always takes LBDR on the memory network, so the harness now does the
+  same. The failure seen before at depth 8, a C_RSP addressed to M of
+  (0, 1) that left at L of (0, 1), has the same shape, because C_RSP is
+  tree routed too.
+
+Both witnesses were read as described in the section on reading a failure.
+The replay leaves the route fields of buffered flits undefined (``x``), but
+the class, HEAD, TAIL, payload and every input are defined, and the route
+compute signals of the input units show the port each head was given.
 
 Assumptions
 -----------
@@ -399,9 +469,9 @@ What is left out
   five minutes. Clause learning does poorly on the CRC relations that tie
   each copy of a flit to its retry entry. The link depth covers a damaged
   flit, its nack over the five-cycle ack loop and the replay that follows.
-  The router depth lets a flit that enters at L in cycle 1 reach the east
-  receiver and a few packets pass each port. Both depths are set by the
-  solver time, which roughly doubles with every cycle added.
+  The router depth is set out in the section on the router depth. Both
+  depths are set by the solver time, which grows by three to five times
+  with every cycle added.
 * Liveness beyond the link latency bound. No proof shows that a router
   grants every waiting flit.
 * The heartbeat flit (sent after 63 idle cycles), the heartbeat timeout and
@@ -410,19 +480,13 @@ What is left out
   exclusion.
 * The M, N, S and W ports of the router beyond the six cycles that the
   mesh proof covers.
-* A deep 2x2 mesh proof. Yosys prepares the mesh model in about six
-  minutes (2.6 GB peak), and each frame of ``abc bmc3`` takes about three
-  times the one before (15 s for frame 5, 84 s for frame 6, 181 s of solver
-  time to frame 7). Depth 7 reaches one link receiver but not a second hop
-  or a replay.
-* Runs of the mesh task at depth 10, and at depth 8 after the M-port rule for
-  heads was added, failed in frame 7 on the tracked-flit check at an NI
-  sink, which asserts that the first tracked flit leaves each NI port at
-  most once and only at its destination. Replaying the witness on the
-  prepared model left most flit bits undefined, so the trace has not been
-  read and it is not known whether it is a router fault or an artifact of
-  the undefined bits that the proof file turns into free inputs.
-  ``doc/known_issues.rst`` lists it.
+* A deep 2x2 mesh proof. Under a load of about 12, Yosys took 13 minutes
+  to prepare the mesh model with the CRC model (5 min for the proof file's
+  script, 3.6 min for the sby preparation and 4.4 min for the AIGER
+  model, 4.1 GB peak), and ``abc bmc3`` then reached frame 5 in 36 s and
+  frame 6 in 271 s. Frame 7, for depth 8, was stopped undecided after 19
+  minutes. Depth 7 reaches one link receiver but not a second hop or a
+  replay.
 
 Results
 -------

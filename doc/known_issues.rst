@@ -128,15 +128,6 @@ Failing tests
        would have to carry 1.15 flits per cycle. The test now offers 0.130,
        which puts 0.5 flits per cycle on that link (see the testbench
        chapter), and has not been run at 8x8 since.
-   * - ``formal`` ``ynk_formal_router_bmc``
-     - On the router that builds every SA request from registers the task
-       passed frames 0 to 8 and did not finish frame 9 of its depth of 10
-       within the 1,800 s limit (frame 8 took 247 s under a load of about
-       12), so it counts as failed. The registered requests add a route
-       compute per VC head to every input, which enlarges the model.
-       ``ynk_formal_router_ni_reset`` passed to its depth of 8 in the same
-       run.
-
    * - ``xni`` ``grant_queue_full``
      - M_RSP credits are held until RETRY messages fill the target NI's
        message queue, and the quota of partition 1 is then raised so that a
@@ -282,22 +273,27 @@ Not built or not run
   buffer ends with its last flit accepted 8 cycles after the damaged flit
   was on the wire, so depth 15 holds such a replay of flits written from
   the first cycle after reset.
-* The router proof is bounded at depth 10, and at depth 8 with NI resets. No
-  induction has been tried on it, because its allocation stage is being
-  redesigned. Depth 10 lets a flit that enters at L in cycle 1 reach the
-  east receiver and a few packets pass each port.
-* The 2x2 mesh proof is bounded at depth 7, six cycles after reset, and each
-  further frame about triples its solver time (frame 6 alone took 84 s). That
-  depth covers a flit from an NI into its own router and across one link
-  receiver, not a second hop, a replay after damage, or a whole packet at
-  its destination. The mesh leaves out NI resets, link failure and drain
-  exclusion.
-* The 2x2 mesh proof run at depth 8 or 10 fails in frame 7 on the check that
-  the first tracked flit leaves each NI port at most once and only at its
-  destination. The witness has not been read, because its replay in
-  Yosys left most flit bits undefined, so it is not yet known whether the
-  router or the free inputs that stand for undefined bits are at fault.
-  ``make formal`` runs the mesh at depth 7, which passes.
+* The router proof is bounded at depth 9, and at depth 8 with NI resets.
+  Depth 10 was given up on the router that builds every SA request from
+  registers, because its frame 9 did not end within the 1,800 s limit.
+  ``doc/formal.rst`` says what depth 9 holds. No induction has been tried on
+  the router, because the invariants it needs (credits plus occupancy per
+  VC and port, and each output VC's owner against the packet state of its
+  input) are not written.
+* The 2x2 mesh proof is bounded at depth 7, six cycles after reset. Frame 6
+  alone took 235 s under load, and frame 7 was stopped undecided after 19
+  minutes, so depth 8 does not fit in ``make formal``. Depth 7 covers a
+  flit from an NI into its own router and across one link receiver, not a
+  second hop, a replay after damage, or a whole packet at its destination.
+  The mesh leaves out NI resets, link failure and drain exclusion.
+* The router and mesh proofs use a CRC model that gives every CRC its init
+  value (``doc/formal.rst``). A mismatch between the message bits that the
+  transmitter and the receiver cover would pass there, and only the link
+  pair proof, which keeps the real CRC, would catch it.
+* The router delivers a C_REQ or C_RSP head at L of a tree-mode router even
+  when DST_M is set, because ``ynk_tree_route`` ignores DST_M. The tile NI
+  never sets DST_M on those classes, so the mesh proof assumes the same, and
+  no check in the router drops such a head.
 * The proofs leave out liveness beyond the two-cycle latency of a clean link
   and the one-cycle departure of a granted head, the heartbeat flit, the
   heartbeat timeout, the error-counter leak, link failure inside the router
