@@ -234,9 +234,9 @@ damage, so no replay has to fit.
 The bound is set by the solver. The tracked-flit checks take most of it,
 because they pull the payload path and the unreset contents of every VC and
 retry buffer into the problem. With the real CRC, frame 9 did not end within
-the 1,800 s limit. With the CRC model below, frame 8 alone took 173 s, frame 7
-19 s, and frame 9 was stopped unfinished. Without the tracked flits frame 8
-took 35 s.
+the 1,800 s limit. With the CRC model below, frame 8 alone took 173 s on its
+own and 292 s beside the mesh task in ``make formal``, and frame 9 was
+stopped unfinished. Without the tracked flits frame 8 took 35 s.
 
 Reads of the VC buffers at an index past their last entry leave undefined
 bits, which the AIGER writer of ``abc bmc3`` rejects. The router proof file
@@ -492,23 +492,33 @@ Results
 -------
 
 This run was made with ``make formal`` (two tasks at a time) and Yosys 0.69
-on a shared eight-core machine under a load of about 16. Frame 0 is the
+on a shared eight-core machine under a load of about 12. Frame 0 is the
 reset cycle, so a depth of N covers the first N - 1 cycles after reset.
 
 =============== ===== ====== =================================================
 Task            Depth Time   Result
 =============== ===== ====== =================================================
-mesh bmc        7     537 s  pass, no assertion fails in frames 0 to 6
-router bmc      10    492 s  pass, no assertion fails in frames 0 to 9
-router ni_reset 8     92 s   pass, no assertion fails in frames 0 to 7
-link bmc        15    138 s  pass, no assertion fails in frames 0 to 14
-link failure    any   20 s   pass, ``abc pdr`` proved every assertion
-link progress   20    116 s  pass, no assertion fails in frames 0 to 19
+mesh bmc        7     1268 s pass, no assertion fails in frames 0 to 6
+router bmc      9     482 s  pass, no assertion fails in frames 0 to 8
+router ni_reset 8     246 s  pass, no assertion fails in frames 0 to 7
+link bmc        15    221 s  pass, no assertion fails in frames 0 to 14
+link failure    any   26 s   pass, ``abc pdr`` proved every assertion
+link progress   20    165 s  pass, no assertion fails in frames 0 to 19
 =============== ===== ====== =================================================
 
-The whole run took 721 s of wall time, 6 passed and 0 failed. About seven
-minutes of the mesh task go to Yosys preparing its model. The router tasks
-failed in frame 5 on an earlier router and pass on the current one.
+The whole run took 1,268 s of wall time and 2,199 s of processor time, 6
+passed and 0 failed. The mesh task sets the wall time. Of its 1,268 s, Yosys
+spent 797 s in the proof file's script (5.1 GB peak), 77 s in the sby
+preparation and 191 s writing the AIGER model, and ``abc bmc3`` 158 s. The
+router ``bmc`` task spent 326 s in ``abc bmc3``, 292 s of it in frame 8.
+
+The mesh preparation is the part to cut. With ``opt -fast -keepdc`` run
+before ``techmap`` and only ``opt_clean`` after it, a single run of the
+mesh took 5.0, 3.6 and 4.4 minutes for the three Yosys steps under a
+similar load, 13 minutes against 17.8 here. That order was not taken into
+the proof files. On the router it saved only 27 s of 180 s and left a model
+half as large again (23,115 against 15,715 AND gates), which may cost the
+solver more than it saves, and it has not been run through ``make formal``.
 
 With the twin checkers bound, ``make test-link`` passed its 13 tests and
 ``make test-router`` and ``make test-router_small`` passed their 24 tests
