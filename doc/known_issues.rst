@@ -288,8 +288,8 @@ Not built or not run
   The mesh leaves out NI resets, link failure and drain exclusion.
 * ``make formal`` took 1,268 s of wall time with two tasks at a time on a
   shared machine under a load of about 12, and the mesh task alone set it,
-  with 797 s in one Yosys step of its model preparation. On two CI cores
-  the run is therefore not well inside a quarter of the 60-minute budget.
+  with 797 s in one Yosys step of its model preparation. That is over a
+  third of the 60-minute CI budget on two cores.
   ``doc/formal.rst`` gives a script order that shortened the mesh
   preparation in a single run and has not been adopted.
 * The router and mesh proofs use a CRC model that gives every CRC its init
