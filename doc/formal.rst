@@ -155,9 +155,17 @@ holds the invariants that would close them by induction (each live retry
 entry holds its own sequence number, a good CRC and its index as payload,
 the flit on the wire and in the receive register is a copy of its live entry,
 and credits, held slots, unaccepted entries and credits on their way sum to
-``VC_DEPTH`` per class). The task ``kind`` runs them with ``smtbmc
-bitwuzla`` at induction length 2, but the solver had not decided the step
-after five minutes, so ``make formal`` does not run it.
+``VC_DEPTH`` per class). The task ``kind`` runs them with ``abc pdr`` and
+the CRC model of the router proof (see below), which fits this harness
+because its damage flips CRC bits only. In one run, stopped after 14
+minutes under a load of about 12, it proved 52 of the 63 assertions for
+every depth. These include the exactly-once and in-order check on every
+accepted flit, the watched flit's fields, the window, every retry-entry
+invariant and the copy on the wire. The copy in the receive register, the
+five credit sums and the five credit bounds were still open. ``make
+formal`` does not run the task, because it ends undecided, and the credit
+bound stays with ``bmc``. With the real CRC, ``smtbmc`` with bitwuzla had
+not decided the induction step at length 2 after five minutes.
 
 Single router
 -------------
@@ -461,13 +469,15 @@ every harness and router signal.
 What is left out
 ----------------
 
-* Unbounded proofs of the flit path. With the flit-path invariants,
-  ``abc pdr`` proved 37 of the 62 assertions within ten minutes, every one
-  of them a pointer, sideband or failure assertion, and none of the
-  assertions on retry entries, copies, the window or credits. k-induction
-  at length 2 with bitwuzla, and at length 4 with yices, was not decided in
-  five minutes. Clause learning does poorly on the CRC relations that tie
-  each copy of a flit to its retry entry. The link depth covers a damaged
+* Unbounded proofs of the whole flit path. With the real CRC and the
+  flit-path invariants, ``abc pdr`` proved 37 of the 62 assertions within
+  ten minutes, every one of them a pointer, sideband or failure assertion.
+  k-induction at length 2 with bitwuzla, and at length 4 with yices, was
+  not decided in five minutes. Clause learning does poorly on the CRC
+  relations that tie each copy of a flit to its retry entry. With the CRC
+  model the task ``kind`` proves exactly-once delivery, order and the window
+  (above) but not the credit sums, and it is not part of ``make formal``.
+  The link depth covers a damaged
   flit, its nack over the five-cycle ack loop and the replay that follows.
   The router depth is set out in the section on the router depth. Both
   depths are set by the solver time, which grows by three to five times

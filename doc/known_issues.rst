@@ -265,10 +265,12 @@ Not built or not run
   no test yet. The fault tests set the bit only on a target NI whose router
   is dead.
 * Only the failure properties of the link pair are proved for every depth
-  (``abc pdr``). Its exactly-once, window and credit properties are bounded
-  at depth 15, because k-induction with the flit-path invariants of
-  ``doc/formal.rst`` was not decided by ``smtbmc`` with yices or bitwuzla
-  within five minutes, and ``abc pdr`` did not prove them within ten.
+  in ``make formal`` (``abc pdr``). Its exactly-once, window and credit
+  properties are bounded at depth 15 there. With the CRC model of
+  ``doc/formal.rst`` the link task ``kind`` (``abc pdr``) proved the
+  exactly-once, order and window checks for every depth in a 14-minute run,
+  but the credit sums and bounds and the copy in the receive register were
+  still open when it was stopped, so the task stays outside ``make formal``.
   From the RTL timing, a go-back-N replay of the full four-entry retry
   buffer ends with its last flit accepted 8 cycles after the damaged flit
   was on the wire, so depth 15 holds such a replay of flits written from
