@@ -9,7 +9,7 @@ INC        := -Irtl/include
 SIM_FLAGS  := --binary --timing --assert -j $(VJOBS) -Wno-fatal -Wno-lint -Wno-style
 SHIPPED    := ynk_router ynk_mesh ynk_noc_top
 SUITE      := $(PYTHON) dv/run_suite.py
-SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small tni tni_axi top top_noise
+SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small tni tni_axi bcast top top_noise
 
 # The suites that coverage measures build once, with coverage counters, and leave their data
 # in COVER_DATA
@@ -121,6 +121,12 @@ test-tni_axi:
 	@$(SUITE) tni_axi -- env BUILD_DIR=$(BUILD)/tni_axi COVER_DIR=$(COVER_DATA) \
 	  VFLAGS="$(COVER_FLAGS) $(addprefix -MAKEFLAGS ,$(QUICK_OPT)) dv/bind/ynk_cover_tni_axi.sv" \
 	  bash dv/unit/tni_axi/run.sh
+
+# The broadcast unit's member count runs in Icarus Verilog, whose X values show an adder
+# tree read outside its array, which Verilator folds back into the array
+test-bcast:
+	@$(SUITE) bcast -- bash -c "mkdir -p $(BUILD)/bcast && iverilog -g2005 $(INC) -s tb_bcast -o $(BUILD)/bcast/tb_bcast \
+	  dv/unit/bcast/tb_bcast.v rtl/tni/ynk_tni_bcast.v > $(BUILD)/bcast.log 2>&1 && vvp -n $(BUILD)/bcast/tb_bcast"
 
 # Top-level testbench on the 2x2 mesh; test-full runs it on the 8x8 mesh
 test-top:
