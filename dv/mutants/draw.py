@@ -38,7 +38,7 @@ QUOTA_LINES = re.compile(
 # optional filter on the line text
 PLACES = {
     "tree_route": ("router", [("rtl/common/ynk_tree_route.v", None)]),
-    "bcast": ("tni", [("rtl/tni/ynk_tni_bcast.v", None)]),
+    "bcast": ("bcast", [("rtl/tni/ynk_tni_bcast.v", None)]),
     "regulator": ("tni_axi", [("rtl/tni/ynk_tni_regulator.v", None)]),
     "fault": ("cfg", [("rtl/cfg/ynk_cfg_log.v", None), ("rtl/cfg/ynk_part_ctrl.v", FAULT_LINES)]),
     "reconf": ("cfg", [("rtl/cfg/ynk_reconf_seq.v", None)]),

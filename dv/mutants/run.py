@@ -57,11 +57,19 @@ TOP_SOURCES = ["dv/model/ynk_model_pkg.sv", "dv/tb/ynk_tb_if.sv", "dv/tb/ynk_fau
                "dv/tb/ynk_tb_pkg.sv"]
 TOP_MAIN = "dv/tb/ynk_tb_top.sv"
 
+# Unit tests simulated with Icarus Verilog, whose X values show reads outside an array that
+# Verilator folds back into it: sources, top module, parameters. Their mutants are built
+# one at a time with the plain new text, because each build takes a second.
+ICARUS = {
+    "bcast": (["dv/unit/bcast/tb_bcast.v", "rtl/tni/ynk_tni_bcast.v"], "tb_bcast"),
+}
+
 # Longest builds first, so that the two build slots end close together
-BUILD_ORDER = ["top", "router", "cfg", "tni", "xni", "tni_axi", "alloc", "link"]
+BUILD_ORDER = ["top", "router", "cfg", "tni", "xni", "tni_axi", "alloc", "link", "bcast"]
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 FAIL_LINE = re.compile(r"^FAIL ([A-Za-z0-9_]+)", re.MULTILINE)
+FIRST_FAIL = re.compile(r"^FAIL:?\s+([A-Za-z0-9_]+)")
 CYCLES = re.compile(r"^mutant watchdog: (\d+) cycles", re.MULTILINE)
 ASSIGN = re.compile(r"^(?P<lhs>[^=!<>]*?[^=!<>\s]\s*)(?P<op><=|=)(?!=)\s*(?P<rhs>.+?)\s*;\s*$")
 CONDITION = re.compile(r"^(?P<head>(?:end\s+)?(?:else\s+)?if\s*)\(")
@@ -76,6 +84,15 @@ def say(text):
 
 def build(folder, test):
     """Build one unit test in folder. Return None, or the reason it did not build."""
+    if test in ICARUS:
+        sources, top = ICARUS[test]
+        os.makedirs(os.path.join(folder, "obj"), exist_ok=True)
+        command = ["iverilog", "-g2005", "-Irtl/include", "-s", top, "-o", "obj/tb"] + sources
+        with open(os.path.join(folder, "build.log"), "w") as log:
+            built = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                   timeout=BUILD_LIMIT)
+        return None if built.returncode == 0 else "see %s" % os.path.relpath(
+            os.path.join(folder, "build.log"), ROOT)
     flist, top, extra, _ = TESTS[test]
     with open(os.path.join(folder, "mutant_bind.sv"), "w") as handle:
         handle.write("bind %s ynk_mutant_watchdog u_mutant_watchdog (.clk(clk));\n" % top)
@@ -99,19 +116,55 @@ def build(folder, test):
         os.path.join(folder, "build.log"), ROOT)
 
 
+def execute(command, folder, known=()):
+    """Run a test binary and return (output, exit code), or None after RUN_LIMIT seconds.
+
+    The run is stopped at its first FAIL line that names no known failure, because the
+    verdict is settled there and the rest of the suite would only cost time.
+    """
+    process = subprocess.Popen(command, cwd=folder, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace")
+    timer = threading.Timer(RUN_LIMIT, process.kill)
+    timer.start()
+    lines = []
+    try:
+        for line in process.stdout:
+            lines.append(line)
+            failing = FIRST_FAIL.match(line)
+            if failing and failing.group(1) not in known:
+                lines.append("mutant run stopped at the first failure\n")
+                process.kill()
+                break
+        process.stdout.close()
+        code = process.wait()
+    finally:
+        expired = not timer.is_alive()
+        timer.cancel()
+    if expired:
+        return None
+    return "".join(lines), code
+
+
 def run(folder, test, mutant, log_name, cycles=0):
     """Run a built test and return (verdict, detail, cycles) from its own report."""
     if test == "top":
         return run_top(folder, mutant, log_name, cycles or {})
-    plusargs = TESTS[test][3] + ["+ynk_mutant=%d" % mutant]
+    plusargs = TESTS[test][3] if test in TESTS else []
+    plusargs = plusargs + ["+ynk_mutant=%d" % mutant]
     if cycles:
         plusargs.append("+ynk_mutant_cycles=%d" % cycles)
-    try:
-        ran = subprocess.run([os.path.join("obj", "tb")] + plusargs, cwd=folder,
-                             capture_output=True, text=True, timeout=RUN_LIMIT)
-    except subprocess.TimeoutExpired:
+    binary = ["vvp", "-n", os.path.join("obj", "tb")] if test in ICARUS else [
+        os.path.join("obj", "tb")]
+    ran = execute(binary + plusargs, folder, known_failures(test))
+    if ran is None:
         return "no verdict", "wall-clock time-out", 0
-    output = ran.stdout + ran.stderr
+    output, returncode = ran
+    if "mutant run stopped at the first failure" in output:
+        with open(os.path.join(folder, log_name), "w") as log:
+            log.write(output)
+        watchdog = " (watchdog)" if re.search(r"FAIL.*watchdog", output) else ""
+        name = re.findall(r"^FAIL:?\s+(\w+)", output, re.MULTILINE)[-1]
+        return "fails", "%s failed%s" % (name, watchdog), 0
     with open(os.path.join(folder, log_name), "w") as log:
         log.write(output)
     used = CYCLES.findall(output)
@@ -130,11 +183,11 @@ def run(folder, test, mutant, log_name, cycles=0):
         return "fails", "%d failed%s" % (counts[-1][1], watchdog), used
     if "Assertion failed" in output:
         return "fails", "assertion", used
-    if counts and ran.returncode == 0:
+    if counts and returncode == 0:
         return "passes", "%d passed" % counts[-1][0], used
-    if ran.returncode != 0 and re.search(r"%Error: dv/", output):
+    if returncode != 0 and re.search(r"%Error: dv/", output):
         return "fails", "testbench error", used
-    return "no verdict", "exit %d without a summary line" % ran.returncode, used
+    return "no verdict", "exit %d without a summary line" % returncode, used
 
 
 def known_failures(test):
@@ -158,12 +211,10 @@ def run_top(folder, mutant, log_name, limits):
             plusargs.append("+case=%s" % case)
         if limits.get(name):
             plusargs.append("+ynk_mutant_cycles=%d" % limits[name])
-        try:
-            ran = subprocess.run([os.path.join("obj", "tb")] + plusargs, cwd=folder,
-                                 capture_output=True, text=True, timeout=RUN_LIMIT)
-        except subprocess.TimeoutExpired:
+        ran = execute([os.path.join("obj", "tb")] + plusargs, folder)
+        if ran is None:
             return "no verdict", "%s: wall-clock time-out" % name, used
-        output = ran.stdout + ran.stderr
+        output, returncode = ran
         with open(os.path.join(folder, log_name.replace(".log", "_%s.log" % name)), "w") as log:
             log.write(output)
         found = CYCLES.findall(output)
@@ -175,10 +226,10 @@ def run_top(folder, mutant, log_name, limits):
             return "fails", "%s failed%s" % (name, watchdog), used
         if "Assertion failed" in output:
             return "fails", "%s: assertion" % name, used
-        if ran.returncode != 0 and re.search(r"%Error: dv/", output):
+        if returncode != 0 and re.search(r"%Error: dv/", output):
             return "fails", "%s: testbench error" % name, used
-        if not (ran.returncode == 0 and re.search(r"^PASS: %s$" % name, output, re.MULTILINE)):
-            return "no verdict", "%s: exit %d without a verdict" % (name, ran.returncode), used
+        if not (returncode == 0 and re.search(r"^PASS: %s$" % name, output, re.MULTILINE)):
+            return "no verdict", "%s: exit %d without a verdict" % (name, returncode), used
     return "passes", "%d passed" % len(TOP_TESTS), used
 
 
@@ -207,6 +258,8 @@ def guarded(row):
     """Return the row's line with old and new behaviour chosen by the mutant number, or None."""
     old, new = row["old"], row["new"]
     pick = "(ynk_mutant_pkg::id == %d)" % number(row)
+    if row["test"] in ICARUS:
+        return None
 
     # Conditions of if statements
     old_match, new_match = CONDITION.match(old), CONDITION.match(new)
@@ -300,7 +353,8 @@ def prepare(test, rows):
     copy_tree(folder)
     placed, separate, gone = [], [], []
     for row in rows:
-        text = guarded(row)
+        # A row with an equivalence proof is built on its own, and only when the proof fails
+        text = None if row["waiver"].startswith("equivalent:") else guarded(row)
         if text is None:
             separate.append(row)
         elif edit(folder, row, text):
@@ -376,7 +430,7 @@ def prove(row):
     copy_tree(folder)
     if not edit(folder, row, row["new"]):
         return "old text not found"
-    command = ["eqy", "-f", "-d", os.path.join("build", "mutants", "eqy_" + row["id"]), script]
+    command = ["eqy", "-f", "-j", "1", "-d", os.path.join("build", "mutants", "eqy_" + row["id"]), script]
     try:
         proof = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
                                timeout=RUN_LIMIT)
@@ -391,15 +445,20 @@ def prove(row):
 
 def attempt(row, job):
     """Run one mutant and return (result, detail, seconds)."""
-    verdict, detail, seconds = job(row)
-    result = {"fails": "killed", "passes": "survived"}.get(verdict, verdict)
 
-    # An equivalence holds only while its proof passes, and a waiver stands on its reason
-    if result == "survived" and row["waiver"].startswith("equivalent:"):
+    # An equivalence holds only while its proof passes. The proof comes first, because a
+    # mutant that is equivalent cannot fail its test, and the test runs only without one.
+    failure = None
+    if row["waiver"].startswith("equivalent:"):
         start = time.time()
         failure = prove(row)
-        seconds += time.time() - start
-        result, detail = ("survived", failure) if failure else ("equivalent", "eqy proof")
+        if failure is None:
+            return "equivalent", "eqy proof", time.time() - start
+        say("%s eqy: %s, running its test" % (row["id"], failure))
+    verdict, detail, seconds = job(row)
+    result = {"fails": "killed", "passes": "survived"}.get(verdict, verdict)
+    if result == "survived" and failure:
+        detail = failure
     elif result == "survived" and row["waiver"].startswith("waived:"):
         result, detail = "waived", row["waiver"][len("waived:"):].strip()
     return result, detail, seconds
@@ -428,7 +487,7 @@ def main():
     if waivers > MAX_WAIVERS:
         print("error: %d waivers in the table, at most %d allowed" % (waivers, MAX_WAIVERS))
         return 1
-    unknown = sorted({row["test"] for row in rows} - set(TESTS))
+    unknown = sorted({row["test"] for row in rows} - set(TESTS) - set(ICARUS))
     if unknown:
         print("error: no unit test named %s" % ", ".join(unknown))
         return 1
@@ -496,7 +555,7 @@ def main():
         print(", ".join(others))
     print("mutant run took %.0f s" % (time.time() - started))
     passed = tally.get("killed", 0) + tally.get("equivalent", 0)
-    failed = len(rows) - passed - tally.get("equivalent", 0) - tally.get("waived", 0)
+    failed = len(rows) - passed - tally.get("waived", 0)
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
