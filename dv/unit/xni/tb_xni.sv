@@ -242,6 +242,12 @@ module tb_xni #(
   int grant_seen_part[int];
   int reclaim_events = 0;
   int reclaim_tiles[$];
+
+  // GRANTs per tile: received, spent on a resend and reclaimed, so that a reclaim of a
+  // GRANT that never reached its tile shows as a lost GRANT
+  int grant_rx_tile[int];
+  int grant_spent_tile[int];
+  int grant_reclaimed_tile[int];
   int rsp_heads = 0;
   int trunc_events = 0;
 
@@ -284,6 +290,7 @@ module tb_xni #(
     head[PL+12+:4] = 4'(r.gen);
     head[PL+16+:4] = 4'(r.epoch);
     head[PL+`YNK_HM_GRANTED] = granted;
+    if (granted) grant_spent_tile[r.tile]++;
     head[PL+24+:3] = 3'(r.size);
     head[PL+27+:2] = `YNK_BURST_INCR;
     head[PL+32+:8] = 8'(r.len);
@@ -392,6 +399,7 @@ module tb_xni #(
       grant_seen++;
       check(rx_packet.size() == 1, "GRANT is header only");
       grant_seen_part[int'(head[`YNK_RF_PART])]++;
+      grant_rx_tile[tile]++;
       if (!ignore_grants && held.exists(tile) && held[tile].size() > 0) begin
         int id = held[tile].pop_front();
         send_request(id, 1'b1);
@@ -653,6 +661,14 @@ module tb_xni #(
     if (evt_valid && evt_code == `YNK_EVT_GRANT_RECLAIM) begin
       reclaim_events++;
       reclaim_tiles.push_back(int'(evt_data[`YNK_ED_DST]));
+      begin
+        int tile;
+        tile = int'(evt_data[`YNK_ED_DST]);
+        check(grant_rx_tile[tile] > grant_spent_tile[tile] + grant_reclaimed_tile[tile],
+              $sformatf("GRANT_RECLAIM for tile %0d, which holds no unused GRANT (%0d received, %0d spent, %0d reclaimed)",
+                        tile, grant_rx_tile[tile], grant_spent_tile[tile], grant_reclaimed_tile[tile]));
+        grant_reclaimed_tile[tile]++;
+      end
       check(evt_data[`YNK_ED_SRC] == 0 && evt_data[`YNK_ED_DETAIL] == 0 &&
             evt_data[5:0] == 0, "GRANT_RECLAIM names only the tile");
     end
@@ -1052,6 +1068,39 @@ module tb_xni #(
     finish_test("grant_queue_full");
   endtask
 
+  task automatic test_grant_queue_room();
+    $display("test grant_queue_room: no GRANT is lost while RETRY messages fill the queue");
+    cfg_quota = {16{16'h0040}};
+    set_quota(1, 1, 0);
+    cfg_grant_timeout = 16'd2000;
+    for (int t = 40; t < 44; t++) tile_part[t] = 1;
+    retry_seen = 0;
+    grant_seen = 0;
+    slave_hold = 1;
+
+    // One request holds the quota, and the refused ones fill the credits and the queue
+    void'(random_request(40, 1'b1, 64'h6c00_0000));
+    send_request(next_req_id - 1, 1'b0);
+    wait_cycles(100);
+    hold_rsp_credits = 1;
+    for (int n = 1; n < 12; n++) begin
+      void'(random_request(40 + n % 4, 1'b1, 64'h6c00_0000 + n * 64));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(300);
+
+    // Raise the quota while the queue is full, then let every request complete. A reclaim
+    // is checked against the GRANTs that reached the tile, in the event monitor.
+    set_quota(1, 16, 0);
+    wait_cycles(300);
+    hold_rsp_credits = 0;
+    slave_hold = 0;
+    wait_drain(40000, "grant_queue_room");
+    check(grant_seen > 0, "no GRANT after the quota was raised");
+    cfg_grant_timeout = 16'd256;
+    finish_test("grant_queue_room");
+  endtask
+
   task automatic test_ctrl_reset();
     int dropped;
     int gap_saved;
@@ -1275,6 +1324,7 @@ module tb_xni #(
     test_reclaim();
     test_full_table();
     test_grant_queue_full();
+    test_grant_queue_room();
     test_stop();
     test_ctrl_reset();
     test_rsp_bundle();
