@@ -142,10 +142,13 @@ Failing tests
        message queue, and the quota of partition 1 is then raised so that a
        GRANT must wait for room. After the credits return, three GRANTs were
        reclaimed although the testbench resends a request on every GRANT it
-       receives. Whether GRANTs are lost at the full queue or the test's
-       bookkeeping of held requests is wrong has not been traced. The test
-       was written against mutant M67, which drops the queue-room term of
-       the GRANT handshake.
+       receives. Every xni test now checks each GRANT_RECLAIM against the
+       GRANTs its tile received, spent and saw reclaimed, and the three
+       reclaims of this test all name tiles that hold a received GRANT they
+       did not spend, so no GRANT is lost at the full queue. Why those tiles
+       got more GRANTs than they had refused requests has not been traced,
+       and the test's own expectation may be wrong. The test was written
+       against mutant M67, which ``grant_queue_room`` now kills.
 
 Missed targets
 --------------
@@ -328,10 +331,11 @@ Not built or not run
   which can interleave with a broadcast that takes the VC in the same cycle.
   The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the
   block, and the router proof assumes BCAST on C_SNP.
-* Mutants M31 to M80 were drawn per unit. Three places stay pending and
-  out of ``make mutants``: the broadcast unit, because M39 survives (it reads
-  an index below its array, which Verilator masks back into the array, so no
-  test can see it), the target NI quotas, because M67 survives and its test
-  ``grant_queue_full`` fails on the product (above), and the fault manager,
-  because the eqy proof of M50 does not finish within 600 s. The whole table
-  has not been run in one ``make mutants``. See ``doc/mutants.rst``.
+* Two mutants are waived rather than killed or proved, M40 and M66, because
+  each changes only the reset value of a register that is loaded before it
+  is read, and eqy cannot use reset values there (``doc/mutants.rst``).
+* The ``bcast`` test runs in Icarus Verilog, because only a simulator with
+  X values sees the adder tree of the member count read outside its array
+  (mutant M39). Verilator folds such an index back into the array without
+  a warning at run time, so the same kind of fault elsewhere in the RTL
+  would go unseen by the Verilator testbenches.

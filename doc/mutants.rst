@@ -5,7 +5,7 @@ A mutant is a deliberate one-line fault in the RTL, a planted test bug. It is
 applied to a copy of ``rtl/`` and ``dv/`` under ``build/mutants/`` and never
 to the product RTL, and the test named for it must fail. Every mutant is kept
 in one table, ``dv/mutants/mutants.tsv``, with its file, line, old text, new
-text and test. The table holds 79 rows.
+text and test. The table holds 85 rows.
 
 Drawing the lines
 -----------------
@@ -70,7 +70,7 @@ with a filter on the line text, and the test that must catch its mutants.
      - M31 to M35
    * - bcast
      - ``rtl/tni/ynk_tni_bcast.v``
-     - tni
+     - bcast
      - M36 to M40
    * - regulator
      - ``rtl/tni/ynk_tni_regulator.v``
@@ -106,11 +106,11 @@ with a filter on the line text, and the test that must catch its mutants.
        ``ynk_cfg_tree.v``, ``ynk_cfg_down_stage.v``,
        ``ynk_cfg_reduce_stage.v`` and ``ynk_xni_node.v``
      - top
-     - M71 to M80
+     - M71 to M80, M86
    * - output
      - ``rtl/router/ynk_crossbar.v``, ``rtl/router/ynk_output_unit.v``
      - router
-     - not drawn yet
+     - M81 to M85
 
 The rows above were drawn by these commands, in this order, each on the RTL
 and table that the one before left::
@@ -124,11 +124,23 @@ and table that the one before left::
    python3 dv/mutants/draw.py --place link --add 5
    python3 dv/mutants/draw.py --place quota --add 5
    python3 dv/mutants/draw.py --place top --add 10
+   python3 dv/mutants/draw.py --place output --add 5
+   python3 dv/mutants/draw.py --place top --add 1
+
+The broadcast rows were drawn against the ``tni`` test and now name the
+``bcast`` test, which catches all of them in a second. The last top row
+brings the top level back to ten rows after the removal of M74. Every draw
+of the output place fell on ``ynk_output_unit.v``, because the crossbar has
+few logic lines.
+
 When the table exists, ``draw.py`` without ``--add`` refuses to draw again.
 A row is removed only when its mutant does not build or its line is gone, and
 the ids of removed rows are not reused. When an edit above a row moves its
 line, ``run.py`` finds the old text on exactly one other line of the file and
-mutates that line.
+mutates that line. The line column is kept current by hand after RTL changes.
+After the router began to build its SA requests from registers, the rows
+M06 to M08, M13, M15, M20, M67, M68 and M78 had moved by one to ten lines
+with their text unchanged, and they were re-pointed. No row's line was gone.
 
 Running mutants
 ---------------
@@ -164,11 +176,17 @@ an operator at the end of a continuation line) is built on its own under
 ``build/mutants/<id>/`` with the plain new text. If Verilator rejects the
 switched copy, the rows on the lines it names are moved to their own builds
 and the copy is built again. The option ``--separate`` builds every selected
-row on its own.
+row on its own. A row with an equivalence proof (below) is left out of the
+shared copy, and its test is built on its own only when the proof fails.
 
 The tests are the unit testbenches (``cfg``, ``xni``, ``router``, ``link``,
-``tni``, ``tni_axi``) and the 2x2 top level (``top``), built like
-``dv/tb/run.sh`` with ``MESH_X=2 MESH_Y=2``. A top row runs the tests
+``tni``, ``tni_axi``, ``bcast``) and the 2x2 top level (``top``), built like
+``dv/tb/run.sh`` with ``MESH_X=2 MESH_Y=2``. The ``bcast`` test
+(``dv/unit/bcast/tb_bcast.v``, also ``make test-bcast``) checks the member
+count of the broadcast unit at 8x8 in Icarus Verilog. Icarus keeps X values,
+so a read outside the adder tree's array spoils the count, where Verilator
+folds the index back into the array. Each ``bcast`` row is built on its own
+with the plain new text, because the build takes under a second. A top row runs the tests
 ``regs``, ``fault_log``, ``quota_two_part`` (with the case
 ``two_rows_2x2.apb``), ``reset_ctrl``, ``reconf_exclude`` and
 ``grant_reclaim`` one after another, and the first that fails kills it.
@@ -176,12 +194,17 @@ The tests are the unit testbenches (``cfg``, ``xni``, ``router``, ``link``,
 The script binds ``dv/mutants/ynk_mutant_watchdog.sv`` into the testbench top.
 It counts the cycles of ``clk`` in the baseline and stops a mutant run at four
 times that count with a FAIL line, so a mutant that hangs the test is killed
-in seconds instead of at the testbench's own watchdog.
+in seconds instead of at the testbench's own watchdog. A unit test is
+stopped at its first FAIL line that names no known failure of its suite
+(``dv/known_failures.txt``), and a top-level test at its FAIL line, because
+the verdict is settled there and the rest of the suite would only cost time.
 
-A row whose waiver column begins with ``equivalent:`` is proved again every
-time it survives. The script applies the mutant to ``build/mutants/<id>/``
-and runs ``dv/mutants/<id>.eqy`` with eqy, and the row passes only when eqy
-proves the two designs equivalent. A waiver column that begins with
+A row whose waiver column begins with ``equivalent:`` is proved again on
+every run, before its test. The script applies the mutant to
+``build/mutants/<id>/`` and runs ``dv/mutants/<id>.eqy`` with eqy on one job,
+and the row passes when eqy proves the two designs equivalent. When the proof
+fails, the test is built and run, and the row is killed or survives on the
+test's verdict. A waiver column that begins with
 ``waived:`` gives the reason for a survivor that no test and no proof can
 catch. At most two rows may be waived.
 
@@ -195,11 +218,12 @@ catch. At most two rows may be waived.
      - the test reports a failed check, a watchdog fires, or an assertion
        fails
    * - equivalent
-     - survived, and eqy proves the mutant equivalent
+     - eqy proves the mutant equivalent, and the test is not run
    * - waived
      - survived, and the row carries a written waiver
    * - survived
-     - the test ends with every check passed, or an equivalence is not proven
+     - the test ends with every check passed (for a row with an eqy script,
+       after the proof failed)
    * - not built
      - Verilator did not build the copy within 2400 s, which is not a kill
    * - line gone
@@ -222,98 +246,118 @@ PLACE``, which changes nothing but the status column.
 Results
 -------
 
-The 30 rows M01 to M30 and the places ``tree_route``, ``regulator``,
-``reconf``, ``cfg_node``, ``link`` and ``top`` are active and run in CI. The
-other new rows are pending until every row of their place is killed or
-proved. The table below gives the state of each
-place from the runs named under it, with ``run.py --ids`` and two jobs on an
-8-core machine shared with other builds.
+Every place is active, and ``make mutants`` runs all 85 rows. Its timed run
+(below) killed 77, proved 6 equivalent (M26, M50, M79, M81, M83 and M84) and
+counted the 2 waived rows M40 and M66, with no survivor, no build failure
+and no row without a verdict, and printed ``83 passed, 0 failed``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 12 12 62
+   :widths: 14 14 10 62
 
    * - Place
      - Rows
-     - Status
+     - Test
      - Result
    * - first draw
      - M01 to M30
-     - active
-     - 29 killed and M26 equivalent in the last ``make mutants`` run
+     - several
+     - M26 equivalent, all others killed
    * - tree_route
      - M31 to M35
-     - active
+     - router
      - all killed
    * - bcast
      - M36 to M40
-     - pending
-     - M36 to M38 killed, M40 waived (below). M39 survives (below)
+     - bcast
+     - M36 to M39 killed, M40 waived
    * - regulator
      - M41 to M45
-     - active
+     - tni_axi
      - all killed
    * - fault
      - M46 to M50
-     - pending
-     - M46 to M49 killed (M49 by the second form of ``timestamp_step``,
-       after the first, with evenly spaced reads, missed it). M50 has no
-       verdict. Its eqy proof splits ``ynk_part_ctrl`` into about 8,000
-       partitions, because the event picker has 128 leaves at any mesh
-       size, and does not finish within the 600 s limit. With every
-       partition merged, eqy crashed while partitioning
+     - cfg
+     - M46 to M49 killed, M50 equivalent
    * - reconf
      - M51 to M55
-     - active
+     - cfg
      - all killed
    * - cfg_node
      - M56 to M60
-     - active
+     - cfg
      - all killed
    * - link
      - M61 to M65
-     - active
-     - all killed. On the product ``timeout_symmetry`` measured 81 cycles at
-       both ends from reset and after a cut, and 82 for the receiver after a
-       cut
+     - link
+     - all killed
    * - quota
      - M66 to M70
-     - pending
-     - M68 to M70 killed, M66 waived (below). M67 survives. The test
-       ``grant_queue_full`` written for it fails on the product RTL and is
-       a known failure (``doc/known_issues.rst``)
+     - xni
+     - M67 to M70 killed, M66 waived
    * - top
-     - M71 to M80
-     - active
+     - M71 to M80, M86
+     - top
      - M74 removed (below), M79 equivalent, all others killed
+   * - output
+     - M81 to M85
+     - router
+     - M82 and M85 killed, M81, M83 and M84 equivalent
 
-A third run of M41, M49, M50, M63, M65, M67, M76 and M79 after the new
-tests and the merge of the fault fixes killed M41, M49, M63, M65 and M76 and
-proved M79 (162 s for its eqy proof), with the 2x2 top level built in 219 s.
-It took 879 s, of which the eqy proof of M50 ran 617 s to its time-out.
-The run of the tree_route, bcast and quota rows took 297 s for 15 rows, with
-the router build and baseline 208 s, tni 88 s, xni 82 s and the separate
-build of M68 85 s. The first run took 545 s for 35 rows (regulator, fault,
-reconf, cfg_node, link and top), of which the 2x2 top level took 244 s to build and
-pass its baseline, cfg 123 s, tni_axi 70 s and link 51 s. A top row runs in
-7 to 40 s, a unit row in 3 to 28 s, and a row that hangs its test runs to
-the cycle watchdog at four times the baseline, 83 s for cfg.
+Run time
+--------
 
-``make mutants`` with its 64 active rows has not been run in one piece, so
-its time is an estimate from these runs, not a measurement. The seven test
-builds with their baselines took 805 s of job time in the runs above (top
-219 s, router 208 s, cfg 103 s, tni 88 s, xni 87 s, tni_axi 60 s, link
-40 s), and the rows take about 1,200 s, with the eqy proofs of M26 and M79
-at about 165 s each. With two jobs that comes to about 17 minutes on this
-machine.
+``make mutants`` must fit in the CI budget of 60 minutes on two cores beside
+the other targets, which leaves it about 10 to 12 minutes. It does not fit
+yet. Pinned to two cores with ``taskset -c 0,1 make mutants`` on an 8-core
+machine whose load average was 9 to 14 from other builds, which were not
+kept off those two cores, the run took 1,366 s in ``run.py`` and 22 min
+46 s in all, with 35 min 4 s of user time. The user time alone comes to
+about 17.5 minutes on two cores, so the run is over the budget on an idle
+machine too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Part
+     - Job time
+     - Content
+   * - Test builds and baselines
+     - 1,092 s
+     - top 344 s, router 292 s, cfg 118 s, tni 107 s, xni 107 s, tni_axi
+       73 s, link 51 s, bcast under 1 s
+   * - cfg rows
+     - 598 s
+     - 20 rows, most of them 20 to 30 s, because a row runs the suite up
+       to the test that fails
+   * - eqy proofs
+     - 394 s
+     - M26 127 s, M79 120 s, M50 45 s, M81, M83 and M84 33 to 36 s each
+   * - Other rows
+     - 588 s
+     - router and tree_route 280 s (M34 and M35 43 and 51 s), top 274 s,
+       xni 214 s with the separate build of M68, tni_axi 169 s with M26,
+       link 40 s, tni 5 s
+
+The figure was measured after three changes to ``run.py``. A unit test
+stops at its first failure, a row with an eqy script is proved without its
+test, and eqy runs on one job. The run before those changes, with two jobs
+and no pinning on the same machine, took 1,128 s, with the xni rows left
+without a verdict by a testbench error since fixed and the proof of M50
+stopped by hand. The cuts that remain are to name the
+test that kills each cfg, router and xni row, so that a row runs that test
+alone, and to lower the cycle watchdog from four times the baseline for the
+xni rows that hang. These have not been made.
 
 Tests for the former survivors
 ------------------------------
 
 These mutants survived their first run, and each has a directed test in its
-testbench, with expected values from the interface or unit chapter. The test
-for M67 fails on the product RTL and is a known failure. Every other test
-killed its mutants and passes on the product RTL.
+testbench, with expected values from the interface or unit chapter. Every
+test killed its mutants and passes on the product RTL, except
+``grant_queue_full``, which fails on the product and is a known failure
+(``doc/known_issues.rst``). M67 is killed by ``grant_queue_room``.
 
 .. list-table::
    :header-rows: 1
@@ -348,6 +392,15 @@ killed its mutants and passes on the product RTL.
      - tni ``t_local_order``
      - The first network and local C_RSP messages after reset meet at a
        message boundary, and the network message reaches the tile first.
+   * - M39
+     - bcast ``member_count``
+     - With the own tile at (3, 5) of the 8x8 mesh, 25 member masks (the own
+       tile alone, every tile, one tile and one whole group of eight in turn,
+       and eight random masks). For each, ``m_tag_none`` is set exactly when
+       no other tile is a member, and a snoop completes without a timeout
+       within 20 cycles of the ack of the last other member, and not before
+       it.
+       The expected count is the testbench's own count of the mask bits.
    * - M41
      - tni_axi ``regulator empty``
      - A read waits at the M_REQ stop while the bucket is disabled with
@@ -385,21 +438,25 @@ killed its mutants and passes on the product RTL.
        and every GRANT_RECLAIM record names the controller's node and the
        waiting tile as destination.
    * - M67
-     - xni ``grant_queue_full``
-     - With M_RSP credits held, RETRY messages fill the credits and the
-       message queue. The quota of partition 1 is then raised, so a GRANT is
-       offered while the queue is full. Once the credits return every
-       request completes, and no GRANT is reclaimed, because the testbench
-       resends at once on every GRANT it receives.
+     - xni ``grant_queue_room``
+     - The scenario of ``grant_queue_full`` on four other tiles. With M_RSP
+       credits held, RETRY messages fill the credits and the message queue,
+       and the quota of partition 1 is then raised, so a GRANT is offered
+       while the queue is full. Once the credits return every request must
+       complete. The event monitor of the testbench counts, for each tile,
+       the GRANTs it received, spent on a resend and saw reclaimed, and a
+       GRANT_RECLAIM for a tile that holds no unused GRANT fails the test, in
+       every xni test. With M67 the GRANTs offered at the full queue are lost,
+       eight reclaims name tiles without an unused GRANT, and the held
+       requests are never answered, so the run also ends at the cycle
+       watchdog.
 
 Equivalent and waived mutants
 -----------------------------
 
-Three mutants cannot be told apart from the product at the block's ports,
-and each has an eqy script that ``run.py`` runs every time the row survives.
-eqy runs temporal induction of depth 1 on each partition. The proof of M26
-and M79 pass. The proof of M50 does not finish within the 600 s limit
-(see Results), so M50 has no verdict.
+Six mutants cannot be told apart from the product at the block's ports, and
+each has an eqy script that ``run.py`` runs on every run. eqy runs temporal
+induction of depth 1 on each partition.
 
 .. list-table::
    :header-rows: 1
@@ -414,7 +471,12 @@ and M79 pass. The proof of M50 does not finish within the 600 s limit
    * - M50
      - Bit 0 of the isolate word is forced to one. That bit belongs to the
        op code ``YNK_CTOP_WRITE``, which is 1. ``dv/mutants/M50.eqy`` proves
-       ``ynk_part_ctrl`` at MESH_X = MESH_Y = 2.
+       the flattened ``ynk_part_ctrl`` at MESH_X = MESH_Y = 2 in about 45 s,
+       with only the ports, the registers and the nets of the sequencer and
+       the log matched. With every net matched, the event picker's 128
+       leaves split it into about 8,000 partitions, which did not finish in
+       600 s. The same script fails, as it must, on a copy that forces bit
+       1 of the word instead.
    * - M79
      - The default arm of the target NI node's read mux returns 1. The
        controller's register map passes only reads of readable indices to a
@@ -423,14 +485,30 @@ and M79 pass. The proof of M50 does not finish within the 600 s limit
        ``dv/mutants/ynk_mutant_xni_env.v``, which applies the map of
        ``ynk_part_ctrl``, with the nets between the map and the read mux
        left unmatched so that the map is inside the proof.
+   * - M81
+     - The zero extension of the returned credits in the output unit's sum
+       is widened by ``2 * CW`` bits. The sum is cut back to ``SUM_W`` bits,
+       so every bit that is kept is the same. ``dv/mutants/M81.eqy`` proves
+       ``ynk_output_unit``.
+   * - M83
+     - The reset value of the output unit's VC owner port changes from 0 to
+       all ones. The owner port reaches no output of the unit, and only the
+       bound checker reads it, while the owner is valid.
+       ``dv/mutants/M83.eqy`` proves ``ynk_output_unit``.
+   * - M84
+     - The reset value of the ST class changes from 0 to all ones. The class
+       reaches the outputs only through ``cls_busy``, which also needs
+       ``st_valid``, and reset clears ``st_valid``. ``dv/mutants/M84.eqy``
+       leaves the class register unmatched, because its reset value differs,
+       and puts ``cls_busy`` in one partition with ``st_valid``, so that the
+       reset of ``st_valid`` is inside the induction.
 
 M39 reads ``partial[node-step]`` in the adder tree of the member count, which
 for node 0 is below the array. Verilator masks the index to the array's
 three bits, so the reads land on elements 7, 6 and 4, and the mutated tree
-still adds every group once. The count, and so every test, is unchanged in
-simulation. In Verilog the reads return X, and the synthesized tree would
-differ, so the mutant is not equivalent and no eqy script is given. It is
-left as a survivor, because the two waivers are taken.
+still adds every group once. No Verilator test can see it, and the ``tni``
+test did not. In Verilog the reads return X, so the ``bcast`` test in
+Icarus Verilog kills it.
 
 Two mutants change only the reset value of a register that is never read
 before it is written. eqy starts both designs from any state, so it cannot

@@ -46,6 +46,10 @@ latest test run, not here) and "not yet run" when it is planned.
      - ``dv/unit/tni``
    * - tile NI AXI side
      - ``dv/unit/tni_axi/run.sh``
+   * - broadcast unit member count
+     - ``dv/unit/bcast``, in Icarus Verilog (``make test-bcast``), because
+       its X values show reads outside an array that Verilator folds back
+       into it
    * - target NI unit
      - ``dv/unit/xni``
    * - configuration unit
