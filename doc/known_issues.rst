@@ -334,6 +334,11 @@ Not built or not run
 * Two mutants are waived rather than killed or proved, M40 and M66, because
   each changes only the reset value of a register that is loaded before it
   is read, and eqy cannot use reset values there (``doc/mutants.rst``).
+* ``make mutants`` does not fit its share of the two-core CI budget (about
+  10 to 12 minutes). Pinned to two cores of a loaded 8-core machine it took
+  22 min 46 s, with 35 min 4 s of user time, see ``doc/mutants.rst``. The
+  cuts named there (one killing test per cfg, router and xni row, and a
+  lower cycle watchdog) have not been made.
 * The ``bcast`` test runs in Icarus Verilog, because only a simulator with
   X values sees the adder tree of the member count read outside its array
   (mutant M39). Verilator folds such an index back into the array without
