@@ -89,8 +89,11 @@ def build(folder, test):
         os.makedirs(os.path.join(folder, "obj"), exist_ok=True)
         command = ["iverilog", "-g2005", "-Irtl/include", "-s", top, "-o", "obj/tb"] + sources
         with open(os.path.join(folder, "build.log"), "w") as log:
-            built = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
-                                   timeout=BUILD_LIMIT)
+            try:
+                built = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                       timeout=BUILD_LIMIT)
+            except subprocess.TimeoutExpired:
+                return "build time-out"
         return None if built.returncode == 0 else "see %s" % os.path.relpath(
             os.path.join(folder, "build.log"), ROOT)
     flist, top, extra, _ = TESTS[test]
