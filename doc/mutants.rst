@@ -137,7 +137,7 @@ When the table exists, ``draw.py`` without ``--add`` refuses to draw again.
 A row is removed only when its mutant does not build or its line is gone, and
 the ids of removed rows are not reused. When an edit above a row moves its
 line, ``run.py`` finds the old text on exactly one other line of the file and
-mutates that line. The line column is kept current by hand after RTL changes.
+mutates that line. The line column is brought up to date after RTL changes.
 After the router began to build its SA requests from registers, the rows
 M06 to M08, M13, M15, M20, M67, M68 and M78 had moved by one to ten lines
 with their text unchanged, and they were re-pointed. No row's line was gone.
@@ -186,9 +186,10 @@ The tests are the unit testbenches (``cfg``, ``xni``, ``router``, ``link``,
 count of the broadcast unit at 8x8 in Icarus Verilog. Icarus keeps X values,
 so a read outside the adder tree's array spoils the count, where Verilator
 folds the index back into the array. Each ``bcast`` row is built on its own
-with the plain new text, because the build takes under a second. A top row runs the tests
-``regs``, ``fault_log``, ``quota_two_part`` (with the case
-``two_rows_2x2.apb``), ``reset_ctrl``, ``reconf_exclude`` and
+with the plain new text, because the build takes under a second.
+
+A top row runs the tests ``regs``, ``fault_log``, ``quota_two_part`` (with
+the case ``two_rows_2x2.apb``), ``reset_ctrl``, ``reconf_exclude`` and
 ``grant_reclaim`` one after another, and the first that fails kills it.
 
 The script binds ``dv/mutants/ynk_mutant_watchdog.sv`` into the testbench top.
@@ -204,9 +205,9 @@ every run, before its test. The script applies the mutant to
 ``build/mutants/<id>/`` and runs ``dv/mutants/<id>.eqy`` with eqy on one job,
 and the row passes when eqy proves the two designs equivalent. When the proof
 fails, the test is built and run, and the row is killed or survives on the
-test's verdict. A waiver column that begins with
-``waived:`` gives the reason for a survivor that no test and no proof can
-catch. At most two rows may be waived.
+test's verdict. A waiver column that begins with ``waived:`` gives the
+reason for a survivor that no test and no proof can catch. At most two rows
+may be waived.
 
 .. list-table::
    :header-rows: 1
