@@ -142,10 +142,10 @@ Failing tests
        message queue, and the quota of partition 1 is then raised so that a
        GRANT must wait for room. After the credits return, three GRANTs were
        reclaimed although the testbench resends a request on every GRANT it
-       receives. Every xni test now checks each GRANT_RECLAIM against the
-       GRANTs its tile received, spent and saw reclaimed, and the three
-       reclaims of this test all name tiles that hold a received GRANT they
-       did not spend, so no GRANT is lost at the full queue. Why those tiles
+       receives. A stricter form of the GRANT count check of the xni tests,
+       run once, found that the three reclaims of this test all named tiles
+       that held a received GRANT they had not spent, so no GRANT is lost at
+       the full queue. Why those tiles
        got more GRANTs than they had refused requests has not been traced,
        and the test's own expectation may be wrong. The test was written
        against mutant M67, which ``grant_queue_room`` now kills.

@@ -444,13 +444,13 @@ test killed its mutants and passes on the product RTL, except
        credits held, RETRY messages fill the credits and the message queue,
        and the quota of partition 1 is then raised, so a GRANT is offered
        while the queue is full. Once the credits return every request must
-       complete. The event monitor of the testbench counts, for each tile,
-       the GRANTs it received, spent on a resend and saw reclaimed, and a
-       GRANT_RECLAIM for a tile that holds no unused GRANT fails the test, in
-       every xni test. With M67 the GRANTs offered at the full queue are lost,
-       eight reclaims name tiles without an unused GRANT, and the held
-       requests are never answered, so the run also ends at the cycle
-       watchdog.
+       complete. The testbench counts the GRANTs each tile received and the
+       GRANT_RECLAIM records that name it, and at the end of every xni test
+       a tile with more reclaims than GRANTs fails the test. The counts are
+       compared only then, because a GRANT held behind a stop can be
+       reclaimed before it arrives. With M67 the GRANTs offered at the full
+       queue are lost and reclaimed, and the held requests are never
+       answered, so the run also ends at the cycle watchdog.
 
 Equivalent and waived mutants
 -----------------------------
