@@ -250,7 +250,11 @@ Results
 Every place is active, and ``make mutants`` runs all 85 rows. Its timed run
 (below) killed 77, proved 6 equivalent (M26, M50, M79, M81, M83 and M84) and
 counted the 2 waived rows M40 and M66, with no survivor, no build failure
-and no row without a verdict, and printed ``83 passed, 0 failed``.
+and no row without a verdict, and printed ``83 passed, 0 failed``. The xni
+testbench then moved its GRANT reclaim check to the end of each test, and
+``run.py --ids M66 M67`` on that form passed the baseline with
+``grant_queue_full`` as its only known failure, killed M67 and counted M66
+as waived.
 
 .. list-table::
    :header-rows: 1
