@@ -157,6 +157,7 @@ module tb_xni #(
   endfunction
 
   task automatic finish_test(string name);
+    check_reclaims();
     if (errors == 0) begin
       passed++;
       $display("PASS %s", name);
@@ -242,6 +243,24 @@ module tb_xni #(
   int grant_seen_part[int];
   int reclaim_events = 0;
   int reclaim_tiles[$];
+
+  // GRANTs per tile, received and reclaimed. A GRANT can be reclaimed while it still
+  // waits behind a stop, so the counts are compared at the end of each test, where
+  // every GRANT has arrived, and a tile with more reclaims than GRANTs lost one.
+  int grant_rx_tile[int];
+  int grant_reclaimed_tile[int];
+
+  // Compare each tile's reclaimed GRANTs with those it received
+  task automatic check_reclaims();
+    foreach (grant_reclaimed_tile[tile]) begin
+      int received;
+      received = grant_rx_tile.exists(tile) ? grant_rx_tile[tile] : 0;
+      check(received >= grant_reclaimed_tile[tile], $sformatf(
+            "%0d GRANTs of tile %0d reclaimed, %0d received", grant_reclaimed_tile[tile], tile,
+            received));
+    end
+  endtask
+
   int rsp_heads = 0;
   int trunc_events = 0;
 
@@ -392,6 +411,7 @@ module tb_xni #(
       grant_seen++;
       check(rx_packet.size() == 1, "GRANT is header only");
       grant_seen_part[int'(head[`YNK_RF_PART])]++;
+      grant_rx_tile[tile]++;
       if (!ignore_grants && held.exists(tile) && held[tile].size() > 0) begin
         int id = held[tile].pop_front();
         send_request(id, 1'b1);
@@ -653,6 +673,7 @@ module tb_xni #(
     if (evt_valid && evt_code == `YNK_EVT_GRANT_RECLAIM) begin
       reclaim_events++;
       reclaim_tiles.push_back(int'(evt_data[`YNK_ED_DST]));
+      grant_reclaimed_tile[int'(evt_data[`YNK_ED_DST])]++;
       check(evt_data[`YNK_ED_SRC] == 0 && evt_data[`YNK_ED_DETAIL] == 0 &&
             evt_data[5:0] == 0, "GRANT_RECLAIM names only the tile");
     end
@@ -1052,6 +1073,39 @@ module tb_xni #(
     finish_test("grant_queue_full");
   endtask
 
+  task automatic test_grant_queue_room();
+    $display("test grant_queue_room: no GRANT is lost while RETRY messages fill the queue");
+    cfg_quota = {16{16'h0040}};
+    set_quota(1, 1, 0);
+    cfg_grant_timeout = 16'd2000;
+    for (int t = 40; t < 44; t++) tile_part[t] = 1;
+    retry_seen = 0;
+    grant_seen = 0;
+    slave_hold = 1;
+
+    // One request holds the quota, and the refused ones fill the credits and the queue
+    void'(random_request(40, 1'b1, 64'h6c00_0000));
+    send_request(next_req_id - 1, 1'b0);
+    wait_cycles(100);
+    hold_rsp_credits = 1;
+    for (int n = 1; n < 12; n++) begin
+      void'(random_request(40 + n % 4, 1'b1, 64'h6c00_0000 + n * 64));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(300);
+
+    // Raise the quota while the queue is full, then let every request complete. The
+    // reclaims of each tile are checked against its GRANTs when the test finishes.
+    set_quota(1, 16, 0);
+    wait_cycles(300);
+    hold_rsp_credits = 0;
+    slave_hold = 0;
+    wait_drain(40000, "grant_queue_room");
+    check(grant_seen > 0, "no GRANT after the quota was raised");
+    cfg_grant_timeout = 16'd256;
+    finish_test("grant_queue_room");
+  endtask
+
   task automatic test_ctrl_reset();
     int dropped;
     int gap_saved;
@@ -1275,6 +1329,7 @@ module tb_xni #(
     test_reclaim();
     test_full_table();
     test_grant_queue_full();
+    test_grant_queue_room();
     test_stop();
     test_ctrl_reset();
     test_rsp_bundle();
