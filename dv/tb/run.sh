@@ -84,7 +84,8 @@ CHECK
 }
 
 # Busiest channel of a test's routes, in thousandths of a flit per cycle for each flit offered
-# per node, with the share of line requests in its load (fuse_part none, mixed_load a fifth)
+# per node, with the share of line requests in its load (fuse_part none, mixed_load a fifth,
+# the uniform load of the reconfiguration tests a sixteenth)
 peak_of() {
   python3 - "$1" "$2" "$MESH_X" "$MESH_Y" <<'PEAK'
 import sys
@@ -197,6 +198,7 @@ run_one() {
   local share=""
   [ "$name" = fuse_part ] && share=0
   [ "$name" = mixed_load ] && share=0.2
+  [ "$name" = reconf_load -o "$name" = reconf_abort ] && share=0.0625
   if [ $ok -eq 1 ] && [ -n "$share" ]; then
     if peak=$(peak_of "$cfg" "$share" 2>"$BUILD/$name.peak.log"); then
       echo "  $peak"

@@ -11,6 +11,10 @@ class snoop_record;
   bit either;
   int other_receivers[$];
   bit got[int];
+
+  // Cycles each member took the snoop and handed its ack to its NI
+  longint delivered_at[int];
+  longint acked_at[int];
 endclass
 
 class scoreboard;
@@ -138,7 +142,7 @@ class scoreboard;
     msgs_sent++;
     flits_sent += msg.flits();
     case (kind)
-      MSG_ACK: ;
+      MSG_ACK: ack_sent(msg);
       MSG_REJECT: expect_reject[msg.src].push_back(msg);
       MSG_DELIVER: begin
         if (lossy[msg.src] || lossy[receivers[0]]) maybe_lost.push_back(msg);
@@ -277,6 +281,7 @@ class scoreboard;
     record = expect_snoop[key].pop_front();
     if (record.got.exists(tile)) error($sformatf("tile %0d got snoop %s twice", tile, msg.show()));
     record.got[tile] = 1;
+    record.delivered_at[tile] = ynk_tb_cycle;
     if (!same_msg(record.msg, msg, 0))
       error($sformatf("tile %0d got snoop %s, expected %s", tile, msg.show(), record.msg.show()));
     if (tag >= (1 << `YNK_STAG_W)) error($sformatf("snoop tag %0h wider than 12 bits", tag));
@@ -333,6 +338,7 @@ class scoreboard;
               record.receivers.size(),
               missing
               ));
+        show_acks(record);
       end
       if (record.either) begin
         settle_either(record);
@@ -348,6 +354,33 @@ class scoreboard;
       return;
     end
     error($sformatf("tile %0d got a completion for TID %0h, none expected", tile, msg.tid));
+  endfunction
+
+  // Note the ack of a member against its snoop, found by the tag it carries
+  function void ack_sent(axis_msg msg);
+    if (!expect_done.exists(int'(msg.tdest))) return;
+    foreach (expect_done[msg.tdest][index]) begin
+      if (expect_done[msg.tdest][index].tag != int'(msg.tid)) continue;
+      expect_done[msg.tdest][index].acked_at[msg.src] = ynk_tb_cycle;
+      return;
+    end
+  endfunction
+
+  // Show which members have not acked a snoop and which acked last
+  function void show_acks(snoop_record record);
+    int late = -1;
+    longint last = -1;
+    int unacked[$];
+    foreach (record.delivered_at[tile]) begin
+      if (!record.acked_at.exists(tile)) unacked.push_back(tile);
+      else if (record.acked_at[tile] > last) begin
+        last = record.acked_at[tile];
+        late = tile;
+      end
+    end
+    $display("[%0d]   snoop TID %0h of tile %0d: %0d deliveries from cycle %0d, %0d acks sent, none from %p, last ack from tile %0d at cycle %0d",
+             ynk_tb_cycle, record.msg.tid, record.msg.src, record.delivered, record.msg.send_cycle,
+             record.acked_at.num(), unacked, late, last);
   endfunction
 
   // A snoop of either membership must reach exactly one of the two sets

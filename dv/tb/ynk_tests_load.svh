@@ -612,17 +612,22 @@
                              100.0 * spread, seeds));
     end
   endtask
-  // Uniform load of 0.3 flits per tile per cycle over the partners that both configurations
-  // allow, a line request from every tile each 100 cycles and a few snoops. The snoops of every
-  // mesh size fall near the command, so that some are in flight or held by the stops.
-  task feed_uniform();
+  // Coherence rate of the reconfiguration load. Line requests make a sixteenth of its flits, and
+  // the whole is capped by the busiest channel of the new configuration's routes, because the
+  // partitions of the case cannot carry 0.3 flits per member everywhere.
+  function real reconf_rate(string what);
+    return capped_rate(what, target_rate() * 16.0 / 15.0) * 15.0 / 16.0;
+  endfunction
+
+  // Uniform load over the partners that both configurations allow, a line request from every
+  // tile each 100 cycles at 0.3 (more seldom at a lower rate) and a few snoops. The snoops of
+  // every mesh size fall near the command, so that some are in flight or held by the stops.
+  task feed_uniform(real rate);
     int snoop_period = (e.tiles > 16) ? 2000 : (e.tiles > 4) ? 500 : 100;
+    int line_period = int'(30.0 / rate);
     real credit[64];
     int line_index[64];
     int cycle = 0;
-    real rate = 0.3;
-    int per_mille;
-    if ($value$plusargs("load_rate=%d", per_mille)) rate = per_mille / 1000.0;
     while (feeding) begin
       for (int tile = 0; tile < e.tiles; tile++) begin
         bit [63:0] members = next_members(tile) & e.model.members_of(tile);
@@ -638,7 +643,7 @@
           credit[tile] -= msg.flits();
           e.send(msg);
         end
-        if ((cycle + 3 * tile) % 100 == 0 && e.master[tile].live.size() < 16)
+        if ((cycle + 3 * tile) % line_period == 0 && e.master[tile].live.size() < 16)
           e.submit(line_burst(tile, next_region(tile), line_index[tile]++));
         if ((cycle + 7 * tile) % snoop_period == 0)
           e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 1 + draw(2)));
@@ -717,17 +722,19 @@
     int moved[$];
     int stay[$];
     int hot_spot;
+    real rate;
     if (!need_case()) return;
     e.load_case(case_path, 0);
     if (!moving_tiles(moved, stay, hot_spot)) return;
 
     // Uniform load
+    rate = reconf_rate("reconf_load");
     reseed();
     allow_either();
     e.knobs(0, 0, 0, 4);
     feeding = 1;
     fork
-      feed_uniform();
+      feed_uniform(rate);
     join_none
     $display("[%0d] uniform load with memory traffic for %0d cycles before the command",
              ynk_tb_cycle, 1000);
@@ -758,15 +765,17 @@
     bit aborted;
     int spent;
     longint waited;
+    real rate;
     if (!need_case()) return;
     e.load_case(case_path, 0);
     if (!moving_tiles(moved, stay, hot_spot)) return;
+    rate = reconf_rate("reconf_abort");
     reseed();
     allow_either();
     e.knobs(0, 0, 0, 4);
     feeding = 1;
     fork
-      feed_uniform();
+      feed_uniform(rate);
     join_none
     e.cycles(1000);
 
