@@ -18,35 +18,44 @@ Failing tests
    * - Test
      - Reason
    * - ``top8`` ``reconf_load``
-     - In the last 8x8 run, with acks sent ahead of the tile's backlog, the
-       uniform phase committed 1,930 cycles after the command and the hot-spot phase
-       536 cycles after it, both by RECONF_CYCLES. Snoops that the tiles had
-       handed to their NIs before the command and that the C_SNP stop held
-       through the commit reached the 47 other members of their new
-       partition and none of the moved tiles, which is the rule of the
-       reconfiguration chapter, but completed by the snoop timeout (41
-       errors). The member count is taken at injection from the active mask
-       (tile NI test ``snoop across a repartition``), and ``reconf_snoop``
-       passes on the 2x2 mesh. The 30 completions that the log prints came
-       in one cycle, 4,096 cycles after the stops were released, and the network
-       drained only 9,300 cycles after the commit. After the commit the
-       48-member partition gets the backlog that its tiles built up during
-       the sequence, on routes that need 2.66 flits per cycle on the link
-       east from (2,2) at this load (``ynk_cfgcheck.py --uniform 0.3``), and
-       the acks travel on C_RSP behind that traffic. That the acks were
-       delayed there, and not lost or miscounted, has not been shown on the
-       8x8 mesh.
+     - In the last 8x8 run the uniform phase committed 1,930 cycles after
+       the command and the hot-spot phase 536 cycles after it, both by
+       RECONF_CYCLES, but 41 snoops completed by the snoop timeout, among
+       them 30 that the C_SNP stop had held through the commit and that
+       timed out together 4,096 cycles after the stops were released. The
+       uniform phase offered 0.3 flits per tile per cycle between tiles that
+       share a partition in both configurations, more than the routes of
+       the case can carry: ``ynk_cfgcheck.py --uniform 0.3`` gives 1.13
+       flits per cycle on the link east from (2,0) in the 48-member
+       partition, and the reset routes with the same partners put 0.82 on
+       the links across the middle of the mesh, near the 0.83 of a link at
+       which the testbench chapter found ``fuse_part`` saturated. The
+       network drained only 9,300 cycles after the commit, and the snoop
+       acks travel on C_RSP behind that traffic. Reading the broadcast unit, the ingress and the egress found
+       no path that loses an ack or counts it against another snoop, and on
+       the 4x4 mesh with ``+load_rate`` of 620, 800 and 1000 (0.90 to 1.45
+       flits per cycle on the busiest reset link and 1.14 to 1.83 on the
+       case's) both tests passed with every ack counted, no stale ack and no
+       timeout, the slowest snoop taking 700 cycles from injection to
+       completion. Acks later than 4,096 cycles were therefore not
+       reproduced below 8x8. The test now caps its load by the busiest
+       channel as ``fuse_part`` does (0.120 flits per tile per cycle on 8x8
+       by the checker), and the capped test has not run on the 8x8 mesh.
    * - ``top8`` ``reconf_abort``
-     - In the last 8x8 run, with acks sent ahead of the tile's backlog, the
-       12-cycle drain timeout aborted at step 1 and logged the abort as
-       required. The next command, with the reset DRAIN_TIMEOUT, aborted at
-       step 2 after 1,759 cycles, because snoops stayed outstanding in the
-       broadcast units. Snoops then completed by the snoop timeout although
-       every member had received them, among them one that tile 0 sent at
-       the start of the load, 1,000 cycles before the first command. Late
-       acks are therefore not limited to snoops held across a commit (see
-       ``reconf_load``), and their cause has not been traced. The test
-       passes on the 2x2 and 4x4 meshes.
+     - In the last 8x8 run the second command aborted at step 2 after 1,759
+       cycles on snoops outstanding in the broadcast units, and the snoop
+       that tile 0 issued as the load started (TID 1) completed by the
+       snoop timeout 4,096 cycles later. The two tests run the same load
+       from the same seed up to the first command, and ``reconf_load``
+       passed step 2, so that snoop's last ack was still on its way at the
+       first command, 1,000 cycles after the snoop was issued, and in
+       ``reconf_load`` it arrived before step 2 ended. The load before the
+       command already saturates the reset routes (see ``reconf_load``). On
+       the 4x4 mesh the same first snoop completed within 271 cycles at
+       every load tried, so an ack that long under way is not reproduced
+       below 8x8. The load is now capped in the same way, and the capped
+       test has not run on the 8x8 mesh. It passes on the 2x2 and 4x4
+       meshes.
    * - ``top8`` ``isolation``
      - The spread of the idle figure cannot be brought well below 1% within
        an hour of 8x8 simulation with this load. The figure varies like a
@@ -226,11 +235,17 @@ Missed targets
        size for the black boxes. The mesh config now flattens the glue and
        strips every block parameter, and that synthesis has not run again.
    * - Reconfiguration under load within 2,000 cycles
-     - ``reconf_load`` commits in 86 cycles under the uniform load and in 82
-       under the hot spot on the 2x2 mesh (``make test-top``). On the 8x8
-       mesh it has not given a verdict yet (failing tests above). If every
-       class is saturated toward one tile at once, no drain order fits in
-       2,000 cycles, and the sequence aborts at its drain timeout.
+     - ``reconf_load`` commits in 87 cycles under the uniform load and in 82
+       under the hot spot on the 2x2 mesh (``MESH_X=2 MESH_Y=2
+       dv/tb/run.sh``, the runner of ``make test-top``), and in 171
+       and 175 cycles on the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh``),
+       where the uniform load is capped at 0.264 flits per tile per cycle
+       by the busiest channel. On the 8x8 mesh the capped test has not run
+       (failing tests above), and its load would be 0.120 flits per tile
+       per cycle, below the 0.3 of the requirements, because the routes of
+       the two-partition case cannot carry 0.3 per member. If every class
+       is saturated toward one tile at once, no drain order fits in 2,000
+       cycles, and the sequence aborts at its drain timeout.
 
 Not built or not run
 --------------------

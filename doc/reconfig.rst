@@ -285,6 +285,13 @@ figure. A step then times out, the sequence aborts and is logged, and you
 start it again once the load has eased. The same happens when an endpoint
 stops consuming, until you set its drain exclude bit.
 
+The budget also assumes that the routes carry the load. In a partition whose
+routes ask more of a link than it can carry, the backlog grows for as long as
+the load lasts, and the acks of a snoop wait on C_RSP behind it. Snoops then
+complete by their timeout, and step 2 can reach DRAIN_TIMEOUT. The
+configuration checker gives the busiest link of a case under uniform load
+(``ynk_cfgcheck.py --uniform``).
+
 These figures are a budget that the reconfiguration-under-load test must
 confirm by reading RECONF_CYCLES. The top-level test ``reconf_load`` does so,
 and its figures are among the measured results of the testbench chapter.

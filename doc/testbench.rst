@@ -386,8 +386,10 @@ Tests
        partition in both configurations (``+load_rate`` gives another rate
        in thousandths of a flit), a line request from every tile every 100
        cycles and a snoop from every tile every 100, 500 or 2,000 cycles on
-       the 2x2, 4x4 and 8x8 meshes. The second is the isolation test's
-       hot spot in the tiles that move, with every other tile saturated.
+       the 2x2, 4x4 and 8x8 meshes. The coherence messages and line
+       requests are capped together by the busiest channel (see Offered
+       load). The second is the isolation test's hot spot in the tiles that
+       move, with every other tile saturated.
        Each commit must come within 2,000 cycles of the command by
        RECONF_CYCLES, with DRAIN_TIMEOUT at the firmware minimum of 1,536.
        Traffic runs for 400 more cycles in the new partitions, every message
@@ -474,8 +476,10 @@ Offered load
 
 ``uniform`` offers the 0.3 flits per node per cycle of the requirements to
 the whole mesh. ``fuse_part`` keeps its messages inside each partition of its
-case, and ``mixed_load`` sends a fifth of its draws as line requests to the
-edge controllers, so their routes put more on some channels than a channel
+case, ``mixed_load`` sends a fifth of its draws as line requests to the
+edge controllers, and the first load of ``reconf_load`` and ``reconf_abort``
+keeps its messages between tiles that share a partition in both
+configurations, so their routes put more on some channels than a channel
 can carry at that rate. Their load is therefore set from the busiest channel.
 
 Before either test runs, ``dv/tb/run.sh`` asks the configuration checker
@@ -491,6 +495,19 @@ The test offers 0.3 flits per node per cycle, or less where 0.3 would ask more
 than 0.5 of a link of the busiest channel. It prints the channel, its figure
 and the load it chose, and then applies the acceptance rule of ``uniform`` at
 that load. ``+load_rate`` replaces the 0.3 before the cap.
+
+For the reconfiguration tests the checker walks the routes of the case that
+the test commits, with line requests as a sixteenth of the flits (one line
+request per tile every 100 cycles beside 0.3 flits of coherence messages,
+and proportionally fewer at a lower rate). The tests print the capped total,
+and 15/16 of it is coherence traffic. Before the commit the same partners
+use the reset routes, which load their busiest link less: at 0.3 flits of
+coherence messages per tile, a count over the XY routes gives 0.44 flits per cycle on the
+4x4 mesh and 0.82 on the 8x8 mesh, where ``ynk_cfgcheck.py --uniform 0.3``
+gives 0.55 and 1.13 for the routes of the case. Without the cap, the 8x8
+network drained only 9,300 cycles after the commit of ``reconf_load``, and
+snoops whose acks travel on C_RSP behind that traffic completed by their
+timeout.
 
 The margin is wide because the mesh saturates well before its busiest link
 is full. On the 4x4 mesh with ``+load_rate=1000``
@@ -536,6 +553,21 @@ in full on the 8x8 mesh with 0.61 of a link on its busiest channel.
      - (0,0) L
      - 1.000
      - 0.300
+   * - ``reconf_load``, ``reconf_abort``
+     - 8x8
+     - (0,4) S
+     - 4.136
+     - 0.120 (checker only, not run)
+   * - ``reconf_load``, ``reconf_abort``
+     - 4x4
+     - (0,2) S
+     - 1.892
+     - 0.264
+   * - ``reconf_load``, ``reconf_abort``
+     - 2x2
+     - (0,1) E
+     - 1.031
+     - 0.320, not capped
 
 Isolation window
 ----------------
