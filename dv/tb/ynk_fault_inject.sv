@@ -4,7 +4,7 @@
 // Instance paths of the design, the only place the testbench names them
 `define YNK_FAULT_MESH ynk_tb_top.dut
 `define YNK_FAULT_LINK(y, x, d) `YNK_FAULT_MESH.g_row[y].g_col[x].g_dir[d].g_link
-`define YNK_FAULT_TNI(y, x) ynk_tb_top.dut.g_row[y].g_col[x].u_tile.u_tile_ni
+`define YNK_FAULT_TILE(y, x) ynk_tb_top.dut.g_row[y].g_col[x].u_tile
 `define YNK_FAULT_XNI(k) ynk_tb_top.dut.g_ctrl[k].u_target_ni
 
 package ynk_fault_pkg;
@@ -64,11 +64,13 @@ module ynk_fault_inject #(
       for (x = 0; x < MESH_X; x++) begin : g_col
         localparam int Tile = y * MESH_X + x;
 
-        // Silence the router's L and M outputs, its NIs then see neither flits nor credits
+        // Silence the router's L and M outputs, its NIs then see neither flits nor credits.
+        // The L port is forced on the tile's nets, because the router and the tile NI can be
+        // hierarchical blocks that the testbench cannot reach into.
         always @(negedge clk) begin
           if (ynk_fault_pkg::port_kill[Tile]) begin
-            force `YNK_FAULT_TNI(y, x).s_rtr_valid = 1'b0;
-            force `YNK_FAULT_TNI(y, x).s_rtr_credit = '0;
+            force `YNK_FAULT_TILE(y, x).l_out_valid = 1'b0;
+            force `YNK_FAULT_TILE(y, x).l_in_credit = '0;
           end
         end
 
