@@ -141,10 +141,25 @@ the peak with six jobs should stay near 12 GB (six jobs of at most 2.0 GB). The 
 this two-step form have not been measured on a quiet machine. This is the
 build of the top-level suite of ``make test-full``.
 
-Verilator hierarchical blocks on ``ynk_tile`` were tried and are not used,
-because every block is verilated with the whole file list, and the timed tasks
-of the testbench package stop a block library from being built with
-``--timing``.
+Verilator hierarchical blocks were tried and are not used. Verilator 5.052
+verilates every block with the whole file list, and the timed tasks of the
+testbench package stop a block library from being built with ``--timing``.
+With the block runs given the design and the bound checkers only, blocks on
+``ynk_router``, ``ynk_tile_ni`` and ``ynk_cfg_node`` verilate (9 to 13 s, 12 s
+and 2 s at 4x4), but the top-level run then reports combinational cycles
+through the block wrappers, because the three pass configuration and status
+to one another without a register, and stops on the forced link inputs of the
+fault injection ("Cannot detect changes on expression of complex type
+'VlForceVec'"). A block on ``ynk_tile`` would keep those paths inside one
+block. The fault injection of a dead router forces the tile's own nets
+(``l_out_valid``, ``l_in_credit``) for that reason, but the forced link inputs
+remain.
+
+The flat 4x4 bench, measured with ``/usr/bin/time -v env MESH_X=4 MESH_Y=4
+JOBS=3 dv/tb/run.sh smoke lat_hop uniform`` on the shared 8-core machine
+(load average 6 to 12), took 488 s to build, of which Verilator took 144 s
+and 1.59 GB, wrote 195 MB of C++, peaked at 2.18 GB in one process, and ran
+the three tests in 52 s.
 
 Every test runs with assertions on, with the bound checkers of ``dv/bind``
 compiled in, and from a random initial state (``+verilator+rand+reset+2``). A
