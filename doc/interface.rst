@@ -655,7 +655,9 @@ after ``ctrl_rst_n``) is handled as a new request.
 
 The target NI never stops consuming M_REQ for lack of a free entry, because a
 request it cannot take is refused at once. It can stall M_REQ only while its
-queue of RETRY messages is full. That stall always ends, because a tile NI
+queue of RETRY and GRANT messages is full. A GRANT that waits for room in
+that queue goes in before the next refusal, so GRANTs keep leaving while
+refused requests arrive back to back. The stall always ends, because a tile NI
 always consumes M_RSP (every entry has room for its own response).
 
 A tile NI that gets RETRY keeps the request and its data. At a GRANT it resends

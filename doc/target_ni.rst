@@ -212,7 +212,11 @@ partition and tile picks are registered stages, and an offer is checked
 against the current counts and waiting list when it is taken. A GRANT enters
 the same queue as the RETRY messages, behind the RETRY of the refusal that it
 answers. If it could overtake that RETRY, the tile would find nothing held,
-ignore the GRANT, and wait for another that never comes. A
+ignore the GRANT, and wait for another that never comes. A GRANT takes the
+next free place in the queue ahead of a new refusal, which waits in the header
+register meanwhile. While refused requests arrive back to back and the
+responses leave more slowly, each place that frees would otherwise go to the
+next refusal, and no GRANT would leave until the requests stopped. A
 resend with GRANTED = 1 from a tile that holds a grant uses it without a quota
 check. A grant that is not used within ``cfg_grant_timeout`` cycles is
 released and logged as ``YNK_EVT_GRANT_RECLAIM`` with the tile as destination.
@@ -311,6 +315,13 @@ You run the full-size testbench with ``make test-xni``.
    * - full_table
      - every entry held and a new reservation for another partition, no
        GRANT while the table is full, one GRANT per freed entry
+     - pass
+   * - grant_flood
+     - every entry holds a read at the controller while three times as
+       many one-flit reads from other tiles arrive back to back and are
+       refused. When the held reads are released, the first GRANT must
+       leave within 64 cycles and no grant may be reclaimed. At full size
+       about 160 refused reads are still queued when it leaves.
      - pass
    * - stop
      - no response packet starts while the M_RSP stop is set, and the held

@@ -311,11 +311,16 @@ module ynk_target_ni #(
   wire use_hit;
   wire [3:0] use_part;
   wire retry_space;
+  wire grant_msg_valid;
   wire decide = (in_state_reg == IN_HDR) && !cooldown_reg;
   wire accept_grant = hdr_granted_reg && use_hit && alloc_found;
   wire accept_plain = eligible[hdr_part_reg] && !waiting_parts[hdr_part_reg] && alloc_found;
   wire accept = decide && (accept_grant || accept_plain);
-  wire refuse = decide && !(accept_grant || accept_plain) && retry_space;
+
+  // A pending GRANT enters the message queue ahead of a new refusal. Refusals arriving back
+  // to back would otherwise take every place that frees and hold the GRANT for as long as
+  // requests keep coming.
+  wire refuse = decide && !(accept_grant || accept_plain) && retry_space && !grant_msg_valid;
   wire use_take = accept && accept_grant;
 
   // Grant offer when no request is admitted
@@ -439,7 +444,6 @@ module ynk_target_ni #(
   wire msg_ready;
   wire [MSG_WIDTH-1:0] msg_word;
   wire [$clog2(RETRY_DEPTH+1)-1:0] retry_count;
-  wire grant_msg_valid;
   wire grant_msg_ready;
   wire [ROUTE_WIDTH-1:0] grant_msg_route;
   wire [MSG_WIDTH-1:0] refuse_word = {

@@ -1052,6 +1052,56 @@ module tb_xni #(
     finish_test("grant_queue_full");
   endtask
 
+  // Refused one-flit reads arrive back to back while freed entries are granted
+  task automatic test_grant_flood();
+    int flood = XNI_ENTRIES * 3;
+    int gap_saved = tx_gap_pct;
+    int start_reclaim = reclaim_events;
+    int release_cycle;
+    int waited;
+    $display("test grant_flood: GRANT for a freed entry while refused reads keep arriving");
+    cfg_quota = {16{16'h0040}};
+    cfg_grant_timeout = 16'd4000;
+    tx_gap_pct = 0;
+    fast_credits = 1;
+    retry_seen = 0;
+    grant_seen = 0;
+    slave_hold = 1;
+
+    // Fill the table with full-line reads held at the controller
+    for (int n = 0; n < XNI_ENTRIES; n++) begin
+      void'(new_request(20 + n % 4, 1'b0, 64'h6a00_0000 + n * 64, 5, 1));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    while (jobs.size() < XNI_ENTRIES && tx_queue.size() > 0) @(negedge clk);
+    wait_cycles(20);
+    check(jobs.size() == XNI_ENTRIES, $sformatf("%0d reads held, want %0d", jobs.size(), XNI_ENTRIES));
+
+    // Queue the refused reads, then release the held ones while they arrive
+    for (int n = 0; n < flood; n++) begin
+      void'(new_request(40 + n % 8, 1'b0, 64'h6b00_0000 + n * 64, 5, 1));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(40);
+    check(retry_seen > 0, "no RETRY with the table full");
+    release_cycle = cycle;
+    slave_hold = 0;
+    while (grant_seen == 0 && cycle - release_cycle < 4000) @(negedge clk);
+    waited = cycle - release_cycle;
+    $display("  first GRANT %0d cycles after the release, %0d refused reads still queued", waited,
+             tx_queue.size());
+    check(grant_seen > 0, "no GRANT after the release");
+    check(waited <= 64, $sformatf("first GRANT %0d cycles after the release, limit 64", waited));
+
+    wait_drain(40000, "grant_flood");
+    check(reclaim_events == start_reclaim, $sformatf("%0d grants reclaimed",
+                                                     reclaim_events - start_reclaim));
+    tx_gap_pct = gap_saved;
+    fast_credits = 0;
+    cfg_grant_timeout = 16'd256;
+    finish_test("grant_flood");
+  endtask
+
   task automatic test_ctrl_reset();
     int dropped;
     int gap_saved;
@@ -1275,6 +1325,7 @@ module tb_xni #(
     test_reclaim();
     test_full_table();
     test_grant_queue_full();
+    test_grant_flood();
     test_stop();
     test_ctrl_reset();
     test_rsp_bundle();
