@@ -264,6 +264,15 @@ Tests
        for the rest, with the reset timeouts. Every burst must end OKAY with
        its data, and the fault log must hold nothing but grant reclaims.
      - 2x2, 8x8
+   * - ``mem_busy``
+     - Every tile keeps its C_REQ stream full toward random partners and up
+       to 32 line requests open, every other one to the first east controller
+       and the rest spread over all controllers, with the reset timeouts.
+       The tiles go on sending to the hot controller while their earlier
+       requests there wait for a GRANT, so refused requests reach it without
+       a break. Every burst must end OKAY with its data, and the fault log
+       must hold nothing but grant reclaims.
+     - 2x2, 4x4 (manual), 8x8
    * - ``reset_top``
      - ``rst_n`` in mid-traffic. A read, a write, a message and an APB read
        wait at the ports when the reset ends. Nothing may be accepted before

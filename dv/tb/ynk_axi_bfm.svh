@@ -21,6 +21,7 @@ class axi_master;
   int w_beat;
   int issued;
   int completed;
+  longint wait_longest;
 
   function new(int tile_in, virtual ynk_axi_if vif_in, scoreboard sb_in);
     tile = tile_in;
@@ -215,6 +216,7 @@ class axi_master;
   function void finish(axi_burst req);
     req.done = 1;
     req.done_cycle = ynk_tb_cycle;
+    if (req.done_cycle - req.addr_cycle > wait_longest) wait_longest = req.done_cycle - req.addr_cycle;
     foreach (live[index]) begin
       if (live[index] == req) begin
         live.delete(index);

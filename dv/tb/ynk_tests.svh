@@ -34,6 +34,7 @@ class tests;
       "reconf_bcast": reconf_bcast();
       "reconf_snoop": reconf_snoop();
       "mem_hot": mem_hot();
+      "mem_busy": mem_busy();
       "lat_hop": lat_hop();
       "lat_corner": lat_corner();
       "uniform": uniform();

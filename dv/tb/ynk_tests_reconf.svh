@@ -136,10 +136,6 @@
     int line_index[64];
     longint start = ynk_tb_cycle;
     int done_before = e.sb.bursts_checked;
-    log_entry_t entries[$];
-    int codes[16];
-    bit [31:0] overflow;
-    bit slverr;
     void'($value$plusargs("hot_window=%d", window));
     reseed(11);
     e.knobs(0, 0, 0, 4);
@@ -161,8 +157,16 @@
     e.drain(80000);
     $display("[%0d] %0d bursts checked in %0d cycles", ynk_tb_cycle, e.sb.bursts_checked - done_before,
              ynk_tb_cycle - start);
+    report_waits();
+    check_clean_log();
+  endtask
 
-    // A network without faults logs no timeout, drop or link event
+  // A network without faults logs no timeout, drop or link event, only grant reclaims
+  task check_clean_log();
+    log_entry_t entries[$];
+    int codes[16];
+    bit [31:0] overflow;
+    bit slverr;
     pop_log(entries);
     e.reg_read(`YNK_G_LOG_OVERFLOW, overflow, slverr);
     foreach (entries[index]) codes[entries[index].data[27:24]]++;
@@ -173,4 +177,61 @@
       if (entries[index].data[27:24] != `YNK_EVT_GRANT_RECLAIM)
         e.sb.error($sformatf("fault-free run logged %s", show_entry(entries[index])));
     end
+  endtask
+
+  // Longest time from an address handshake to its response, per tile
+  function void report_waits();
+    longint longest = 0;
+    int slowest = 0;
+    for (int tile = 0; tile < e.tiles; tile++) begin
+      if (e.master[tile].wait_longest > longest) begin
+        longest = e.master[tile].wait_longest;
+        slowest = tile;
+      end
+    end
+    $display("[%0d] longest wait from address to response %0d cycles, at tile %0d", ynk_tb_cycle,
+             longest, slowest);
+  endfunction
+
+  // Line requests from every tile, every other one to the first east controller and the rest
+  // spread over all controllers, 32 in flight per tile, while every tile keeps its C_REQ stream
+  // full. The tiles go on sending to the hot controller while their earlier requests there wait
+  // for a GRANT, so refused requests reach it without a break, and its responses share the
+  // links with the coherence load. Every request must end with OKAY at the reset timeouts.
+  task mem_busy();
+    int hot = e.ctrls / 2;
+    int window = 20000;
+    int live_limit = 32;
+    int line_index[64];
+    int done_before = e.sb.bursts_checked;
+    longint start = ynk_tb_cycle;
+    void'($value$plusargs("busy_window=%d", window));
+    void'($value$plusargs("busy_live=%d", live_limit));
+    reseed(12);
+    e.knobs(0, 0, 0, 4);
+    $display("[%0d] every tile sends C_REQ at saturation and line requests, half of them to controller %0d, for %0d cycles",
+             ynk_tb_cycle, hot, window);
+    for (int cycle = 0; cycle < window; cycle++) begin
+      for (int tile = 0; tile < e.tiles; tile++) begin
+        int partner = draw(e.tiles - 1);
+        if (partner >= tile) partner++;
+        if (e.stream_tx[tile][`YNK_CLS_C_REQ].queue.size() < 4)
+          e.send(e.message(tile, `YNK_CLS_C_REQ, partner, 2));
+        if (e.master[tile].pending.size() < 2 && e.master[tile].live.size() < live_limit) begin
+          int index = line_index[tile]++;
+          int ctrl = (index % 2 == 0) ? hot : (index / 2) % e.ctrls;
+          e.submit(e.burst(tile, draw(2), line_at(tile, ctrl, index % 1024), 1, 5,
+                           `YNK_BURST_INCR, draw(4)));
+        end
+      end
+      if (cycle % 4096 == 4095)
+        $display("[%0d] %0d of %0d cycles offered, %0d bursts checked", ynk_tb_cycle, cycle + 1,
+                 window, e.sb.bursts_checked - done_before);
+      e.cycles(1);
+    end
+    e.drain(80000);
+    $display("[%0d] %0d bursts checked in %0d cycles", ynk_tb_cycle, e.sb.bursts_checked - done_before,
+             ynk_tb_cycle - start);
+    report_waits();
+    check_clean_log();
   endtask
