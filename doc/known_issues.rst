@@ -65,18 +65,30 @@ Failing tests
        memory traffic at 32,000 cycles the 4x4 change was +0.13%, with a
        standard error of 0.41% from the paired batches, and the spread 0.69%. The
        test passes on the 2x2 mesh, whose partition 0 has two tiles.
-       The 8x8 run of the current form with seed 1 answered reads and writes
-       of tiles 6, 7, 13, 14 and 15, next to controller 4 at (7,1), with
-       SLVERR between cycles 109,130 and 109,194, in the memory phase of
-       partition 0 with partition 1 idle and no fault injected. A network
-       without faults must answer every request with OKAY. The cause has not
-       been found. The errors came within one 64-cycle scan of the tile NI
-       entry timeouts, which points to requests that waited 16,384 cycles
-       (the reset TIMEOUTS) for a response or a GRANT, but that has not been
-       checked. ``mem_hot``, which offers line requests from every tile to
-       one east controller at saturation with the reset timeouts and fails
-       on any SLVERR or logged timeout, passes on the 2x2 mesh and has not
-       been run on the 4x4 or 8x8 mesh.
+       The 8x8 run of b1cca5a with seed 1 answered reads and writes of
+       tiles 6, 7, 13, 14 and 15 with SLVERR between cycles 109,130 and
+       109,194, in the memory phase of partition 0 with partition 1 idle
+       and no fault injected. A mechanism that fits was found in the target
+       NI and fixed. It has not been reproduced as an entry timeout on a
+       smaller mesh, and the 8x8 run has not been repeated, so it is not
+       shown that it was the cause. The target NI sent RETRY and
+       GRANT messages through one queue of four places, and a refusal took
+       every place that freed. While refused requests kept arriving faster
+       than the controller's responses left, no GRANT left, so no waiting
+       tile was served, nothing new was admitted past the waiting tiles,
+       and the held requests ran into the 16,384-cycle entry timeout. In
+       this test every tile of partition 0 goes on sending to every
+       controller, so refused requests keep arriving at a controller whose
+       earlier requests wait for a GRANT. The errors came within one scan
+       of the 64 entries, so the expired entries were first sent within a
+       few 16-cycle ticks of each other, which fits requests refused
+       together at the start of the phase. In ``mem_hot`` on the 4x4 mesh
+       before the fix a GRANT waited up to 238 cycles for a place, and the
+       tiles next to the controller completed up to nine times as many
+       bursts as the far ones. A GRANT now enters the queue ahead of the
+       next refusal (xni test ``grant_flood``, top-level test
+       ``mem_busy``). ``mem_hot`` passed on the 4x4 mesh before the fix,
+       and it and ``mem_busy`` pass on the 2x2 mesh after it.
    * - ``top8`` ``fuse_part``
      - The last 8x8 run (the ``make test-full`` build with the arguments of
        ``dv/tb/run.sh``) offered 0.3 flits per member per cycle, which the
@@ -322,6 +334,23 @@ Not built or not run
   elab`` and the router ``ni_reset`` proof passed. ``make test-router``,
   ``make test-alloc`` and ``make test-top_noise`` have not run on it yet,
   and the router ``bmc`` proof is in the failing tests above.
+* A resend that reaches its controller later than GRANT_TIMEOUT (256 cycles
+  at reset) after its GRANT finds the reservation reclaimed, is refused again
+  and waits for another GRANT. Where the round trip of a GRANT and its resend
+  stays above GRANT_TIMEOUT, as it can for far tiles in a saturated 8x8 mesh,
+  such a tile can miss every GRANT until the load drops, and its requests
+  then end at the entry timeout. ``mem_hot`` on the 4x4 mesh logged 6
+  reclaims in 40,000 cycles. This was found by reading the target NI and has
+  not been shown on the 8x8 mesh.
+* While any tile waits for a GRANT, a controller admits at most 8 requests
+  (its grant slots) per round trip of a GRANT and its resend, which at about
+  100 cycles on the 8x8 mesh is below its service rate.
+* A controller that refuses nothing admits requests in their order of
+  arrival, which the round-robin arbiters of the mesh tilt toward the tiles
+  near it. In ``mem_hot`` on the 4x4 mesh before the GRANT fix, the tile on
+  the controller's router at (3,1) completed 2,333 bursts and tiles 12 and
+  13 at the far side 291 and 254. GRANTs go round robin over tiles, not
+  over requests.
 * ``ynk_input_unit`` holds about 840 lines of logic, past the 600 at which a
   module is split.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
