@@ -534,6 +534,25 @@ does not time out. A value of 0 disables the timeout. A write that
 timed out may or may not have been performed. A response that arrives later is
 dropped as stale.
 
+In a network without faults the timeout must outlast the longest wait at a
+busy controller. Once a controller refuses, each request that meets it costs
+it up to about 9 cycles (a refused write passes the target NI's intake twice
+with its data, and a refused read needs RETRY, GRANT and its data on M_RSP).
+While any tile waits, the controller also admits at most 8 requests (its
+grant slots) per round trip T of a GRANT and its resend. A request can wait
+for every other request open at its controller, so with R requests open there
+the wait stays below R x max(9, T/8) cycles plus one round trip, as long as
+every resend arrives within GRANT_TIMEOUT of its GRANT. A later resend finds
+its reservation reclaimed, is refused again and waits for another GRANT.
+
+The reset value of 16,384 cycles covers about 1,300 requests at one
+controller of the 8x8 mesh, whose longest round trip is about 100 cycles
+without load. Requests spread by the address interleave stay well inside
+this, since 64 tiles with every tile NI entry in use put 512 on each
+controller. Firmware that lets more requests meet at one controller, for
+example when every tile streams through the lines of one controller, must
+raise TIMEOUTS[15:0] to match.
+
 Coherence streams
 -----------------
 
