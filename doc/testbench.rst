@@ -272,7 +272,7 @@ Tests
        requests there wait for a GRANT, so refused requests reach it without
        a break. Every burst must end OKAY with its data, and the fault log
        must hold nothing but grant reclaims.
-     - 2x2, 4x4 (manual), 8x8
+     - 2x2, 8x8
    * - ``reset_top``
      - ``rst_n`` in mid-traffic. A read, a write, a message and an APB read
        wait at the ports when the reset ends. Nothing may be accepted before
