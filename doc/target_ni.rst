@@ -319,9 +319,11 @@ You run the full-size testbench with ``make test-xni``.
    * - grant_flood
      - every entry holds a read at the controller while three times as
        many one-flit reads from other tiles arrive back to back and are
-       refused. When the held reads are released, the first GRANT must
-       leave within 64 cycles and no grant may be reclaimed. At full size
-       about 160 refused reads are still queued when it leaves.
+       refused, and M_RSP credits return at one flit in three cycles. When
+       the held reads are released, the first GRANT must leave within 200
+       cycles and no grant may be reclaimed. At full size it left after 81
+       cycles with 152 refused reads still queued, where the RTL that let
+       refusals go first held it for 1,205 cycles, until the last of them.
      - pass
    * - stop
      - no response packet starts while the M_RSP stop is set, and the held

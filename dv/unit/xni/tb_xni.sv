@@ -605,6 +605,7 @@ module tb_xni #(
   // ---------------------------------------------------------------------------
   int tx_credit = VC_DEPTH;
   bit fast_credits = 0;
+  int credit_delay = 0;
   bit hold_rsp_credits = 0;
   bit stream_check = 0;
   int b_job = -1;
@@ -622,7 +623,8 @@ module tb_xni #(
       if (m_rtr_flit[`YNK_RF_HEAD]) rsp_heads++;
       check(router_credit_used < VC_DEPTH, "M_RSP flit without a credit");
       router_credit_used++;
-      if (fast_credits) credit_pending.push_back(cycle + 1);
+      if (credit_delay > 0) credit_pending.push_back(cycle + credit_delay);
+      else if (fast_credits) credit_pending.push_back(cycle + 1);
       else credit_pending.push_back(cycle + 1 + ($urandom % 6));
       rx_packet.push_back(m_rtr_flit);
       check(rx_packet[0][`YNK_RF_HEAD] && (rx_packet.size() == 1 || !m_rtr_flit[`YNK_RF_HEAD]),
@@ -1063,7 +1065,6 @@ module tb_xni #(
     cfg_quota = {16{16'h0040}};
     cfg_grant_timeout = 16'd4000;
     tx_gap_pct = 0;
-    fast_credits = 1;
     retry_seen = 0;
     grant_seen = 0;
     slave_hold = 1;
@@ -1077,12 +1078,14 @@ module tb_xni #(
     wait_cycles(20);
     check(jobs.size() == XNI_ENTRIES, $sformatf("%0d reads held, want %0d", jobs.size(), XNI_ENTRIES));
 
-    // Queue the refused reads, then release the held ones while they arrive
+    // Return M_RSP credits at one flit in three cycles, as from a busy router, so that RETRYs
+    // leave more slowly than refused reads arrive, then release the held reads
+    credit_delay = 3 * VC_DEPTH;
     for (int n = 0; n < flood; n++) begin
       void'(new_request(40 + n % 8, 1'b0, 64'h6b00_0000 + n * 64, 5, 1));
       send_request(next_req_id - 1, 1'b0);
     end
-    wait_cycles(40);
+    wait_cycles(100);
     check(retry_seen > 0, "no RETRY with the table full");
     release_cycle = cycle;
     slave_hold = 0;
@@ -1091,13 +1094,13 @@ module tb_xni #(
     $display("  first GRANT %0d cycles after the release, %0d refused reads still queued", waited,
              tx_queue.size());
     check(grant_seen > 0, "no GRANT after the release");
-    check(waited <= 64, $sformatf("first GRANT %0d cycles after the release, limit 64", waited));
+    check(waited <= 200, $sformatf("first GRANT %0d cycles after the release, limit 200", waited));
 
+    credit_delay = 0;
     wait_drain(40000, "grant_flood");
     check(reclaim_events == start_reclaim, $sformatf("%0d grants reclaimed",
                                                      reclaim_events - start_reclaim));
     tx_gap_pct = gap_saved;
-    fast_credits = 0;
     cfg_grant_timeout = 16'd256;
     finish_test("grant_flood");
   endtask
