@@ -86,9 +86,11 @@ Failing tests
        before the fix a GRANT waited up to 238 cycles for a place, and the
        tiles next to the controller completed up to nine times as many
        bursts as the far ones. A GRANT now enters the queue ahead of the
-       next refusal (xni test ``grant_flood``, top-level test
-       ``mem_busy``). ``mem_hot`` passed on the 4x4 mesh before the fix,
-       and it and ``mem_busy`` pass on the 2x2 mesh after it.
+       next refusal. The xni test ``grant_flood``, with M_RSP credits back
+       at one flit in three cycles, saw its first GRANT 1,205 cycles after
+       the release before the fix, once every refused read had passed, and
+       81 cycles after it. ``mem_hot`` passed on the 4x4 mesh before the
+       fix, and it and the new ``mem_busy`` pass on the 2x2 mesh after it.
    * - ``top8`` ``fuse_part``
      - The last 8x8 run (the ``make test-full`` build with the arguments of
        ``dv/tb/run.sh``) offered 0.3 flits per member per cycle, which the
