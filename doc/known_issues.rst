@@ -151,7 +151,7 @@ Failing tests
        ``ynk_formal_router_ni_reset`` passed to its depth of 8 in the same
        run.
 
-   * - ``xni`` ``grant_queue_full``
+   * - ``xni`` and ``xni_small`` ``grant_queue_full``
      - M_RSP credits are held until RETRY messages fill the target NI's
        message queue, and the quota of partition 1 is then raised so that a
        GRANT must wait for room. After the credits return, three GRANTs were
@@ -159,7 +159,9 @@ Failing tests
        receives. Whether GRANTs are lost at the full queue or the test's
        bookkeeping of held requests is wrong has not been traced. The test
        was written against mutant M67, which drops the queue-room term of
-       the GRANT handshake.
+       the GRANT handshake. The reduced configuration of ``make
+       test-xni_small`` fails it the same way, with three reclaims, both
+       before and after GRANTs were given the queue ahead of refusals.
 
 Missed targets
 --------------
