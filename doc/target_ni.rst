@@ -352,7 +352,8 @@ You run the full-size testbench with ``make test-xni``.
      - pass
 
 The same testbench also runs a reduced configuration with 8 entries and 2-flit
-buffers, where the quota and reservation figures shrink to fit. All 13 tests
-pass there too.
+buffers, where the quota and reservation figures shrink to fit. The tests
+above pass there too. The testbench also holds ``grant_queue_full``, which
+fails in both configurations and is listed in the known issues.
 
 You run it with ``make test-xni_small``.
