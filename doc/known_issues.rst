@@ -90,7 +90,16 @@ Failing tests
        at one flit in three cycles, saw its first GRANT 1,205 cycles after
        the release before the fix, once every refused read had passed, and
        81 cycles after it. ``mem_hot`` passed on the 4x4 mesh before the
-       fix, and it and the new ``mem_busy`` pass on the 2x2 mesh after it.
+       fix, and it and the new ``mem_busy`` pass on the 2x2 and 4x4 meshes
+       after it (``MESH_X=4 MESH_Y=4 bash dv/tb/run.sh mem_busy mem_hot``,
+       seed 1), with no entry timeout logged. The longest wait from an
+       address handshake to its response was 6,519 cycles in ``mem_hot`` and
+       10,143 cycles in ``mem_busy`` (tile 12, far from the hot controller),
+       which includes the wait for earlier bursts of the same AXI ID. That
+       leaves less margin to the 16,384-cycle timeout than the bound in the
+       interface chapter suggests, and it has not been traced. ``mem_busy``
+       has not been run before the fix, and ``isolation`` has not been run
+       on the 4x4 mesh after it.
    * - ``top8`` ``fuse_part``
      - The last 8x8 run (the ``make test-full`` build with the arguments of
        ``dv/tb/run.sh``) offered 0.3 flits per member per cycle, which the
