@@ -212,7 +212,11 @@ partition and tile picks are registered stages, and an offer is checked
 against the current counts and waiting list when it is taken. A GRANT enters
 the same queue as the RETRY messages, behind the RETRY of the refusal that it
 answers. If it could overtake that RETRY, the tile would find nothing held,
-ignore the GRANT, and wait for another that never comes. A
+ignore the GRANT, and wait for another that never comes. A GRANT takes the
+next free place in the queue ahead of a new refusal, which waits in the header
+register meanwhile. While refused requests arrive back to back and the
+responses leave more slowly, each place that frees would otherwise go to the
+next refusal, and no GRANT would leave until the requests stopped. A
 resend with GRANTED = 1 from a tile that holds a grant uses it without a quota
 check. A grant that is not used within ``cfg_grant_timeout`` cycles is
 released and logged as ``YNK_EVT_GRANT_RECLAIM`` with the tile as destination.
@@ -312,6 +316,15 @@ You run the full-size testbench with ``make test-xni``.
      - every entry held and a new reservation for another partition, no
        GRANT while the table is full, one GRANT per freed entry
      - pass
+   * - grant_flood
+     - every entry holds a read at the controller while three times as
+       many one-flit reads from other tiles arrive back to back and are
+       refused, and M_RSP credits return at one flit in three cycles. When
+       the held reads are released, the first GRANT must leave within 200
+       cycles and no grant may be reclaimed. At full size it left after 81
+       cycles with 152 refused reads still queued, where the RTL that let
+       refusals go first held it for 1,205 cycles, until the last of them.
+     - pass
    * - stop
      - no response packet starts while the M_RSP stop is set, and the held
        responses leave after it is released
@@ -339,7 +352,8 @@ You run the full-size testbench with ``make test-xni``.
      - pass
 
 The same testbench also runs a reduced configuration with 8 entries and 2-flit
-buffers, where the quota and reservation figures shrink to fit. All 13 tests
-pass there too.
+buffers, where the quota and reservation figures shrink to fit. The tests
+above pass there too. The testbench also holds ``grant_queue_full``, which
+fails in both configurations and is listed in the known issues.
 
 You run it with ``make test-xni_small``.

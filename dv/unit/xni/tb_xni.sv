@@ -625,6 +625,7 @@ module tb_xni #(
   // ---------------------------------------------------------------------------
   int tx_credit = VC_DEPTH;
   bit fast_credits = 0;
+  int credit_delay = 0;
   bit hold_rsp_credits = 0;
   bit stream_check = 0;
   int b_job = -1;
@@ -642,7 +643,8 @@ module tb_xni #(
       if (m_rtr_flit[`YNK_RF_HEAD]) rsp_heads++;
       check(router_credit_used < VC_DEPTH, "M_RSP flit without a credit");
       router_credit_used++;
-      if (fast_credits) credit_pending.push_back(cycle + 1);
+      if (credit_delay > 0) credit_pending.push_back(cycle + credit_delay);
+      else if (fast_credits) credit_pending.push_back(cycle + 1);
       else credit_pending.push_back(cycle + 1 + ($urandom % 6));
       rx_packet.push_back(m_rtr_flit);
       check(rx_packet[0][`YNK_RF_HEAD] && (rx_packet.size() == 1 || !m_rtr_flit[`YNK_RF_HEAD]),
@@ -1106,6 +1108,57 @@ module tb_xni #(
     finish_test("grant_queue_room");
   endtask
 
+  // Refused one-flit reads arrive back to back while freed entries are granted
+  task automatic test_grant_flood();
+    int flood = XNI_ENTRIES * 3;
+    int gap_saved = tx_gap_pct;
+    int start_reclaim = reclaim_events;
+    int release_cycle;
+    int waited;
+    $display("test grant_flood: GRANT for a freed entry while refused reads keep arriving");
+    cfg_quota = {16{16'h0040}};
+    cfg_grant_timeout = 16'd4000;
+    tx_gap_pct = 0;
+    retry_seen = 0;
+    grant_seen = 0;
+    slave_hold = 1;
+
+    // Fill the table with full-line reads held at the controller
+    for (int n = 0; n < XNI_ENTRIES; n++) begin
+      void'(new_request(20 + n % 4, 1'b0, 64'h6a00_0000 + n * 64, 5, 1));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    while (jobs.size() < XNI_ENTRIES && tx_queue.size() > 0) @(negedge clk);
+    wait_cycles(20);
+    check(jobs.size() == XNI_ENTRIES, $sformatf("%0d reads held, want %0d", jobs.size(), XNI_ENTRIES));
+
+    // Return M_RSP credits at one flit in three cycles, as from a busy router, so that RETRYs
+    // leave more slowly than refused reads arrive, then release the held reads
+    credit_delay = 3 * VC_DEPTH;
+    for (int n = 0; n < flood; n++) begin
+      void'(new_request(40 + n % 8, 1'b0, 64'h6b00_0000 + n * 64, 5, 1));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(100);
+    check(retry_seen > 0, "no RETRY with the table full");
+    release_cycle = cycle;
+    slave_hold = 0;
+    while (grant_seen == 0 && cycle - release_cycle < 4000) @(negedge clk);
+    waited = cycle - release_cycle;
+    $display("  first GRANT %0d cycles after the release, %0d refused reads still queued", waited,
+             tx_queue.size());
+    check(grant_seen > 0, "no GRANT after the release");
+    check(waited <= 200, $sformatf("first GRANT %0d cycles after the release, limit 200", waited));
+
+    credit_delay = 0;
+    wait_drain(40000, "grant_flood");
+    check(reclaim_events == start_reclaim, $sformatf("%0d grants reclaimed",
+                                                     reclaim_events - start_reclaim));
+    tx_gap_pct = gap_saved;
+    cfg_grant_timeout = 16'd256;
+    finish_test("grant_flood");
+  endtask
+
   task automatic test_ctrl_reset();
     int dropped;
     int gap_saved;
@@ -1330,6 +1383,7 @@ module tb_xni #(
     test_full_table();
     test_grant_queue_full();
     test_grant_queue_room();
+    test_grant_flood();
     test_stop();
     test_ctrl_reset();
     test_rsp_bundle();
