@@ -76,9 +76,10 @@ their NIs.
 A target NI whose router dies while it holds part of a request packet closes
 that request when its drain exclude bit is set. The request is never issued
 to the controller, it is answered with SLVERR like any truncated request, and
-the target NI logs ``YNK_EVT_TRUNCATED``. The router discards the answer,
-because its M port takes nothing from the target NI while the bit is set, and
-the tile completes the write by its own entry timeout with SLVERR. The bypass
+the target NI logs ``YNK_EVT_TRUNCATED``. The target NI holds the answer
+while the bit is set, because its router's M port takes nothing from it then,
+and sends it after the bit is cleared. If the bit stays set, the tile completes
+the write by its own entry timeout with SLVERR. The bypass
 disables the controller in CTRL_EN, and later requests to it end in DECERR at
 the tile NI.
 

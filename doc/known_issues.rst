@@ -188,13 +188,6 @@ Not built or not run
   others have been run on the 2x2 top level only (``make test-top``), and
   their 8x8 cases exist (``bypass_router_7_5``, ``two_part`` and
   ``two_part_fused``).
-* A target NI loses M_RSP credits across a drain exclusion of its own node.
-  While NODE_CTRL bit 0 is set, the router ignores the NI's M input and
-  returns no credits, but the NI keeps sending. After the bit is cleared the
-  NI can stall until its own reset and may send the rest of a packet that
-  the router has already closed. This was found by reading the code and has
-  no test yet. The fault tests set the bit only on a target NI whose router
-  is dead.
 * The 8x8 run of ``fuse_part`` with the turn-model case counted 12
   MSG_REJECT records and 4 lost events for the 6 messages it sends to fused
   tiles and to the other partition, where 6 records and none lost were

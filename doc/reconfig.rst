@@ -136,7 +136,15 @@ set, a cut read completes with SLVERR, and the NI logs
 ``YNK_EVT_TRUNCATED``. The messages and responses that the NI held in its eject
 buffers before the cut are delivered when the tile takes them again. A
 target NI closes a cut request the same way, answers it with SLVERR without
-issuing it, and logs ``YNK_EVT_TRUNCATED`` (see the target NI chapter).
+issuing it, and logs ``YNK_EVT_TRUNCATED``. It also flushes the request flits
+behind the one it takes in the first cycle of the exclusion, because the
+router reloads its credits toward the port to full.
+
+The router also takes nothing from the target NI while the bit is set. The
+target NI holds its responses during the exclusion, drops the rest of a
+response packet that the router has closed, and after the bit is cleared
+reloads its M_RSP credits once the router's M input is empty, so the held
+responses leave normally (see the target NI chapter).
 
 Drain budget
 ------------

@@ -233,18 +233,48 @@ write, RDATA with its data flits for a read), and ``YNK_EVT_TRUNCATED`` is
 logged with the source tile. SLVERR and DECERR from the controller are passed
 back in RESP.
 
-While ``drain_exclude`` is set, the router sinks every flit bound for the M
-port and drops its M output register, so from the second cycle of the
-exclusion no request flit arrives. A request packet whose tail has not
-arrived by then is cut. The NI takes the flits it already holds and then
-ends the request as if its last flit had been an error tail. An admitted
-request is answered with SLVERR and never issued, a refused one is dropped,
-and either way ``YNK_EVT_TRUNCATED`` is logged with the source tile. The
-M_REQ idle bit is high again once the request is closed. The rest of the
-packet is sunk by the router, even if the bit is cleared first, so the next
-flit that reaches the NI is a head. The response goes to the router as usual,
-and the router discards it while the bit is set. Requests that arrive whole,
-before or after the exclusion, are served as before.
+While ``drain_exclude`` is set, the router treats the M port as if the NI were
+in reset. It sinks every flit bound for the port, drops its M output register,
+reloads its M_REQ credits toward the NI to full, ignores the NI's output and
+credits, and closes a response packet that it has partly taken with an error
+tail. The NI follows it in both directions.
+
+Requests are handled as follows.
+
+* The NI takes the flit at the head of its eject buffer in the first cycle of
+  the exclusion and flushes the rest, so the buffer is empty when the router's
+  credits are full again. No M_REQ credit is returned for a flit taken during
+  the exclusion.
+* From the second cycle of the exclusion no request flit arrives. The request
+  that the intake was taking is cut unless its tail was the flit taken in the
+  first cycle. An admitted cut request is answered with SLVERR and never
+  issued, a refused one is dropped, and either way ``YNK_EVT_TRUNCATED`` is
+  logged with the source tile.
+* Whole requests that were still in the eject buffer are flushed without an
+  answer or an event. Their tile NIs complete them by their entry timeouts.
+* The rest of a cut packet is sunk by the router, even if the bit is cleared
+  first, so the next flit that reaches the NI is a head. The M_REQ idle bit is
+  high again once the cut request is closed.
+
+Responses are handled as follows.
+
+* No response flit is sent from the second cycle of the exclusion. A flit
+  already in the output register in its first cycle is ignored by the router.
+* If that flit, or an earlier one, belongs to a response packet that is not
+  yet complete, the NI drops the rest of the packet one flit a cycle, also
+  after the bit is cleared, because the router has closed it. The tile NI
+  completes the transaction with the error tail (SLVERR). A response whose
+  header-only packet, or whose header, was ignored is lost, and its tile NI
+  completes the transaction by its entry timeout. At most one response
+  packet is lost or cut by each exclusion.
+* Completed entries, RETRY and GRANT messages wait in the NI while the bit is
+  set, as under ``cfg_stop``.
+* The NI drops its M_RSP credits at the exclusion and, after the bit is
+  cleared, ignores credit returns until ``rtr_rx_empty`` is high and then
+  loads VC_DEPTH credits, as after a reset. The held responses then leave
+  with the current routes.
+
+Requests and responses that do not meet an exclusion are served as before.
 
 Resets
 ------
@@ -271,10 +301,11 @@ bursts in random order after random latency, and interleaves R beats of
 different IDs. Expected read data comes from a reference memory that is
 updated in the order the requests are sent. The slave asserts that no two
 bursts to one line are open at once and that WSTRB stays inside each beat. The
-bound checker ``ynk_xni_chk`` asserts credit use, packet framing, no request
-flit from the second cycle of a drain exclusion, AXI stability, bursts inside a line, that the partition counts equal the held
-entries plus the live grants, and that the packer never reads a half in the
-cycle it is written. Every RDATA flit is checked byte by byte, including the
+bound checker ``ynk_xni_chk`` asserts credit use, packet framing as the
+router takes it, no request flit from the second cycle of a drain exclusion,
+no response flit sent and no credit returned during one, AXI stability, bursts
+inside a line, that the partition counts equal the held entries plus the live
+grants, and that the packer never reads a half in the cycle it is written. Every RDATA flit is checked byte by byte, including the
 zero bytes that no beat touched.
 
 You run the full-size testbench with ``make test-xni``.
@@ -337,9 +368,27 @@ You run the full-size testbench with ``make test-xni``.
        open packet must log nothing, and 20 requests afterwards must be
        served.
      - pass
+   * - rsp_exclude
+     - 400 reads with RDATA packets of two and three flits, while
+       ``drain_exclude`` is set for 1 to 4 cycles every 20 to 60 cycles. The
+       router model ignores the port, closes the open response and returns no
+       credit while the bit is set, and reports its input empty once every
+       credit is back. No flit may be sent from the second cycle of an
+       exclusion, the first flit after it must be a head, the NI must never
+       exceed the router's credits, at most one response may be cut or lost
+       per exclusion, and every other read must be answered with its data.
+     - pass
+   * - req_exclude
+     - 400 single-byte reads sent back to back, while ``drain_exclude`` is
+       set for 1 to 3 cycles every 15 to 45 cycles with request flits in the
+       eject buffer. The router model reloads its M_REQ credits at each
+       exclusion. The eject buffer must never overflow, no credit may be
+       returned for a flit taken during an exclusion, every read that was not
+       sent within 4 × VC_DEPTH + 8 cycles before an exclusion must be
+       answered, and at most VC_DEPTH reads may be flushed per exclusion.
+     - pass
 
 The same testbench also runs a reduced configuration with 8 entries and 2-flit
-buffers, where the quota and reservation figures shrink to fit. All 13 tests
-pass there too.
+buffers, where the quota and reservation figures shrink to fit.
 
 You run it with ``make test-xni_small``.

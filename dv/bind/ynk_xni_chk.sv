@@ -14,10 +14,11 @@ module ynk_xni_chk #(
     // Router port
     input logic                             rx_mreq,
     input logic                             ej_space,
-    input logic                             exclude_late,
+    input logic                             drain_exclude,
     input logic                             m_rtr_valid,
     input logic [`YNK_RF_W(FLIT_WIDTH)-1:0] m_rtr_flit,
     input logic                             flit_sent,
+    input logic [          `YNK_NUM_VC-1:0] m_rtr_credit,
     input logic                             credit_live_reg,
     input logic [                      7:0] credit_count,
 
@@ -65,8 +66,14 @@ module ynk_xni_chk #(
   assert property (@(posedge clk) disable iff (!rst_int_n) rx_mreq |-> ej_space);
 
   // The router stops its M output one cycle into drain exclude
+  logic exclude_late;
+  always_ff @(posedge clk) exclude_late <= rst_int_n && drain_exclude;
   a_exclude_silent :
   assert property (@(posedge clk) disable iff (!rst_int_n) exclude_late |-> !rx_mreq);
+
+  // No credit for a flit taken in an exclusion, because the router reloads its count there
+  a_exclude_no_credit :
+  assert property (@(posedge clk) disable iff (!rst_int_n) exclude_late |-> m_rtr_credit == 0);
 
   // Injection only on a credit, never above the buffer depth
   a_send_credit :
@@ -75,15 +82,20 @@ module ynk_xni_chk #(
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_int_n) int'(credit_count) <= VC_DEPTH);
 
-  // Packets leave whole and in order
+  // Packets reach the router whole and in order. The router ignores the port and closes
+  // an open packet while drain exclude is set, so after it the next flit is a head.
   logic in_packet_reg;
   always_ff @(posedge clk) begin
-    if (!rst_int_n) in_packet_reg <= 1'b0;
+    if (!rst_int_n || drain_exclude) in_packet_reg <= 1'b0;
     else if (m_rtr_valid) in_packet_reg <= !m_rtr_flit[`YNK_RF_TAIL];
   end
   a_head_framing :
   assert property (@(posedge clk) disable iff (!rst_int_n)
-      m_rtr_valid |-> (m_rtr_flit[`YNK_RF_HEAD] == !in_packet_reg));
+      m_rtr_valid && !drain_exclude |-> (m_rtr_flit[`YNK_RF_HEAD] == !in_packet_reg));
+
+  // Only the flit already in the output register leaves in the first cycle of an exclusion
+  a_exclude_no_send :
+  assert property (@(posedge clk) disable iff (!rst_int_n) drain_exclude |-> !flit_sent);
   a_rsp_class :
   assert property (@(posedge clk) disable iff (!rst_int_n)
       m_rtr_valid |-> m_rtr_flit[`YNK_RF_CLS] == `YNK_CLS_M_RSP);

@@ -138,12 +138,16 @@ module ynk_target_ni #(
   wire ej_space;
   wire [$clog2(VC_DEPTH+1)-1:0] ej_count;
 
+  // Flush the buffer on drain exclude. The router reloads its credits toward this port to
+  // full there, so a flit left in the buffer would let a later one overflow it.
+  wire eject_rst_n = rst_int_n && !drain_exclude;
+
   ynk_fifo #(
       .WIDTH(RF_W),
       .DEPTH(VC_DEPTH)
   ) u_eject (
       .clk(clk),
-      .rst_n(rst_int_n),
+      .rst_n(eject_rst_n),
       .s_valid(rx_mreq),
       .s_ready(ej_space),
       .s_data(s_rtr_flit),
@@ -164,17 +168,20 @@ module ynk_target_ni #(
     if (!rst_int_n) begin
       m_rtr_credit <= {VC{1'b0}};
     end else begin
-      m_rtr_credit <= other_credit | (ej_pop ? MREQ_CREDIT : {VC{1'b0}});
+      m_rtr_credit <= drain_exclude ? {VC{1'b0}} :
+          (other_credit | (ej_pop ? MREQ_CREDIT : {VC{1'b0}}));
     end
   end
 
-  // Injection credits, loaded once the router input is empty
+  // Injection credits, loaded once the router input is empty. The router ignores this
+  // input and its credits while drain exclude is set, so the count is dropped there and
+  // loaded again after the exclusion, as after a reset.
   reg credit_live_reg;
   reg [CREDIT_WIDTH-1:0] credit_count_reg;
   wire flit_sent;
   wire credit_back = s_rtr_credit[`YNK_CLS_M_RSP];
   always @(posedge clk) begin
-    if (!rst_int_n) begin
+    if (!rst_int_n || drain_exclude) begin
       credit_live_reg  <= 1'b0;
       credit_count_reg <= {CREDIT_WIDTH{1'b0}};
     end else if (!credit_live_reg) begin
@@ -187,7 +194,18 @@ module ynk_target_ni #(
           {{(CREDIT_WIDTH - 1) {1'b0}}, flit_sent};
     end
   end
-  wire send_ok = credit_live_reg && init_done && (credit_count_reg != {CREDIT_WIDTH{1'b0}});
+  wire send_ok = credit_live_reg && init_done && !drain_exclude &&
+      (credit_count_reg != {CREDIT_WIDTH{1'b0}});
+
+  // Drop the rest of a response packet that an exclusion cut, even past its end, because
+  // the router has closed that packet with an error tail
+  wire pack_busy;
+  reg rsp_cut_reg;
+  wire rsp_drop = drain_exclude || rsp_cut_reg;
+  always @(posedge clk) begin
+    if (!rst_int_n) rsp_cut_reg <= 1'b0;
+    else rsp_cut_reg <= pack_busy && rsp_drop;
+  end
 
   // Header fields of the request at the eject head
   wire [FLIT_WIDTH-1:0] ej_payload = ej_flit[PL+:FLIT_WIDTH];
@@ -322,35 +340,31 @@ module ynk_target_ni #(
   wire [3:0] offer_part;
   wire offer_take = offer_valid && eligible[offer_part] && !cooldown_reg && !accept;
 
-  // The router drops its M output register while drain exclude is set, so from the next
-  // cycle on no flit arrives and a request still open here has lost the rest of its flits
-  reg exclude_late_reg;
-  reg rx_open_reg;
+  // An exclusion flushes the flits behind the one taken in its first cycle, so the request
+  // being taken then is cut unless that flit is its tail
   reg cut_pending_reg;
-  wire rx_push = rx_mreq && ej_space;
-  wire cut_start = exclude_late_reg && rx_open_reg && !rx_mreq;
+  wire cut_now = drain_exclude && (
+      ((in_state_reg == IN_IDLE) && ej_valid && ej_head && !ej_tail) ||
+      ((in_state_reg == IN_HDR) && !hdr_tail_reg) ||
+      ((in_state_reg == IN_BODY) && !(ej_valid && ej_tail && !cut_pending_reg)));
 
-  // Body flits, and the end of a cut request once its flits are all taken
-  wire body_flit = (in_state_reg == IN_BODY) && ej_valid;
-  wire cut_end = cut_pending_reg && (in_state_reg == IN_BODY) && !ej_valid;
+  // Body flits, and the end of a cut request before anything that arrives after it
+  wire body_flit = (in_state_reg == IN_BODY) && ej_valid && !cut_pending_reg;
+  wire cut_end = cut_pending_reg && (in_state_reg == IN_BODY);
   wire body_end = (body_flit && ej_tail) || cut_end;
   wire store_valid = body_flit && body_accept_reg;
   wire recv_valid = body_end && body_accept_reg;
-  wire recv_err = ej_err || cut_end;
+  wire recv_err = (body_flit && ej_err) || cut_end;
   assign ej_pop = (in_state_reg == IN_IDLE && ej_valid) || body_flit;
 
-  // Track the open request and its cut
+  // Hold the cut until the request is closed
   always @(posedge clk) begin
     if (!rst_int_n) begin
-      exclude_late_reg <= 1'b0;
-      rx_open_reg <= 1'b0;
       cut_pending_reg <= 1'b0;
-    end else begin
-      exclude_late_reg <= drain_exclude;
-      if (rx_push) rx_open_reg <= !s_rtr_flit[`YNK_RF_TAIL];
-      else if (cut_start) rx_open_reg <= 1'b0;
-      if (cut_start) cut_pending_reg <= 1'b1;
-      else if (cut_end) cut_pending_reg <= 1'b0;
+    end else if (cut_end) begin
+      cut_pending_reg <= 1'b0;
+    end else if (cut_now) begin
+      cut_pending_reg <= 1'b1;
     end
   end
 
@@ -631,8 +645,6 @@ module ynk_target_ni #(
   );
 
   // Response packets
-  wire pack_busy;
-
   ynk_xni_pack #(
       .FLIT_WIDTH(FLIT_WIDTH),
       .DATA_WIDTH(DATA_WIDTH),
@@ -647,6 +659,7 @@ module ynk_target_ni #(
       .rsp_route(cfg_route[`YNK_RX_MRSP]),
       .send_ok(send_ok),
       .stop(cfg_stop[`YNK_CLS_M_RSP]),
+      .drop(rsp_drop),
       .rw_valid(rw_valid),
       .rw_index(rw_index),
       .rw_half(rw_half),
@@ -689,7 +702,7 @@ module ynk_target_ni #(
 
   // Events, truncated requests ahead of reclaimed grants
   wire trunc_hdr = accept && hdr_tail_reg && hdr_err_reg;
-  wire trunc_body = (recv_valid && ej_err) || cut_end;
+  wire trunc_body = (recv_valid && body_flit && ej_err) || cut_end;
   wire trunc_evt = trunc_hdr || trunc_body;
   wire [`YNK_TILE_W-1:0] own_tile = coord_y * MESH_X_TILE +
       {{(`YNK_TILE_W - `YNK_COORD_W) {1'b0}}, coord_x};

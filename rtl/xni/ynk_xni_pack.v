@@ -16,6 +16,7 @@ module ynk_xni_pack #(
     input wire [   `YNK_NR_W-1:0] rsp_route,
     input wire                    send_ok,
     input wire                    stop,
+    input wire                    drop,
 
     // Read data from the AXI R channel
     input wire                  rw_valid,
@@ -196,14 +197,17 @@ module ynk_xni_pack #(
     data_ctrl[`YNK_RF_TAIL] = pk_half_reg == pk_last_half_reg;
   end
 
-  wire send_data = pk_busy_reg && send_ok;
+  // Data flits leave on a credit, or are dropped one a cycle after a cut
+  wire send_data = pk_busy_reg && send_ok && !drop;
+  wire drop_data = pk_busy_reg && drop;
+  wire step_data = send_data || drop_data;
   wire data_last = pk_half_reg == pk_last_half_reg;
   wire rd_en = (start_entry && entry_rdata) || (send_data && !data_last);
   wire [ID_WIDTH-1:0] rd_index = start_entry ? pick_index_reg : pk_index_reg;
   wire rd_half = start_entry ? first_half : 1'b1;
 
   assign read_index = pick_index_reg;
-  assign free_valid = (start_entry && !entry_rdata) || (send_data && data_last);
+  assign free_valid = (start_entry && !entry_rdata) || (step_data && data_last);
   assign free_index = pk_busy_reg ? pk_index_reg : pick_index_reg;
   assign busy = pk_busy_reg;
   assign send = start || send_data;
@@ -247,8 +251,8 @@ module ynk_xni_pack #(
       end
 
       // Data flits
-      if (send_data) begin
-        m_valid <= 1'b1;
+      if (step_data) begin
+        m_valid <= send_data;
         pk_half_reg <= 1'b1;
         if (data_last) pk_busy_reg <= 1'b0;
       end

@@ -244,6 +244,8 @@ module tb_xni #(
   int reclaim_tiles[$];
   int rsp_heads = 0;
   int trunc_events = 0;
+  int rsp_cut = 0;
+  int rsp_lost = 0;
 
   flit_t tx_queue[$];
 
@@ -461,6 +463,25 @@ module tb_xni #(
     end
   endtask
 
+  // A response that an exclusion closed (cut) or whose header the router ignored (lost).
+  // Its tile would complete the request with an error or by its own timeout.
+  function automatic void retire_response(flit_t head, bit cut);
+    logic [FLIT_WIDTH-1:0] payload = head[PL+:FLIT_WIDTH];
+    int tile = int'(head[`YNK_RF_DST_Y]) * MESH_X + int'(head[`YNK_RF_DST_X]);
+    int key = tile * 64 + int'(payload[11:6]);
+    check(payload[3:0] == `YNK_OP_RDATA || payload[3:0] == `YNK_OP_WACK,
+          $sformatf("exclusion hit a response with op %0d", payload[3:0]));
+    if (!req_by_key.exists(key)) begin
+      check(0, $sformatf("excluded response for unknown tag %0d of tile %0d", key % 64, tile));
+      return;
+    end
+    reqs[req_by_key[key]].done = 1;
+    req_by_key.delete(key);
+    outstanding--;
+    if (cut) rsp_cut++;
+    else rsp_lost++;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // AXI slave with random latency and out-of-order completion
   // ---------------------------------------------------------------------------
@@ -604,6 +625,13 @@ module tb_xni #(
   // Cycle process, driven at the falling edge
   // ---------------------------------------------------------------------------
   int tx_credit = VC_DEPTH;
+  bit rx_empty_model = 0;
+  bit hold_requests = 0;
+  int sent_at[int];  // cycle each request header went to the NI, by tile and tag
+  // Drain exclude of the cycle before, since the router's M output register is loaded
+  // under it
+  logic exclude_seen = 1'b0;
+  always @(posedge clk) exclude_seen <= drain_exclude;
   bit fast_credits = 0;
   bit stream_check = 0;
   int b_job = -1;
@@ -616,8 +644,19 @@ module tb_xni #(
   longint r_line;
 
   always @(negedge clk) begin
+    // The router closes an open response with an error tail and ignores the port while
+    // the node is excluded
+    if (drain_exclude && rx_packet.size() > 0) begin
+      retire_response(rx_packet[0], 1'b1);
+      rx_packet.delete();
+    end
+    if (m_rtr_valid && drain_exclude) begin
+      check(!exclude_seen, "M_RSP flit sent inside a drain exclusion");
+      if (m_rtr_flit[`YNK_RF_HEAD]) retire_response(m_rtr_flit, 1'b0);
+    end
+
     // Ejected M_RSP flits and credits
-    if (m_rtr_valid) begin
+    if (m_rtr_valid && !drain_exclude) begin
       if (m_rtr_flit[`YNK_RF_HEAD]) rsp_heads++;
       check(router_credit_used < VC_DEPTH, "M_RSP flit without a credit");
       router_credit_used++;
@@ -640,6 +679,7 @@ module tb_xni #(
       router_credit_used--;
       s_rtr_credit[`YNK_CLS_M_RSP] = 1'b1;
     end
+    if (rx_empty_model) rtr_rx_empty = credit_pending.size() == 0;
     if (bogus_credits > 0) begin
       bogus_credits--;
       s_rtr_credit[`YNK_CLS_M_RSP] = 1'b1;
@@ -659,10 +699,15 @@ module tb_xni #(
 
     // Request flits toward the NI, on credits
     s_rtr_valid = 1'b0;
-    if (!ni_reset && !drain_exclude && tx_queue.size() > 0 && tx_credit > 0 &&
+    if (!ni_reset && !drain_exclude && !exclude_seen && !hold_requests && tx_queue.size() > 0 &&
+        tx_credit > 0 &&
         (in_packet || ($urandom % 100 >= tx_gap_pct))) begin
       s_rtr_valid = 1'b1;
       s_rtr_flit = tx_queue.pop_front();
+      if (s_rtr_flit[`YNK_RF_HEAD]) begin
+        sent_at[int'(s_rtr_flit[`YNK_RF_SRC_Y]) * MESH_X * 64 + int'(s_rtr_flit[`YNK_RF_SRC_X]) * 64 +
+                int'(s_rtr_flit[PL+6+:6])] = cycle;
+      end
       in_packet = !s_rtr_flit[`YNK_RF_TAIL];
       tx_credit--;
     end
@@ -1219,6 +1264,162 @@ module tb_xni #(
     finish_test("drain_cut");
   endtask
 
+  // Response traffic with short drain exclusions at random points. The router ignores the
+  // port and returns no credits while excluded, so the NI must hold its responses, drop
+  // the rest of a cut packet and take its credits back only once the router input is empty.
+  task automatic test_rsp_exclude();
+    int exclusions = 0;
+    int answered_start;
+    int gap_saved = tx_gap_pct;
+    bit done_sending = 0;
+    $display("test rsp_exclude: response packets across drain exclusions of 1 to 4 cycles");
+    cfg_quota = {16{16'h0040}};
+    rsp_cut = 0;
+    rsp_lost = 0;
+    retry_seen = 0;
+    slave_latency = 4;
+    tx_gap_pct = 0;
+    rx_empty_model = 1;
+    fork
+      begin
+        // Header-only reads, so no request packet is open at an exclusion
+        for (int n = 0; n < 400; n++) begin
+          int tile = 24 + n % 8;
+          int size = (n % 3 == 0) ? 5 : $urandom % 6;
+          longint line = 64'ha000_0000 + longint'(n) * 64;
+          if (free_tag(tile) < 0) begin
+            wait_cycles(10);
+            continue;
+          end
+          void'(sized_request(tile, 1'b0, line, size));
+          send_request(next_req_id - 1, 1'b0);
+          while (outstanding >= MAX_OUT) @(negedge clk);
+        end
+        done_sending = 1;
+      end
+      begin
+        while (!done_sending) begin
+          wait_cycles(20 + $urandom % 40);
+
+          // Let the NI take every request flit first, so the exclusion flushes none. The
+          // bit changes just after a clock edge, so the router model sees the DUT's value.
+          hold_requests = 1;
+          while (tx_credit < VC_DEPTH) @(negedge clk);
+          @(posedge clk);
+          drain_exclude <= 1'b1;
+          exclusions++;
+          repeat (1 + $urandom % 4) @(posedge clk);
+          drain_exclude <= 1'b0;
+          hold_requests = 0;
+        end
+      end
+    join
+    answered_start = outstanding;
+    wait_drain(20000, "rsp_exclude");
+    $display("  %0d exclusions, %0d responses cut by the router, %0d headers ignored",
+             exclusions, rsp_cut, rsp_lost);
+    check(exclusions >= 10, "too few exclusions");
+    check(rsp_cut + rsp_lost <= exclusions, $sformatf(
+          "%0d responses hit by %0d exclusions", rsp_cut + rsp_lost, exclusions));
+    check(rsp_cut > 0, "no exclusion met an open response packet");
+    check(retry_seen == 0, "RETRY with open quotas");
+    check(idle == 5'b11111, "idle after traffic");
+    rx_empty_model = 0;
+    rtr_rx_empty = 1'b1;
+    slave_latency = 20;
+    tx_gap_pct = gap_saved;
+    finish_test("rsp_exclude");
+  endtask
+
+  // Header-only reads back to back, with exclusions of 1 to 3 cycles at random points while
+  // the eject buffer holds flits. The router reloads its M_REQ credits at each exclusion,
+  // so the NI must flush what it holds and return no credit for it, or the next flits
+  // overflow the buffer. Only requests sent shortly before an exclusion may go unanswered.
+  task automatic test_req_exclude();
+    int starts[$];
+    int gap_saved = tx_gap_pct;
+    int flushed = 0;
+    int last_progress;
+    int last_outstanding;
+    bit done_sending = 0;
+    $display("test req_exclude: request flits in the eject buffer at drain exclusions");
+    cfg_quota = {16{16'h0040}};
+    rsp_cut = 0;
+    rsp_lost = 0;
+    slave_latency = 2;
+    tx_gap_pct = 0;
+    rx_empty_model = 1;
+    sent_at.delete();
+    fork
+      begin
+        for (int n = 0; n < 400; n++) begin
+          int tile = 40 + n % 8;
+          if (free_tag(tile) < 0) begin
+            wait_cycles(4);
+            continue;
+          end
+          void'(new_request(tile, 1'b0, 64'hb000_0000 + longint'(n) * 64, 0, 0));
+          send_request(next_req_id - 1, 1'b0);
+          while (tx_queue.size() > 2 * VC_DEPTH || outstanding >= XNI_ENTRIES) @(negedge clk);
+        end
+        done_sending = 1;
+      end
+      begin
+        while (!done_sending) begin
+          wait_cycles(15 + $urandom % 30);
+
+          // Start it while the NI holds a request flit, by the credits not yet returned
+          for (int waited = 0; waited < 200 && tx_credit == VC_DEPTH; waited++) @(negedge clk);
+          @(posedge clk);
+          drain_exclude <= 1'b1;
+          starts.push_back(cycle);
+          repeat (1 + $urandom % 3) @(posedge clk);
+          drain_exclude <= 1'b0;
+        end
+      end
+    join
+
+    // Wait until nothing moves, then account for the flushed requests
+    last_progress = cycle;
+    last_outstanding = outstanding;
+    while (outstanding > 0 && cycle - last_progress < 2000) begin
+      @(negedge clk);
+      if (outstanding != last_outstanding) begin
+        last_outstanding = outstanding;
+        last_progress = cycle;
+      end
+    end
+    foreach (reqs[id]) begin
+      if (!reqs[id].done) begin
+        int key = reqs[id].tile * 64 + reqs[id].tag;
+        bit exposed = 0;
+        foreach (starts[n]) begin
+          if (sent_at.exists(key) && sent_at[key] <= starts[n] &&
+              starts[n] - sent_at[key] <= 4 * VC_DEPTH + 8) begin
+            exposed = 1;
+          end
+        end
+        check(exposed, $sformatf("read of tile %0d tag %0d unanswered, not near an exclusion",
+                                 reqs[id].tile, reqs[id].tag));
+        reqs[id].done = 1;
+        req_by_key.delete(key);
+        outstanding--;
+        flushed++;
+      end
+    end
+    $display("  %0d exclusions, %0d requests flushed, %0d responses cut, %0d headers ignored",
+             starts.size(), flushed, rsp_cut, rsp_lost);
+    check(starts.size() >= 10, "too few exclusions");
+    check(flushed > 0, "no exclusion met a request in the eject buffer");
+    check(flushed <= starts.size() * VC_DEPTH, "more requests flushed than the buffer holds");
+    check(idle == 5'b11111, "idle after traffic");
+    rx_empty_model = 0;
+    rtr_rx_empty = 1'b1;
+    slave_latency = 20;
+    tx_gap_pct = gap_saved;
+    finish_test("req_exclude");
+  endtask
+
   initial begin
     void'($urandom(32'h5eed_0001));
     $display("target NI with %0d entries and %0d-flit buffers", XNI_ENTRIES, VC_DEPTH);
@@ -1240,6 +1441,8 @@ module tb_xni #(
     test_rsp_bundle();
     test_narrow_reads();
     test_drain_cut();
+    test_rsp_exclude();
+    test_req_exclude();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
