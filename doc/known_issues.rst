@@ -152,8 +152,14 @@ Missed targets
        -0.35 ns from ``s_l_valid`` of the RTL before tree routing.
    * - ``make pnr``
      - Not run. The reduced router is 59,349 cells. The 2x2 mesh with its
-       NIs does not fit under 60,000 cells, because the NIs accept only
-       256-bit flit and data widths.
+       NIs does not fit under 60,000 cells, even as a run per unit. The
+       memory header is 192 bits and keeps its fields whole, so the mesh
+       routers need ``FLIT_WIDTH`` of at least 192, and one router at
+       ``FLIT_WIDTH`` 32 is already 74,234 cells. Both NIs accept only
+       256-bit flit and data widths. With 8 entries and 2-flit buffers the
+       tile NI is 95,393 cells (18,547 flops) for the 2x2 mesh (``make
+       synth-tile-ni-small``), and the target NI is 88,229 cells (16,610
+       flops) for the 8x8 mesh (``make synth-target-ni-small``).
    * - Reconfiguration under load within 2,000 cycles
      - ``reconf_load`` commits in 86 cycles under the uniform load and in 82
        under the hot spot on the 2x2 mesh (``make test-top``). On the 8x8
