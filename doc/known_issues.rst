@@ -87,6 +87,18 @@ Failing tests
        (``a_head_when_closed`` in ``ynk_tile_ni_chk.sv``). Its M_REQ packets
        to the east controllers use that link. On the 2x2 mesh both tests pass.
        The cause has not been traced.
+   * - ``xni_small`` ``req_exclude``
+     - With 8 entries the reads are held back by the full table, and each
+       one is taken from the eject buffer in the cycle after it arrives, so
+       no exclusion meets a request flit in the buffer. The test then fails
+       its own check that the flush was exercised. With 8 entries and 2-flit
+       buffers 0 of 79 exclusions flushed a read, and with the current
+       stimulus, which starts an exclusion only while a credit is out, 0 of
+       69 did in the same sizes at ``DATA_WIDTH`` 64. The stimulus has to
+       release requests back to back just before each exclusion. At full
+       size 25 reads were flushed in 32 exclusions (``make test-xni``, before
+       the wait for a credit was added). The current form has not run at
+       full size or with 8 entries at full width.
    * - ``top8`` ``mixed_load``
      - The uniform load with a fifth of its draws as line requests to the
        eight edge controllers accepted 0.202 of 0.301 flits per node per
