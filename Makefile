@@ -9,7 +9,7 @@ INC        := -Irtl/include
 SIM_FLAGS  := --binary --timing --assert -j $(VJOBS) -Wno-fatal -Wno-lint -Wno-style
 SHIPPED    := ynk_router ynk_mesh ynk_noc_top
 SUITE      := $(PYTHON) dv/run_suite.py
-SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small tni tni_axi top top_noise
+SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small xni_narrow tni tni_axi top top_noise
 
 # A clean clone has no build folder; the suites write their logs into it
 $(shell mkdir -p $(BUILD))
@@ -92,6 +92,12 @@ test-xni_small:
 	@$(SUITE) xni_small -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/xni/tb_xni.f --top-module tb_xni \
 	  -GXNI_ENTRIES=8 -GVC_DEPTH=2 -Mdir $(BUILD)/xni_small -o tb_xni > $(BUILD)/xni_small.log 2>&1 \
 	  && $(BUILD)/xni_small/tb_xni"
+
+# The target NI at the reduced width of the layout: 64-bit data, 192-bit flits, 16-byte lines
+test-xni_narrow:
+	@$(SUITE) xni_narrow -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/xni/tb_xni.f --top-module tb_xni \
+	  -GXNI_ENTRIES=8 -GVC_DEPTH=2 -GDATA_WIDTH=64 -GFLIT_WIDTH=192 -Mdir $(BUILD)/xni_narrow -o tb_xni \
+	  > $(BUILD)/xni_narrow.log 2>&1 && $(BUILD)/xni_narrow/tb_xni"
 
 test-tni:
 	@$(SUITE) tni -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/tni/ynk_tile_ni_tb.f --top-module ynk_tile_ni_tb \

@@ -26,7 +26,9 @@ Parameters
      - Flit payload width. It must hold the largest header payload (192 bits).
    * - ``DATA_WIDTH``
      - 256
-     - AXI and AXI4-Stream data width.
+     - AXI and AXI4-Stream data width, and the data bits of one data flit.
+       The tile NI takes 256 only. The target NI takes a power of two up to
+       256, and its line is two data flits (2 × DATA_WIDTH/8 bytes).
    * - ``ADDR_WIDTH``
      - 40
      - AXI address width.

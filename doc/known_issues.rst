@@ -167,11 +167,12 @@ Missed targets
        NIs does not fit under 60,000 cells, even as a run per unit. The
        memory header is 192 bits and keeps its fields whole, so the mesh
        routers need ``FLIT_WIDTH`` of at least 192, and one router at
-       ``FLIT_WIDTH`` 32 is already 74,234 cells. Both NIs accept only
-       256-bit flit and data widths. With 8 entries and 2-flit buffers the
-       tile NI is 95,393 cells (18,547 flops) for the 2x2 mesh (``make
-       synth-tile-ni-small``), and the target NI is 88,229 cells (16,610
-       flops) for the 8x8 mesh (``make synth-target-ni-small``).
+       ``FLIT_WIDTH`` 32 is already 74,234 cells. The tile NI takes only
+       256-bit data and is 95,393 cells (18,547 flops) with 8 entries and
+       2-flit buffers for the 2x2 mesh (``make synth-tile-ni-small``). The
+       target NI at ``DATA_WIDTH`` 64 and ``FLIT_WIDTH`` 192 with the same
+       sizes is 32,659 cells (5,566 flops, before placement +0.65 ns register
+       to register and +0.28 ns from ports, ``make synth-target-ni-small``).
    * - Reconfiguration under load within 2,000 cycles
      - ``reconf_load`` commits in 86 cycles under the uniform load and in 82
        under the hot spot on the 2x2 mesh (``make test-top``). On the 8x8
@@ -182,6 +183,13 @@ Missed targets
 Not built or not run
 --------------------
 
+* The tile NI is built for ``DATA_WIDTH`` 256 only. Its AXI side splits
+  bursts at 64-byte lines and carries 256-bit line halves in its data flits
+  and RAMs at every AXI width, while the target NI at a reduced width uses a
+  line of two ``DATA_WIDTH`` flits. The reduced-width target NI is therefore
+  run in its unit testbench only (``make test-xni_narrow``). ``make
+  test-tni`` and ``make test-tni_axi`` have no reduced-width suite, and the
+  2x2 top level has not been elaborated at reduced widths.
 * In the ``bypass_router_3_3`` case the domain network is split into two
   partitions (rows 0 to 3 and 4 to 7), so that each partition meets the hole
   at its edge.

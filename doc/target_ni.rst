@@ -3,9 +3,9 @@ Target network interface
 
 The target NI (``ynk_target_ni``) connects one memory or I/O controller to
 the M port of its router. It takes M_REQ packets from the network, turns each
-into one AXI4 INCR burst inside one 64-byte line, and returns the read data
+into one AXI4 INCR burst inside one line, and returns the read data
 and write responses as M_RSP packets. It holds up to XNI_ENTRIES requests at
-once, each with its own AXI ID and a 64-byte slot for its data, and it shares
+once, each with its own AXI ID and a one-line slot for its data, and it shares
 them between the partitions by quota and reservation. It never refuses to take
 an M_REQ flit. A request that finds no entry gets a RETRY response, and the
 tile NI resends it after a GRANT.
@@ -42,9 +42,10 @@ Parameters and ports
    * - Parameter
      - Meaning
    * - FLIT_WIDTH
-     - flit payload, at least 256 bits
+     - flit payload, at least 192 bits and at least DATA_WIDTH
    * - DATA_WIDTH
-     - AXI data width, 256 bits (one beat is one half line)
+     - AXI data width and the data bits of one data flit, a power of two up
+       to 256 (one full-size beat is one half line). The tests run 256 and 64.
    * - ADDR_WIDTH
      - address width, below 64
    * - XNI_ENTRIES
@@ -111,6 +112,47 @@ Parameters and ports
      - out
      - one event per cycle, and a second one in the same cycle is lost
 
+Widths
+------
+
+Every data flit carries one half line of DATA_WIDTH bits, and a request
+touches at most one line, so the line holds two data flits. The sizes that
+the controller and the testbench see follow from DATA_WIDTH.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - DATA_WIDTH 256
+     - DATA_WIDTH 64
+   * - Bytes per data flit (half line)
+     - 32
+     - 8
+   * - Bytes per line, and most data bytes per packet
+     - 64
+     - 16
+   * - Full-size beats per line
+     - 2
+     - 2
+   * - Largest AxSIZE
+     - 5
+     - 3
+   * - WSTRB bits per beat
+     - 32
+     - 8
+   * - Header STRB bits in use (the others are zero)
+     - 64
+     - 16
+   * - Line offset bits of the address
+     - 6
+     - 4
+
+The memory header keeps every field at its place at any width, and it is 192
+bits long, so FLIT_WIDTH must be at least 192 and at least DATA_WIDTH. The
+reduced target NI has DATA_WIDTH 64, FLIT_WIDTH 192, XNI_ENTRIES 8 and
+VC_DEPTH 2.
+
 Normal operation
 ----------------
 
@@ -147,17 +189,17 @@ boundaries.
 Read data store
 ---------------
 
-Read data is held in three ``ynk_ram_1r1w`` RAMs of XNI_ENTRIES rows of 256
-bits, each row one half line of one entry. The packer reads the lower-half and
+Read data is held in three ``ynk_ram_1r1w`` RAMs of XNI_ENTRIES rows of
+DATA_WIDTH bits, each row one half line of one entry. The packer reads the lower-half and
 upper-half RAMs, and the merge stage reads the merge RAM, which holds the half
 that each entry's beats most recently wrote. At full size each RAM maps to four
 ``fakeregfile_64x64`` macros. The macros are written without a write mask, so
 every write carries a whole half line.
 
-A narrow beat (AxSIZE below 5) fills only some byte lanes of a half, so the
-merge stage rebuilds the half before it writes it. In the cycle of the R
-handshake the table works out three lane masks from the entry's beat address
-and size, and the merge RAM is read at the entry.
+A narrow beat (AxSIZE below the largest) fills only some byte lanes of a
+half, so the merge stage rebuilds the half before it writes it. In the cycle
+of the R handshake the table works out three lane masks from the entry's beat
+address and size, and the merge RAM is read at the entry.
 
 * Beat lanes are the bytes of the beat, from the beat address to the end of
   its aligned size.
@@ -389,6 +431,9 @@ You run the full-size testbench with ``make test-xni``.
      - pass
 
 The same testbench also runs a reduced configuration with 8 entries and 2-flit
-buffers, where the quota and reservation figures shrink to fit.
+buffers, where the quota and reservation figures shrink to fit, and the same
+sizes at the reduced width (DATA_WIDTH 64, FLIT_WIDTH 192), where every size,
+offset and strobe check uses the 16-byte line. Its reference memory and AXI
+slave take the line size from DATA_WIDTH, not from the NI.
 
-You run it with ``make test-xni_small``.
+You run them with ``make test-xni_small`` and ``make test-xni_narrow``.

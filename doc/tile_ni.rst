@@ -505,7 +505,7 @@ MESH_X and MESH_Y must be powers of two, because a tile number is split into
 its coordinates by bit selection. DATA_WIDTH must be at most 256, since the
 head flit holds 32 TKEEP bits per beat, and FLIT_WIDTH must be at least the
 larger of DATA_WIDTH and the 144 bits of the coherence header. VC_DEPTH must
-be at least 2.
+be at least 2. The AXI side needs FLIT_WIDTH of 256 (see the AXI chapter).
 
 Verification
 ------------

@@ -297,6 +297,15 @@ A data flit always holds one 32-byte line half, so FLIT_WIDTH must be at least
 256. TNI_ENTRIES may be any power of two up to 64, and NUM_CTRL (MESH_Y) a
 power of two up to 8.
 
+The line and its 32-byte halves are fixed here (six offset bits, 32 byte lanes
+per half, 288-bit RAM rows), so a narrower DATA_WIDTH narrows only the AXI
+beats. A reduced configuration would shrink the line to two data flits of
+DATA_WIDTH bits, as the target NI does (see its chapter). The line would then
+be 2 × DATA_WIDTH/8 bytes (16 at DATA_WIDTH 64), a burst would split into
+packets at that line, and the header STRB field would use its low line-size
+bits. The AXI side is not built for that yet, so it cannot be paired with a
+reduced-width target NI.
+
 Verification
 ------------
 

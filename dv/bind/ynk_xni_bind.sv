@@ -1,6 +1,7 @@
 // Target NI checker bind
 bind ynk_target_ni ynk_xni_chk #(
     .FLIT_WIDTH (FLIT_WIDTH),
+    .DATA_WIDTH (DATA_WIDTH),
     .ADDR_WIDTH (ADDR_WIDTH),
     .XNI_ENTRIES(XNI_ENTRIES),
     .VC_DEPTH   (VC_DEPTH)

@@ -3,6 +3,7 @@
 
 module ynk_xni_chk #(
     parameter int FLIT_WIDTH  = `YNK_FLIT_WIDTH,
+    parameter int DATA_WIDTH  = `YNK_DATA_WIDTH,
     parameter int ADDR_WIDTH  = `YNK_ADDR_WIDTH,
     parameter int XNI_ENTRIES = `YNK_XNI_ENTRIES,
     parameter int VC_DEPTH    = `YNK_VC_DEPTH
@@ -111,17 +112,18 @@ module ynk_xni_chk #(
   assert property (@(posedge clk) disable iff (!rst_int_n)
       wvalid && !wready |=> wvalid && $stable(wlast));
 
-  // Bursts stay inside one line
-  function automatic int burst_end(logic [5:0] offset, logic [7:0] len, logic [2:0] size);
+  // Bursts stay inside one line of two data flits
+  localparam int LINE_BYTES = DATA_WIDTH / 4;
+  function automatic int burst_end(int offset, logic [7:0] len, logic [2:0] size);
     int bytes = 1 << size;
-    return (int'(offset) & ~(bytes - 1)) + (int'(len) + 1) * bytes;
+    return (offset & ~(bytes - 1)) + (int'(len) + 1) * bytes;
   endfunction
   a_aw_line :
   assert property (@(posedge clk) disable iff (!rst_int_n)
-      awvalid |-> burst_end(awaddr[5:0], awlen, awsize) <= 64);
+      awvalid |-> burst_end(int'(awaddr[5:0]) % LINE_BYTES, awlen, awsize) <= LINE_BYTES);
   a_ar_line :
   assert property (@(posedge clk) disable iff (!rst_int_n)
-      arvalid |-> burst_end(araddr[5:0], arlen, arsize) <= 64);
+      arvalid |-> burst_end(int'(araddr[5:0]) % LINE_BYTES, arlen, arsize) <= LINE_BYTES);
 
   // Partition counts cover every held entry and live grant
   a_count_sum :

@@ -109,6 +109,11 @@ module ynk_target_ni #(
   localparam [SUM_WIDTH-1:0] ENTRIES_SUM = ENTRIES_I[SUM_WIDTH-1:0];
   localparam RETRY_DEPTH = 4;
 
+  // A data flit carries one half line of DATA_WIDTH bits
+  localparam HALF_BYTES = DATA_WIDTH / 8;
+  localparam LINE_BYTES = 2 * HALF_BYTES;
+  localparam OFFSET_W = $clog2(LINE_BYTES);
+
   // Response route {part, src_y, src_x} and tag {epoch, gen, tag}
   localparam ROUTE_WIDTH = 10;
   localparam TAG_WIDTH = 14;
@@ -213,6 +218,7 @@ module ynk_target_ni #(
   wire ej_tail = ej_flit[`YNK_RF_TAIL];
   wire ej_err = ej_flit[`YNK_RF_ERR];
   wire [63:0] ej_addr = ej_payload[`YNK_HM_ADDR];
+  wire [63:0] ej_strb = ej_payload[`YNK_HM_STRB];
 
   // Header register
   reg [1:0] in_state_reg;
@@ -226,7 +232,7 @@ module ynk_target_ni #(
   reg [7:0] hdr_len_reg;
   reg [14:0] hdr_attr_reg;
   reg [ADDR_WIDTH-1:0] hdr_addr_reg;
-  reg [63:0] hdr_strb_reg;
+  reg [LINE_BYTES-1:0] hdr_strb_reg;
   reg hdr_tail_reg;
   reg hdr_err_reg;
 
@@ -385,7 +391,7 @@ module ynk_target_ni #(
             in_state_reg <= hdr_tail_reg ? IN_IDLE : IN_BODY;
             body_accept_reg <= accept;
             body_index_reg <= alloc_index;
-            body_half_reg <= hdr_addr_reg[5];
+            body_half_reg <= hdr_addr_reg[OFFSET_W-1];
           end
         end
         IN_BODY: begin
@@ -414,7 +420,7 @@ module ynk_target_ni #(
         ej_payload[`YNK_HM_CACHE]
       };
       hdr_addr_reg <= ej_addr[ADDR_WIDTH-1:0];
-      hdr_strb_reg <= ej_payload[`YNK_HM_STRB];
+      hdr_strb_reg <= ej_strb[LINE_BYTES-1:0];
       hdr_tail_reg <= ej_tail;
       hdr_err_reg <= ej_err;
     end
@@ -510,17 +516,17 @@ module ynk_target_ni #(
   wire wq_valid;
   wire wq_ready;
   wire [ID_WIDTH-1:0] wq_index;
-  wire [5:0] wq_offset;
+  wire [OFFSET_W-1:0] wq_offset;
   wire [2:0] wq_size;
   wire [7:0] wq_len;
   wire rw_valid;
   wire [ID_WIDTH-1:0] rw_index;
   wire rw_half;
-  wire [31:0] rw_lanes;
-  wire [31:0] rw_keep;
+  wire [HALF_BYTES-1:0] rw_lanes;
+  wire [HALF_BYTES-1:0] rw_keep;
   wire [DATA_WIDTH-1:0] rw_data;
   wire [ID_WIDTH-1:0] read_index;
-  wire [5:0] read_offset;
+  wire [OFFSET_W-1:0] read_offset;
   wire [2:0] read_size;
   wire [7:0] read_len;
   wire read_write;
@@ -617,7 +623,8 @@ module ynk_target_ni #(
   );
 
   // Write data
-  wire [31:0] store_strb = body_half_reg ? hdr_strb_reg[63:32] : hdr_strb_reg[31:0];
+  wire [HALF_BYTES-1:0] store_strb = body_half_reg ? hdr_strb_reg[HALF_BYTES+:HALF_BYTES] :
+      hdr_strb_reg[0+:HALF_BYTES];
 
   ynk_xni_wdata #(
       .XNI_ENTRIES(XNI_ENTRIES),
@@ -731,7 +738,17 @@ module ynk_target_ni #(
 
   // Fields the target NI never reads
   wire unused_ok = ^{
-    ej_space, ej_count, retry_count, busy_mask, CTRL_I[0], cfg_route, cfg_stop, s_rtr_credit, ej_flit, ej_addr
+    ej_space,
+    ej_count,
+    retry_count,
+    busy_mask,
+    CTRL_I[0],
+    cfg_route,
+    cfg_stop,
+    s_rtr_credit,
+    ej_flit,
+    ej_addr,
+    ej_strb
   };
 
 endmodule

@@ -6,7 +6,9 @@ module ynk_xni_pack #(
     parameter DATA_WIDTH  = 256,
     parameter ADDR_WIDTH  = 40,
     parameter XNI_ENTRIES = 64,
-    parameter ID_WIDTH    = 6
+    parameter ID_WIDTH    = 6,
+    parameter HALF_BYTES  = DATA_WIDTH / 8,
+    parameter OFFSET_W    = $clog2(2 * HALF_BYTES)
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,14 +24,14 @@ module ynk_xni_pack #(
     input wire                  rw_valid,
     input wire [  ID_WIDTH-1:0] rw_index,
     input wire                  rw_half,
-    input wire [          31:0] rw_lanes,
-    input wire [          31:0] rw_keep,
+    input wire [HALF_BYTES-1:0] rw_lanes,
+    input wire [HALF_BYTES-1:0] rw_keep,
     input wire [DATA_WIDTH-1:0] rw_data,
 
     // Completed entries
     input  wire [XNI_ENTRIES-1:0] done_mask,
     output wire [   ID_WIDTH-1:0] read_index,
-    input  wire [            5:0] read_offset,
+    input  wire [   OFFSET_W-1:0] read_offset,
     input  wire [            2:0] read_size,
     input  wire [            7:0] read_len,
     input  wire                   read_write,
@@ -55,6 +57,8 @@ module ynk_xni_pack #(
 );
 
   localparam E = XNI_ENTRIES;
+  localparam integer LINE_LAST_I = 2 * HALF_BYTES - 1;
+  localparam [14:0] LINE_LAST = LINE_LAST_I[14:0];
 
   // Route word fields, {part, src_y, src_x}
   localparam ROUTE_X_LSB = 0;
@@ -107,12 +111,12 @@ module ynk_xni_pack #(
   assign msg_ready = start && src_msg;
 
   // Halves that the entry's beats touch
-  wire [5:0] size_bytes = 6'd1 << read_size;
-  wire [5:0] aligned = read_offset & ~(size_bytes - 6'd1);
+  wire [OFFSET_W:0] size_bytes = {{OFFSET_W{1'b0}}, 1'b1} << read_size;
+  wire [OFFSET_W-1:0] aligned = read_offset & ~(size_bytes[OFFSET_W-1:0] - 1'b1);
   wire [14:0] span = ({7'd0, read_len} + 15'd1) << read_size;
-  wire [14:0] end_byte = {9'd0, aligned} + span - 15'd1;
-  wire first_half = read_offset[5];
-  wire last_half = (end_byte > 15'd63) ? 1'b1 : end_byte[5];
+  wire [14:0] end_byte = {{(15 - OFFSET_W) {1'b0}}, aligned} + span - 15'd1;
+  wire first_half = read_offset[OFFSET_W-1];
+  wire last_half = (end_byte > LINE_LAST) ? 1'b1 : end_byte[OFFSET_W-1];
   wire entry_rdata = !read_write;
 
   // Header fields by source
@@ -268,8 +272,8 @@ module ynk_xni_pack #(
   reg mg_valid_reg;
   reg [ID_WIDTH-1:0] mg_index_reg;
   reg mg_half_reg;
-  reg [31:0] mg_lanes_reg;
-  reg [31:0] mg_keep_reg;
+  reg [HALF_BYTES-1:0] mg_lanes_reg;
+  reg [HALF_BYTES-1:0] mg_keep_reg;
   reg [DATA_WIDTH-1:0] mg_data_reg;
   reg mg_bypass_reg;
   reg [DATA_WIDTH-1:0] mg_last_row_reg;
@@ -282,7 +286,7 @@ module ynk_xni_pack #(
   reg [DATA_WIDTH-1:0] merge_row;
   integer lane;
   always @(*) begin
-    for (lane = 0; lane < 32; lane = lane + 1) begin
+    for (lane = 0; lane < HALF_BYTES; lane = lane + 1) begin
       if (mg_lanes_reg[lane]) merge_row[lane*8+:8] = mg_data_reg[lane*8+:8];
       else if (mg_keep_reg[lane]) merge_row[lane*8+:8] = merge_prior[lane*8+:8];
       else merge_row[lane*8+:8] = 8'd0;

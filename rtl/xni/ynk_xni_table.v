@@ -5,7 +5,9 @@ module ynk_xni_table #(
     parameter ADDR_WIDTH  = 40,
     parameter XNI_ENTRIES = 64,
     parameter ID_WIDTH    = 6,
-    parameter DATA_WIDTH  = 256
+    parameter DATA_WIDTH  = 256,
+    parameter HALF_BYTES  = DATA_WIDTH / 8,
+    parameter OFFSET_W    = $clog2(2 * HALF_BYTES)
 ) (
     input wire clk,
     input wire rst_n,
@@ -39,7 +41,7 @@ module ynk_xni_table #(
 
     // Entry fields for the response packer
     input  wire [  ID_WIDTH-1:0] read_index,
-    output wire [           5:0] read_offset,
+    output wire [  OFFSET_W-1:0] read_offset,
     output wire [           2:0] read_size,
     output wire [           7:0] read_len,
     output wire                  read_write,
@@ -53,7 +55,7 @@ module ynk_xni_table #(
     output wire                wq_valid,
     input  wire                wq_ready,
     output wire [ID_WIDTH-1:0] wq_index,
-    output wire [         5:0] wq_offset,
+    output wire [OFFSET_W-1:0] wq_offset,
     output wire [         2:0] wq_size,
     output wire [         7:0] wq_len,
 
@@ -61,8 +63,8 @@ module ynk_xni_table #(
     output wire                  rw_valid,
     output wire [  ID_WIDTH-1:0] rw_index,
     output wire                  rw_half,
-    output wire [          31:0] rw_lanes,
-    output wire [          31:0] rw_keep,
+    output wire [HALF_BYTES-1:0] rw_lanes,
+    output wire [HALF_BYTES-1:0] rw_keep,
     output wire [DATA_WIDTH-1:0] rw_data,
 
     // AXI4 write address
@@ -109,7 +111,10 @@ module ynk_xni_table #(
 );
 
   localparam E = XNI_ENTRIES;
-  localparam LINE_WIDTH = ADDR_WIDTH - 6;
+  localparam LINE_WIDTH = ADDR_WIDTH - OFFSET_W;
+  localparam LANE_W = OFFSET_W - 1;
+  localparam integer HALF_I = HALF_BYTES;
+  localparam [OFFSET_W:0] HALF_SPAN = HALF_I[OFFSET_W:0];
   localparam ROUTE_PART_LSB = 6;
 
   // Entry states
@@ -135,7 +140,7 @@ module ynk_xni_table #(
 
   // Request fields, written at allocation
   reg [LINE_WIDTH-1:0] line_reg[0:E-1];
-  reg [5:0] offset_reg[0:E-1];
+  reg [OFFSET_W-1:0] offset_reg[0:E-1];
   reg [2:0] size_reg[0:E-1];
   reg [7:0] len_reg[0:E-1];
   reg [E-1:0] write_reg;
@@ -145,7 +150,7 @@ module ynk_xni_table #(
 
   // Response progress
   reg [1:0] resp_reg[0:E-1];
-  reg [5:0] raddr_reg[0:E-1];
+  reg [OFFSET_W-1:0] raddr_reg[0:E-1];
 
   // State vectors
   reg [E-1:0] free_vec;
@@ -201,13 +206,14 @@ module ynk_xni_table #(
 
   // Read beat placement
   wire r_fire = m_axi_rvalid && m_axi_rready;
-  wire [5:0] r_addr = raddr_reg[m_axi_rid];
+  wire [OFFSET_W-1:0] r_addr = raddr_reg[m_axi_rid];
   wire [2:0] r_size = size_reg[m_axi_rid];
-  wire [5:0] r_size_bytes = 6'd1 << r_size;
-  wire [5:0] r_aligned = r_addr & ~(r_size_bytes - 6'd1);
-  wire [5:0] r_next = r_aligned + r_size_bytes;
-  wire [31:0] r_lane_upper = ({32{1'b1}} >> (6'd32 - {1'b0, r_size_bytes[5:0]}));
-  wire [31:0] r_lanes = (r_lane_upper << r_aligned[4:0]) & ({32{1'b1}} << r_addr[4:0]);
+  wire [OFFSET_W:0] r_size_bytes = {{OFFSET_W{1'b0}}, 1'b1} << r_size;
+  wire [OFFSET_W-1:0] r_aligned = r_addr & ~(r_size_bytes[OFFSET_W-1:0] - 1'b1);
+  wire [OFFSET_W-1:0] r_next = r_aligned + r_size_bytes[OFFSET_W-1:0];
+  wire [HALF_BYTES-1:0] r_lane_upper = {HALF_BYTES{1'b1}} >> (HALF_SPAN - r_size_bytes);
+  wire [HALF_BYTES-1:0] r_lanes = (r_lane_upper << r_aligned[LANE_W-1:0]) &
+      ({HALF_BYTES{1'b1}} << r_addr[LANE_W-1:0]);
   wire r_first = rfirst_reg[m_axi_rid];
   wire [1:0] r_resp_old = resp_reg[m_axi_rid];
   wire [1:0] r_resp_new = (m_axi_rresp > r_resp_old) ? m_axi_rresp : r_resp_old;
@@ -217,9 +223,9 @@ module ynk_xni_table #(
   // Keep the bytes of earlier beats in the half, below this beat's own lanes
   assign rw_valid = r_fire;
   assign rw_index = m_axi_rid;
-  assign rw_half  = r_addr[5];
+  assign rw_half  = r_addr[OFFSET_W-1];
   assign rw_lanes = r_lanes;
-  assign rw_keep  = r_first ? 32'd0 : ~({32{1'b1}} << r_addr[4:0]);
+  assign rw_keep  = r_first ? {HALF_BYTES{1'b0}} : ~({HALF_BYTES{1'b1}} << r_addr[LANE_W-1:0]);
   assign rw_data  = m_axi_rdata;
 
   // Completions release same-line successors
@@ -228,7 +234,7 @@ module ynk_xni_table #(
       (iss_to_err ? ({{(E - 1) {1'b0}}, 1'b1} << iss_index_reg) : {E{1'b0}});
 
   // Youngest earlier entry of the same line, at most one matches
-  wire [LINE_WIDTH-1:0] alloc_line = alloc_addr[ADDR_WIDTH-1:6];
+  wire [LINE_WIDTH-1:0] alloc_line = alloc_addr[ADDR_WIDTH-1:OFFSET_W];
   reg [E-1:0] line_match;
   integer j;
   always @(*) begin
@@ -314,7 +320,7 @@ module ynk_xni_table #(
   always @(posedge clk) begin
     if (alloc_valid) begin
       line_reg[alloc_index] <= alloc_line;
-      offset_reg[alloc_index] <= alloc_addr[5:0];
+      offset_reg[alloc_index] <= alloc_addr[OFFSET_W-1:0];
       size_reg[alloc_index] <= alloc_size;
       len_reg[alloc_index] <= alloc_len;
       write_reg[alloc_index] <= alloc_write;

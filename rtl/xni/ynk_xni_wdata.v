@@ -4,7 +4,9 @@
 module ynk_xni_wdata #(
     parameter XNI_ENTRIES = 64,
     parameter ID_WIDTH    = 6,
-    parameter DATA_WIDTH  = 256
+    parameter DATA_WIDTH  = 256,
+    parameter HALF_BYTES  = DATA_WIDTH / 8,
+    parameter OFFSET_W    = $clog2(2 * HALF_BYTES)
 ) (
     input wire clk,
     input wire rst_n,
@@ -14,13 +16,13 @@ module ynk_xni_wdata #(
     input wire [  ID_WIDTH-1:0] store_index,
     input wire                  store_half,
     input wire [DATA_WIDTH-1:0] store_data,
-    input wire [          31:0] store_strb,
+    input wire [HALF_BYTES-1:0] store_strb,
 
     // Bursts in AW order
     input  wire                wq_valid,
     output wire                wq_ready,
     input  wire [ID_WIDTH-1:0] wq_index,
-    input  wire [         5:0] wq_offset,
+    input  wire [OFFSET_W-1:0] wq_offset,
     input  wire [         2:0] wq_size,
     input  wire [         7:0] wq_len,
 
@@ -32,9 +34,12 @@ module ynk_xni_wdata #(
     output reg                     m_axi_wlast
 );
 
-  localparam ROW_WIDTH = DATA_WIDTH + 32;
+  localparam ROW_WIDTH = DATA_WIDTH + HALF_BYTES;
   localparam WQ_DEPTH = 4;
-  localparam WQ_WIDTH = ID_WIDTH + 6 + 3 + 8;
+  localparam WQ_WIDTH = ID_WIDTH + OFFSET_W + 3 + 8;
+  localparam LANE_W = OFFSET_W - 1;
+  localparam integer HALF_I = HALF_BYTES;
+  localparam [OFFSET_W:0] HALF_SPAN = HALF_I[OFFSET_W:0];
 
   // Burst queue
   wire wq_out_valid;
@@ -60,7 +65,7 @@ module ynk_xni_wdata #(
   // Beat engine
   reg eng_active_reg;
   reg [ID_WIDTH-1:0] eng_index_reg;
-  reg [5:0] eng_addr_reg;
+  reg [OFFSET_W-1:0] eng_addr_reg;
   reg [2:0] eng_size_reg;
   reg [7:0] eng_left_reg;
 
@@ -68,7 +73,7 @@ module ynk_xni_wdata #(
   reg stage_valid_reg;
   reg stage_half_reg;
   reg stage_last_reg;
-  reg [31:0] stage_lanes_reg;
+  reg [HALF_BYTES-1:0] stage_lanes_reg;
 
   wire out_free = !m_axi_wvalid || m_axi_wready;
   wire stage_move = stage_valid_reg && out_free;
@@ -76,26 +81,27 @@ module ynk_xni_wdata #(
   wire eng_last = eng_left_reg == 8'd0;
   assign wq_out_ready = !eng_active_reg || (rd_fire && eng_last);
 
-  wire [ 5:0] size_bytes = 6'd1 << eng_size_reg;
-  wire [ 5:0] aligned = eng_addr_reg & ~(size_bytes - 6'd1);
-  wire [31:0] lane_upper = {32{1'b1}} >> (6'd32 - size_bytes);
-  wire [31:0] lanes = (lane_upper << aligned[4:0]) & ({32{1'b1}} << eng_addr_reg[4:0]);
+  wire [OFFSET_W:0] size_bytes = {{OFFSET_W{1'b0}}, 1'b1} << eng_size_reg;
+  wire [OFFSET_W-1:0] aligned = eng_addr_reg & ~(size_bytes[OFFSET_W-1:0] - 1'b1);
+  wire [HALF_BYTES-1:0] lane_upper = {HALF_BYTES{1'b1}} >> (HALF_SPAN - size_bytes);
+  wire [HALF_BYTES-1:0] lanes = (lane_upper << aligned[LANE_W-1:0]) &
+      ({HALF_BYTES{1'b1}} << eng_addr_reg[LANE_W-1:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       eng_active_reg <= 1'b0;
       eng_index_reg <= {ID_WIDTH{1'b0}};
-      eng_addr_reg <= 6'd0;
+      eng_addr_reg <= {OFFSET_W{1'b0}};
       eng_size_reg <= 3'd0;
       eng_left_reg <= 8'd0;
       stage_valid_reg <= 1'b0;
       stage_half_reg <= 1'b0;
       stage_last_reg <= 1'b0;
-      stage_lanes_reg <= 32'd0;
+      stage_lanes_reg <= {HALF_BYTES{1'b0}};
     end else begin
       // Step the beat address
       if (rd_fire) begin
-        eng_addr_reg <= aligned + size_bytes;
+        eng_addr_reg <= aligned + size_bytes[OFFSET_W-1:0];
         eng_left_reg <= eng_left_reg - 8'd1;
         if (eng_last) eng_active_reg <= 1'b0;
       end
@@ -109,7 +115,7 @@ module ynk_xni_wdata #(
       // Track the RAM output
       if (rd_fire) begin
         stage_valid_reg <= 1'b1;
-        stage_half_reg  <= eng_addr_reg[5];
+        stage_half_reg  <= eng_addr_reg[OFFSET_W-1];
         stage_last_reg  <= eng_last;
         stage_lanes_reg <= lanes;
       end else if (stage_move) begin
@@ -165,7 +171,7 @@ module ynk_xni_wdata #(
   always @(posedge clk) begin
     if (stage_move) begin
       m_axi_wdata <= stage_row[DATA_WIDTH-1:0];
-      m_axi_wstrb <= stage_row[DATA_WIDTH+:32] & stage_lanes_reg;
+      m_axi_wstrb <= stage_row[DATA_WIDTH+:HALF_BYTES] & stage_lanes_reg;
       m_axi_wlast <= stage_last_reg;
     end
   end

@@ -3,11 +3,15 @@
 
 module tb_xni #(
     parameter int XNI_ENTRIES = 64,
-    parameter int VC_DEPTH = 5
+    parameter int VC_DEPTH = 5,
+    parameter int DATA_WIDTH = 256,
+    parameter int FLIT_WIDTH = 256
 );
 
-  localparam int FLIT_WIDTH = 256;
-  localparam int DATA_WIDTH = 256;
+  // A data flit carries one half line, so the line is two AXI beats of full size
+  localparam int HALF = DATA_WIDTH / 8;
+  localparam int LINE = 2 * HALF;
+  localparam int MAX_SIZE = $clog2(HALF);
   localparam int ADDR_WIDTH = 40;
   localparam int MAX_OUT = XNI_ENTRIES * 5 / 8;
   localparam bit FULL_SIZE = XNI_ENTRIES >= 64;
@@ -21,7 +25,6 @@ module tb_xni #(
   localparam int OWN_Y = 1;
 
   typedef logic [RF_W-1:0] flit_t;
-  typedef logic [7:0] line_t[64];
 
   // Clock and reset
   logic clk = 1'b0;
@@ -192,7 +195,7 @@ module tb_xni #(
     int bytes = 1 << size;
     for (int beat = 0; beat <= len; beat++) begin
       int aligned = addr & ~(bytes - 1);
-      for (int b = addr; b < aligned + bytes && b < 64; b++) covered[b] = 1'b1;
+      for (int b = addr; b < aligned + bytes && b < LINE; b++) covered[b] = 1'b1;
       addr = aligned + bytes;
     end
     return covered;
@@ -276,9 +279,9 @@ module tb_xni #(
   task automatic send_request(int id, bit granted);
     req_t r = reqs[id];
     flit_t head;
-    int first_half = (r.addr % 64) >= 32;
+    int first_half = (r.addr % LINE) >= HALF;
     int last_half = 0;
-    for (int b = 0; b < 64; b++) if (r.covered[b]) last_half = b >= 32;
+    for (int b = 0; b < LINE; b++) if (r.covered[b]) last_half = b >= HALF;
     head = route_ctrl(r.tile, r.part, 1'b1, !r.write, 1'b0);
     head[PL+:4] = r.write ? `YNK_OP_WR : `YNK_OP_RD;
     head[PL+`YNK_HM_WRITE] = r.write;
@@ -297,7 +300,7 @@ module tb_xni #(
     if (r.write) begin
       for (int half = first_half; half <= last_half; half++) begin
         flit_t flit = route_ctrl(r.tile, r.part, 1'b0, half == last_half, 1'b0);
-        for (int b = 0; b < 32; b++) flit[PL+8*b+:8] = r.data[half*32+b];
+        for (int b = 0; b < HALF; b++) flit[PL+8*b+:8] = r.data[half*HALF+b];
         if (r.truncate && half == last_half) begin
           // Cut the packet short as a router does
           flit[`YNK_RF_ERR] = 1'b1;
@@ -314,7 +317,7 @@ module tb_xni #(
   function automatic int new_request(int tile, bit write, longint addr, int size, int len);
     req_t r;
     int id = next_req_id++;
-    longint line = addr & ~64'd63;
+    longint line = addr & ~longint'(LINE - 1);
     r.tile = tile;
     r.part = tile_part.exists(tile) ? tile_part[tile] : 0;
     r.tag = free_tag(tile);
@@ -326,13 +329,13 @@ module tb_xni #(
     r.addr = addr;
     r.size = size;
     r.len = len;
-    r.covered = burst_cover(int'(addr % 64), size, len);
+    r.covered = burst_cover(int'(addr % LINE), size, len);
     r.strb = '0;
     r.truncate = 0;
     r.retries = 0;
     r.done = 0;
     r.expect_resp = region_resp(addr);
-    for (int b = 0; b < 64; b++) begin
+    for (int b = 0; b < LINE; b++) begin
       r.data[b] = 8'($urandom);
       if (write && r.covered[b] && ($urandom % 4 != 0)) r.strb[b] = 1'b1;
       if (write && r.strb[b] && r.expect_resp == `YNK_RESP_OKAY) ref_mem[line+b] = r.data[b];
@@ -346,14 +349,14 @@ module tb_xni #(
 
   // Random request in one line
   function automatic int random_request(int tile, bit write, longint line);
-    return sized_request(tile, write, line, $urandom % 6);
+    return sized_request(tile, write, line, $urandom % (MAX_SIZE + 1));
   endfunction
 
   // Random offset and length for a given beat size
   function automatic int sized_request(int tile, bit write, longint line, int size);
     int bytes = 1 << size;
-    int offset = ($urandom % 64) & ~(bytes - 1);
-    int max_beats = (64 - offset) / bytes;
+    int offset = ($urandom % LINE) & ~(bytes - 1);
+    int max_beats = (LINE - offset) / bytes;
     int len = $urandom % max_beats;
     if ($urandom % 4 == 0) offset = offset + ($urandom % bytes);
     return new_request(tile, write, line + offset, size, len);
@@ -422,9 +425,9 @@ module tb_xni #(
         check(payload[21:20] == (r.truncate ? `YNK_RESP_SLVERR : r.expect_resp), $sformatf(
               "WACK resp %0d for %h", payload[21:20], r.addr));
       end else begin
-        int first_half = (r.addr % 64) >= 32;
+        int first_half = (r.addr % LINE) >= HALF;
         int last_half = 0;
-        for (int b = 0; b < 64; b++) if (r.covered[b]) last_half = b >= 32;
+        for (int b = 0; b < LINE; b++) if (r.covered[b]) last_half = b >= HALF;
         check(op == `YNK_OP_RDATA, $sformatf("read answered with op %0d", op));
         check(payload[21:20] == r.expect_resp, $sformatf("RDATA resp %0d for %h", payload[21:20],
                                                          r.addr));
@@ -433,11 +436,11 @@ module tb_xni #(
         if (r.expect_resp == `YNK_RESP_OKAY && rx_packet.size() == 2 + last_half - first_half) begin
           for (int half = first_half; half <= last_half; half++) begin
             flit_t flit = rx_packet[1+half-first_half];
-            for (int b = 0; b < 32; b++) begin
-              if (r.covered[half*32+b]) begin
-                check(flit[PL+8*b+:8] == r.expect_data[half*32+b], $sformatf(
-                      "read byte %0d of %h: got %02h want %02h", half * 32 + b, r.addr,
-                      flit[PL+8*b+:8], r.expect_data[half*32+b]));
+            for (int b = 0; b < HALF; b++) begin
+              if (r.covered[half*HALF+b]) begin
+                check(flit[PL+8*b+:8] == r.expect_data[half*HALF+b], $sformatf(
+                      "read byte %0d of %h: got %02h want %02h", half * HALF + b, r.addr,
+                      flit[PL+8*b+:8], r.expect_data[half*HALF+b]));
               end
             end
           end
@@ -447,10 +450,10 @@ module tb_xni #(
         if (rx_packet.size() == 2 + last_half - first_half) begin
           for (int half = first_half; half <= last_half; half++) begin
             flit_t flit = rx_packet[1+half-first_half];
-            for (int b = 0; b < 32; b++) begin
-              if (!r.covered[half*32+b]) begin
+            for (int b = 0; b < HALF; b++) begin
+              if (!r.covered[half*HALF+b]) begin
                 check(flit[PL+8*b+:8] == 8'd0, $sformatf(
-                      "untouched byte %0d of %h size %0d len %0d: got %02h", half * 32 + b,
+                      "untouched byte %0d of %h size %0d len %0d: got %02h", half * HALF + b,
                       r.addr, r.size, r.len, flit[PL+8*b+:8]));
               end
             end
@@ -520,13 +523,13 @@ module tb_xni #(
   function automatic void accept_addr(bit write, int id, longint addr, int size, int len,
                                       int burst);
     job_t j;
-    longint line = addr & ~64'd63;
+    longint line = addr & ~longint'(LINE - 1);
     longint last_byte;
     check(!jobs.exists(id), $sformatf("AXI ID %0d reused while outstanding", id));
     check(burst == `YNK_BURST_INCR, "burst type is INCR");
-    check(size <= 5, "size fits the bus");
+    check(size <= MAX_SIZE, "size fits the bus");
     last_byte = (addr & ~((64'd1 << size) - 1)) + ((len + 1) << size) - 1;
-    check(last_byte < line + 64, $sformatf("burst %h size %0d len %0d leaves the line", addr, size,
+    check(last_byte < line + LINE, $sformatf("burst %h size %0d len %0d leaves the line", addr, size,
                                            len));
     check(!slv_busy_lines.exists(line), $sformatf("line %h issued while an earlier one is open",
                                                   line));
@@ -571,9 +574,9 @@ module tb_xni #(
       id = aw_order[0];
       addr = beat_addr(jobs[id].addr, jobs[id].size, jobs[id].beats_in);
       aligned = addr & ~((64'd1 << jobs[id].size) - 1);
-      line = jobs[id].addr & ~64'd63;
-      for (int lane = 0; lane < 32; lane++) begin
-        byte_addr = (addr & ~64'd31) + lane;
+      line = jobs[id].addr & ~longint'(LINE - 1);
+      for (int lane = 0; lane < HALF; lane++) begin
+        byte_addr = (addr & ~longint'(HALF - 1)) + lane;
         in_beat = byte_addr >= addr && byte_addr < aligned + (64'd1 << jobs[id].size);
         if (beat.strb[lane]) begin
           check(in_beat, $sformatf("WSTRB lane %0d outside beat at %h", lane, addr));
@@ -592,12 +595,12 @@ module tb_xni #(
     foreach (jobs[id]) begin
       if (!jobs[id].executed && cycle >= jobs[id].ready_at &&
           (!jobs[id].write || jobs[id].beats_in > jobs[id].len) && ($urandom % 3 == 0)) begin
-        longint line = jobs[id].addr & ~64'd63;
+        longint line = jobs[id].addr & ~longint'(LINE - 1);
         jobs[id].executed = 1;
         if (jobs[id].write && jobs[id].resp == `YNK_RESP_OKAY) begin
-          for (int b = 0; b < 64; b++) if (jobs[id].wmask[b]) slv_mem[line+b] = jobs[id].data[b];
+          for (int b = 0; b < LINE; b++) if (jobs[id].wmask[b]) slv_mem[line+b] = jobs[id].data[b];
         end else if (!jobs[id].write) begin
-          for (int b = 0; b < 64; b++) jobs[id].data[b] = slv_read(line + b);
+          for (int b = 0; b < LINE; b++) jobs[id].data[b] = slv_read(line + b);
         end
         jobs[id].ready_at = cycle + ($urandom % (slave_latency + 1));
       end
@@ -617,7 +620,7 @@ module tb_xni #(
   endfunction
 
   function automatic void close_job(int id);
-    slv_busy_lines.delete(jobs[id].addr & ~64'd63);
+    slv_busy_lines.delete(jobs[id].addr & ~longint'(LINE - 1));
     jobs.delete(id);
   endfunction
 
@@ -769,12 +772,12 @@ module tb_xni #(
     end
     if (rvalid) begin
       r_addr = beat_addr(jobs[r_job].addr, jobs[r_job].size, jobs[r_job].beat);
-      r_line = jobs[r_job].addr & ~64'd63;
+      r_line = jobs[r_job].addr & ~longint'(LINE - 1);
       rid = XID'(r_job);
       rresp = jobs[r_job].resp;
       rlast = jobs[r_job].beat == jobs[r_job].len;
-      for (int lane = 0; lane < 32; lane++) begin
-        rdata[8*lane+:8] = jobs[r_job].data[(r_addr&~64'd31)+lane-r_line];
+      for (int lane = 0; lane < HALF; lane++) begin
+        rdata[8*lane+:8] = jobs[r_job].data[(r_addr&~longint'(HALF-1))+lane-r_line];
       end
       if (rready) begin
         if (rlast) begin
@@ -830,16 +833,16 @@ module tb_xni #(
   // ---------------------------------------------------------------------------
   task automatic test_sizes();
     $display("test sizes: every size and offset inside a line, reads after writes");
-    for (int size = 0; size <= 5; size++) begin
-      for (int offset = 0; offset < 64; offset += (1 << size) + (size == 0 ? 6 : 0)) begin
-        int beats = (64 - offset) >> size;
+    for (int size = 0; size <= MAX_SIZE; size++) begin
+      for (int offset = 0; offset < LINE; offset += (1 << size) + (size == 0 ? 6 : 0)) begin
+        int beats = (LINE - offset) >> size;
         int len = (size + offset) % beats;
         longint line = 64'h1000_0000 + longint'(size * 64 + offset) * 64;
         void'(new_request(1 + size, 1'b1, line + offset, size, len));
         send_request(next_req_id - 1, 1'b0);
         void'(new_request(1 + size, 1'b0, line + offset, size, len));
         send_request(next_req_id - 1, 1'b0);
-        void'(new_request(9, 1'b0, line, 5, 1));
+        void'(new_request(9, 1'b0, line, MAX_SIZE, 1));
         send_request(next_req_id - 1, 1'b0);
         while (outstanding >= MAX_OUT) @(negedge clk);
       end
@@ -888,13 +891,13 @@ module tb_xni #(
     issued_before = axi_issued;
     issued_addr.delete();
     for (int n = 0; n < 4; n++) begin
-      int id = new_request(21, 1'b1, 64'h3000_0000 + n * 64, 5, 1);
+      int id = new_request(21, 1'b1, 64'h3000_0000 + n * 64, MAX_SIZE, 1);
       reqs[id].truncate = 1;
       // The reference must not see a write that never lands
-      for (int b = 0; b < 64; b++) ref_mem.delete(64'h3000_0000 + n * 64 + b);
+      for (int b = 0; b < LINE; b++) ref_mem.delete(64'h3000_0000 + n * 64 + b);
       send_request(id, 1'b0);
     end
-    void'(new_request(21, 1'b0, 64'h3000_0000, 5, 1));
+    void'(new_request(21, 1'b0, 64'h3000_0000, MAX_SIZE, 1));
     send_request(next_req_id - 1, 1'b0);
     wait_drain(5000, "truncated");
     check(axi_issued - issued_before == 1, $sformatf("%0d bursts issued, only the read expected",
@@ -978,7 +981,7 @@ module tb_xni #(
     slave_hold = 1;
     slave_release = 0;
     for (int n = 0; n < XNI_ENTRIES; n++) begin
-      void'(new_request(20 + n % 4, 1'b0, 64'h6800_0000 + n * 64, 5, 0));
+      void'(new_request(20 + n % 4, 1'b0, 64'h6800_0000 + n * 64, MAX_SIZE, 0));
       send_request(next_req_id - 1, 1'b0);
     end
     wait_cycles(40 * XNI_ENTRIES);
@@ -989,7 +992,7 @@ module tb_xni #(
     // A new reservation lets partition 1 pass every rule but the free-entry one
     set_quota(1, XNI_ENTRIES, XNI_ENTRIES);
     foreach (tiles[n]) begin
-      void'(new_request(tiles[n], 1'b0, 64'h6900_0000 + n * 64, 5, 0));
+      void'(new_request(tiles[n], 1'b0, 64'h6900_0000 + n * 64, MAX_SIZE, 0));
       send_request(next_req_id - 1, 1'b0);
     end
     wait_cycles(300);
@@ -1101,7 +1104,7 @@ module tb_xni #(
 
     // First cycle after reset: a request is already at the port. Turn the
     // random gaps off, or the first flit may wait a few cycles.
-    void'(new_request(12, 1'b0, 64'h7000_0000, 5, 1));
+    void'(new_request(12, 1'b0, 64'h7000_0000, MAX_SIZE, 1));
     send_request(next_req_id - 1, 1'b0);
     gap_saved = tx_gap_pct;
     tx_gap_pct = 0;
@@ -1155,7 +1158,7 @@ module tb_xni #(
     cfg_route[`YNK_RX_MRSP] = {`YNK_PORT_NONE, 8'b0011_0011, own_xy[3:0]};
     rsp_yx = 1'b1;
     foreach (tiles[n]) begin
-      void'(new_request(tiles[n], n % 2, 64'h7100_0000 + n * 64, 5, 1));
+      void'(new_request(tiles[n], n % 2, 64'h7100_0000 + n * 64, MAX_SIZE, 1));
       send_request(next_req_id - 1, 1'b0);
     end
     wait_drain(5000, "rsp_bundle");
@@ -1184,7 +1187,7 @@ module tb_xni #(
     for (int n = 0; n < 800; n++) begin
       int tile = 24 + n % 8;
       longint line = 64'h9000_0000 + longint'($urandom % 48) * 64;
-      int size = (n % 6 == 5) ? 5 : $urandom % 5;
+      int size = (n % 6 == 5) ? MAX_SIZE : $urandom % MAX_SIZE;
       if (free_tag(tile) < 0) begin
         wait_cycles(10);
         continue;
@@ -1219,9 +1222,9 @@ module tb_xni #(
     cfg_quota = {16{16'h0040}};
     foreach (cut_flits[n]) begin
       longint line = 64'h7200_0000 + n * 64;
-      int id = new_request(36 + n, 1'b1, line, 5, 1);
+      int id = new_request(36 + n, 1'b1, line, MAX_SIZE, 1);
       reqs[id].truncate = 1;
-      for (int b = 0; b < 64; b++) ref_mem.delete(line + b);
+      for (int b = 0; b < LINE; b++) ref_mem.delete(line + b);
       send_request(id, 1'b0);
 
       // Keep the header and cut_flits[n] - 1 data flits, or stall the whole packet
@@ -1285,7 +1288,7 @@ module tb_xni #(
         // Header-only reads, so no request packet is open at an exclusion
         for (int n = 0; n < 400; n++) begin
           int tile = 24 + n % 8;
-          int size = (n % 3 == 0) ? 5 : $urandom % 6;
+          int size = (n % 3 == 0) ? MAX_SIZE : $urandom % (MAX_SIZE + 1);
           longint line = 64'ha000_0000 + longint'(n) * 64;
           if (free_tag(tile) < 0) begin
             wait_cycles(10);
@@ -1368,9 +1371,13 @@ module tb_xni #(
         while (!done_sending) begin
           wait_cycles(15 + $urandom % 30);
 
-          // Start it while the NI holds a request flit, by the credits not yet returned
-          for (int waited = 0; waited < 200 && tx_credit == VC_DEPTH; waited++) @(negedge clk);
+          // Hold requests back, then release them back to back and start the exclusion
+          // one to three cycles later, when a read waits behind the one being admitted
+          hold_requests = 1;
+          for (int waited = 0; waited < 200 && tx_queue.size() < 3; waited++) @(negedge clk);
           @(posedge clk);
+          hold_requests <= 1'b0;
+          repeat (1 + $urandom % 3) @(posedge clk);
           drain_exclude <= 1'b1;
           starts.push_back(cycle);
           repeat (1 + $urandom % 3) @(posedge clk);
@@ -1422,7 +1429,8 @@ module tb_xni #(
 
   initial begin
     void'($urandom(32'h5eed_0001));
-    $display("target NI with %0d entries and %0d-flit buffers", XNI_ENTRIES, VC_DEPTH);
+    $display("target NI with %0d entries, %0d-flit buffers and %0d-byte lines", XNI_ENTRIES,
+             VC_DEPTH, LINE);
     cfg_quota = {16{16'h0040}};
     cfg_route = {xy_route(OWN_X, OWN_Y), 4'b0000, 1'b1, 4'd0, xy_route(OWN_X, OWN_Y),
                  xy_route(OWN_X, OWN_Y)};
