@@ -27,8 +27,8 @@ Parameters
    * - ``DATA_WIDTH``
      - 256
      - AXI and AXI4-Stream data width, and the data bits of one data flit.
-       The tile NI takes 256 only. The target NI takes a power of two up to
-       256, and its line is two data flits (2 × DATA_WIDTH/8 bytes).
+       A power of two up to 256. The line of the memory network is two data
+       flits (2 × DATA_WIDTH/8 bytes, 64 at the default), in both NIs.
    * - ``ADDR_WIDTH``
      - 40
      - AXI address width.
@@ -396,9 +396,10 @@ reset, and then the bundle must match the flit (``a_l_bundle`` and
 Address map
 -----------
 
-Memory is line-interleaved over the K controllers. Controller
-k = ``addr[6 +: log2(K)]``, so consecutive 64-byte lines go to consecutive
-controllers. Each controller sits at a router on the west or east edge and owns
+Memory is interleaved over the K controllers in 64-byte blocks. Controller
+k = ``addr[6 +: log2(K)]``, so consecutive 64-byte blocks go to consecutive
+controllers. At the default width a block is one line. At a smaller
+DATA_WIDTH a block holds several lines of one controller. Each controller sits at a router on the west or east edge and owns
 that router's M port.
 
 .. list-table::
@@ -443,7 +444,7 @@ Tile AXI4 slave
 ---------------
 
 A tile issues AXI4 bursts. The NI checks each burst when it accepts the
-address, splits a legal burst into packets of at most one 64-byte line, and
+address, splits a legal burst into packets of at most one line, and
 returns the responses in AXI order per ID. Up to ``TNI_ENTRIES`` packets are
 outstanding per tile. When every entry is in use, the NI stops accepting
 addresses until one frees.
@@ -498,7 +499,7 @@ Packets and responses
 ~~~~~~~~~~~~~~~~~~~~~
 
 A legal burst is cut into packets, each an incrementing run of beats inside one
-64-byte line with the burst's own AxSIZE. A new packet starts at every line
+line with the burst's own AxSIZE. A new packet starts at every line
 boundary and, for WRAP, at the wrap point. A FIXED burst is one packet per
 beat. Every packet takes one entry. The data of a read packet is returned as R
 beats in beat order, and every R beat of a packet carries the packet's RESP.
@@ -518,7 +519,7 @@ Token bucket
 When TOKEN bit 31 is set, the tile NI meters its memory requests. Its bucket
 level, in 1/256 flit, gains TOKEN[15:0] every cycle and is capped at
 TOKEN[30:16] × 256. A request packet can be injected only while the level is
-above zero, and its charge (2 flits, plus one for each 32-byte half of the
+above zero, and its charge (2 flits, plus one for each half of the
 line it touches) is then subtracted, which can leave the level negative. Every
 injection is charged, resends included. While the bucket is disabled its level
 is held at the cap.
@@ -780,7 +781,8 @@ bits are zero and receivers ignore them.
      - Address of the first beat of this packet, zero-extended.
    * - STRB
      - 191:128
-     - Byte enables of a write, bit i for byte i of the line.
+     - Byte enables of a write, bit i for byte i of the line. Bits at and
+       above 2 × DATA_WIDTH/8 are zero.
 
 .. list-table::
    :header-rows: 1
@@ -834,8 +836,8 @@ and PART = the tile's partition. Responses carry DST = the requesting tile with
 DST_M = 0, SRC = the controller's router and the request's PART. A response
 copies TAG, GEN and EPOCH of its request.
 
-A data flit holds one 32-byte half of the line, byte 0 of the half at payload
-bits [7:0]. A packet carries the halves that its beats touch, lower half first.
+A data flit holds one half of the line (DATA_WIDTH/8 bytes), byte 0 of the
+half at payload bits [7:0]. A packet carries the halves that its beats touch, lower half first.
 Bytes of a half that the packet does not touch are zero.
 
 Header payload of coherence packets

@@ -512,7 +512,10 @@ MESH_X and MESH_Y must be powers of two, because a tile number is split into
 its coordinates by bit selection. DATA_WIDTH must be at most 256, since the
 head flit holds 32 TKEEP bits per beat, and FLIT_WIDTH must be at least the
 larger of DATA_WIDTH and the 144 bits of the coherence header. VC_DEPTH must
-be at least 2. The AXI side needs FLIT_WIDTH of 256 (see the AXI chapter).
+be at least 2. The AXI side takes its line from DATA_WIDTH and needs
+FLIT_WIDTH of at least 192 for the memory header (see the AXI chapter). The
+reduced configuration of the layout has DATA_WIDTH 64, FLIT_WIDTH 192,
+TNI_ENTRIES 8 and VC_DEPTH 2, with the same logic as at full size.
 
 Verification
 ------------
@@ -540,6 +543,11 @@ Build and run it from the repository root:
 The same tests pass when every flop starts from a random value. Build with
 ``--x-assign unique --x-initial unique`` and run with
 ``+verilator+rand+reset+2``.
+
+``make test-tni`` builds and runs it at full size, and ``make
+test-tni_narrow`` at DATA_WIDTH 64 and FLIT_WIDTH 192 (defines
+``TB_DATA_WIDTH`` and ``TB_FLIT_WIDTH``), where each beat has 8 TKEEP bits.
+The random start has been run at full size only.
 
 .. list-table:: Tests
    :header-rows: 1

@@ -23,7 +23,7 @@ pipeline, so you can keep many bursts in flight and many packets outstanding.
        the enabled controllers. The length of its first packet is worked out
        at the same time, so that the split stage only steps through lines.
    * - split
-     - The burst is cut into packets of at most one 64-byte line.
+     - The burst is cut into packets of at most one line.
    * - table
      - Each packet takes a free transaction table entry, unless an ordering
        rule holds it. A read goes straight to the output register when the
@@ -138,25 +138,30 @@ access, so EXOKAY is never returned.
 Splitting
 ---------
 
-A legal burst becomes packets that each hold one INCR run of beats inside one
-64-byte line, with the original beat size. INCR bursts are cut at line
-boundaries. WRAP bursts are cut at line boundaries and at the wrap point, in
-beat order, so a wrapping line fill of two 32-byte beats from offset 0x20
-becomes two one-beat packets to the same line. Every FIXED beat is a packet of
-its own. The controller of a packet is ``addr[6 +: log2(NUM_CTRL)]``.
+A line is two full-size AXI beats (2 × DATA_WIDTH/8 bytes, 64 at full width)
+and a data flit carries one half of it. A legal burst becomes packets that
+each hold one INCR run of beats inside one line, with the original beat size.
+INCR bursts are cut at line boundaries. WRAP bursts are cut at line boundaries
+and at the wrap point, in beat order, so a wrapping line fill of two 32-byte
+beats from offset 0x20 becomes two one-beat packets to the same line. Every
+FIXED beat is a packet of its own. The controllers are interleaved on 64-byte
+blocks at every width, so the controller of a packet is
+``addr[6 +: log2(NUM_CTRL)]``, and a packet never spans two controllers
+because a line is at most 64 bytes.
 
-A write packet carries one data flit for each 32-byte half of the line that
-its beats touch, lower half first, with the bytes at their line positions and
-the strobes in the header. Byte lanes outside a beat's address range are
-masked, whatever WSTRB says. Note that WLAST is not used, because the beat
-counts come from AWLEN.
+A write packet carries one data flit for each half of the line that its beats
+touch, lower half first, with the bytes at their line positions and the
+strobes in the low 2 × DATA_WIDTH/8 bits of the header STRB field. The other
+STRB bits are zero. Byte lanes outside a beat's address range are masked,
+whatever WSTRB says. Note that WLAST is not used, because the beat counts come
+from AWLEN.
 
 Transaction table
 -----------------
 
 The table has ``TNI_ENTRIES`` entries, one per packet. The tag of a packet is
 its entry index, and the header also carries the entry's generation (advanced
-each time the entry is freed) and ``cfg_epoch``. Every entry owns 64 bytes in
+each time the entry is freed) and ``cfg_epoch``. Every entry owns one line in
 the entry RAM, which holds write data until the write is acknowledged and read
 data until it has been returned on R.
 
@@ -285,26 +290,45 @@ read and holds until the next read, and a read of the word being written
 returns the old data. The wrapper holds a flop array unless the synthesis
 define ``YNK_RAM_MACRO`` is set, in which case arrays of more than 4,096 bits
 and 64 words are built from the ASAP7 ``fakeregfile_64x64`` macros. The AXI
-side uses two banks of ``TNI_ENTRIES`` x 288 bits (a line half and its
-strobes) and one descriptor RAM. M_RSP data has priority on the write port
+side uses two banks of ``TNI_ENTRIES`` x (DATA_WIDTH + DATA_WIDTH/8) bits (a
+line half and its strobes, 288 bits at full width) and one descriptor RAM. M_RSP data has priority on the write port
 over W data, and the read port alternates between R and injection.
 
 Parameters
 ----------
 
-The AXI side is built and tested with DATA_WIDTH = 256 and FLIT_WIDTH = 256.
-A data flit always holds one 32-byte line half, so FLIT_WIDTH must be at least
-256. TNI_ENTRIES may be any power of two up to 64, and NUM_CTRL (MESH_Y) a
-power of two up to 8.
+The line follows DATA_WIDTH, a power of two up to 256, which is tested at 256
+and at 64. The widths that change with it are listed below. The header keeps every field
+at its place, so FLIT_WIDTH must be at least 192 and at least DATA_WIDTH.
+TNI_ENTRIES may be any power of two up to 64, and NUM_CTRL (MESH_Y) a power of
+two up to 8. The target NI uses the same line, so both NIs of one mesh must
+have the same DATA_WIDTH.
 
-The line and its 32-byte halves are fixed here (six offset bits, 32 byte lanes
-per half, 288-bit RAM rows), so a narrower DATA_WIDTH narrows only the AXI
-beats. A reduced configuration would shrink the line to two data flits of
-DATA_WIDTH bits, as the target NI does (see its chapter). The line would then
-be 2 × DATA_WIDTH/8 bytes (16 at DATA_WIDTH 64), a burst would split into
-packets at that line, and the header STRB field would use its low line-size
-bits. The AXI side is not built for that yet, so it cannot be paired with a
-reduced-width target NI.
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - DATA_WIDTH 256
+     - DATA_WIDTH 64
+   * - Bytes per line
+     - 64
+     - 16
+   * - Bytes per data flit and per full-size beat
+     - 32
+     - 8
+   * - Line offset bits of the address
+     - 6
+     - 4
+   * - Lines per 4 KB page
+     - 64
+     - 256
+   * - Largest AxSIZE
+     - 5
+     - 3
+   * - Entry RAM bank width
+     - 288
+     - 72
 
 Verification
 ------------
@@ -322,7 +346,11 @@ and before start-up, the intake order and the table occupancy.
 Run it from the repository root with ``dv/unit/tni_axi/run.sh``. It builds the
 testbench three times (64 entries, 16 entries, and 64 entries with the RAM
 wrapper on a model of the register-file macro) and runs each on a fixed seed
-(``SEED``, default 1).
+(``SEED``, default 1). ``make test-tni_axi`` runs these three builds, and
+``make test-tni_axi_narrow`` runs the same tests with 8 entries at
+DATA_WIDTH 64 and FLIT_WIDTH 192 (``BUILDS=8narrow``). The tests derive their
+sizes, line offsets and the addresses of their page, window and controller
+crossings from the data width.
 
 .. list-table::
    :header-rows: 1
@@ -333,7 +361,8 @@ wrapper on a model of the register-file macro) and runs each on a fixed seed
    * - latency
      - AR handshake to header, at most four edges
    * - sizes
-     - single beats of 1 to 32 bytes, written and read back
+     - single beats of every size up to the data width, written and read
+       back
    * - bursts
      - 4 KB INCR bursts, every WRAP length and size, FIXED, unaligned INCR
    * - errors

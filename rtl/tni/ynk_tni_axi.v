@@ -108,8 +108,11 @@ module ynk_tni_axi #(
 
   localparam ENTRY_W = $clog2(TNI_ENTRIES);
   localparam CTRL_W = `YNK_COORD_W;
-  localparam HALF_W = 256;
+  // A data flit and an AXI beat carry one half line
+  localparam HALF_W = DATA_WIDTH;
   localparam BANK_W = HALF_W + HALF_W / 8;
+  localparam LINE_LSB = $clog2(HALF_W / 4);
+  localparam LINE_IDX_W = 12 - LINE_LSB;
 
   // Open the ports in the first cycle out of reset with start-up done
   wire ports_open = init_done && rst_n;
@@ -147,14 +150,15 @@ module ynk_tni_axi #(
   wire [             1:0] burst_resp;
   wire [             8:0] burst_first_beats;
   wire [             6:0] burst_line_beats;
-  wire [             5:0] burst_restart;
+  wire [    LINE_LSB-1:0] burst_restart;
   wire                    burst_wrap_big;
-  wire [             5:0] burst_wrap_mask;
-  wire [             5:0] burst_next_line;
+  wire [  LINE_IDX_W-1:0] burst_wrap_mask;
+  wire [  LINE_IDX_W-1:0] burst_next_line;
   wire                    intake_idle;
 
   ynk_tni_axi_intake #(
       .DATA_WIDTH  (DATA_WIDTH),
+      .HALF_W      (HALF_W),
       .ADDR_WIDTH  (ADDR_WIDTH),
       .AXI_ID_WIDTH(AXI_ID_WIDTH),
       .NUM_CTRL    (NUM_CTRL)
@@ -228,7 +232,7 @@ module ynk_tni_axi #(
   wire [             3:0] pkt_region;
   wire [             1:0] pkt_resp;
   wire [             1:0] pkt_halves;
-  wire [             5:0] pkt_end;
+  wire [    LINE_LSB-1:0] pkt_end;
   wire [      CTRL_W-1:0] pkt_ctrl;
   wire                    pkt_last;
   wire                    split_idle;
@@ -237,7 +241,8 @@ module ynk_tni_axi #(
       .ADDR_WIDTH  (ADDR_WIDTH),
       .AXI_ID_WIDTH(AXI_ID_WIDTH),
       .NUM_CTRL    (NUM_CTRL),
-      .CTRL_W      (CTRL_W)
+      .CTRL_W      (CTRL_W),
+      .HALF_W      (HALF_W)
   ) u_split (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -292,7 +297,7 @@ module ynk_tni_axi #(
   wire                       item_valid;
   wire                       item_ready;
   wire [        ENTRY_W-1:0] item_entry;
-  wire [                5:0] item_offset;
+  wire [       LINE_LSB-1:0] item_offset;
   wire [                2:0] item_size;
   wire [                7:0] item_len;
   wire                       item_discard;
@@ -325,7 +330,7 @@ module ynk_tni_axi #(
   wire                       pick_ready;
   wire [        ENTRY_W-1:0] pick_entry;
   wire [   AXI_ID_WIDTH-1:0] pick_id;
-  wire [                5:0] pick_offset;
+  wire [       LINE_LSB-1:0] pick_offset;
   wire [                2:0] pick_size;
   wire [                7:0] pick_len;
   wire [                1:0] pick_resp;
@@ -344,7 +349,8 @@ module ynk_tni_axi #(
       .MESH_Y      (MESH_Y),
       .ENTRY_W     (ENTRY_W),
       .CTRL_W      (CTRL_W),
-      .NUM_CTRL    (NUM_CTRL)
+      .NUM_CTRL    (NUM_CTRL),
+      .HALF_W      (HALF_W)
   ) u_table (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -12,7 +12,8 @@ module ynk_tni_axi_inject #(
     parameter HALF_W      = 256,
     parameter BANK_W      = 288,
     parameter RF_W        = `YNK_RF_W(FLIT_WIDTH),
-    parameter NUM_CTRL    = MESH_Y
+    parameter NUM_CTRL    = MESH_Y,
+    parameter LINE_LSB    = $clog2(HALF_W / 4)
 ) (
     input wire clk,
     input wire rst_n,
@@ -44,7 +45,7 @@ module ynk_tni_axi_inject #(
     input wire [           3:0] alloc_qos,
     input wire [           3:0] alloc_region,
     input wire [           1:0] alloc_halves,
-    input wire [           5:0] alloc_end,
+    input wire [  LINE_LSB-1:0] alloc_end,
     input wire [    CTRL_W-1:0] alloc_ctrl,
 
     // New read sent at once, or refused by the window
@@ -79,7 +80,8 @@ module ynk_tni_axi_inject #(
 );
 
   localparam HALF_BYTES = HALF_W / 8;
-  localparam DESC_W = 1 + 4 + CTRL_W + 2 + 6 + ADDR_WIDTH + 8 + 3 + 2 + 1 + 4 + 3 + 4 + 4;
+  localparam DESC_W = 1 + 4 + CTRL_W + 2 + LINE_LSB + ADDR_WIDTH + 8 + 3 + 2 + 1 + 4 + 3 + 4 + 4;
+  localparam HM_STRB_W = 64;
   localparam HM_ADDR_W = 64;
   localparam [1:0] ONE_FLIT = 2'd1;
 
@@ -186,7 +188,7 @@ module ynk_tni_axi_inject #(
   wire [               3:0] sel_gen;
   wire [        CTRL_W-1:0] sel_ctrl;
   wire [               1:0] sel_halves;
-  wire [               5:0] sel_end;
+  wire [      LINE_LSB-1:0] sel_end;
   wire [    ADDR_WIDTH-1:0] sel_addr;
   wire [               7:0] sel_len;
   wire [               2:0] sel_size;
@@ -219,7 +221,7 @@ module ynk_tni_axi_inject #(
   wire sel_granted = use_next && next_granted_reg;
 
   // Check the window again on every injection
-  wire [ADDR_WIDTH-1:0] sel_high = {sel_addr[ADDR_WIDTH-1:6], sel_end};
+  wire [ADDR_WIDTH-1:0] sel_high = {sel_addr[ADDR_WIDTH-1:LINE_LSB], sel_end};
   reg ctrl_on;
   integer ctrl;
 
@@ -341,7 +343,11 @@ module ynk_tni_axi_inject #(
     header[`YNK_HM_REGION] = sel_region;
     header[`YNK_HM_ADDR] = {{(HM_ADDR_W - ADDR_WIDTH) {1'b0}}, sel_addr};
     if (sel_write) begin
-      header[`YNK_HM_STRB] = {next_high_reg[HALF_W+:HALF_BYTES], next_low_reg[HALF_W+:HALF_BYTES]};
+      header[`YNK_HM_STRB] = {
+        {(HM_STRB_W - 2 * HALF_BYTES) {1'b0}},
+        next_high_reg[HALF_W+:HALF_BYTES],
+        next_low_reg[HALF_W+:HALF_BYTES]
+      };
     end
 
     route_ctrl = {`YNK_RF_CTRL_W{1'b0}};

@@ -5,7 +5,10 @@ module ynk_tni_axi_intake #(
     parameter DATA_WIDTH   = `YNK_DATA_WIDTH,
     parameter ADDR_WIDTH   = `YNK_ADDR_WIDTH,
     parameter AXI_ID_WIDTH = `YNK_AXI_ID_WIDTH,
-    parameter NUM_CTRL     = `YNK_MESH_Y
+    parameter NUM_CTRL     = `YNK_MESH_Y,
+    parameter HALF_W       = 256,
+    parameter LINE_LSB     = $clog2(HALF_W / 4),
+    parameter LINE_IDX_W   = 12 - LINE_LSB
 ) (
     input wire clk,
     input wire rst_n,
@@ -60,12 +63,12 @@ module ynk_tni_axi_intake #(
     output wire [             1:0] m_burst_resp,
 
     // Plan of the packets: the first one, then whole lines
-    output wire [8:0] m_burst_first_beats,
-    output wire [6:0] m_burst_line_beats,
-    output wire [5:0] m_burst_restart,
-    output wire       m_burst_wrap_big,
-    output wire [5:0] m_burst_wrap_mask,
-    output wire [5:0] m_burst_next_line,
+    output wire [           8:0] m_burst_first_beats,
+    output wire [           6:0] m_burst_line_beats,
+    output wire [  LINE_LSB-1:0] m_burst_restart,
+    output wire                  m_burst_wrap_big,
+    output wire [LINE_IDX_W-1:0] m_burst_wrap_mask,
+    output wire [LINE_IDX_W-1:0] m_burst_next_line,
 
     output wire idle
 );
@@ -75,8 +78,8 @@ module ynk_tni_axi_intake #(
   localparam MAX_SIZE = $clog2(BEAT_BYTES);
   localparam CTRL_W = (NUM_CTRL > 1) ? $clog2(NUM_CTRL) : 1;
   localparam PAGE_W = 12;
+  localparam CTRL_LSB = $clog2(`YNK_LINE_BYTES);
   localparam SPAN_W = 16;
-  localparam LINE_LSB = 6;
 
   // Address queues, two deep so that the readies come straight from flops
   wire             aw_valid;
@@ -250,17 +253,17 @@ module ynk_tni_axi_intake #(
   wire [ADDR_WIDTH-1:0] addr_high = {cmd_addr[ADDR_WIDTH-1:PAGE_W], span_high[PAGE_W-1:0]};
   wire outside = (addr_low < cfg_win_base) || (addr_high > cfg_win_limit);
 
-  // Controllers of every line touched
-  wire [PAGE_W-LINE_LSB-1:0] line_low = span_low[PAGE_W-1:LINE_LSB];
-  wire [PAGE_W-LINE_LSB-1:0] line_high = span_high[PAGE_W-1:LINE_LSB];
-  wire [PAGE_W-LINE_LSB:0] line_count = {1'b0, line_high - line_low} + 1'b1;
+  // Controllers of every 64-byte block touched
+  wire [PAGE_W-CTRL_LSB-1:0] block_low = span_low[PAGE_W-1:CTRL_LSB];
+  wire [PAGE_W-CTRL_LSB-1:0] block_high = span_high[PAGE_W-1:CTRL_LSB];
+  wire [PAGE_W-CTRL_LSB:0] block_count = {1'b0, block_high - block_low} + 1'b1;
   reg [NUM_CTRL-1:0] ctrl_used;
   integer ctrl;
 
   always @(*) begin
     for (ctrl = 0; ctrl < NUM_CTRL; ctrl = ctrl + 1) begin
-      ctrl_used[ctrl] = ({{(PAGE_W - LINE_LSB + 1 - CTRL_W) {1'b0}},
-                         ctrl[CTRL_W-1:0] - line_low[CTRL_W-1:0]} < line_count);
+      ctrl_used[ctrl] = ({{(PAGE_W - CTRL_LSB + 1 - CTRL_W) {1'b0}},
+                         ctrl[CTRL_W-1:0] - block_low[CTRL_W-1:0]} < block_count);
     end
   end
 
@@ -268,15 +271,19 @@ module ynk_tni_axi_intake #(
 
   // First packet in beats, up to the line end or the wrap point
   localparam BEATS_W = 9;
-  localparam LINE_IDX_W = PAGE_W - LINE_LSB;
+  localparam integer LINE_BYTES = 1 << LINE_LSB;
+  localparam [SPAN_W-1:0] LINE_SPAN = LINE_BYTES[SPAN_W-1:0];
+  localparam [6:0] LINE_BEATS = LINE_BYTES[6:0];
 
   wire is_wrap = cmd_burst == `YNK_BURST_WRAP;
   wire is_fixed = cmd_burst == `YNK_BURST_FIXED;
-  wire wrap_small = is_wrap && (total_last < 16'd64);
+  wire wrap_small = is_wrap && (total_last < LINE_SPAN);
   wire wrap_big = is_wrap && !wrap_small;
   wire [BEATS_W-1:0] total_beats = {1'b0, cmd_len} + 1'b1;
-  wire [BEATS_W-1:0] line_beats = {2'b00, 7'd64 >> cmd_size};
-  wire [BEATS_W-1:0] start_beat = {3'b000, cmd_addr[LINE_LSB-1:0] >> cmd_size};
+  wire [BEATS_W-1:0] line_beats = {2'b00, LINE_BEATS >> cmd_size};
+  wire [BEATS_W-1:0] start_beat = {
+    {(BEATS_W - LINE_LSB) {1'b0}}, cmd_addr[LINE_LSB-1:0] >> cmd_size
+  };
   wire [BEATS_W-1:0] to_line_beats = line_beats - start_beat;
   wire [BEATS_W-1:0] to_wrap_beats = total_beats - (start_beat & {1'b0, cmd_len});
   reg [BEATS_W-1:0] first_beats;
@@ -312,16 +319,16 @@ module ynk_tni_axi_intake #(
 
   reg [8:0] plan_first_beats_reg;
   reg [6:0] plan_line_beats_reg;
-  reg [5:0] plan_restart_reg;
+  reg [LINE_LSB-1:0] plan_restart_reg;
   reg plan_wrap_big_reg;
-  reg [5:0] plan_wrap_mask_reg;
-  reg [5:0] plan_next_line_reg;
+  reg [LINE_IDX_W-1:0] plan_wrap_mask_reg;
+  reg [LINE_IDX_W-1:0] plan_next_line_reg;
 
   always @(posedge clk) begin
     if (take) begin
       plan_first_beats_reg <= first_beats;
       plan_line_beats_reg  <= line_beats[6:0];
-      plan_restart_reg     <= wrap_small ? wrap_base[LINE_LSB-1:0] : 6'd0;
+      plan_restart_reg     <= wrap_small ? wrap_base[LINE_LSB-1:0] : {LINE_LSB{1'b0}};
       plan_wrap_big_reg    <= wrap_big;
       plan_wrap_mask_reg   <= wrap_mask;
       plan_next_line_reg   <= next_line;

@@ -5,7 +5,8 @@ module ynk_tni_axi_rchan #(
     parameter DATA_WIDTH   = `YNK_DATA_WIDTH,
     parameter AXI_ID_WIDTH = `YNK_AXI_ID_WIDTH,
     parameter ENTRY_W      = 6,
-    parameter HALF_W       = 256
+    parameter HALF_W       = 256,
+    parameter LINE_LSB     = $clog2(HALF_W / 4)
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,7 +16,7 @@ module ynk_tni_axi_rchan #(
     output wire                    s_pick_ready,
     input  wire [     ENTRY_W-1:0] s_pick_entry,
     input  wire [AXI_ID_WIDTH-1:0] s_pick_id,
-    input  wire [             5:0] s_pick_offset,
+    input  wire [    LINE_LSB-1:0] s_pick_offset,
     input  wire [             2:0] s_pick_size,
     input  wire [             7:0] s_pick_len,
     input  wire [             1:0] s_pick_resp,
@@ -50,7 +51,7 @@ module ynk_tni_axi_rchan #(
   reg                     active_reg;
   reg  [     ENTRY_W-1:0] entry_reg;
   reg  [AXI_ID_WIDTH-1:0] id_reg;
-  reg  [             5:0] offset_reg;
+  reg  [    LINE_LSB-1:0] offset_reg;
   reg  [             2:0] size_reg;
   reg  [             7:0] left_reg;
   reg  [             1:0] resp_reg;
@@ -63,7 +64,7 @@ module ynk_tni_axi_rchan #(
   reg  [             1:0] inflight_resp_reg;
   reg                     inflight_last_reg;
   reg                     inflight_nodata_reg;
-  reg  [             5:0] inflight_offset_reg;
+  reg  [    LINE_LSB-1:0] inflight_offset_reg;
 
   // Output queue, two beats cover the read latency
   wire [             1:0] queue_count;
@@ -80,7 +81,7 @@ module ynk_tni_axi_rchan #(
   assign retire_valid = issue && final_beat;
   assign retire_entry = entry_reg;
 
-  wire [5:0] size_bytes = 6'd1 << size_reg;
+  wire [LINE_LSB-1:0] size_bytes = {{(LINE_LSB - 1) {1'b0}}, 1'b1} << size_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -125,8 +126,8 @@ module ynk_tni_axi_rchan #(
   end
 
   // Beat lanes from the half that holds them
-  wire [HALF_W-1:0] half_data = inflight_offset_reg[5] ? bank_high : bank_low;
-  wire [5:0] slot = {1'b0, inflight_offset_reg[4:0]} >> LANE_W;
+  wire [HALF_W-1:0] half_data = inflight_offset_reg[LINE_LSB-1] ? bank_high : bank_low;
+  wire [LINE_LSB-1:0] slot = {1'b0, inflight_offset_reg[LINE_LSB-2:0]} >> LANE_W;
   wire [DATA_WIDTH-1:0] beat_data = inflight_nodata_reg ? {DATA_WIDTH{1'b0}} :
       half_data[slot*DATA_WIDTH+:DATA_WIDTH];
 

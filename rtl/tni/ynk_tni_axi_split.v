@@ -5,7 +5,10 @@ module ynk_tni_axi_split #(
     parameter ADDR_WIDTH   = `YNK_ADDR_WIDTH,
     parameter AXI_ID_WIDTH = `YNK_AXI_ID_WIDTH,
     parameter NUM_CTRL     = `YNK_MESH_Y,
-    parameter CTRL_W       = `YNK_COORD_W
+    parameter CTRL_W       = `YNK_COORD_W,
+    parameter HALF_W       = 256,
+    parameter LINE_LSB     = $clog2(HALF_W / 4),
+    parameter LINE_IDX_W   = 12 - LINE_LSB
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,10 +30,10 @@ module ynk_tni_axi_split #(
     input  wire [             1:0] s_burst_resp,
     input  wire [             8:0] s_burst_first_beats,
     input  wire [             6:0] s_burst_line_beats,
-    input  wire [             5:0] s_burst_restart,
+    input  wire [    LINE_LSB-1:0] s_burst_restart,
     input  wire                    s_burst_wrap_big,
-    input  wire [             5:0] s_burst_wrap_mask,
-    input  wire [             5:0] s_burst_next_line,
+    input  wire [  LINE_IDX_W-1:0] s_burst_wrap_mask,
+    input  wire [  LINE_IDX_W-1:0] s_burst_next_line,
 
     // One packet, at most one line
     output wire                    m_pkt_valid,
@@ -48,23 +51,25 @@ module ynk_tni_axi_split #(
     output wire [             3:0] m_pkt_region,
     output wire [             1:0] m_pkt_resp,
     output wire [             1:0] m_pkt_halves,
-    output wire [             5:0] m_pkt_end,
+    output wire [    LINE_LSB-1:0] m_pkt_end,
     output wire [      CTRL_W-1:0] m_pkt_ctrl,
     output wire                    m_pkt_last,
 
     output wire idle
 );
 
-  localparam LINE_LSB = 6;
   localparam OFFSET_W = 7;
+  localparam CTRL_LSB = $clog2(`YNK_LINE_BYTES);
   localparam COUNT_W = 9;
-  localparam HALF_BIT = 5;
+  localparam HALF_BIT = LINE_LSB - 1;
+  localparam integer HALF_BYTES_I = 1 << HALF_BIT;
+  localparam [OFFSET_W+6:0] HALF_BYTES = HALF_BYTES_I[OFFSET_W+6:0];
   localparam integer CTRL_MASK_INT = NUM_CTRL - 1;
   localparam [CTRL_W-1:0] CTRL_MASK = CTRL_MASK_INT[CTRL_W-1:0];
 
   // Position inside the current burst
   reg active_reg;
-  reg [5:0] line_reg;
+  reg [LINE_IDX_W-1:0] line_reg;
   reg [COUNT_W-1:0] left_reg;
 
   // Packet register
@@ -83,7 +88,7 @@ module ynk_tni_axi_split #(
   reg [1:0] pkt_resp_reg;
   reg [1:0] pkt_halves_reg;
   reg pkt_last_reg;
-  reg [5:0] pkt_end_reg;
+  reg [LINE_LSB-1:0] pkt_end_reg;
 
   wire pkt_free = !pkt_valid_reg || m_pkt_ready;
   wire rejected = s_burst_resp != `YNK_RESP_OKAY;
@@ -91,11 +96,11 @@ module ynk_tni_axi_split #(
   wire [COUNT_W-1:0] total = {1'b0, s_burst_len} + 1'b1;
 
   // First packet from the burst address
-  wire [5:0] size_mask = 6'h3f << s_burst_size;
+  wire [LINE_LSB-1:0] size_mask = {LINE_LSB{1'b1}} << s_burst_size;
   wire [OFFSET_W+6:0] first_bytes = {{(OFFSET_W - 2) {1'b0}}, s_burst_first_beats} << s_burst_size;
-  wire [  OFFSET_W+6:0] first_end = {{(OFFSET_W + 1) {1'b0}}, s_burst_addr[5:0] & size_mask} +
-      first_bytes - 1'b1;
-  wire first_end_high = first_end >= 14'd32;
+  wire [  OFFSET_W+6:0] first_end = {{(OFFSET_W + 7 - LINE_LSB) {1'b0}},
+      s_burst_addr[LINE_LSB-1:0] & size_mask} + first_bytes - 1'b1;
+  wire first_end_high = first_end >= HALF_BYTES;
   wire [            1:0] first_halves = (s_burst_addr[HALF_BIT] != first_end_high) ? 2'b11 :
       (s_burst_addr[HALF_BIT] ? 2'b10 : 2'b01);
 
@@ -106,19 +111,20 @@ module ynk_tni_axi_split #(
   wire [COUNT_W-1:0] half_beats = {3'b000, s_burst_line_beats[6:1]};
   wire later_final = left_reg <= line_beats;
 
-  // Six-bit sums wrap a whole line to an end offset of 63
-  wire [5:0] final_bytes = left_reg[5:0] << s_burst_size;
-  wire [5:0] final_end = s_burst_restart + final_bytes - 1'b1;
-  wire [5:0] later_end = later_final ? final_end : 6'd63;
+  // Offset-wide sums wrap a whole line to the last byte of the line
+  wire [LINE_LSB-1:0] final_bytes = left_reg[LINE_LSB-1:0] << s_burst_size;
+  wire [LINE_LSB-1:0] final_end = s_burst_restart + final_bytes - 1'b1;
+  wire [LINE_LSB-1:0] later_end = later_final ? final_end : {LINE_LSB{1'b1}};
   wire [            1:0] later_halves = fixed ? first_halves :
       (s_burst_restart[HALF_BIT] ? 2'b10 : ((left_reg <= half_beats) ? 2'b01 : 2'b11));
   wire [ADDR_WIDTH-1:0] later_addr = fixed ? s_burst_addr :
       {s_burst_addr[ADDR_WIDTH-1:12], line_reg, s_burst_restart};
 
   // Next line, back to the wrap base at the end of the wrap window
-  wire [5:0] line_after = line_reg + 1'b1;
-  wire [            5:0] later_next_line = (s_burst_wrap_big &&
-      ((line_after & s_burst_wrap_mask) == 6'd0)) ? (line_reg & ~s_burst_wrap_mask) : line_after;
+  wire [LINE_IDX_W-1:0] line_after = line_reg + 1'b1;
+  wire [LINE_IDX_W-1:0] later_next_line = (s_burst_wrap_big &&
+      ((line_after & s_burst_wrap_mask) == {LINE_IDX_W{1'b0}})) ? (line_reg & ~s_burst_wrap_mask) :
+      line_after;
 
   // This packet
   wire [COUNT_W-1:0] left = active_reg ? left_reg : total;
@@ -166,7 +172,7 @@ module ynk_tni_axi_split #(
       pkt_region_reg <= s_burst_region;
       pkt_resp_reg   <= s_burst_resp;
       pkt_halves_reg <= rejected ? 2'b00 : (active_reg ? later_halves : first_halves);
-      pkt_end_reg    <= (active_reg && !fixed) ? later_end : first_end[5:0];
+      pkt_end_reg    <= (active_reg && !fixed) ? later_end : first_end[LINE_LSB-1:0];
       pkt_last_reg   <= last_packet;
     end
   end
@@ -186,7 +192,7 @@ module ynk_tni_axi_split #(
   assign m_pkt_resp   = pkt_resp_reg;
   assign m_pkt_halves = pkt_halves_reg;
   assign m_pkt_end    = pkt_end_reg;
-  assign m_pkt_ctrl   = pkt_addr_reg[LINE_LSB+:CTRL_W] & CTRL_MASK;
+  assign m_pkt_ctrl   = pkt_addr_reg[CTRL_LSB+:CTRL_W] & CTRL_MASK;
   assign m_pkt_last   = pkt_last_reg;
 
   assign idle         = !active_reg && !pkt_valid_reg;

@@ -9,7 +9,9 @@ module ynk_tni_axi_table #(
     parameter MESH_Y       = `YNK_MESH_Y,
     parameter ENTRY_W      = 6,
     parameter CTRL_W       = `YNK_COORD_W,
-    parameter NUM_CTRL     = MESH_Y
+    parameter NUM_CTRL     = MESH_Y,
+    parameter HALF_W       = 256,
+    parameter LINE_LSB     = $clog2(HALF_W / 4)
 ) (
     input wire clk,
     input wire rst_n,
@@ -41,16 +43,16 @@ module ynk_tni_axi_table #(
     input  wire               direct_reject,
 
     // Write data routing
-    output wire               m_item_valid,
-    input  wire               m_item_ready,
-    output wire [ENTRY_W-1:0] m_item_entry,
-    output wire [        5:0] m_item_offset,
-    output wire [        2:0] m_item_size,
-    output wire [        7:0] m_item_len,
-    output wire               m_item_discard,
-    input  wire               wdone_valid,
-    input  wire [ENTRY_W-1:0] wdone_entry,
-    input  wire               wdone_discard,
+    output wire                m_item_valid,
+    input  wire                m_item_ready,
+    output wire [ ENTRY_W-1:0] m_item_entry,
+    output wire [LINE_LSB-1:0] m_item_offset,
+    output wire [         2:0] m_item_size,
+    output wire [         7:0] m_item_len,
+    output wire                m_item_discard,
+    input  wire                wdone_valid,
+    input  wire [ ENTRY_W-1:0] wdone_entry,
+    input  wire                wdone_discard,
 
     // Injection
     output wire [TNI_ENTRIES-1:0] pend_vec,
@@ -81,7 +83,7 @@ module ynk_tni_axi_table #(
     input  wire                    m_pick_ready,
     output wire [     ENTRY_W-1:0] m_pick_entry,
     output wire [AXI_ID_WIDTH-1:0] m_pick_id,
-    output wire [             5:0] m_pick_offset,
+    output wire [    LINE_LSB-1:0] m_pick_offset,
     output wire [             2:0] m_pick_size,
     output wire [             7:0] m_pick_len,
     output wire [             1:0] m_pick_resp,
@@ -113,7 +115,7 @@ module ynk_tni_axi_table #(
   localparam [1:0] ACT_DONE = 2'd1;
   localparam [1:0] ACT_RETRY = 2'd2;
   localparam [1:0] ACT_GRANT = 2'd3;
-  localparam LINE_W = ADDR_WIDTH - 6;
+  localparam LINE_W = ADDR_WIDTH - LINE_LSB;
   localparam STAMP_W = 16;
   localparam TICK_W = 4;
   localparam integer LAST_ENTRY_INT = TNI_ENTRIES - 1;
@@ -139,7 +141,7 @@ module ynk_tni_axi_table #(
   reg [      CTRL_W-1:0] ctrl_reg     [0:TNI_ENTRIES-1];
   reg [     STAMP_W-1:0] stamp_reg    [0:TNI_ENTRIES-1];
   reg [             7:0] len_reg      [0:TNI_ENTRIES-1];
-  reg [             5:0] offset_reg   [0:TNI_ENTRIES-1];
+  reg [    LINE_LSB-1:0] offset_reg   [0:TNI_ENTRIES-1];
   reg [             2:0] size_reg     [0:TNI_ENTRIES-1];
   reg [             1:0] halves_reg   [0:TNI_ENTRIES-1];
   reg [     ENTRY_W-1:0] held_next_reg[0:TNI_ENTRIES-1];
@@ -175,7 +177,7 @@ module ynk_tni_axi_table #(
   endfunction
 
   // Per-entry match vectors
-  wire [LINE_W-1:0] pkt_line = s_pkt_addr[ADDR_WIDTH-1:6];
+  wire [LINE_W-1:0] pkt_line = s_pkt_addr[ADDR_WIDTH-1:LINE_LSB];
   wire pkt_error = s_pkt_resp != `YNK_RESP_OKAY;
   reg [TNI_ENTRIES-1:0] free_vec;
   reg [TNI_ENTRIES-1:0] line_hit_vec;
@@ -245,7 +247,7 @@ module ynk_tni_axi_table #(
 
   assign m_item_valid = alloc_go && s_pkt_write;
   assign m_item_entry = free_index;
-  assign m_item_offset = s_pkt_addr[5:0];
+  assign m_item_offset = s_pkt_addr[LINE_LSB-1:0];
   assign m_item_size = s_pkt_size;
   assign m_item_len = s_pkt_len;
   assign m_item_discard = pkt_error;
@@ -560,7 +562,7 @@ module ynk_tni_axi_table #(
       line_reg[free_index]   <= pkt_line;
       ctrl_reg[free_index]   <= s_pkt_ctrl;
       len_reg[free_index]    <= s_pkt_len;
-      offset_reg[free_index] <= s_pkt_addr[5:0];
+      offset_reg[free_index] <= s_pkt_addr[LINE_LSB-1:0];
       size_reg[free_index]   <= s_pkt_size;
       halves_reg[free_index] <= s_pkt_halves;
       resp_reg[free_index]   <= alloc_resp;

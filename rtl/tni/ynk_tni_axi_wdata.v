@@ -6,20 +6,21 @@ module ynk_tni_axi_wdata #(
     parameter ENTRY_W    = 6,
     parameter HALF_W     = 256,
     parameter BANK_W     = 288,
-    parameter STRB_WIDTH = DATA_WIDTH / 8
+    parameter STRB_WIDTH = DATA_WIDTH / 8,
+    parameter LINE_LSB   = $clog2(HALF_W / 4)
 ) (
     input wire clk,
     input wire rst_n,
     input wire init_done,
 
     // Packet whose beats come next
-    input  wire               s_item_valid,
-    output wire               s_item_ready,
-    input  wire [ENTRY_W-1:0] s_item_entry,
-    input  wire [        5:0] s_item_offset,
-    input  wire [        2:0] s_item_size,
-    input  wire [        7:0] s_item_len,
-    input  wire               s_item_discard,
+    input  wire                s_item_valid,
+    output wire                s_item_ready,
+    input  wire [ ENTRY_W-1:0] s_item_entry,
+    input  wire [LINE_LSB-1:0] s_item_offset,
+    input  wire [         2:0] s_item_size,
+    input  wire [         7:0] s_item_len,
+    input  wire                s_item_discard,
 
     // AXI write data
     input  wire                  s_w_valid,
@@ -42,22 +43,24 @@ module ynk_tni_axi_wdata #(
     output wire idle
 );
 
-  localparam LINE_BYTES = `YNK_LINE_BYTES;
   localparam HALF_BYTES = HALF_W / 8;
+  localparam LINE_BYTES = 2 * HALF_BYTES;
   localparam BEAT_BYTES = DATA_WIDTH / 8;
   localparam LANE_W = $clog2(BEAT_BYTES);
-  localparam ITEM_W = ENTRY_W + 6 + 3 + 8 + 1;
+  localparam ITEM_W = ENTRY_W + LINE_LSB + 3 + 8 + 1;
+  localparam integer BEAT_BYTES_I = BEAT_BYTES;
+  localparam [LINE_LSB:0] BEAT_SPAN = BEAT_BYTES_I[LINE_LSB:0];
 
   // Item queue
-  wire               item_valid;
-  wire [        2:0] item_count;
-  wire [ ITEM_W-1:0] item_data;
-  wire               item_pop;
-  wire [ENTRY_W-1:0] item_entry;
-  wire [        5:0] item_offset;
-  wire [        2:0] item_size;
-  wire [        7:0] item_len;
-  wire               item_discard;
+  wire                item_valid;
+  wire [         2:0] item_count;
+  wire [  ITEM_W-1:0] item_data;
+  wire                item_pop;
+  wire [ ENTRY_W-1:0] item_entry;
+  wire [LINE_LSB-1:0] item_offset;
+  wire [         2:0] item_size;
+  wire [         7:0] item_len;
+  wire                item_discard;
 
   ynk_fifo #(
       .WIDTH(ITEM_W),
@@ -78,11 +81,11 @@ module ynk_tni_axi_wdata #(
 
   // Beat position inside the packet
   reg [7:0] beat_reg;
-  reg [5:0] offset_reg;
+  reg [LINE_LSB-1:0] offset_reg;
   reg [LINE_BYTES*8-1:0] line_data_reg;
   reg [LINE_BYTES-1:0] line_strb_reg;
 
-  wire [5:0] offset = (beat_reg == 8'd0) ? item_offset : offset_reg;
+  wire [LINE_LSB-1:0] offset = (beat_reg == 8'd0) ? item_offset : offset_reg;
   wire last_beat = beat_reg == item_len;
   wire write_line = last_beat && !item_discard;
 
@@ -93,11 +96,11 @@ module ynk_tni_axi_wdata #(
   assign item_pop = beat_take && last_beat;
 
   // Byte lanes that the beat covers
-  wire [5:0] size_bytes = 6'd1 << item_size;
-  wire [5:0] aligned = offset & ~(size_bytes - 1'b1);
-  wire [5:0] beat_slot = offset >> LANE_W;
-  wire [5:0] lane_start = offset & (BEAT_BYTES[5:0] - 1'b1);
-  wire [6:0] lane_end = {1'b0, aligned & (BEAT_BYTES[5:0] - 1'b1)} + {1'b0, size_bytes};
+  wire [LINE_LSB:0] size_bytes = {{LINE_LSB{1'b0}}, 1'b1} << item_size;
+  wire [LINE_LSB-1:0] aligned = offset & ~(size_bytes[LINE_LSB-1:0] - 1'b1);
+  wire [LINE_LSB-1:0] beat_slot = offset >> LANE_W;
+  wire [LINE_LSB-1:0] lane_start = offset & (BEAT_SPAN[LINE_LSB-1:0] - 1'b1);
+  wire [LINE_LSB:0] lane_end = {1'b0, aligned & (BEAT_SPAN[LINE_LSB-1:0] - 1'b1)} + size_bytes;
   reg [LINE_BYTES*8-1:0] merged_data;
   reg [LINE_BYTES-1:0] merged_strb;
   integer byte_index;
@@ -109,8 +112,9 @@ module ynk_tni_axi_wdata #(
     merged_strb = line_strb_reg;
     for (byte_index = 0; byte_index < LINE_BYTES; byte_index = byte_index + 1) begin
       lane = byte_index % BEAT_BYTES;
-      if ((byte_index / BEAT_BYTES == {26'd0, beat_slot}) && (lane >= {26'd0, lane_start}) &&
-          (lane < {25'd0, lane_end}) &&
+      if ((byte_index / BEAT_BYTES == {{(32 - LINE_LSB) {1'b0}}, beat_slot}) &&
+          (lane >= {{(32 - LINE_LSB) {1'b0}}, lane_start}) &&
+          (lane < {{(31 - LINE_LSB) {1'b0}}, lane_end}) &&
           s_w_strb[lane]) begin
         merged_strb[byte_index] = 1'b1;
         merged_data[byte_index*8+:8] = s_w_data[lane*8+:8];
@@ -137,7 +141,7 @@ module ynk_tni_axi_wdata #(
 
   always @(posedge clk) begin
     if (beat_take) begin
-      offset_reg <= aligned + size_bytes;
+      offset_reg <= aligned + size_bytes[LINE_LSB-1:0];
     end
   end
 

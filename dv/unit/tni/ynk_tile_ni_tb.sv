@@ -3,8 +3,13 @@
 
 module ynk_tile_ni_tb;
 
+`ifdef TB_DATA_WIDTH
+  localparam int FW = `TB_FLIT_WIDTH;
+  localparam int DW = `TB_DATA_WIDTH;
+`else
   localparam int FW = 256;
   localparam int DW = 256;
+`endif
   localparam int KW = DW / 8;
   localparam int AW = 40;
   localparam int IDW = 8;
@@ -416,7 +421,7 @@ module ynk_tile_ni_tb;
     logic [2:0] la;
     flit_t f;
     for (int i = 0; i < nbeats; i++) begin
-      data[i] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      data[i] = DW'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
       keep[i] = (hdr_only && i == 0) ? '0 : (chance(50) ? '1 : KW'($urandom | 1));
       if (hdr_only && i == 0) data[i] = '0;
       b.data  = data[i];
@@ -612,7 +617,7 @@ module ynk_tile_ni_tb;
     src = sy * MX + sx;
     for (int i = 0; i < 2; i++) begin
       keep[i] = KW'({$urandom});
-      data[i] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      data[i] = DW'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     end
     f = make_ctrl(cls, 1, nbeats == 0, OWN_X, OWN_Y, sx, sy, cls == C_SNP, 3'd4);
     f = with_header(
@@ -1674,6 +1679,7 @@ module ynk_tile_ni_tb;
   // Main sequence
   initial begin
     void'($urandom(32'd20261220));
+    $display("tile NI with %0d-bit flits and %0d-bit data", FW, DW);
     for (int i = 0; i < 8; i++) last_gen[i] = -1;
     rst_n = 1'b0;
     tile_rst_n = 1'b1;

@@ -6,13 +6,15 @@ seed=${SEED:-1}
 status=0
 mkdir -p "$out"
 
-# Builds: table size, and the RAM wrapper on the register-file macro model
-for build in 64 16 64macro; do
-  entries=${build%macro}
+# Builds: table size, the RAM wrapper on the register-file macro model, and
+# the reduced width of the layout (64-bit data, 192-bit flits)
+for build in ${BUILDS:-64 16 64macro}; do
+  entries=${build%%[a-z]*}
   extra=""
-  if [ "$build" != "$entries" ]; then
-    extra="-DYNK_RAM_MACRO dv/unit/tni_axi/fakeregfile_64x64.sv"
-  fi
+  case "$build" in
+    *macro) extra="-DYNK_RAM_MACRO dv/unit/tni_axi/fakeregfile_64x64.sv" ;;
+    *narrow) extra="-DTB_DATA_WIDTH=64 -DTB_FLIT_WIDTH=192" ;;
+  esac
   obj=$out/obj$build
   echo "building testbench $build"
   if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style ${VFLAGS:-} \

@@ -8,8 +8,13 @@ module tb_tni_axi;
 `else
   localparam int TNI_ENTRIES = 64;
 `endif
-  localparam int FLIT_WIDTH = 256;
+`ifdef TB_DATA_WIDTH
+  localparam int DATA_WIDTH = `TB_DATA_WIDTH;
+  localparam int FLIT_WIDTH = `TB_FLIT_WIDTH;
+`else
   localparam int DATA_WIDTH = 256;
+  localparam int FLIT_WIDTH = 256;
+`endif
   localparam int ADDR_WIDTH = 40;
   localparam int ID_W = 8;
   localparam int MESH_X = 8;
@@ -17,6 +22,12 @@ module tb_tni_axi;
   localparam int NUM_CTRL = MESH_Y;
   localparam int RF_W = `YNK_RF_W(FLIT_WIDTH);
   localparam int STRB_W = DATA_WIDTH / 8;
+
+  // A data flit carries one half line, and the line is two full-size beats
+  localparam int HALF = STRB_W;
+  localparam int LINE = 2 * HALF;
+  localparam int LINE_LSB = $clog2(LINE);
+  localparam int MAXS = $clog2(STRB_W);
   localparam int OWN_X = 2;
   localparam int OWN_Y = 3;
   localparam int OWN_PART = 3;
@@ -225,7 +236,7 @@ module tb_tni_axi;
   function automatic bit [1:0] ref_check(addr_t addr, int len, int size, int burst);
     addr_t a[$];
     addr_t bytes = addr_t'(1) << size;
-    if (size > 5 || burst == 3) return `YNK_RESP_SLVERR;
+    if (size > MAXS || burst == 3) return `YNK_RESP_SLVERR;
     if (burst == 2 && (!(len inside {1, 3, 7, 15}) || (addr % bytes) != 0)) return `YNK_RESP_SLVERR;
     if (burst == 0 && len > 15) return `YNK_RESP_SLVERR;
     if (burst == 1 && ((addr & 12'hfff & ~(bytes - 1)) + bytes * addr_t'(len + 1) > 4096))
@@ -426,10 +437,10 @@ module tb_tni_axi;
 
   function automatic int halves_of(addr_t addr, int len, int size);
     addr_t bytes = addr_t'(1) << size;
-    addr_t first = (addr & 63) & ~(bytes - 1);
+    addr_t first = (addr & (LINE - 1)) & ~(bytes - 1);
     addr_t last = first + bytes * addr_t'(len + 1) - 1;
-    if (last > 63) return -1;
-    return ((first < 32) ? 1 : 2) | ((last >= 32) ? 2 : 1);
+    if (last > LINE - 1) return -1;
+    return ((first < HALF) ? 1 : 2) | ((last >= HALF) ? 2 : 1);
   endfunction
 
   // Check one M_REQ packet and decide the controller's answer
@@ -476,18 +487,18 @@ module tb_tni_axi;
     if (r.write) begin
       int k = 1;
       addr_t bytes = addr_t'(1) << r.size;
-      addr_t first = r.addr & 63;
-      addr_t last = ((r.addr & 63) & ~(bytes - 1)) + bytes * addr_t'(r.len + 1) - 1;
+      addr_t first = r.addr & (LINE - 1);
+      addr_t last = ((r.addr & (LINE - 1)) & ~(bytes - 1)) + bytes * addr_t'(r.len + 1) - 1;
       for (int b = 0; b < 64; b++)
         if (r.strb[b] && (b < first || b > last)) error($sformatf("strobe outside the packet at byte %0d", b));
-      if (halves & 1) r.data[255:0] = rx_flits[k++][`YNK_RF_CTRL_W+:256];
-      if (halves & 2) r.data[511:256] = rx_flits[k++][`YNK_RF_CTRL_W+:256];
+      if (halves & 1) r.data[0+:DATA_WIDTH] = rx_flits[k++][`YNK_RF_CTRL_W+:DATA_WIDTH];
+      if (halves & 2) r.data[DATA_WIDTH+:DATA_WIDTH] = rx_flits[k++][`YNK_RF_CTRL_W+:DATA_WIDTH];
     end else if (r.strb != '0) error("read with strobes");
 
     // Lines and Device streams the NI must keep apart
     if (!r.granted) begin
-      if (line_busy.exists(r.addr >> 6)) error($sformatf("second request to busy line %h", r.addr));
-      line_busy[r.addr>>6] = 1;
+      if (line_busy.exists(r.addr >> LINE_LSB)) error($sformatf("second request to busy line %h", r.addr));
+      line_busy[r.addr>>LINE_LSB] = 1;
       if (device_check && r.device) begin
         if (device_busy.exists(r.ctrl)) error("Device request overtook an earlier one");
         device_busy[r.ctrl] = 1;
@@ -551,11 +562,11 @@ module tb_tni_axi;
     tx_flits.push_back(f | (flit_t'(p) << `YNK_RF_CTRL_W));
     if (op == `YNK_OP_RDATA) begin
       logic [511:0] line = '0;
-      for (int b = 0; b < 64; b++) line[b*8+:8] = bad ? 8'h00 : tgt_rd((r.addr & ~addr_t'(63)) + addr_t'(b));
+      for (int b = 0; b < LINE; b++) line[b*8+:8] = bad ? 8'h00 : tgt_rd((r.addr & ~addr_t'(LINE - 1)) + addr_t'(b));
       if (r.kind == KIND_STALE_EPOCH) line = ~line;
       f[`YNK_RF_HEAD] = 1'b0;
-      if (halves & 1) tx_flits.push_back(f | (flit_t'(line[255:0]) << `YNK_RF_CTRL_W));
-      if (halves & 2) tx_flits.push_back(f | (flit_t'(line[511:256]) << `YNK_RF_CTRL_W));
+      if (halves & 1) tx_flits.push_back(f | (flit_t'(line[0+:DATA_WIDTH]) << `YNK_RF_CTRL_W));
+      if (halves & 2) tx_flits.push_back(f | (flit_t'(line[DATA_WIDTH+:DATA_WIDTH]) << `YNK_RF_CTRL_W));
     end
     tx_flits[tx_flits.size()-1][`YNK_RF_TAIL] = 1'b1;
 
@@ -581,9 +592,9 @@ module tb_tni_axi;
   task automatic execute(req_t r);
     if (r.kind == KIND_ANSWER || r.kind == KIND_TRUNCATED || r.kind == KIND_TRUNCATED_HEAD) begin
       if (r.write && !poisoned(r.addr))
-        for (int b = 0; b < 64; b++)
-          if (r.strb[b]) tgt_mem[(r.addr&~addr_t'(63))+addr_t'(b)] = r.data[b*8+:8];
-      line_busy.delete(r.addr >> 6);
+        for (int b = 0; b < LINE; b++)
+          if (r.strb[b]) tgt_mem[(r.addr&~addr_t'(LINE-1))+addr_t'(b)] = r.data[b*8+:8];
+      line_busy.delete(r.addr >> LINE_LSB);
       if (r.device) device_busy.delete(r.ctrl);
     end
     if (r.kind == KIND_RETRY) begin
@@ -802,7 +813,7 @@ module tb_tni_axi;
     cfg_route = '0;
     cfg_route[`YNK_RX_MEM] = {`YNK_PORT_NONE, 8'b1100_1100, 4'b1111};
     cfg_route[`YNK_RX_PART] = 4'(OWN_PART);
-    $display("tile NI AXI side, %0d entries, seed %0d", TNI_ENTRIES, seed);
+    $display("tile NI AXI side, %0d entries, %0d-bit data, seed %0d", TNI_ENTRIES, DATA_WIDTH, seed);
     do_reset();
     run_tests();
     $display("%0d passed, %0d failed", passed, failed);

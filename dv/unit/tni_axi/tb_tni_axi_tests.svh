@@ -13,7 +13,7 @@
     forever begin
       int id = $urandom % 16;
       bit write = $urandom % 2;
-      int size = $urandom % 6;
+      int size = $urandom % (MAXS + 1);
       int pick = $urandom % 100;
       int burst = (pick < 60) ? 1 : (pick < 85) ? 2 : 0;
       int len;
@@ -48,7 +48,7 @@
     wait_cycles(5);
     ar_edge = -1;
     head_edge = -1;
-    axi_read(1, MEM_BASE + 40'h40, 0, 5, 1);
+    axi_read(1, MEM_BASE + 40'h40, 0, MAXS, 1);
     drain();
     if (head_edge < 0 || ar_edge < 0) error("no header seen");
     else begin
@@ -60,15 +60,15 @@
 
   // Single beats of every size, written then read back
   task automatic t_sizes();
-    $display("sizes: single beats of 1 to 32 bytes");
-    for (int size = 0; size <= 5; size++)
+    $display("sizes: single beats of 1 to %0d bytes", STRB_W);
+    for (int size = 0; size <= MAXS; size++)
       for (int k = 0; k < 4; k++) begin
         addr_t addr = MEM_BASE + 40'h1000 + addr_t'(size * 256 + k * 40);
         addr = addr & ~((addr_t'(1) << size) - 1);
         axi_write(size, addr, 0, size, 1);
         drain();
         axi_read(size, addr, 0, size, 1);
-        axi_read(size, addr & ~addr_t'(63), 1, 5, 1);
+        axi_read(size, addr & ~addr_t'(LINE - 1), 1, MAXS, 1);
         drain();
       end
     finish_test("sizes");
@@ -78,12 +78,12 @@
   task automatic t_bursts();
     int id = 0;
     $display("bursts: INCR, WRAP, FIXED, narrow and unaligned");
-    axi_write(2, MEM_BASE + 40'h4000, 127, 5, 1, 4'h2, 1);
+    axi_write(2, MEM_BASE + 40'h4000, 127, MAXS, 1, 4'h2, 1);
     drain();
-    axi_read(3, MEM_BASE + 40'h4000, 127, 5, 1);
+    axi_read(3, MEM_BASE + 40'h4000, 127, MAXS, 1);
     axi_read(4, MEM_BASE + 40'h4ff3, 255, 0, 1);
     drain();
-    for (int size = 0; size <= 5; size++)
+    for (int size = 0; size <= MAXS; size++)
       for (int wrap = 1; wrap <= 4; wrap++) begin
         int len = (1 << wrap) - 1;
         addr_t addr = MEM_BASE + 40'h6000 + addr_t'(id * 96);
@@ -94,17 +94,17 @@
         drain();
         id++;
       end
-    for (int size = 0; size <= 5; size++) begin
+    for (int size = 0; size <= MAXS; size++) begin
       addr_t addr = MEM_BASE + 40'h7000 + addr_t'(size * 64 + 3);
       axi_write(5, addr, 15, size, 0);
       drain();
       axi_read(6, addr, 15, size, 0);
-      axi_read(7, addr & ~addr_t'(63), 1, 5, 1);
+      axi_read(7, addr & ~addr_t'(LINE - 1), 1, MAXS, 1);
       drain();
     end
     for (int k = 0; k < 12; k++) begin
       addr_t addr = MEM_BASE + 40'h8000 + addr_t'(k * 131 + 5);
-      int size = k % 6;
+      int size = k % (MAXS + 1);
       axi_write(8, addr, 9 + k, size, 1);
       drain();
       axi_read(9, addr, 9 + k, size, 1);
@@ -118,28 +118,28 @@
     int start_count;
     $display("errors: illegal bursts, window and controller enable");
     start_count = mreq_packets;
-    axi_read(1, MEM_BASE + 40'h0fc0, 3, 5, 1);
-    axi_write(1, MEM_BASE + 40'h1fe0, 1, 5, 1);
-    axi_read(2, MEM_BASE + 40'h100, 3, 5, 3);
+    axi_read(1, MEM_BASE + 40'h1000 - addr_t'(2 * STRB_W), 3, MAXS, 1);
+    axi_write(1, MEM_BASE + 40'h2000 - addr_t'(STRB_W), 1, MAXS, 1);
+    axi_read(2, MEM_BASE + 40'h100, 3, MAXS, 3);
     axi_write(2, MEM_BASE + 40'h100, 0, 6, 1);
-    axi_read(3, MEM_BASE + 40'h104, 3, 5, 2);
-    axi_read(3, MEM_BASE + 40'h100, 2, 5, 2);
+    axi_read(3, MEM_BASE + 40'h104, 3, MAXS, 2);
+    axi_read(3, MEM_BASE + 40'h100, 2, MAXS, 2);
     axi_write(4, MEM_BASE + 40'h100, 16, 2, 0);
     axi_read(4, MEM_BASE + 40'h100, 255, 3, 3);
     drain();
     cfg_win_base = ADDR_WIDTH'(MEM_BASE);
     cfg_win_limit = ADDR_WIDTH'(MEM_BASE + 40'hffff);
-    axi_read(5, MEM_BASE - 40'h40, 1, 5, 1);
-    axi_write(5, MEM_BASE + 40'hffe0, 1, 5, 1);
+    axi_read(5, MEM_BASE - 40'h40, 1, MAXS, 1);
+    axi_write(5, MEM_BASE + 40'h10000 - addr_t'(STRB_W), 1, MAXS, 1);
     axi_read(6, MEM_BASE + 40'hfff0, 3, 3, 1);
     cfg_ctrl_en = 8'b1111_1011;
     axi_read(7, MEM_BASE + 40'h80, 0, 2, 1);
-    axi_write(7, MEM_BASE + 40'h40, 3, 5, 1);
+    axi_write(7, MEM_BASE + 40'h80 - addr_t'(2 * STRB_W), 3, MAXS, 1);
     axi_read(8, MEM_BASE + 40'h40, 16, 2, 0);
     drain();
     if (mreq_packets != start_count) error($sformatf("%0d rejected requests were forwarded", mreq_packets - start_count));
-    axi_read(9, MEM_BASE + 40'h40, 1, 5, 1);
-    axi_read(9, MEM_BASE + 40'h100, 1, 5, 1);
+    axi_read(9, MEM_BASE + 40'h40, 1, MAXS, 1);
+    axi_read(9, MEM_BASE + 40'h100, 1, MAXS, 1);
     drain();
     cfg_win_base = '0;
     cfg_win_limit = '1;
@@ -155,13 +155,13 @@
     $display("reorder: slow ID against fast ID, order within one ID");
     rsp_delay_min = 300;
     rsp_delay_max = 300;
-    axi_read(1, MEM_BASE + 40'h2000, 0, 5, 1);
-    axi_read(1, MEM_BASE + 40'h2040, 0, 5, 1);
+    axi_read(1, MEM_BASE + 40'h2000, 0, MAXS, 1);
+    axi_read(1, MEM_BASE + 40'h2040, 0, MAXS, 1);
     wait_cycles(20);
     rsp_delay_min = 2;
     rsp_delay_max = 4;
-    axi_read(2, MEM_BASE + 40'h2080, 0, 5, 1);
-    axi_read(3, MEM_BASE + 40'h20c0, 1, 5, 1);
+    axi_read(2, MEM_BASE + 40'h2080, 0, MAXS, 1);
+    axi_read(3, MEM_BASE + 40'h20c0, 1, MAXS, 1);
     wait_cycles(100);
     fast_first = exp_r[2].size() == 0 && exp_r[3].size() == 0 && exp_r[1].size() == 2;
     if (!fast_first) error("fast IDs did not overtake the slow ID");
@@ -180,9 +180,9 @@
     int start_count = mreq_granted;
     $display("retry: every request refused once, then granted");
     retry_pct = 100;
-    for (int k = 0; k < 6; k++) axi_write(k, MEM_BASE + 40'h3000 + addr_t'(k * 64 + 8), 3, 3, 1);
+    for (int k = 0; k < 6; k++) axi_write(k, MEM_BASE + 40'h3000 + addr_t'(k * 64 + LINE / 8), 3, MAXS - 2, 1);
     drain();
-    for (int k = 0; k < 6; k++) axi_read(k + 6, MEM_BASE + 40'h3000 + addr_t'(k * 64), 1, 5, 1);
+    for (int k = 0; k < 6; k++) axi_read(k + 6, MEM_BASE + 40'h3000 + addr_t'(k * 64), 1, MAXS, 1);
     drain();
     if (mreq_granted - start_count != 12) error($sformatf("%0d granted resends, expected 12", mreq_granted - start_count));
     sched_q.push_back('{3, 0, 0, 0, 1'b0, MEM_BASE, 0, 0, '0, '0, 1'b0, 1'b0, edge_count, KIND_GRANT});
@@ -199,14 +199,14 @@
     retry_pct = 100;
     grant_delay = 60;
     exp_r[4].push_back('{'0, '0, `YNK_RESP_DECERR, 1'b1, -1});
-    ar_q.push_back('{8'd4, MEM_BASE + 40'h3800, 0, 5, 1, 4'h2});
+    ar_q.push_back('{8'd4, MEM_BASE + 40'h3800, 0, MAXS, 1, 4'h2});
     outstanding++;
     wait_cycles(30);
     cfg_win_limit = ADDR_WIDTH'(MEM_BASE + 40'h37ff);
     drain();
     if (mreq_granted != start_count) error("request outside the window was sent again");
     cfg_win_limit = '1;
-    line_busy.delete((MEM_BASE + 40'h3800) >> 6);
+    line_busy.delete((MEM_BASE + 40'h3800) >> LINE_LSB);
     grant_delay = saved;
     finish_test("window resend");
   endtask
@@ -216,13 +216,13 @@
     $display("device: same ID and controller, first refused");
     retry_pct = 100;
     device_check = 1;
-    axi_write(5, MEM_BASE + 40'h5000, 1, 5, 1, 4'h0);
-    axi_write(5, MEM_BASE + 40'h5200, 1, 5, 1, 4'h0);
-    axi_write(5, MEM_BASE + 40'h5400, 1, 5, 1, 4'h0);
+    axi_write(5, MEM_BASE + 40'h5000, 1, MAXS, 1, 4'h0);
+    axi_write(5, MEM_BASE + 40'h5200, 1, MAXS, 1, 4'h0);
+    axi_write(5, MEM_BASE + 40'h5400, 1, MAXS, 1, 4'h0);
     drain();
     retry_pct = 0;
-    axi_read(6, MEM_BASE + 40'h5000, 1, 5, 1, 4'h0);
-    axi_read(6, MEM_BASE + 40'h5200, 1, 5, 1, 4'h0);
+    axi_read(6, MEM_BASE + 40'h5000, 1, MAXS, 1, 4'h0);
+    axi_read(6, MEM_BASE + 40'h5200, 1, MAXS, 1, 4'h0);
     drain();
     device_check = 0;
     finish_test("device order");
@@ -232,16 +232,16 @@
   task automatic t_same_line();
     $display("same line: read behind a refused write");
     retry_pct = 100;
-    axi_write(1, MEM_BASE + 40'h5800, 1, 5, 1);
+    axi_write(1, MEM_BASE + 40'h5800, 1, MAXS, 1);
     wait_cycles(1);
     retry_pct = 0;
-    axi_read(2, MEM_BASE + 40'h5800, 1, 5, 1);
+    axi_read(2, MEM_BASE + 40'h5800, 1, MAXS, 1);
 
     // Hold the second write a cycle, since one taken with the read would go first
     wait_cycles(1);
-    axi_write(3, MEM_BASE + 40'h5810, 0, 2, 1);
+    axi_write(3, MEM_BASE + 40'h5800 + addr_t'(HALF / 2), 0, 2, 1);
     drain();
-    axi_read(4, MEM_BASE + 40'h5800, 1, 5, 1);
+    axi_read(4, MEM_BASE + 40'h5800, 1, MAXS, 1);
     drain();
     finish_test("same line");
   endtask
@@ -255,13 +255,13 @@
       addr_t line = MEM_BASE + 40'h7400 + addr_t'(pair * 64);
 
       // Leave the last address taken a write, then a read
-      if (pair % 2 == 0) axi_write(5, line + 40'h1000, 0, 5, 1);
-      else axi_read(5, line + 40'h1000, 0, 5, 1);
+      if (pair % 2 == 0) axi_write(5, line + 40'h1000, 0, MAXS, 1);
+      else axi_read(5, line + 40'h1000, 0, MAXS, 1);
       drain();
 
       // Present both addresses together, the read expects the new data
-      axi_write(6, line, 1, 5, 1);
-      axi_read(7, line, 1, 5, 1);
+      axi_write(6, line, 1, MAXS, 1);
+      axi_read(7, line, 1, MAXS, 1);
       drain();
       if (aw_fire_edge != ar_fire_edge)
         error($sformatf("pair %0d: AW taken at %0d and AR at %0d, not in one cycle", pair,
@@ -281,14 +281,14 @@
     cfg_timeouts = {16'd256, 16'd4};
     drop_next = 1;
     exp_r[7].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b1, -1});
-    ar_q.push_back('{8'd7, MEM_BASE + 40'h6800, 0, 5, 1, 4'h2});
+    ar_q.push_back('{8'd7, MEM_BASE + 40'h6800, 0, MAXS, 1, 4'h2});
     outstanding++;
     drain(400);
     if (evt_timeout != timeout_start + 1) error("no timeout event");
     cfg_timeouts = {16'd256, 16'd1024};
     rsp_delay_min = 150;
     rsp_delay_max = 150;
-    axi_read(7, MEM_BASE + 40'h6840, 0, 5, 1);
+    axi_read(7, MEM_BASE + 40'h6840, 0, MAXS, 1);
     wait_cycles(30);
     if (dropped_q.size() != 1) error("controller model did not drop the request");
     else begin
@@ -301,7 +301,7 @@
     rsp_delay_min = saved_min;
     rsp_delay_max = saved_max;
     drain();
-    axi_read(7, MEM_BASE + 40'h6800, 0, 5, 1);
+    axi_read(7, MEM_BASE + 40'h6800, 0, MAXS, 1);
     drain();
     finish_test("timeout");
   endtask
@@ -316,17 +316,17 @@
     grant_delay = 400;
     for (int k = 0; k < 3; k++) begin
       exp_r[10+k].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b1, -1});
-      ar_q.push_back('{8'(10 + k), MEM_BASE + 40'h6e00 + addr_t'(k * 512), 0, 5, 1, 4'h2});
+      ar_q.push_back('{8'(10 + k), MEM_BASE + 40'h6e00 + addr_t'(k * 512), 0, MAXS, 1, 4'h2});
       outstanding++;
     end
     drain(400);
     wait_cycles(450);
     if (mreq_granted != granted_start) error("timed-out request was sent again on a grant");
-    for (int k = 0; k < 3; k++) line_busy.delete((MEM_BASE + 40'h6e00 + addr_t'(k * 512)) >> 6);
+    for (int k = 0; k < 3; k++) line_busy.delete((MEM_BASE + 40'h6e00 + addr_t'(k * 512)) >> LINE_LSB);
     cfg_timeouts = {16'd256, 16'd1024};
     grant_delay = saved;
     retry_pct = 0;
-    axi_read(10, MEM_BASE + 40'h6e00, 0, 5, 1);
+    axi_read(10, MEM_BASE + 40'h6e00, 0, MAXS, 1);
     drain();
     finish_test("held timeout");
   endtask
@@ -337,10 +337,10 @@
     truncate_next = 1;
     exp_r[11].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b0, -1});
     exp_r[11].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b1, -1});
-    ar_q.push_back('{8'd11, MEM_BASE + 40'h7400, 1, 5, 1, 4'h2});
+    ar_q.push_back('{8'd11, MEM_BASE + 40'h7400, 1, MAXS, 1, 4'h2});
     outstanding++;
     drain();
-    axi_read(11, MEM_BASE + 40'h7400, 1, 5, 1);
+    axi_read(11, MEM_BASE + 40'h7400, 1, MAXS, 1);
     drain();
     finish_test("truncated");
   endtask
@@ -356,11 +356,11 @@
     while (!poisoned(line_a) || poisoned(line_a + 64)) line_a += 64;
     rsp_delay_min = 200;
     rsp_delay_max = 200;
-    axi_read(1, line_a + 64, 1, 5, 1);
+    axi_read(1, line_a + 64, 1, MAXS, 1);
     wait_cycles(20);
     rsp_delay_min = 2;
     rsp_delay_max = 4;
-    axi_write(2, line_a, 3, 5, 1);
+    axi_write(2, line_a + 64 - addr_t'(LINE), 3, MAXS, 1);
     drain();
     rsp_delay_min = saved_min;
     rsp_delay_max = saved_max;
@@ -376,8 +376,8 @@
     rsp_delay_max = 3;
     for (int k = 0; k < 400; k++) begin
       while (outstanding >= 12) @(posedge clk);
-      if (k % 3 == 2) axi_write(1, MEM_BASE + 40'hc000 + addr_t'((k % 64) * 64 + 32), 0, 5, 1);
-      else axi_read(0, MEM_BASE + 40'he000 + addr_t'((k % 64) * 64), 0, 5, 1);
+      if (k % 3 == 2) axi_write(1, MEM_BASE + 40'hc000 + addr_t'((k % 64) * 64 + 32), 0, MAXS, 1);
+      else axi_read(0, MEM_BASE + 40'he000 + addr_t'((k % 64) * 64), 0, MAXS, 1);
       if (k % 100 == 99) $display("  %0d bursts issued", k + 1);
     end
     drain();
@@ -392,7 +392,7 @@
     $display("throughput: %0d single-line reads back to back", count);
     wait_cycles(5);
     first_head_edge = -1;
-    for (int k = 0; k < count; k++) axi_read(k % 16, MEM_BASE + 40'h9000 + addr_t'(k * 64), 0, 5, 1);
+    for (int k = 0; k < count; k++) axi_read(k % 16, MEM_BASE + 40'h9000 + addr_t'(k * 64), 0, MAXS, 1);
     drain();
     $display("  %0d headers in %0d cycles", count, last_head_edge - first_head_edge + 1);
     if (last_head_edge - first_head_edge + 1 > count + 4) error("reads are not pipelined");
@@ -404,7 +404,7 @@
     int stale_before = evt_stale;
     $display("stale epoch: response of another epoch ahead of the right one");
     stale_epoch_next = 1;
-    axi_read(8, MEM_BASE + 40'h6900, 1, 5, 1);
+    axi_read(8, MEM_BASE + 40'h6900, 1, MAXS, 1);
     drain();
     if (evt_stale != stale_before + 1) error("stale-epoch response was not logged");
     finish_test("stale epoch");
@@ -417,8 +417,8 @@
     cfg_stop_mreq = 1;
     wait_cycles(2);
     start_count = mreq_packets;
-    for (int k = 0; k < 6; k++) axi_read(k, MEM_BASE + 40'h6a00 + addr_t'(k * 64), 1, 5, 1);
-    axi_write(9, MEM_BASE + 40'h6c00, 1, 5, 1);
+    for (int k = 0; k < 6; k++) axi_read(k, MEM_BASE + 40'h6a00 + addr_t'(k * 64), 1, MAXS, 1);
+    axi_write(9, MEM_BASE + 40'h6c00, 1, MAXS, 1);
     wait_cycles(80);
     if (mreq_packets != start_count) error("request injected while stopped");
     if (!idle_mreq) error("idle_mreq low while stopped");
@@ -434,7 +434,7 @@
     $display("stop loaded: M_REQ stopped with a whole packet waiting for the port");
     mreq_stall = 100;
     start_count = mreq_packets;
-    axi_read(3, MEM_BASE + 40'h6e00, 1, 5, 1);
+    axi_read(3, MEM_BASE + 40'h6e00, 1, MAXS, 1);
     for (int k = 0; k < 200 && !mreq_valid; k++) wait_cycles(1);
     if (!mreq_valid) error("read never reached the M_REQ port");
     cfg_stop_mreq = 1;
@@ -459,7 +459,7 @@
     cfg_token = {1'b1, 15'd8, 16'd64};
     wait_cycles(40);
     start = edge_count;
-    for (int k = 0; k < requests; k++) axi_read(k % 8, MEM_BASE + 40'h7800 + addr_t'(k * 64), 0, 5, 1);
+    for (int k = 0; k < requests; k++) axi_read(k % 8, MEM_BASE + 40'h7800 + addr_t'(k * 64), 0, MAXS, 1);
     drain();
     elapsed = edge_count - start;
     $display("  %0d reads of 3 flits took %0d cycles", requests, elapsed);
@@ -473,7 +473,7 @@
   // Exact bucket count with no refill
   task automatic t_regulator_exact();
     int start_count;
-    $display("regulator exact: depth 6, no refill, one 32-byte read at a time");
+    $display("regulator exact: depth 6, no refill, one single-beat read at a time");
 
     // Fill the bucket to its cap while it is disabled, then enable it
     cfg_token = {1'b0, 15'd6, 16'd0};
@@ -484,11 +484,11 @@
     // Charge 3 flits per read, so the level goes 6, 3, 0 and the third read waits
     start_count = mreq_packets;
     for (int k = 0; k < 2; k++) begin
-      axi_read(k, MEM_BASE + 40'h7c00 + addr_t'(k * 64), 0, 5, 1);
+      axi_read(k, MEM_BASE + 40'h7c00 + addr_t'(k * 64), 0, MAXS, 1);
       drain();
     end
     if (mreq_packets != start_count + 2) error("first two reads not injected from a full bucket");
-    axi_read(2, MEM_BASE + 40'h7c80, 0, 5, 1);
+    axi_read(2, MEM_BASE + 40'h7c80, 0, MAXS, 1);
     wait_cycles(600);
     if (mreq_packets != start_count + 2) error("read injected from an empty bucket with no refill");
 
@@ -506,7 +506,7 @@
     cfg_token = 32'd0;
     cfg_stop_mreq = 1;
     start_count = mreq_packets;
-    axi_read(0, MEM_BASE + 40'h7d00, 0, 5, 1);
+    axi_read(0, MEM_BASE + 40'h7d00, 0, MAXS, 1);
     wait_cycles(60);
     if (mreq_packets != start_count) error("read injected while M_REQ was stopped");
 
@@ -547,7 +547,7 @@
     wait_cycles(30);
     do_reset();
     tgt_mem = ref_mem;
-    axi_read(3, MEM_BASE + 40'h40, 0, 5, 1);
+    axi_read(3, MEM_BASE + 40'h40, 0, MAXS, 1);
     drain();
     finish_test("reset");
   endtask
@@ -561,7 +561,7 @@
     $display("reset epoch: response from before the reset, same tag and generation");
     do_reset();
     drop_next = 1;
-    axi_read(2, MEM_BASE + 40'h9800, 0, 5, 1);
+    axi_read(2, MEM_BASE + 40'h9800, 0, MAXS, 1);
     wait_cycles(30);
     if (dropped_q.size() != 1) error("controller model did not hold the request");
     else old_rsp = dropped_q.pop_front();
@@ -571,7 +571,7 @@
     stale_start = evt_stale;
     rsp_delay_min = 100;
     rsp_delay_max = 100;
-    axi_read(2, MEM_BASE + 40'h9840, 0, 5, 1);
+    axi_read(2, MEM_BASE + 40'h9840, 0, MAXS, 1);
     wait_cycles(20);
     old_rsp.due = edge_count;
     sched_q.push_back(old_rsp);
@@ -589,17 +589,17 @@
     truncate_head_next = 1;
     exp_r[12].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b0, -1});
     exp_r[12].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b1, -1});
-    ar_q.push_back('{8'd12, MEM_BASE + 40'h7600, 1, 5, 1, 4'h2});
+    ar_q.push_back('{8'd12, MEM_BASE + 40'h7600, 1, MAXS, 1, 4'h2});
     outstanding++;
     drain();
     if (truncate_head_next) error("read was never answered");
     truncate_head_next = 1;
-    axi_write(13, MEM_BASE + 40'h7640, 1, 5, 1);
+    axi_write(13, MEM_BASE + 40'h7640, 1, MAXS, 1);
     exp_b[13][$].resp = `YNK_RESP_SLVERR;
     drain();
     if (truncate_head_next) error("write was never answered");
-    axi_read(12, MEM_BASE + 40'h7600, 1, 5, 1);
-    axi_read(13, MEM_BASE + 40'h7640, 1, 5, 1);
+    axi_read(12, MEM_BASE + 40'h7600, 1, MAXS, 1);
+    axi_read(13, MEM_BASE + 40'h7640, 1, MAXS, 1);
     drain();
     finish_test("truncated head");
   endtask
@@ -621,7 +621,7 @@
       int packets_before = mreq_packets;
       rbeat_t beat;
       collected_r.delete();
-      ar_q.push_back('{8'd14, addr, 0, 5, 1, 4'h2});
+      ar_q.push_back('{8'd14, addr, 0, MAXS, 1, 4'h2});
       outstanding++;
       while (ar_fire_edge == fire_before) @(posedge clk);
       repeat (delay) @(posedge clk);
@@ -639,7 +639,7 @@
       if (mreq_packets != packets_before) begin
         sent++;
         if (beat.resp != `YNK_RESP_OKAY) error($sformatf("delay %0d: sent read answered %0d", delay, beat.resp));
-        for (int b = 0; b < 32; b++)
+        for (int b = 0; b < STRB_W; b++)
           if (beat.data[((addr + addr_t'(b)) % STRB_W)*8+:8] !== ref_rd(addr + addr_t'(b))) begin
             error($sformatf("delay %0d: byte %0d of the sent read differs", delay, b));
             break;
@@ -683,7 +683,7 @@
     int packets_before = mreq_packets;
     rsp_delay_min = delay;
     rsp_delay_max = delay;
-    axi_read(id, addr, 0, 5, 1);
+    axi_read(id, addr, 0, MAXS, 1);
     while (mreq_packets == packets_before) @(posedge clk);
     tag = last_tag;
   endtask
@@ -716,7 +716,7 @@
 
     // A refused after B, so A is the tail and expires first
     exp_r[1].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b1, -1});
-    ar_q.push_back('{8'd1, base, 0, 5, 1, 4'h2});
+    ar_q.push_back('{8'd1, base, 0, MAXS, 1, 4'h2});
     outstanding++;
     begin
       int packets_before = mreq_packets;
@@ -736,11 +736,11 @@
     grant_one(ctrl, "entry appended after the expiry");
     if (last_tag != tag_c) error($sformatf("grant sent entry %0d, expected %0d", last_tag, tag_c));
     drain(600);
-    line_busy.delete(base >> 6);
+    line_busy.delete(base >> LINE_LSB);
 
     // A refused between B and C, so A sits in the middle when it expires
     exp_r[4].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b1, -1});
-    ar_q.push_back('{8'd4, base + 40'h600, 0, 5, 1, 4'h2});
+    ar_q.push_back('{8'd4, base + 40'h600, 0, MAXS, 1, 4'h2});
     outstanding++;
     begin
       int packets_before = mreq_packets;
@@ -760,7 +760,7 @@
     grant_one(ctrl, "entry behind the expired one");
     if (last_tag != tag_c) error($sformatf("grant sent entry %0d, expected %0d", last_tag, tag_c));
     drain(600);
-    line_busy.delete((base + 40'h600) >> 6);
+    line_busy.delete((base + 40'h600) >> LINE_LSB);
     if (timeout_events.size() != 0) error("a granted entry timed out");
 
     // Drop the grants the controller model scheduled for later
