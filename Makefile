@@ -9,7 +9,8 @@ INC        := -Irtl/include
 SIM_FLAGS  := --binary --timing --assert -j $(VJOBS) -Wno-fatal -Wno-lint -Wno-style
 SHIPPED    := ynk_router ynk_mesh ynk_noc_top
 SUITE      := $(PYTHON) dv/run_suite.py
-SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small xni_narrow tni tni_axi top top_noise
+SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small xni_narrow tni tni_narrow \
+              tni_axi tni_axi_narrow top top_noise
 
 # The suites that coverage measures build once, with coverage counters, and leave their data
 # in COVER_DATA
@@ -111,9 +112,9 @@ test-xni_small:
 	  -GXNI_ENTRIES=8 -GVC_DEPTH=2 -Mdir $(BUILD)/xni_small -o tb_xni > $(BUILD)/xni_small.log 2>&1 \
 	  && $(BUILD)/xni_small/tb_xni $(call COVER_FILE,xni_small)"
 
-# The target NI at the reduced width of the layout: 64-bit data, 192-bit flits, 16-byte lines
+# Both NIs at the reduced width of the layout: 64-bit data, 192-bit flits, 16-byte lines
 test-xni_narrow:
-	@$(SUITE) xni_narrow -- bash -c "$(VERILATOR) $(SIM_FLAGS) -f dv/unit/xni/tb_xni.f --top-module tb_xni \
+	@$(SUITE) xni_narrow -- bash -c "$(QUICK_SIM) -f dv/unit/xni/tb_xni.f --top-module tb_xni \
 	  -GXNI_ENTRIES=8 -GVC_DEPTH=2 -GDATA_WIDTH=64 -GFLIT_WIDTH=192 -Mdir $(BUILD)/xni_narrow -o tb_xni \
 	  > $(BUILD)/xni_narrow.log 2>&1 && $(BUILD)/xni_narrow/tb_xni"
 
@@ -127,6 +128,15 @@ test-tni_axi:
 	@$(SUITE) tni_axi -- env BUILD_DIR=$(BUILD)/tni_axi COVER_DIR=$(COVER_DATA) \
 	  VFLAGS="$(COVER_FLAGS) $(addprefix -MAKEFLAGS ,$(QUICK_OPT)) dv/bind/ynk_cover_tni_axi.sv" \
 	  bash dv/unit/tni_axi/run.sh
+
+test-tni_narrow:
+	@$(SUITE) tni_narrow -- bash -c "$(QUICK_SIM) -f dv/unit/tni/ynk_tile_ni_tb.f -DTB_DATA_WIDTH=64 -DTB_FLIT_WIDTH=192 \
+	  --top-module ynk_tile_ni_tb -Mdir $(BUILD)/tni_narrow -o tni_tb > $(BUILD)/tni_narrow.log 2>&1 \
+	  && $(BUILD)/tni_narrow/tni_tb"
+
+test-tni_axi_narrow:
+	@$(SUITE) tni_axi_narrow -- env BUILD_DIR=$(BUILD)/tni_axi_narrow BUILDS=8narrow \
+	  VFLAGS="$(addprefix -MAKEFLAGS ,$(QUICK_OPT))" bash dv/unit/tni_axi/run.sh
 
 # Top-level testbench on the 2x2 mesh; test-full runs it on the 8x8 mesh
 test-top:

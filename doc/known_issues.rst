@@ -120,18 +120,6 @@ Failing tests
        of this mix, the edge columns between rows 3 and 4, carry 0.78 flits
        per cycle by calculation, and the queues grow at tiles on those
        columns. Where the router saturates in this mix has not been traced.
-   * - ``xni_small`` ``req_exclude``
-     - With 8 entries the reads are held back by the full table, and each
-       one is taken from the eject buffer in the cycle after it arrives, so
-       no exclusion meets a request flit in the buffer. The test then fails
-       its own check that the flush was exercised. With 8 entries and 2-flit
-       buffers 0 of 79 exclusions flushed a read, and with the current
-       stimulus, which starts an exclusion only while a credit is out, 0 of
-       69 did in the same sizes at ``DATA_WIDTH`` 64. The stimulus has to
-       release requests back to back just before each exclusion. At full
-       size 25 reads were flushed in 32 exclusions (``make test-xni``, before
-       the wait for a credit was added). The current form has not run at
-       full size or with 8 entries at full width.
    * - ``top8`` ``mixed_load``
      - The last 8x8 run offered 0.3 flits per node per cycle with a fifth of
        its draws as line requests to the eight edge controllers, and 0.202
@@ -247,13 +235,11 @@ Missed targets
 Not built or not run
 --------------------
 
-* The tile NI is built for ``DATA_WIDTH`` 256 only. Its AXI side splits
-  bursts at 64-byte lines and carries 256-bit line halves in its data flits
-  and RAMs at every AXI width, while the target NI at a reduced width uses a
-  line of two ``DATA_WIDTH`` flits. The reduced-width target NI is therefore
-  run in its unit testbench only (``make test-xni_narrow``). ``make
-  test-tni`` and ``make test-tni_axi`` have no reduced-width suite, and the
-  2x2 top level has not been elaborated at reduced widths.
+* Both NIs at the reduced width (``DATA_WIDTH`` 64, ``FLIT_WIDTH`` 192) run
+  in their unit testbenches only (``make test-xni_narrow``, ``make
+  test-tni_narrow`` and ``make test-tni_axi_narrow``). The 2x2 top level has
+  not been elaborated at reduced widths, and its testbench and reference
+  model take the 64-byte line of ``YNK_LINE_BYTES``.
 * In the ``bypass_router_3_3`` case the domain network is split into two
   partitions (rows 0 to 3 and 4 to 7), so that each partition meets the hole
   at its edge.

@@ -421,9 +421,11 @@ You run the full-size testbench with ``make test-xni``.
        per exclusion, and every other read must be answered with its data.
      - pass
    * - req_exclude
-     - 400 single-byte reads sent back to back, while ``drain_exclude`` is
-       set for 1 to 3 cycles every 15 to 45 cycles with request flits in the
-       eject buffer. The router model reloads its M_REQ credits at each
+     - 400 single-byte reads, while ``drain_exclude`` is set for 1 to 3
+       cycles every 15 to 45 cycles. Before each exclusion the router model
+       holds the reads back and then releases them back to back, so that
+       the exclusion starts one to three cycles later with request flits in
+       the eject buffer. The router model reloads its M_REQ credits at each
        exclusion. The eject buffer must never overflow, no credit may be
        returned for a flit taken during an exclusion, every read that was not
        sent within 4 × VC_DEPTH + 8 cycles before an exclusion must be
