@@ -137,16 +137,6 @@ Failing tests
        ``ynk_formal_router_ni_reset`` passed to its depth of 8 in the same
        run.
 
-   * - ``xni`` ``grant_queue_full``
-     - M_RSP credits are held until RETRY messages fill the target NI's
-       message queue, and the quota of partition 1 is then raised so that a
-       GRANT must wait for room. After the credits return, three GRANTs were
-       reclaimed although the testbench resends a request on every GRANT it
-       receives. Whether GRANTs are lost at the full queue or the test's
-       bookkeeping of held requests is wrong has not been traced. The test
-       was written against mutant M67, which drops the queue-room term of
-       the GRANT handshake.
-
 Missed targets
 --------------
 

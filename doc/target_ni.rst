@@ -383,7 +383,15 @@ You run the full-size testbench with ``make test-xni``.
      - pass
    * - full_table
      - every entry held and a new reservation for another partition, no
-       GRANT while the table is full, one GRANT per freed entry
+       GRANT while the table is full, one GRANT per freed entry. The tiles
+       ignore those two GRANTs and resend only the requests they answered,
+       and both grants must be reclaimed before the test ends.
+     - pass
+   * - grant_queue_full
+     - M_RSP credits held until RETRY messages fill the message queue, then
+       the quota raised so that a GRANT waits for room. Every request must
+       complete and no GRANT may be reclaimed, because every tile resends on
+       each GRANT.
      - pass
    * - stop
      - no response packet starts while the M_RSP stop is set, and the held

@@ -239,6 +239,7 @@ module tb_xni #(
   int tile_part[int];
   int tile_epoch[int];
   bit ignore_grants = 0;
+  int orphaned[int];  // per tile, held requests whose GRANT was ignored
   int outstanding = 0;
   int retry_seen = 0;
   int grant_seen = 0;
@@ -400,6 +401,8 @@ module tb_xni #(
       if (!ignore_grants && held.exists(tile) && held[tile].size() > 0) begin
         int id = held[tile].pop_front();
         send_request(id, 1'b1);
+      end else if (ignore_grants && held.exists(tile) && held[tile].size() > 0) begin
+        orphaned[tile] = orphaned.exists(tile) ? orphaned[tile] + 1 : 1;
       end
       return;
     end
@@ -970,9 +973,21 @@ module tb_xni #(
     finish_test("reservation");
   endtask
 
+  // Resend, without a grant, each held request whose GRANT was ignored
+  task automatic resend_orphaned(int tiles[3]);
+    foreach (tiles[n]) begin
+      while (orphaned.exists(tiles[n]) && orphaned[tiles[n]] > 0) begin
+        int id = held[tiles[n]].pop_front();
+        orphaned[tiles[n]]--;
+        send_request(id, 1'b0);
+      end
+    end
+  endtask
+
   // Grants only for free entries that no live grant holds
   task automatic test_full_table();
     int tiles[3] = '{30, 31, 32};
+    int start_reclaim = reclaim_events;
     $display("test full_table: no GRANT while every entry is taken, one per freed entry");
     cfg_quota = {16{16'h0040}};
     cfg_grant_timeout = 16'd2000;
@@ -1008,17 +1023,19 @@ module tb_xni #(
       check(grant_seen == freed, $sformatf("%0d GRANT for %0d free entries", grant_seen, freed));
     end
 
-    // Let the ignored grants lapse, resend, and finish
+    // Resend only the requests whose GRANT was ignored. A tile that is still
+    // waiting must wait for its own GRANT, or the NI counts it twice.
     cfg_grant_timeout = 16'd256;
     ignore_grants = 0;
     slave_hold = 0;
-    foreach (tiles[n]) begin
-      while (held.exists(tiles[n]) && held[tiles[n]].size() > 0) begin
-        int id = held[tiles[n]].pop_front();
-        send_request(id, 1'b0);
-      end
-    end
+    resend_orphaned(tiles);
     wait_drain(20000, "full_table");
+
+    // Let the ignored grants lapse here, so their reclaims are not logged in the next test
+    for (int waited = 0; waited < 2500 && reclaim_events - start_reclaim < 2; waited++)
+      @(negedge clk);
+    check(reclaim_events - start_reclaim == 2, $sformatf("%0d reclaims for 2 ignored grants",
+                                                         reclaim_events - start_reclaim));
     cfg_quota = {16{16'h0040}};
     finish_test("full_table");
   endtask
@@ -1051,12 +1068,7 @@ module tb_xni #(
 
     // The tiles now answer their grants
     ignore_grants = 0;
-    for (int t = 30; t < 33; t++) begin
-      while (held.exists(t) && held[t].size() > 0) begin
-        int id = held[t].pop_front();
-        send_request(id, 1'b0);
-      end
-    end
+    resend_orphaned('{30, 31, 32});
     wait_drain(20000, "reclaim");
     cfg_grant_timeout = 16'd256;
     finish_test("reclaim");
@@ -1136,6 +1148,7 @@ module tb_xni #(
       end
     end
     held.delete();
+    orphaned.delete();
     outstanding = 0;
     ref_mem = slv_mem;
     wait_cycles(10);
