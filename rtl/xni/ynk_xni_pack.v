@@ -112,8 +112,8 @@ module ynk_xni_pack #(
   assign msg_ready = start && src_msg;
 
   // Halves that the entry's beats touch
-  wire [OFFSET_W:0] size_bytes = {{OFFSET_W{1'b0}}, 1'b1} << read_size;
-  wire [OFFSET_W-1:0] aligned = read_offset & ~(size_bytes[OFFSET_W-1:0] - 1'b1);
+  wire [OFFSET_W-1:0] size_bytes = {{(OFFSET_W - 1) {1'b0}}, 1'b1} << read_size;
+  wire [OFFSET_W-1:0] aligned = read_offset & ~(size_bytes - 1'b1);
   wire [14:0] span = ({7'd0, read_len} + 15'd1) << read_size;
   wire [14:0] end_byte = {{(15 - OFFSET_W) {1'b0}}, aligned} + span - 15'd1;
   wire first_half = read_offset[OFFSET_W-1];
