@@ -319,7 +319,8 @@ Not built or not run
 * Mutants M31 to M80 were drawn per unit. Three places stay pending and
   out of ``make mutants``: the broadcast unit, because M39 survives (it reads
   an index below its array, which Verilator masks back into the array, so no
-  test can see it), the target NI quotas, because M67 survives and its test
-  ``grant_queue_full`` fails on the product (above), and the fault manager,
+  test can see it), the target NI quotas, because M67 survived and has not
+  been run against its test ``grant_queue_full``, which passes on the product,
+  and the fault manager,
   because the eqy proof of M50 does not finish within 600 s. The whole table
   has not been run in one ``make mutants``. See ``doc/mutants.rst``.

@@ -279,9 +279,9 @@ place from the runs named under it, with ``run.py --ids`` and two jobs on an
    * - quota
      - M66 to M70
      - pending
-     - M68 to M70 killed, M66 waived (below). M67 survives. The test
-       ``grant_queue_full`` written for it fails on the product RTL and is
-       a known failure (``doc/known_issues.rst``)
+     - M68 to M70 killed, M66 waived (below). M67 survived its last run.
+       The test ``grant_queue_full`` written for it passes on the product
+       RTL, and M67 has not been run against it
    * - top
      - M71 to M80
      - active
@@ -312,8 +312,8 @@ Tests for the former survivors
 
 These mutants survived their first run, and each has a directed test in its
 testbench, with expected values from the interface or unit chapter. The test
-for M67 fails on the product RTL and is a known failure. Every other test
-killed its mutants and passes on the product RTL.
+for M67 passes on the product RTL and has not been run against M67. Every
+other test killed its mutants and passes on the product RTL.
 
 .. list-table::
    :header-rows: 1
