@@ -31,6 +31,8 @@ You run every unit, one after another, with::
 
 Each unit also has its own target (``synth-router-m0``, ``synth-router-m1``,
 ``synth-tile-ni``, ``synth-target-ni``, ``synth-cfg-fabric``, ``synth-tile``).
+``synth-tile-ni-small`` and ``synth-target-ni-small`` build both NIs at the
+reduced width and sizes of the layout (see Layout).
 A run copies ``rtl/`` and ``syn/`` into ``$(BUILD)/synth/<unit>/src`` first,
 so edits made during the run do not reach it. The flow log is ``flow.log``
 and the timing report is ``sta.log`` in the same folder. Set ``NUM_CORES`` to
@@ -42,8 +44,8 @@ File                Used by                         Contents
 =================== =============================== ==================================
 syn/common.mk       every config                    platform, frontend and corners
 syn/router/         ``synth-router-m0``, ``-m1``    full-size router, ``ROUTER_HAS_M``
-syn/tile_ni/        ``synth-tile-ni``               full-size tile NI
-syn/target_ni/      ``synth-target-ni``             full-size target NI, CTRL_INDEX 0
+syn/tile_ni/        ``synth-tile-ni``, ``-small``   tile NI, ``TILE_NI_PARAMS``
+syn/target_ni/      ``synth-target-ni``, ``-small`` target NI, CTRL_INDEX 0, ``TARGET_NI_PARAMS``
 syn/cfg_fabric/     ``synth-cfg-fabric``            configuration fabric at 8x8
 syn/tile/           ``synth-tile``                  full-size tile, ``TILE_HAS_M``
 syn/pnr/            ``synth-pnr-router``, ``pnr``   reduced blocks and 2x2 mesh
@@ -351,9 +353,32 @@ Parameter        Reduced value  Reason
 ``ADDR_WIDTH``   40             the product's, NI runs and mesh run
 ================ ============== ==================================================
 
-The NIs need ``FLIT_WIDTH`` and ``DATA_WIDTH`` of 256 (see the NI chapters),
-so the tile NI, target NI and mesh runs have not been built. They wait for
-NIs that take the reduced widths.
+Both NIs take a reduced width with the same logic as at full size (see the
+NI chapters). Their line is two data flits of ``DATA_WIDTH`` bits, and the
+memory header keeps its 192 bits with every field whole. The table gives
+their synthesis at ``DATA_WIDTH`` 64, ``FLIT_WIDTH`` 192, 8 entries, 2-flit
+buffers and a 2x2 mesh, at the slow corner before placement. Every line RAM
+is under 4,096 bits at 8 entries, so both stay in flops without macros. The
+target NI has no path from an input port to an output port, and its worst
+port path ends in the grant unit's wait counts, as at full size.
+
+================================== ================ ================ ===========================
+Figure                             Tile NI          Target NI        Target
+================================== ================ ================ ===========================
+Cells after synthesis              48,391           32,720           ``synth-tile-ni-small``,
+Flops                              8,809            5,575            ``synth-target-ni-small``
+Register to register, WC           +0.83 ns         +0.68 ns
+Input port to register, WC         +0.44 ns         +0.27 ns
+Register to output, WC             +0.89 ns         +1.27 ns
+Input port to output, WC           +0.28 ns         none
+================================== ================ ================ ===========================
+
+Each NI is under the 60,000-cell guide of a run. An NI cannot take the
+``FLIT_WIDTH`` of 8 that the router runs use, because the memory header
+needs 192 bits, and one mesh needs one flit width for its routers and NIs.
+``syn/pnr/config.mk`` still gives the NI runs ``FLIT_WIDTH`` 8 and
+``DATA_WIDTH`` 256, so the tile NI, target NI and mesh runs have not been
+built.
 
 The mesh uses one router macro, the one with the M port, at all four tiles.
 The flow maps every instance of a module to one macro by name, and the

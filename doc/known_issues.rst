@@ -206,9 +206,13 @@ Missed targets
        needs more memory than one run should take. Its cells are control
        logic that the reduced configuration keeps (see the implementation
        chapter). Before placement it misses the clock at the slow corner by
-       0.08 ns register to register and 0.53 ns from ports. The tile NI,
-       target NI and mesh runs have not been built, because the NIs accept
-       only 256-bit flit and data widths and the runs use ``FLIT_WIDTH`` 8.
+       0.08 ns register to register and 0.53 ns from ports. Both NIs take
+       ``DATA_WIDTH`` 64 and ``FLIT_WIDTH`` 192, where with 8 entries and
+       2-flit buffers the tile NI synthesizes to 48,391 cells (``make
+       synth-tile-ni-small``) and the target NI to 32,720 (``make
+       synth-target-ni-small``). The memory header needs ``FLIT_WIDTH`` of
+       at least 192, while the runs use ``FLIT_WIDTH`` 8, so the tile NI,
+       target NI and mesh runs have not been built.
        The mesh places the router with the M port at all
        four tiles, because the router without it has no macro of its own.
        A synthesis of the mesh glue at the product's widths, with the blocks
