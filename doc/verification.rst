@@ -734,6 +734,11 @@ for the processors.
      - 311 s
      - 19
 
+The suites of the reduced width were timed alone on the same shared machine,
+without coverage counters: ``tni_narrow`` took 71 s
+of processor time (42 s elapsed, 28 tests) and ``tni_axi_narrow`` 40 s (23 s
+elapsed, 30 tests, one build). ``xni_narrow`` has not been timed.
+
 The ``router``, ``xni`` and ``cfg`` rows were measured before ``router`` and
 ``xni`` moved to ``-O0`` and ``cfg`` to ``-Os``. In the run before the change,
 on the same machine, the ``-Os`` builds of ``alloc`` and ``router_small``
