@@ -736,8 +736,9 @@ for the processors.
 
 The suites of the reduced width were timed alone on the same shared machine,
 without coverage counters: ``tni_narrow`` took 71 s
-of processor time (42 s elapsed, 28 tests) and ``tni_axi_narrow`` 40 s (23 s
-elapsed, 30 tests, one build). ``xni_narrow`` has not been timed.
+of processor time (42 s elapsed, 28 tests), ``tni_axi_narrow`` 40 s (23 s
+elapsed, 30 tests, one build) and ``xni_narrow`` 70 s (43 s elapsed, 16
+tests).
 
 The ``router``, ``xni`` and ``cfg`` rows were measured before ``router`` and
 ``xni`` moved to ``-O0`` and ``cfg`` to ``-Os``. In the run before the change,
