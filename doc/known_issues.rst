@@ -160,21 +160,6 @@ Failing tests
        would have to carry 1.15 flits per cycle. The test now offers 0.130,
        which puts 0.5 flits per cycle on that link (see the testbench
        chapter), and has not been run at 8x8 since.
-   * - ``xni`` and ``xni_small`` ``grant_queue_full``
-     - M_RSP credits are held until RETRY messages fill the target NI's
-       message queue, and the quota of partition 1 is then raised so that a
-       GRANT must wait for room. After the credits return, three GRANTs were
-       reclaimed although the testbench resends a request on every GRANT it
-       receives. A stricter form of the GRANT count check of the xni tests,
-       run once, found that the three reclaims of this test all named tiles
-       that held a received GRANT they had not spent, so no GRANT is lost at
-       the full queue. Why those tiles
-       got more GRANTs than they had refused requests has not been traced,
-       and the test's own expectation may be wrong. The test was written
-       against mutant M67, which ``grant_queue_room`` now kills. The reduced
-       configuration of ``make test-xni_small`` fails it the same way, with
-       three reclaims, both before and after GRANTs were given the queue
-       ahead of refusals.
 
 Missed targets
 --------------
@@ -245,9 +230,13 @@ Missed targets
        needs more memory than one run should take. Its cells are control
        logic that the reduced configuration keeps (see the implementation
        chapter). Before placement it misses the clock at the slow corner by
-       0.08 ns register to register and 0.53 ns from ports. The tile NI,
-       target NI and mesh runs have not been built, because the NIs accept
-       only 256-bit flit and data widths and the runs use ``FLIT_WIDTH`` 8.
+       0.08 ns register to register and 0.53 ns from ports. Both NIs take
+       ``DATA_WIDTH`` 64 and ``FLIT_WIDTH`` 192, where with 8 entries and
+       2-flit buffers the tile NI synthesizes to 48,391 cells (``make
+       synth-tile-ni-small``) and the target NI to 32,720 (``make
+       synth-target-ni-small``). The memory header needs ``FLIT_WIDTH`` of
+       at least 192, while the runs use ``FLIT_WIDTH`` 8, so the tile NI,
+       target NI and mesh runs have not been built.
        The mesh places the router with the M port at all
        four tiles, because the router without it has no macro of its own.
        A synthesis of the mesh glue at the product's widths, with the blocks
@@ -270,6 +259,11 @@ Missed targets
 Not built or not run
 --------------------
 
+* Both NIs at the reduced width (``DATA_WIDTH`` 64, ``FLIT_WIDTH`` 192) run
+  in their unit testbenches only (``make test-xni_narrow``, ``make
+  test-tni_narrow`` and ``make test-tni_axi_narrow``). The 2x2 top level has
+  not been elaborated at reduced widths, and its testbench and reference
+  model take the 64-byte line of ``YNK_LINE_BYTES``.
 * In the ``bypass_router_3_3`` case the domain network is split into two
   partitions (rows 0 to 3 and 4 to 7), so that each partition meets the hole
   at its edge.
@@ -301,13 +295,6 @@ Not built or not run
   differ in the controllers' response order as well as in the hot neighbour,
   which adds to the noise of the change. This was found by reading the
   testbench, has not been checked in a run and is not fixed.
-* A target NI loses M_RSP credits across a drain exclusion of its own node.
-  While NODE_CTRL bit 0 is set, the router ignores the NI's M input and
-  returns no credits, but the NI keeps sending. After the bit is cleared the
-  NI can stall until its own reset and may send the rest of a packet that
-  the router has already closed. This was found by reading the code and has
-  no test yet. The fault tests set the bit only on a target NI whose router
-  is dead.
 * Only the failure properties of the link pair are proved for every depth
   in ``make formal`` (``abc pdr``). Its exactly-once, window and credit
   properties are bounded at depth 15 there. With the CRC model of

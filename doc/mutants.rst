@@ -360,9 +360,8 @@ Tests for the former survivors
 
 These mutants survived their first run, and each has a directed test in its
 testbench, with expected values from the interface or unit chapter. Every
-test killed its mutants and passes on the product RTL, except
-``grant_queue_full``, which fails on the product and is a known failure
-(``doc/known_issues.rst``). M67 is killed by ``grant_queue_room``.
+test killed its mutants and passes on the product RTL. M67 is killed by
+``grant_queue_room``.
 
 .. list-table::
    :header-rows: 1

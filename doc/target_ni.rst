@@ -3,9 +3,9 @@ Target network interface
 
 The target NI (``ynk_target_ni``) connects one memory or I/O controller to
 the M port of its router. It takes M_REQ packets from the network, turns each
-into one AXI4 INCR burst inside one 64-byte line, and returns the read data
+into one AXI4 INCR burst inside one line, and returns the read data
 and write responses as M_RSP packets. It holds up to XNI_ENTRIES requests at
-once, each with its own AXI ID and a 64-byte slot for its data, and it shares
+once, each with its own AXI ID and a one-line slot for its data, and it shares
 them between the partitions by quota and reservation. It never refuses to take
 an M_REQ flit. A request that finds no entry gets a RETRY response, and the
 tile NI resends it after a GRANT.
@@ -42,9 +42,10 @@ Parameters and ports
    * - Parameter
      - Meaning
    * - FLIT_WIDTH
-     - flit payload, at least 256 bits
+     - flit payload, at least 192 bits and at least DATA_WIDTH
    * - DATA_WIDTH
-     - AXI data width, 256 bits (one beat is one half line)
+     - AXI data width and the data bits of one data flit, a power of two up
+       to 256 (one full-size beat is one half line). The tests run 256 and 64.
    * - ADDR_WIDTH
      - address width, below 64
    * - XNI_ENTRIES
@@ -111,6 +112,47 @@ Parameters and ports
      - out
      - one event per cycle, and a second one in the same cycle is lost
 
+Widths
+------
+
+Every data flit carries one half line of DATA_WIDTH bits, and a request
+touches at most one line, so the line holds two data flits. The sizes that
+the controller and the testbench see follow from DATA_WIDTH.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - DATA_WIDTH 256
+     - DATA_WIDTH 64
+   * - Bytes per data flit (half line)
+     - 32
+     - 8
+   * - Bytes per line, and most data bytes per packet
+     - 64
+     - 16
+   * - Full-size beats per line
+     - 2
+     - 2
+   * - Largest AxSIZE
+     - 5
+     - 3
+   * - WSTRB bits per beat
+     - 32
+     - 8
+   * - Header STRB bits in use (the others are zero)
+     - 64
+     - 16
+   * - Line offset bits of the address
+     - 6
+     - 4
+
+The memory header keeps every field at its place at any width, and it is 192
+bits long, so FLIT_WIDTH must be at least 192 and at least DATA_WIDTH. The
+reduced target NI has DATA_WIDTH 64, FLIT_WIDTH 192, XNI_ENTRIES 8 and
+VC_DEPTH 2.
+
 Normal operation
 ----------------
 
@@ -147,17 +189,17 @@ boundaries.
 Read data store
 ---------------
 
-Read data is held in three ``ynk_ram_1r1w`` RAMs of XNI_ENTRIES rows of 256
-bits, each row one half line of one entry. The packer reads the lower-half and
+Read data is held in three ``ynk_ram_1r1w`` RAMs of XNI_ENTRIES rows of
+DATA_WIDTH bits, each row one half line of one entry. The packer reads the lower-half and
 upper-half RAMs, and the merge stage reads the merge RAM, which holds the half
 that each entry's beats most recently wrote. At full size each RAM maps to four
 ``fakeregfile_64x64`` macros. The macros are written without a write mask, so
 every write carries a whole half line.
 
-A narrow beat (AxSIZE below 5) fills only some byte lanes of a half, so the
-merge stage rebuilds the half before it writes it. In the cycle of the R
-handshake the table works out three lane masks from the entry's beat address
-and size, and the merge RAM is read at the entry.
+A narrow beat (AxSIZE below the largest) fills only some byte lanes of a
+half, so the merge stage rebuilds the half before it writes it. In the cycle
+of the R handshake the table works out three lane masks from the entry's beat
+address and size, and the merge RAM is read at the entry.
 
 * Beat lanes are the bytes of the beat, from the beat address to the end of
   its aligned size.
@@ -237,18 +279,48 @@ write, RDATA with its data flits for a read), and ``YNK_EVT_TRUNCATED`` is
 logged with the source tile. SLVERR and DECERR from the controller are passed
 back in RESP.
 
-While ``drain_exclude`` is set, the router sinks every flit bound for the M
-port and drops its M output register, so from the second cycle of the
-exclusion no request flit arrives. A request packet whose tail has not
-arrived by then is cut. The NI takes the flits it already holds and then
-ends the request as if its last flit had been an error tail. An admitted
-request is answered with SLVERR and never issued, a refused one is dropped,
-and either way ``YNK_EVT_TRUNCATED`` is logged with the source tile. The
-M_REQ idle bit is high again once the request is closed. The rest of the
-packet is sunk by the router, even if the bit is cleared first, so the next
-flit that reaches the NI is a head. The response goes to the router as usual,
-and the router discards it while the bit is set. Requests that arrive whole,
-before or after the exclusion, are served as before.
+While ``drain_exclude`` is set, the router treats the M port as if the NI were
+in reset. It sinks every flit bound for the port, drops its M output register,
+reloads its M_REQ credits toward the NI to full, ignores the NI's output and
+credits, and closes a response packet that it has partly taken with an error
+tail. The NI follows it in both directions.
+
+Requests are handled as follows.
+
+* The NI takes the flit at the head of its eject buffer in the first cycle of
+  the exclusion and flushes the rest, so the buffer is empty when the router's
+  credits are full again. No M_REQ credit is returned for a flit taken during
+  the exclusion.
+* From the second cycle of the exclusion no request flit arrives. The request
+  that the intake was taking is cut unless its tail was the flit taken in the
+  first cycle. An admitted cut request is answered with SLVERR and never
+  issued, a refused one is dropped, and either way ``YNK_EVT_TRUNCATED`` is
+  logged with the source tile.
+* Whole requests that were still in the eject buffer are flushed without an
+  answer or an event. Their tile NIs complete them by their entry timeouts.
+* The rest of a cut packet is sunk by the router, even if the bit is cleared
+  first, so the next flit that reaches the NI is a head. The M_REQ idle bit is
+  high again once the cut request is closed.
+
+Responses are handled as follows.
+
+* No response flit is sent from the second cycle of the exclusion. A flit
+  already in the output register in its first cycle is ignored by the router.
+* If that flit, or an earlier one, belongs to a response packet that is not
+  yet complete, the NI drops the rest of the packet one flit a cycle, also
+  after the bit is cleared, because the router has closed it. The tile NI
+  completes the transaction with the error tail (SLVERR). A response whose
+  header-only packet, or whose header, was ignored is lost, and its tile NI
+  completes the transaction by its entry timeout. At most one response
+  packet is lost or cut by each exclusion.
+* Completed entries, RETRY and GRANT messages wait in the NI while the bit is
+  set, as under ``cfg_stop``.
+* The NI drops its M_RSP credits at the exclusion and, after the bit is
+  cleared, ignores credit returns until ``rtr_rx_empty`` is high and then
+  loads VC_DEPTH credits, as after a reset. The held responses then leave
+  with the current routes.
+
+Requests and responses that do not meet an exclusion are served as before.
 
 Resets
 ------
@@ -275,10 +347,11 @@ bursts in random order after random latency, and interleaves R beats of
 different IDs. Expected read data comes from a reference memory that is
 updated in the order the requests are sent. The slave asserts that no two
 bursts to one line are open at once and that WSTRB stays inside each beat. The
-bound checker ``ynk_xni_chk`` asserts credit use, packet framing, no request
-flit from the second cycle of a drain exclusion, AXI stability, bursts inside a line, that the partition counts equal the held
-entries plus the live grants, and that the packer never reads a half in the
-cycle it is written. Every RDATA flit is checked byte by byte, including the
+bound checker ``ynk_xni_chk`` asserts credit use, packet framing as the
+router takes it, no request flit from the second cycle of a drain exclusion,
+no response flit sent and no credit returned during one, AXI stability, bursts
+inside a line, that the partition counts equal the held entries plus the live
+grants, and that the packer never reads a half in the cycle it is written. Every RDATA flit is checked byte by byte, including the
 zero bytes that no beat touched.
 
 You run the full-size testbench with ``make test-xni``.
@@ -314,7 +387,15 @@ You run the full-size testbench with ``make test-xni``.
      - pass
    * - full_table
      - every entry held and a new reservation for another partition, no
-       GRANT while the table is full, one GRANT per freed entry
+       GRANT while the table is full, one GRANT per freed entry. The tiles
+       ignore those two GRANTs and resend only the requests they answered,
+       and both grants must be reclaimed before the test ends.
+     - pass
+   * - grant_queue_full
+     - M_RSP credits held until RETRY messages fill the message queue, then
+       the quota raised so that a GRANT waits for room. Every request must
+       complete and no GRANT may be reclaimed, because every tile resends on
+       each GRANT.
      - pass
    * - grant_flood
      - every entry holds a read at the controller while three times as
@@ -350,10 +431,32 @@ You run the full-size testbench with ``make test-xni``.
        open packet must log nothing, and 20 requests afterwards must be
        served.
      - pass
+   * - rsp_exclude
+     - 400 reads with RDATA packets of two and three flits, while
+       ``drain_exclude`` is set for 1 to 4 cycles every 20 to 60 cycles. The
+       router model ignores the port, closes the open response and returns no
+       credit while the bit is set, and reports its input empty once every
+       credit is back. No flit may be sent from the second cycle of an
+       exclusion, the first flit after it must be a head, the NI must never
+       exceed the router's credits, at most one response may be cut or lost
+       per exclusion, and every other read must be answered with its data.
+     - pass
+   * - req_exclude
+     - 400 single-byte reads, while ``drain_exclude`` is set for 1 to 3
+       cycles every 15 to 45 cycles. Before each exclusion the router model
+       holds the reads back and then releases them back to back, so that
+       the exclusion starts one to three cycles later with request flits in
+       the eject buffer. The router model reloads its M_REQ credits at each
+       exclusion. The eject buffer must never overflow, no credit may be
+       returned for a flit taken during an exclusion, every read that was not
+       sent within 4 × VC_DEPTH + 8 cycles before an exclusion must be
+       answered, and at most VC_DEPTH reads may be flushed per exclusion.
+     - pass
 
 The same testbench also runs a reduced configuration with 8 entries and 2-flit
-buffers, where the quota and reservation figures shrink to fit. The tests
-above pass there too. The testbench also holds ``grant_queue_full``, which
-fails in both configurations and is listed in the known issues.
+buffers, where the quota and reservation figures shrink to fit, and the same
+sizes at the reduced width (DATA_WIDTH 64, FLIT_WIDTH 192), where every size,
+offset and strobe check uses the 16-byte line. Its reference memory and AXI
+slave take the line size from DATA_WIDTH, not from the NI.
 
-You run it with ``make test-xni_small``.
+You run them with ``make test-xni_small`` and ``make test-xni_narrow``.

@@ -1,6 +1,7 @@
 // Target NI checker bind
 bind ynk_target_ni ynk_xni_chk #(
     .FLIT_WIDTH (FLIT_WIDTH),
+    .DATA_WIDTH (DATA_WIDTH),
     .ADDR_WIDTH (ADDR_WIDTH),
     .XNI_ENTRIES(XNI_ENTRIES),
     .VC_DEPTH   (VC_DEPTH)
@@ -10,10 +11,11 @@ bind ynk_target_ni ynk_xni_chk #(
     .init_done      (init_done),
     .rx_mreq        (rx_mreq),
     .ej_space       (ej_space),
-    .exclude_late   (exclude_late_reg),
+    .drain_exclude  (drain_exclude),
     .m_rtr_valid    (m_rtr_valid),
     .m_rtr_flit     (m_rtr_flit),
     .flit_sent      (flit_sent),
+    .m_rtr_credit   (m_rtr_credit),
     .credit_live_reg(credit_live_reg),
     .credit_count   (8'(credit_count_reg)),
     .awvalid        (m_axi_awvalid),

@@ -3,11 +3,15 @@
 
 module tb_xni #(
     parameter int XNI_ENTRIES = 64,
-    parameter int VC_DEPTH = 5
+    parameter int VC_DEPTH = 5,
+    parameter int DATA_WIDTH = 256,
+    parameter int FLIT_WIDTH = 256
 );
 
-  localparam int FLIT_WIDTH = 256;
-  localparam int DATA_WIDTH = 256;
+  // A data flit carries one half line, so the line is two AXI beats of full size
+  localparam int HALF = DATA_WIDTH / 8;
+  localparam int LINE = 2 * HALF;
+  localparam int MAX_SIZE = $clog2(HALF);
   localparam int ADDR_WIDTH = 40;
   localparam int MAX_OUT = XNI_ENTRIES * 5 / 8;
   localparam bit FULL_SIZE = XNI_ENTRIES >= 64;
@@ -21,7 +25,6 @@ module tb_xni #(
   localparam int OWN_Y = 1;
 
   typedef logic [RF_W-1:0] flit_t;
-  typedef logic [7:0] line_t[64];
 
   // Clock and reset
   logic clk = 1'b0;
@@ -193,7 +196,7 @@ module tb_xni #(
     int bytes = 1 << size;
     for (int beat = 0; beat <= len; beat++) begin
       int aligned = addr & ~(bytes - 1);
-      for (int b = addr; b < aligned + bytes && b < 64; b++) covered[b] = 1'b1;
+      for (int b = addr; b < aligned + bytes && b < LINE; b++) covered[b] = 1'b1;
       addr = aligned + bytes;
     end
     return covered;
@@ -237,6 +240,7 @@ module tb_xni #(
   int tile_part[int];
   int tile_epoch[int];
   bit ignore_grants = 0;
+  int orphaned[int];  // per tile, held requests whose GRANT was ignored
   int outstanding = 0;
   int retry_seen = 0;
   int grant_seen = 0;
@@ -263,6 +267,8 @@ module tb_xni #(
 
   int rsp_heads = 0;
   int trunc_events = 0;
+  int rsp_cut = 0;
+  int rsp_lost = 0;
 
   flit_t tx_queue[$];
 
@@ -293,9 +299,9 @@ module tb_xni #(
   task automatic send_request(int id, bit granted);
     req_t r = reqs[id];
     flit_t head;
-    int first_half = (r.addr % 64) >= 32;
+    int first_half = (r.addr % LINE) >= HALF;
     int last_half = 0;
-    for (int b = 0; b < 64; b++) if (r.covered[b]) last_half = b >= 32;
+    for (int b = 0; b < LINE; b++) if (r.covered[b]) last_half = b >= HALF;
     head = route_ctrl(r.tile, r.part, 1'b1, !r.write, 1'b0);
     head[PL+:4] = r.write ? `YNK_OP_WR : `YNK_OP_RD;
     head[PL+`YNK_HM_WRITE] = r.write;
@@ -314,7 +320,7 @@ module tb_xni #(
     if (r.write) begin
       for (int half = first_half; half <= last_half; half++) begin
         flit_t flit = route_ctrl(r.tile, r.part, 1'b0, half == last_half, 1'b0);
-        for (int b = 0; b < 32; b++) flit[PL+8*b+:8] = r.data[half*32+b];
+        for (int b = 0; b < HALF; b++) flit[PL+8*b+:8] = r.data[half*HALF+b];
         if (r.truncate && half == last_half) begin
           // Cut the packet short as a router does
           flit[`YNK_RF_ERR] = 1'b1;
@@ -331,7 +337,7 @@ module tb_xni #(
   function automatic int new_request(int tile, bit write, longint addr, int size, int len);
     req_t r;
     int id = next_req_id++;
-    longint line = addr & ~64'd63;
+    longint line = addr & ~longint'(LINE - 1);
     r.tile = tile;
     r.part = tile_part.exists(tile) ? tile_part[tile] : 0;
     r.tag = free_tag(tile);
@@ -343,13 +349,13 @@ module tb_xni #(
     r.addr = addr;
     r.size = size;
     r.len = len;
-    r.covered = burst_cover(int'(addr % 64), size, len);
+    r.covered = burst_cover(int'(addr % LINE), size, len);
     r.strb = '0;
     r.truncate = 0;
     r.retries = 0;
     r.done = 0;
     r.expect_resp = region_resp(addr);
-    for (int b = 0; b < 64; b++) begin
+    for (int b = 0; b < LINE; b++) begin
       r.data[b] = 8'($urandom);
       if (write && r.covered[b] && ($urandom % 4 != 0)) r.strb[b] = 1'b1;
       if (write && r.strb[b] && r.expect_resp == `YNK_RESP_OKAY) ref_mem[line+b] = r.data[b];
@@ -363,14 +369,14 @@ module tb_xni #(
 
   // Random request in one line
   function automatic int random_request(int tile, bit write, longint line);
-    return sized_request(tile, write, line, $urandom % 6);
+    return sized_request(tile, write, line, $urandom % (MAX_SIZE + 1));
   endfunction
 
   // Random offset and length for a given beat size
   function automatic int sized_request(int tile, bit write, longint line, int size);
     int bytes = 1 << size;
-    int offset = ($urandom % 64) & ~(bytes - 1);
-    int max_beats = (64 - offset) / bytes;
+    int offset = ($urandom % LINE) & ~(bytes - 1);
+    int max_beats = (LINE - offset) / bytes;
     int len = $urandom % max_beats;
     if ($urandom % 4 == 0) offset = offset + ($urandom % bytes);
     return new_request(tile, write, line + offset, size, len);
@@ -415,6 +421,8 @@ module tb_xni #(
       if (!ignore_grants && held.exists(tile) && held[tile].size() > 0) begin
         int id = held[tile].pop_front();
         send_request(id, 1'b1);
+      end else if (ignore_grants && held.exists(tile) && held[tile].size() > 0) begin
+        orphaned[tile] = orphaned.exists(tile) ? orphaned[tile] + 1 : 1;
       end
       return;
     end
@@ -440,9 +448,9 @@ module tb_xni #(
         check(payload[21:20] == (r.truncate ? `YNK_RESP_SLVERR : r.expect_resp), $sformatf(
               "WACK resp %0d for %h", payload[21:20], r.addr));
       end else begin
-        int first_half = (r.addr % 64) >= 32;
+        int first_half = (r.addr % LINE) >= HALF;
         int last_half = 0;
-        for (int b = 0; b < 64; b++) if (r.covered[b]) last_half = b >= 32;
+        for (int b = 0; b < LINE; b++) if (r.covered[b]) last_half = b >= HALF;
         check(op == `YNK_OP_RDATA, $sformatf("read answered with op %0d", op));
         check(payload[21:20] == r.expect_resp, $sformatf("RDATA resp %0d for %h", payload[21:20],
                                                          r.addr));
@@ -451,11 +459,11 @@ module tb_xni #(
         if (r.expect_resp == `YNK_RESP_OKAY && rx_packet.size() == 2 + last_half - first_half) begin
           for (int half = first_half; half <= last_half; half++) begin
             flit_t flit = rx_packet[1+half-first_half];
-            for (int b = 0; b < 32; b++) begin
-              if (r.covered[half*32+b]) begin
-                check(flit[PL+8*b+:8] == r.expect_data[half*32+b], $sformatf(
-                      "read byte %0d of %h: got %02h want %02h", half * 32 + b, r.addr,
-                      flit[PL+8*b+:8], r.expect_data[half*32+b]));
+            for (int b = 0; b < HALF; b++) begin
+              if (r.covered[half*HALF+b]) begin
+                check(flit[PL+8*b+:8] == r.expect_data[half*HALF+b], $sformatf(
+                      "read byte %0d of %h: got %02h want %02h", half * HALF + b, r.addr,
+                      flit[PL+8*b+:8], r.expect_data[half*HALF+b]));
               end
             end
           end
@@ -465,10 +473,10 @@ module tb_xni #(
         if (rx_packet.size() == 2 + last_half - first_half) begin
           for (int half = first_half; half <= last_half; half++) begin
             flit_t flit = rx_packet[1+half-first_half];
-            for (int b = 0; b < 32; b++) begin
-              if (!r.covered[half*32+b]) begin
+            for (int b = 0; b < HALF; b++) begin
+              if (!r.covered[half*HALF+b]) begin
                 check(flit[PL+8*b+:8] == 8'd0, $sformatf(
-                      "untouched byte %0d of %h size %0d len %0d: got %02h", half * 32 + b,
+                      "untouched byte %0d of %h size %0d len %0d: got %02h", half * HALF + b,
                       r.addr, r.size, r.len, flit[PL+8*b+:8]));
               end
             end
@@ -480,6 +488,25 @@ module tb_xni #(
       outstanding--;
     end
   endtask
+
+  // A response that an exclusion closed (cut) or whose header the router ignored (lost).
+  // Its tile would complete the request with an error or by its own timeout.
+  function automatic void retire_response(flit_t head, bit cut);
+    logic [FLIT_WIDTH-1:0] payload = head[PL+:FLIT_WIDTH];
+    int tile = int'(head[`YNK_RF_DST_Y]) * MESH_X + int'(head[`YNK_RF_DST_X]);
+    int key = tile * 64 + int'(payload[11:6]);
+    check(payload[3:0] == `YNK_OP_RDATA || payload[3:0] == `YNK_OP_WACK,
+          $sformatf("exclusion hit a response with op %0d", payload[3:0]));
+    if (!req_by_key.exists(key)) begin
+      check(0, $sformatf("excluded response for unknown tag %0d of tile %0d", key % 64, tile));
+      return;
+    end
+    reqs[req_by_key[key]].done = 1;
+    req_by_key.delete(key);
+    outstanding--;
+    if (cut) rsp_cut++;
+    else rsp_lost++;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // AXI slave with random latency and out-of-order completion
@@ -519,13 +546,13 @@ module tb_xni #(
   function automatic void accept_addr(bit write, int id, longint addr, int size, int len,
                                       int burst);
     job_t j;
-    longint line = addr & ~64'd63;
+    longint line = addr & ~longint'(LINE - 1);
     longint last_byte;
     check(!jobs.exists(id), $sformatf("AXI ID %0d reused while outstanding", id));
     check(burst == `YNK_BURST_INCR, "burst type is INCR");
-    check(size <= 5, "size fits the bus");
+    check(size <= MAX_SIZE, "size fits the bus");
     last_byte = (addr & ~((64'd1 << size) - 1)) + ((len + 1) << size) - 1;
-    check(last_byte < line + 64, $sformatf("burst %h size %0d len %0d leaves the line", addr, size,
+    check(last_byte < line + LINE, $sformatf("burst %h size %0d len %0d leaves the line", addr, size,
                                            len));
     check(!slv_busy_lines.exists(line), $sformatf("line %h issued while an earlier one is open",
                                                   line));
@@ -570,9 +597,9 @@ module tb_xni #(
       id = aw_order[0];
       addr = beat_addr(jobs[id].addr, jobs[id].size, jobs[id].beats_in);
       aligned = addr & ~((64'd1 << jobs[id].size) - 1);
-      line = jobs[id].addr & ~64'd63;
-      for (int lane = 0; lane < 32; lane++) begin
-        byte_addr = (addr & ~64'd31) + lane;
+      line = jobs[id].addr & ~longint'(LINE - 1);
+      for (int lane = 0; lane < HALF; lane++) begin
+        byte_addr = (addr & ~longint'(HALF - 1)) + lane;
         in_beat = byte_addr >= addr && byte_addr < aligned + (64'd1 << jobs[id].size);
         if (beat.strb[lane]) begin
           check(in_beat, $sformatf("WSTRB lane %0d outside beat at %h", lane, addr));
@@ -591,12 +618,12 @@ module tb_xni #(
     foreach (jobs[id]) begin
       if (!jobs[id].executed && cycle >= jobs[id].ready_at &&
           (!jobs[id].write || jobs[id].beats_in > jobs[id].len) && ($urandom % 3 == 0)) begin
-        longint line = jobs[id].addr & ~64'd63;
+        longint line = jobs[id].addr & ~longint'(LINE - 1);
         jobs[id].executed = 1;
         if (jobs[id].write && jobs[id].resp == `YNK_RESP_OKAY) begin
-          for (int b = 0; b < 64; b++) if (jobs[id].wmask[b]) slv_mem[line+b] = jobs[id].data[b];
+          for (int b = 0; b < LINE; b++) if (jobs[id].wmask[b]) slv_mem[line+b] = jobs[id].data[b];
         end else if (!jobs[id].write) begin
-          for (int b = 0; b < 64; b++) jobs[id].data[b] = slv_read(line + b);
+          for (int b = 0; b < LINE; b++) jobs[id].data[b] = slv_read(line + b);
         end
         jobs[id].ready_at = cycle + ($urandom % (slave_latency + 1));
       end
@@ -616,7 +643,7 @@ module tb_xni #(
   endfunction
 
   function automatic void close_job(int id);
-    slv_busy_lines.delete(jobs[id].addr & ~64'd63);
+    slv_busy_lines.delete(jobs[id].addr & ~longint'(LINE - 1));
     jobs.delete(id);
   endfunction
 
@@ -624,6 +651,13 @@ module tb_xni #(
   // Cycle process, driven at the falling edge
   // ---------------------------------------------------------------------------
   int tx_credit = VC_DEPTH;
+  bit rx_empty_model = 0;
+  bit hold_requests = 0;
+  int sent_at[int];  // cycle each request header went to the NI, by tile and tag
+  // Drain exclude of the cycle before, since the router's M output register is loaded
+  // under it
+  logic exclude_seen = 1'b0;
+  always @(posedge clk) exclude_seen <= drain_exclude;
   bit fast_credits = 0;
   int credit_delay = 0;
   bit hold_rsp_credits = 0;
@@ -638,8 +672,19 @@ module tb_xni #(
   longint r_line;
 
   always @(negedge clk) begin
+    // The router closes an open response with an error tail and ignores the port while
+    // the node is excluded
+    if (drain_exclude && rx_packet.size() > 0) begin
+      retire_response(rx_packet[0], 1'b1);
+      rx_packet.delete();
+    end
+    if (m_rtr_valid && drain_exclude) begin
+      check(!exclude_seen, "M_RSP flit sent inside a drain exclusion");
+      if (m_rtr_flit[`YNK_RF_HEAD]) retire_response(m_rtr_flit, 1'b0);
+    end
+
     // Ejected M_RSP flits and credits
-    if (m_rtr_valid) begin
+    if (m_rtr_valid && !drain_exclude) begin
       if (m_rtr_flit[`YNK_RF_HEAD]) rsp_heads++;
       check(router_credit_used < VC_DEPTH, "M_RSP flit without a credit");
       router_credit_used++;
@@ -663,6 +708,7 @@ module tb_xni #(
       router_credit_used--;
       s_rtr_credit[`YNK_CLS_M_RSP] = 1'b1;
     end
+    if (rx_empty_model) rtr_rx_empty = credit_pending.size() == 0;
     if (bogus_credits > 0) begin
       bogus_credits--;
       s_rtr_credit[`YNK_CLS_M_RSP] = 1'b1;
@@ -683,10 +729,15 @@ module tb_xni #(
 
     // Request flits toward the NI, on credits
     s_rtr_valid = 1'b0;
-    if (!ni_reset && !drain_exclude && tx_queue.size() > 0 && tx_credit > 0 &&
+    if (!ni_reset && !drain_exclude && !exclude_seen && !hold_requests && tx_queue.size() > 0 &&
+        tx_credit > 0 &&
         (in_packet || ($urandom % 100 >= tx_gap_pct))) begin
       s_rtr_valid = 1'b1;
       s_rtr_flit = tx_queue.pop_front();
+      if (s_rtr_flit[`YNK_RF_HEAD]) begin
+        sent_at[int'(s_rtr_flit[`YNK_RF_SRC_Y]) * MESH_X * 64 + int'(s_rtr_flit[`YNK_RF_SRC_X]) * 64 +
+                int'(s_rtr_flit[PL+6+:6])] = cycle;
+      end
       in_packet = !s_rtr_flit[`YNK_RF_TAIL];
       tx_credit--;
     end
@@ -748,12 +799,12 @@ module tb_xni #(
     end
     if (rvalid) begin
       r_addr = beat_addr(jobs[r_job].addr, jobs[r_job].size, jobs[r_job].beat);
-      r_line = jobs[r_job].addr & ~64'd63;
+      r_line = jobs[r_job].addr & ~longint'(LINE - 1);
       rid = XID'(r_job);
       rresp = jobs[r_job].resp;
       rlast = jobs[r_job].beat == jobs[r_job].len;
-      for (int lane = 0; lane < 32; lane++) begin
-        rdata[8*lane+:8] = jobs[r_job].data[(r_addr&~64'd31)+lane-r_line];
+      for (int lane = 0; lane < HALF; lane++) begin
+        rdata[8*lane+:8] = jobs[r_job].data[(r_addr&~longint'(HALF-1))+lane-r_line];
       end
       if (rready) begin
         if (rlast) begin
@@ -809,16 +860,16 @@ module tb_xni #(
   // ---------------------------------------------------------------------------
   task automatic test_sizes();
     $display("test sizes: every size and offset inside a line, reads after writes");
-    for (int size = 0; size <= 5; size++) begin
-      for (int offset = 0; offset < 64; offset += (1 << size) + (size == 0 ? 6 : 0)) begin
-        int beats = (64 - offset) >> size;
+    for (int size = 0; size <= MAX_SIZE; size++) begin
+      for (int offset = 0; offset < LINE; offset += (1 << size) + (size == 0 ? 6 : 0)) begin
+        int beats = (LINE - offset) >> size;
         int len = (size + offset) % beats;
         longint line = 64'h1000_0000 + longint'(size * 64 + offset) * 64;
         void'(new_request(1 + size, 1'b1, line + offset, size, len));
         send_request(next_req_id - 1, 1'b0);
         void'(new_request(1 + size, 1'b0, line + offset, size, len));
         send_request(next_req_id - 1, 1'b0);
-        void'(new_request(9, 1'b0, line, 5, 1));
+        void'(new_request(9, 1'b0, line, MAX_SIZE, 1));
         send_request(next_req_id - 1, 1'b0);
         while (outstanding >= MAX_OUT) @(negedge clk);
       end
@@ -867,13 +918,13 @@ module tb_xni #(
     issued_before = axi_issued;
     issued_addr.delete();
     for (int n = 0; n < 4; n++) begin
-      int id = new_request(21, 1'b1, 64'h3000_0000 + n * 64, 5, 1);
+      int id = new_request(21, 1'b1, 64'h3000_0000 + n * 64, MAX_SIZE, 1);
       reqs[id].truncate = 1;
       // The reference must not see a write that never lands
-      for (int b = 0; b < 64; b++) ref_mem.delete(64'h3000_0000 + n * 64 + b);
+      for (int b = 0; b < LINE; b++) ref_mem.delete(64'h3000_0000 + n * 64 + b);
       send_request(id, 1'b0);
     end
-    void'(new_request(21, 1'b0, 64'h3000_0000, 5, 1));
+    void'(new_request(21, 1'b0, 64'h3000_0000, MAX_SIZE, 1));
     send_request(next_req_id - 1, 1'b0);
     wait_drain(5000, "truncated");
     check(axi_issued - issued_before == 1, $sformatf("%0d bursts issued, only the read expected",
@@ -945,9 +996,21 @@ module tb_xni #(
     finish_test("reservation");
   endtask
 
+  // Resend, without a grant, each held request whose GRANT was ignored
+  task automatic resend_orphaned(int tiles[3]);
+    foreach (tiles[n]) begin
+      while (orphaned.exists(tiles[n]) && orphaned[tiles[n]] > 0) begin
+        int id = held[tiles[n]].pop_front();
+        orphaned[tiles[n]]--;
+        send_request(id, 1'b0);
+      end
+    end
+  endtask
+
   // Grants only for free entries that no live grant holds
   task automatic test_full_table();
     int tiles[3] = '{30, 31, 32};
+    int start_reclaim = reclaim_events;
     $display("test full_table: no GRANT while every entry is taken, one per freed entry");
     cfg_quota = {16{16'h0040}};
     cfg_grant_timeout = 16'd2000;
@@ -957,7 +1020,7 @@ module tb_xni #(
     slave_hold = 1;
     slave_release = 0;
     for (int n = 0; n < XNI_ENTRIES; n++) begin
-      void'(new_request(20 + n % 4, 1'b0, 64'h6800_0000 + n * 64, 5, 0));
+      void'(new_request(20 + n % 4, 1'b0, 64'h6800_0000 + n * 64, MAX_SIZE, 0));
       send_request(next_req_id - 1, 1'b0);
     end
     wait_cycles(40 * XNI_ENTRIES);
@@ -968,7 +1031,7 @@ module tb_xni #(
     // A new reservation lets partition 1 pass every rule but the free-entry one
     set_quota(1, XNI_ENTRIES, XNI_ENTRIES);
     foreach (tiles[n]) begin
-      void'(new_request(tiles[n], 1'b0, 64'h6900_0000 + n * 64, 5, 0));
+      void'(new_request(tiles[n], 1'b0, 64'h6900_0000 + n * 64, MAX_SIZE, 0));
       send_request(next_req_id - 1, 1'b0);
     end
     wait_cycles(300);
@@ -983,17 +1046,19 @@ module tb_xni #(
       check(grant_seen == freed, $sformatf("%0d GRANT for %0d free entries", grant_seen, freed));
     end
 
-    // Let the ignored grants lapse, resend, and finish
+    // Resend only the requests whose GRANT was ignored. A tile that is still
+    // waiting must wait for its own GRANT, or the NI counts it twice.
     cfg_grant_timeout = 16'd256;
     ignore_grants = 0;
     slave_hold = 0;
-    foreach (tiles[n]) begin
-      while (held.exists(tiles[n]) && held[tiles[n]].size() > 0) begin
-        int id = held[tiles[n]].pop_front();
-        send_request(id, 1'b0);
-      end
-    end
+    resend_orphaned(tiles);
     wait_drain(20000, "full_table");
+
+    // Let the ignored grants lapse here, so their reclaims are not logged in the next test
+    for (int waited = 0; waited < 2500 && reclaim_events - start_reclaim < 2; waited++)
+      @(negedge clk);
+    check(reclaim_events - start_reclaim == 2, $sformatf("%0d reclaims for 2 ignored grants",
+                                                         reclaim_events - start_reclaim));
     cfg_quota = {16{16'h0040}};
     finish_test("full_table");
   endtask
@@ -1026,12 +1091,7 @@ module tb_xni #(
 
     // The tiles now answer their grants
     ignore_grants = 0;
-    for (int t = 30; t < 33; t++) begin
-      while (held.exists(t) && held[t].size() > 0) begin
-        int id = held[t].pop_front();
-        send_request(id, 1'b0);
-      end
-    end
+    resend_orphaned('{30, 31, 32});
     wait_drain(20000, "reclaim");
     cfg_grant_timeout = 16'd256;
     finish_test("reclaim");
@@ -1195,6 +1255,7 @@ module tb_xni #(
       end
     end
     held.delete();
+    orphaned.delete();
     outstanding = 0;
     ref_mem = slv_mem;
     wait_cycles(10);
@@ -1202,7 +1263,7 @@ module tb_xni #(
 
     // First cycle after reset: a request is already at the port. Turn the
     // random gaps off, or the first flit may wait a few cycles.
-    void'(new_request(12, 1'b0, 64'h7000_0000, 5, 1));
+    void'(new_request(12, 1'b0, 64'h7000_0000, MAX_SIZE, 1));
     send_request(next_req_id - 1, 1'b0);
     gap_saved = tx_gap_pct;
     tx_gap_pct = 0;
@@ -1256,7 +1317,7 @@ module tb_xni #(
     cfg_route[`YNK_RX_MRSP] = {`YNK_PORT_NONE, 8'b0011_0011, own_xy[3:0]};
     rsp_yx = 1'b1;
     foreach (tiles[n]) begin
-      void'(new_request(tiles[n], n % 2, 64'h7100_0000 + n * 64, 5, 1));
+      void'(new_request(tiles[n], n % 2, 64'h7100_0000 + n * 64, MAX_SIZE, 1));
       send_request(next_req_id - 1, 1'b0);
     end
     wait_drain(5000, "rsp_bundle");
@@ -1285,7 +1346,7 @@ module tb_xni #(
     for (int n = 0; n < 800; n++) begin
       int tile = 24 + n % 8;
       longint line = 64'h9000_0000 + longint'($urandom % 48) * 64;
-      int size = (n % 6 == 5) ? 5 : $urandom % 5;
+      int size = (n % 6 == 5) ? MAX_SIZE : $urandom % MAX_SIZE;
       if (free_tag(tile) < 0) begin
         wait_cycles(10);
         continue;
@@ -1320,9 +1381,9 @@ module tb_xni #(
     cfg_quota = {16{16'h0040}};
     foreach (cut_flits[n]) begin
       longint line = 64'h7200_0000 + n * 64;
-      int id = new_request(36 + n, 1'b1, line, 5, 1);
+      int id = new_request(36 + n, 1'b1, line, MAX_SIZE, 1);
       reqs[id].truncate = 1;
-      for (int b = 0; b < 64; b++) ref_mem.delete(line + b);
+      for (int b = 0; b < LINE; b++) ref_mem.delete(line + b);
       send_request(id, 1'b0);
 
       // Keep the header and cut_flits[n] - 1 data flits, or stall the whole packet
@@ -1365,9 +1426,170 @@ module tb_xni #(
     finish_test("drain_cut");
   endtask
 
+  // Response traffic with short drain exclusions at random points. The router ignores the
+  // port and returns no credits while excluded, so the NI must hold its responses, drop
+  // the rest of a cut packet and take its credits back only once the router input is empty.
+  task automatic test_rsp_exclude();
+    int exclusions = 0;
+    int answered_start;
+    int gap_saved = tx_gap_pct;
+    bit done_sending = 0;
+    $display("test rsp_exclude: response packets across drain exclusions of 1 to 4 cycles");
+    cfg_quota = {16{16'h0040}};
+    rsp_cut = 0;
+    rsp_lost = 0;
+    retry_seen = 0;
+    slave_latency = 4;
+    tx_gap_pct = 0;
+    rx_empty_model = 1;
+    fork
+      begin
+        // Header-only reads, so no request packet is open at an exclusion
+        for (int n = 0; n < 400; n++) begin
+          int tile = 24 + n % 8;
+          int size = (n % 3 == 0) ? MAX_SIZE : $urandom % (MAX_SIZE + 1);
+          longint line = 64'ha000_0000 + longint'(n) * 64;
+          if (free_tag(tile) < 0) begin
+            wait_cycles(10);
+            continue;
+          end
+          void'(sized_request(tile, 1'b0, line, size));
+          send_request(next_req_id - 1, 1'b0);
+          while (outstanding >= MAX_OUT) @(negedge clk);
+        end
+        done_sending = 1;
+      end
+      begin
+        while (!done_sending) begin
+          wait_cycles(20 + $urandom % 40);
+
+          // Let the NI take every request flit first, so the exclusion flushes none. The
+          // bit changes just after a clock edge, so the router model sees the DUT's value.
+          hold_requests = 1;
+          while (tx_credit < VC_DEPTH) @(negedge clk);
+          @(posedge clk);
+          drain_exclude <= 1'b1;
+          exclusions++;
+          repeat (1 + $urandom % 4) @(posedge clk);
+          drain_exclude <= 1'b0;
+          hold_requests = 0;
+        end
+      end
+    join
+    answered_start = outstanding;
+    wait_drain(20000, "rsp_exclude");
+    $display("  %0d exclusions, %0d responses cut by the router, %0d headers ignored",
+             exclusions, rsp_cut, rsp_lost);
+    check(exclusions >= 10, "too few exclusions");
+    check(rsp_cut + rsp_lost <= exclusions, $sformatf(
+          "%0d responses hit by %0d exclusions", rsp_cut + rsp_lost, exclusions));
+    check(rsp_cut > 0, "no exclusion met an open response packet");
+    check(retry_seen == 0, "RETRY with open quotas");
+    check(idle == 5'b11111, "idle after traffic");
+    rx_empty_model = 0;
+    rtr_rx_empty = 1'b1;
+    slave_latency = 20;
+    tx_gap_pct = gap_saved;
+    finish_test("rsp_exclude");
+  endtask
+
+  // Header-only reads back to back, with exclusions of 1 to 3 cycles at random points while
+  // the eject buffer holds flits. The router reloads its M_REQ credits at each exclusion,
+  // so the NI must flush what it holds and return no credit for it, or the next flits
+  // overflow the buffer. Only requests sent shortly before an exclusion may go unanswered.
+  task automatic test_req_exclude();
+    int starts[$];
+    int gap_saved = tx_gap_pct;
+    int flushed = 0;
+    int last_progress;
+    int last_outstanding;
+    bit done_sending = 0;
+    $display("test req_exclude: request flits in the eject buffer at drain exclusions");
+    cfg_quota = {16{16'h0040}};
+    rsp_cut = 0;
+    rsp_lost = 0;
+    slave_latency = 2;
+    tx_gap_pct = 0;
+    rx_empty_model = 1;
+    sent_at.delete();
+    fork
+      begin
+        for (int n = 0; n < 400; n++) begin
+          int tile = 40 + n % 8;
+          if (free_tag(tile) < 0) begin
+            wait_cycles(4);
+            continue;
+          end
+          void'(new_request(tile, 1'b0, 64'hb000_0000 + longint'(n) * 64, 0, 0));
+          send_request(next_req_id - 1, 1'b0);
+          while (tx_queue.size() > 2 * VC_DEPTH || outstanding >= XNI_ENTRIES) @(negedge clk);
+        end
+        done_sending = 1;
+      end
+      begin
+        while (!done_sending) begin
+          wait_cycles(15 + $urandom % 30);
+
+          // Hold requests back, then release them back to back and start the exclusion
+          // one to three cycles later, when a read waits behind the one being admitted
+          hold_requests = 1;
+          for (int waited = 0; waited < 200 && tx_queue.size() < 3; waited++) @(negedge clk);
+          @(posedge clk);
+          hold_requests <= 1'b0;
+          repeat (1 + $urandom % 3) @(posedge clk);
+          drain_exclude <= 1'b1;
+          starts.push_back(cycle);
+          repeat (1 + $urandom % 3) @(posedge clk);
+          drain_exclude <= 1'b0;
+        end
+      end
+    join
+
+    // Wait until nothing moves, then account for the flushed requests
+    last_progress = cycle;
+    last_outstanding = outstanding;
+    while (outstanding > 0 && cycle - last_progress < 2000) begin
+      @(negedge clk);
+      if (outstanding != last_outstanding) begin
+        last_outstanding = outstanding;
+        last_progress = cycle;
+      end
+    end
+    foreach (reqs[id]) begin
+      if (!reqs[id].done) begin
+        int key = reqs[id].tile * 64 + reqs[id].tag;
+        bit exposed = 0;
+        foreach (starts[n]) begin
+          if (sent_at.exists(key) && sent_at[key] <= starts[n] &&
+              starts[n] - sent_at[key] <= 4 * VC_DEPTH + 8) begin
+            exposed = 1;
+          end
+        end
+        check(exposed, $sformatf("read of tile %0d tag %0d unanswered, not near an exclusion",
+                                 reqs[id].tile, reqs[id].tag));
+        reqs[id].done = 1;
+        req_by_key.delete(key);
+        outstanding--;
+        flushed++;
+      end
+    end
+    $display("  %0d exclusions, %0d requests flushed, %0d responses cut, %0d headers ignored",
+             starts.size(), flushed, rsp_cut, rsp_lost);
+    check(starts.size() >= 10, "too few exclusions");
+    check(flushed > 0, "no exclusion met a request in the eject buffer");
+    check(flushed <= starts.size() * VC_DEPTH, "more requests flushed than the buffer holds");
+    check(idle == 5'b11111, "idle after traffic");
+    rx_empty_model = 0;
+    rtr_rx_empty = 1'b1;
+    slave_latency = 20;
+    tx_gap_pct = gap_saved;
+    finish_test("req_exclude");
+  endtask
+
   initial begin
     void'($urandom(32'h5eed_0001));
-    $display("target NI with %0d entries and %0d-flit buffers", XNI_ENTRIES, VC_DEPTH);
+    $display("target NI with %0d entries, %0d-flit buffers and %0d-byte lines", XNI_ENTRIES,
+             VC_DEPTH, LINE);
     cfg_quota = {16{16'h0040}};
     cfg_route = {xy_route(OWN_X, OWN_Y), 4'b0000, 1'b1, 4'd0, xy_route(OWN_X, OWN_Y),
                  xy_route(OWN_X, OWN_Y)};
@@ -1389,6 +1611,8 @@ module tb_xni #(
     test_rsp_bundle();
     test_narrow_reads();
     test_drain_cut();
+    test_rsp_exclude();
+    test_req_exclude();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
