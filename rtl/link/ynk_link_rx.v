@@ -214,23 +214,24 @@ module ynk_link_rx #(
   endgenerate
 
   // Select at the grant edge
-  // The credit class comes from the registered pick and chooses the word
-  // early. The late credit_valid only drives the last 2:1 mux.
+  // The credit class comes from the registered pick and chooses the change
+  // to the base word early. The late credit_valid meets it in one AND and
+  // one XOR level.
   reg [`YNK_SB_W-1:0] credit_word;
   reg [NUM_VC-1:0] credit_hot;
   always @(*) begin : select_credit_word
     integer vc;
-    credit_word = words[`YNK_SB_W+:`YNK_SB_W];
+    credit_word = {`YNK_SB_W{1'b0}};
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
       credit_hot[vc] = credit_vc == vc[`YNK_CLS_WIDTH-1:0];
-      if (credit_hot[vc]) begin
-        credit_word = words[`YNK_SB_W*(vc+1)+:`YNK_SB_W];
-      end
+      credit_word = credit_word | ({`YNK_SB_W{credit_hot[vc]}} & words[`YNK_SB_W*(vc+1)+:`YNK_SB_W]);
     end
   end
 
+  wire [`YNK_SB_W-1:0] credit_change = credit_word ^ words[`YNK_SB_W-1:0];
+
   always @(*) begin
-    sb_next = credit_valid ? credit_word : words[`YNK_SB_W-1:0];
+    sb_next = words[`YNK_SB_W-1:0] ^ (credit_change & {`YNK_SB_W{credit_valid}});
   end
 
   // Count credits per VC
