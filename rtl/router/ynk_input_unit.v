@@ -15,10 +15,12 @@ module ynk_input_unit #(
     // Configuration
     input wire [                 `YNK_COORD_W-1:0] coord_x,
     input wire [                 `YNK_COORD_W-1:0] coord_y,
-    input wire [                    `YNK_RX_W-1:0] own_export,
+    input wire [                    `YNK_RX_W-1:0] cfg_route,
     input wire [`YNK_NUM_MESH_PORTS*`YNK_RX_W-1:0] nbr_export,
     input wire [                  `YNK_NUM_VC-1:0] cfg_drain_prio,
-    input wire [          `YNK_NUM_MESH_PORTS-1:0] link_up,
+    input wire [          `YNK_NUM_MESH_PORTS-1:0] link_present,
+    input wire [          `YNK_NUM_MESH_PORTS-1:0] link_failed,
+    input wire                                     tile_ni_reset,
 
     // Link traversal view of the next flit
     /* verilator lint_off UNUSEDSIGNAL */  // read only when LT_PICK is set
@@ -86,6 +88,23 @@ module ynk_input_unit #(
   localparam KEY_W = 4;
   localparam NQ_W = `YNK_NQ_W;
 
+  // Mask the own C bits of failed links here
+  // Every input unit builds its own copy, because the one in the router
+  // drives the route compute of every input and is too slow at that load.
+  localparam NR_W = `YNK_NR_W;
+  wire [`YNK_NUM_MESH_PORTS-1:0] link_up = link_present & ~link_failed;
+  wire [NR_W-1:0] mem_route = cfg_route[`YNK_RX_MEM];
+  wire [NR_W-1:0] dom_route = cfg_route[`YNK_RX_DOM];
+  wire [NR_W-1:0] mrsp_route = cfg_route[`YNK_RX_MRSP];
+  reg [`YNK_RX_W-1:0] own_export;
+  always @(*) begin
+    own_export = cfg_route;
+    own_export[`YNK_RX_MEM] = {mem_route[NR_W-1:4], mem_route[`YNK_NR_C] & link_up};
+    own_export[`YNK_RX_DOM] = {dom_route[NR_W-1:4], dom_route[`YNK_NR_C] & link_up};
+    own_export[`YNK_RX_MRSP] = {mrsp_route[NR_W-1:4], mrsp_route[`YNK_NR_C] & link_up};
+    own_export[`YNK_RX_MEMBER] = cfg_route[`YNK_RX_MEMBER] && !tile_ni_reset;
+  end
+
   // VC modes
   localparam [1:0] MODE_IDLE = 2'd0;
   localparam [1:0] MODE_UNI = 2'd1;
@@ -144,8 +163,11 @@ module ynk_input_unit #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NP-1:0] arr_set;
   wire arr_set_ok;
-  wire arr_drop_ok;
   wire arr_drop;
+  /* verilator lint_off UNUSEDSIGNAL */  // M is not a port of a 5-port router
+  wire [5:0] arr_port_all = arr_req[`YNK_NQ_PORT];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NP-1:0] arr_ports = arr_port_all[NP-1:0];
   generate
     if (LT_PICK != 0) begin : g_lt_bundle
       reg [NQ_W-1:0] arr_req_reg;
@@ -200,23 +222,58 @@ module ynk_input_unit #(
       assign arr_req = arr_req_reg;
       assign arr_set = arr_set_reg;
       assign arr_set_ok = 1'b1;
-      assign arr_drop_ok = 1'b1;
       assign arr_drop = arr_drop_reg;
     end else begin : g_ni_bundle
+      // Check the drop of the NI flit for every output port at once and let
+      // the one-hot port of the NI bundle choose, so neither the port decode
+      // nor the head select of the VC is on the path into the cancel. A port
+      // code with no one-hot bit is dropped as a bad port.
+      wire [NP-1:0] drop_at;
+      genvar fixed;
+      for (fixed = 0; fixed < NP; fixed = fixed + 1) begin : g_ni_route
+        /* verilator lint_off UNUSEDSIGNAL */  // only the drop is read
+        wire [PORT_W-1:0] out_port;
+        wire [PORT_W-1:0] la_next;
+        wire [`YNK_EVT_CODE_W-1:0] drop_code;
+        wire [2:0] drop_reason;
+        wire bcast;
+        wire [NP-1:0] bcast_set;
+        wire bcast_trim;
+        wire [`YNK_EVT_CODE_W-1:0] bcast_trim_code;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        ynk_route_compute #(
+            .NUM_PORTS(NP),
+            .IN_PORT  (IN_PORT),
+            .HAS_M    (HAS_M),
+            .LA_FIXED (fixed)
+        ) u_ni_route (
+            .coord_x        (coord_x),
+            .coord_y        (coord_y),
+            .own_export     (own_export),
+            .nbr_export     (nbr_export),
+            .head_ctrl      (s_flit[CTRL_W-1:0]),
+            .out_port       (out_port),
+            .la_next        (la_next),
+            .drop           (drop_at[fixed]),
+            .drop_code      (drop_code),
+            .drop_reason    (drop_reason),
+            .bcast          (bcast),
+            .bcast_set      (bcast_set),
+            .bcast_trim     (bcast_trim),
+            .bcast_trim_code(bcast_trim_code)
+        );
+      end
+
+      assign arr_drop = |(arr_ports & drop_at) || (arr_ports == {NP{1'b0}});
       assign arr_req = s_req;
       assign arr_set = {NP{1'b0}};
       assign arr_set_ok = 1'b0;
-      assign arr_drop_ok = 1'b0;
-      assign arr_drop = 1'b0;
     end
   endgenerate
 
   wire arrive_any = s_valid && !close;
   wire [NUM_VC-1:0] arr_cls = arr_req[`YNK_NQ_CLS];
-  /* verilator lint_off UNUSEDSIGNAL */  // M is not a port of a 5-port router
-  wire [5:0] arr_port_all = arr_req[`YNK_NQ_PORT];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [NP-1:0] arr_ports = arr_port_all[NP-1:0];
 
   // Find the head of every VC
   reg [NUM_VC-1:0] has_fifo;
@@ -699,7 +756,7 @@ module ynk_input_unit #(
         hd_ports = arr_ports;
         hd_head  = arr_req[`YNK_NQ_HEAD];
         hd_bcast = arr_req[`YNK_NQ_BCAST] && (vc[CLS_W-1:0] == `YNK_CLS_C_SNP);
-        vc_drop[vc] = arr_drop_ok ? arr_drop : head_drop[vc];
+        vc_drop[vc] = 1'b0;
       end else if (popped_reg[vc]) begin
         hd_ports = pop_ports_reg;
         hd_head  = pop_head_reg;
@@ -756,10 +813,15 @@ module ynk_input_unit #(
   end
 
   // Select the drop decision of the picked head
+  // The drop of an arrival into an empty VC is the latest term, so it joins
+  // the cancel in its last AND-OR.
   wire held_drop = |(pick_held & vc_drop);
   wire arrival_drop = |(arrive & vc_drop);
+  wire held_empty = |(pick_held & ~has_fifo);
+  wire arrival_empty = |(arrive & ~has_fifo);
   wire sel_drop = use_arrival ? arrival_drop : held_drop;
-  wire route_drop = kind_uhead && sel_drop;
+  wire sel_empty = use_arrival ? arrival_empty : held_empty;
+  wire route_drop = (kind_uhead && sel_drop) || (kind_uhead && sel_empty && arr_drop);
 
   // Consume a snoop whose registered set is empty
   wire bcast_empty = kind_bhead && snoop_set_ok && (snoop_set_now == {NP{1'b0}});
@@ -895,6 +957,8 @@ module ynk_input_unit #(
   end
 
   // Read the granted flit in ST
+  // Load the select in every cycle, not only on a grant, to keep the grant
+  // off about 40 flop enables. The crossbar reads it only after a grant.
   always @(posedge clk) begin
     if (!rst_n) begin
       st_vc_reg <= {CLS_W{1'b0}};
@@ -902,7 +966,7 @@ module ynk_input_unit #(
       st_synth_reg <= 1'b0;
       st_la_reg <= `YNK_PORT_NONE;
       st_ctrl_reg <= {CTRL_W{1'b0}};
-    end else if (granted) begin
+    end else begin
       st_vc_reg <= pick_cls;
       st_slot_reg <= sel_slot;
       st_synth_reg <= sel_synth;

@@ -5,7 +5,8 @@
 module ynk_route_compute #(
     parameter NUM_PORTS = 5,
     parameter IN_PORT   = 0,
-    parameter HAS_M     = 0
+    parameter HAS_M     = 0,
+    parameter LA_FIXED  = -1
 ) (
     input wire [                 `YNK_COORD_W-1:0] coord_x,
     input wire [                 `YNK_COORD_W-1:0] coord_y,
@@ -48,7 +49,10 @@ module ynk_route_compute #(
   wire [   `YNK_COORD_W-1:0] src_x = head_ctrl[`YNK_RF_SRC_X];
   wire [   `YNK_COORD_W-1:0] src_y = head_ctrl[`YNK_RF_SRC_Y];
   wire [                3:0] part = head_ctrl[`YNK_RF_PART];
-  wire [`YNK_PORT_WIDTH-1:0] la_port = head_ctrl[`YNK_RF_LA_PORT];
+  // A non-negative LA_FIXED evaluates the head as if it named that port
+  localparam integer LA_FIXED_INT = (LA_FIXED < 0) ? 0 : LA_FIXED;
+  localparam [`YNK_PORT_WIDTH-1:0] LA_FIXED_CODE = LA_FIXED_INT[`YNK_PORT_WIDTH-1:0];
+  wire [`YNK_PORT_WIDTH-1:0] la_port = (LA_FIXED < 0) ? head_ctrl[`YNK_RF_LA_PORT] : LA_FIXED_CODE;
   wire [    `YNK_TNUM_W-1:0] dst_num = head_ctrl[`YNK_RF_DST_NUM];
 
   wire                       memory_net = (cls == `YNK_CLS_M_REQ) || (cls == `YNK_CLS_M_RSP);
