@@ -62,10 +62,22 @@ output other than the clock has a maximum delay of 30% of the period
 (625 ps) and a minimum delay of 20 ps. Before placement the reset ports are
 false paths, because reset is not yet buffered.
 
-The router's ``l_ni_reset`` and ``mp_ni_reset`` inputs are the one exception.
-They carry a maximum input delay of 90 ps, about the clock-to-output delay of
-a flop at the slow corner, because the tile drives each of them straight from
-the register that also resets the NI.
+Some inputs are driven straight from a flop in the tile, or are tied at
+the top level, and carry a shorter maximum input delay in place of the port
+budget:
+
+=================================== ========== ==========================================
+Inputs                              Delay (ps) Reason
+=================================== ========== ==========================================
+``l_ni_reset``, ``mp_ni_reset``     90         driven by the tile's NI reset register
+``cfg_route*``, ``cfg_link*``       90         active registers of the tile's node
+``link_present*``, ``coord_*``      90         tied at the top level
+``nbr_export*``                     120        a neighbour's node register and one AND
+=================================== ========== ==========================================
+
+The 90 ps is about the clock-to-output delay of a flop at the slow corner.
+The tile run times ``cfg_route`` and ``cfg_link`` as the internal paths they
+are.
 
 The router VC buffers are flop arrays by design, because the input unit
 reads the head of every VC in the same cycle, which a 1R1W macro cannot do.
@@ -100,22 +112,22 @@ cell. Slack is in ns.
      - In to out
      - Target
    * - ynk_router, HAS_M 0
-     - 321,358
-     - 51,982
+     - 373,012
+     - 52,324
      - 0
-     - -0.18
-     - -0.59
-     - +0.97
-     - +0.60
+     - -0.48
+     - -0.61
+     - +0.51
+     - +0.59
      - ``synth-router-m0``
    * - ynk_router, HAS_M 1
-     - 374,133
-     - 60,017
+     - 440,621
+     - 60,445
      - 0
-     - -0.21
-     - -0.51
-     - +0.98
-     - +0.56
+     - +0.07
+     - -0.36
+     - +0.99
+     - +1.25
      - ``synth-router-m1``
    * - ynk_tile_ni
      - 135,862
@@ -154,15 +166,17 @@ cell. Slack is in ns.
      - +0.51
      - ``synth-tile``
 
-The rows of the router with the M port and of the tile were run on the RTL
-before the router built every SA request from registers, and that change
-has not been timed yet. The other rows were run before the fuse strap was taken to the
+The router with the M port was run on the current RTL. The router without
+it was run on the RTL before the current one, which differs in the four
+changes listed under Critical paths, and the current RTL has not been timed
+without the M port. The tile row was run before the router built every SA
+request from registers, and the tile has not been timed since. The tile NI,
+target NI and fabric rows were run before the fuse strap was taken to the
 tile NI through the tile's NI reset register. That change is in the tile
-wrapper only, so the RTL of those units is the same. On an RTL before tree routing, the router event handshake and the link
-heartbeat watch after failure, the router with the M port gave +0.07 ns
-register to register and -0.35 ns from ports. Which of those changes costs
-the 0.28 ns has not been traced. The target NI has no path from
-an input port to an output port. Only setup at the slow corner is reported,
+wrapper only, so the RTL of those units is the same. Their runs also gave
+``coord_x`` and ``coord_y`` the 625 ps port delay, which ``syn/constraint.sdc``
+now replaces with the quasi-static 90 ps. The target NI has no path from an
+input port to an output port. Only setup at the slow corner is reported,
 because hold and the fast corner need the clock tree of a layout run.
 
 On two cores of a machine shared with other builds, ``synth-router-m0`` ran
@@ -173,29 +187,22 @@ The fabric holds the 64 configuration nodes, and each is synthesized as its
 own module. The tile is about the router with the M port and the tile NI
 added together.
 
-The router is timed in four path groups. The table gives the worst slack of
-each group from ``make synth-router-m1``, before and after the allocation
-stage was restructured (see below). Total negative slack went from
--958 ns to -258 ns, all of it on paths that start at a port. The "After"
-run also registered ``l_ni_reset`` and ``mp_ni_reset`` ahead of the L and M
-sink and reload. That register was taken out again, because a packet whose
-head the late sink dropped reached the NI without it.
+The router that builds every SA request from registers was timed twice.
+The first run is the RTL as that change left it. The second adds the four
+changes listed under Critical paths, and its SDC gives the tied coordinate
+inputs the quasi-static delay. Slack is in ns.
 
-The router row with the M port is ``make synth-router-m1`` on an earlier
-RTL. Timed before the 90 ps delay on the NI resets was added, its worst port
-path started at ``mp_ni_reset`` (-0.40 ns). With that delay its worst port
-path is at ``s_l_valid``, at -0.35 ns, which forms the L input's request and
-ends in another input's credit return.
+============================ ============ ========== ========== ========== ==========
+Target                       RTL          Reg to reg In to reg  Reg to out In to out
+============================ ============ ========== ========== ========== ==========
+``synth-router-m1``          first        -0.62      -0.54      +0.35      +0.43
+``synth-router-m1``          second       +0.07      -0.36      +0.99      +1.25
+``synth-router-m0``          first        -0.48      -0.61      +0.51      +0.59
+============================ ============ ========== ========== ========== ==========
 
-================================= ========== ==========
-Path group                        Before     After
-                                  (ns)       (ns)
-================================= ========== ==========
-Register to register              -0.57      +0.06
-Input port to register            -1.16      -0.40
-Register to output port           +0.95      +0.96
-Input port to output port         +0.44      +0.68
-================================= ========== ==========
+Total negative slack of ``synth-router-m1`` went from -485 ns to -156 ns,
+and every path with negative slack in the second run starts at an input
+port with the 625 ps port delay.
 
 Critical paths
 ~~~~~~~~~~~~~~
@@ -207,45 +214,50 @@ Router
    * Link failure reaches the output unit's sink through a register, and a
      closing input synthesizes its error tail from ``closing_reg``. Both
      start one cycle after the event.
-   * Every input unit forms a request per VC from its registered state and
-     selects the picked one in the last AND-OR. On the L and M ports the
-     choice between the held pick and the flit arriving from the NI is made
-     from registers, so the NI flit enters only the final mux. The snoop VC
-     has its own broadcast set for this, beside the route of the picked head.
+   * Every input unit forms its request from registers (see the router
+     chapter), and the grant is the only late signal into the pop, the
+     credit return and the sideband register.
    * The allocator compares the request keys once and shares the result
      among the output arbiters.
    * The output unit forms each credit count with and without the grant
      from registers and the returned credits, and the grant picks one.
-   * The credit return has the grant as its only late term. The link
-     receiver selects the precomputed sideband word by the credit class,
-     which comes from the registered pick, and the credit valid drives only
-     the final 2:1 mux. Each CRC-8 instance carries ``keep_hierarchy``,
-     because otherwise synthesis shares one XOR tree behind the select and
-     puts the CRC-8 back on the grant path.
+   * Each CRC-8 instance of the link receiver carries ``keep_hierarchy``,
+     because otherwise synthesis shares one XOR tree behind the credit
+     select and puts the CRC-8 back on the grant path.
 
-   On the current RTL the worst register path starts at the M input's VC
-   count and ends in the credit count of the N link receiver (-0.21 ns),
-   and the worst port path starts at ``link_present`` with the 625 ps input
-   delay (-0.51 ns), although that input is tied at the top level. On the
-   RTL before tree routing the worst register path started at the L
-   input's VC count and formed the request (0.68 ns), crossed an output
-   arbiter (0.70 ns), turned into another input's pop and credit return
-   (0.38 ns) and ended in the sideband register of that input's link
-   receiver (0.20 ns), with 0.06 ns to spare. The worst port path is the same path started at
-   ``l_ni_reset`` (625 ps input delay), which gates the L input's valid
-   beside ``s_l_valid`` and so reaches the request 0.45 ns later than the
-   registered state does. With the L sink taken straight from
-   ``l_ni_reset`` again, the reset also reaches every request through the
-   L output's credit state. Synthesis buffers the high-fanout pick signals
-   as chains of ``BUFx2`` cells, which cost about 0.2 ns on these paths
-   before placement.
+   In the first run both router variants missed by about 0.5 ns for one
+   reason. The router masked its own C bits with the failed links in one
+   gate per bit and fed the result to the route compute of every input
+   (188 gate inputs at the M router). That gate took 0.9 ns before
+   placement, and the worst register path of ``synth-router-m1`` ran from a
+   link-failure register through it, the L input's request, an output
+   arbiter and another input's credit return into its sideband register
+   (-0.62 ns). With that gate left out of the timing graph
+   (``set_disable_timing`` in OpenSTA on the same netlist), the worst
+   register path started at the L
+   input's VC read pointer, read the VC head and ran the head's route
+   compute to decide the drop of an NI arrival, and ended in the L input's
+   VC count through the cancel and the allocator (-0.14 ns). The worst port
+   path was the same drop started at ``s_mp_flit`` (-0.48 ns). The worst
+   port path of ``synth-router-m0`` is that drop started at ``s_l_flit``
+   (-0.61 ns).
 
-Router without the M port
-   The worst register path starts at a VC count of the L input, selects the
-   picked head, runs through that input's route compute and an output
-   arbiter, and ends in the same input's VC count and lookahead register
-   (-0.18 ns). The worst port path is the same path started at
-   ``s_l_flit`` with the 625 ps input delay (-0.59 ns).
+   The second run has four changes. Every input unit masks its own copy of
+   the C bits. The L and M inputs check the drop of an NI arrival for every
+   output port at once from the NI flop and select it by the one-hot port,
+   and that drop enters the cancel in its last AND-OR. The link receiver
+   applies the credit as a change word through one AND and one XOR level.
+   The ST select is loaded in every cycle, off the grant.
+
+   In the second run of ``synth-router-m1`` the worst register path starts
+   at an M input's VC count, forms that input's request (0.68 ns, with a
+   net of 28 gate inputs at 0.10 ns), crosses an output arbiter (0.64 ns),
+   becomes the N input's credit return (0.38 ns) and ends in the credit
+   count of the N link receiver (0.24 ns), with 0.07 ns to spare. The worst
+   port path is the same path started at ``s_mp_valid`` with the 625 ps
+   port delay (-0.36 ns). Synthesis still buffers the pick and request
+   signals as chains of ``BUFx2`` and ``BUFx3`` cells inside each input
+   unit, about 0.15 ns on this path before placement.
 
 Tile NI
    The worst register path runs from the splitter's packet address register

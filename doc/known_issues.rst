@@ -169,45 +169,26 @@ Missed targets
        loop and accepts it in full on the 4x4 mesh (``make test-mesh``), and
        has not been run in that form on the 8x8 mesh.
    * - 480 MHz at the slow corner
-     - ``make synth-router-m1`` on the current RTL misses the clock by
-       0.21 ns on register-to-register paths (an M input's VC count to a link
-       receiver's credit count) and by 0.51 ns from ports (``link_present``,
-       which is tied at the top level). Before tree routing and the router event handshake it met it by
-       +0.07 ns, short of the 0.15 ns wanted before placement, with -0.35 ns
-       from ``s_l_valid`` through the L input's request, an output arbiter
-       and another input's credit return. On the current RTL the router
-       without the M port misses the clock (``make synth-router-m0``:
-       -0.18 ns register to register, -0.59 ns from ``s_l_flit``) on a path
-       through the L input's route compute and an output arbiter back into
-       its own VC count. The tile misses it by more (``make synth-tile``:
-       -0.45 ns register to register, and -0.96 ns from ``fuse`` before the
-       strap was taken through the NI reset register, -0.42 ns after), because the
-       tile NI gates its L port valid with its own reset, which reaches the
-       gate through the NI's reset buffer tree and is then followed by the
-       router path. The tile NI (``make synth-tile-ni``: +0.53 ns register
-       to register, +0.25 ns from ports) and the target NI (``make
-       synth-target-ni``: +0.58 ns and +0.10 ns) meet the clock, and so does
-       the configuration fabric (``make synth-cfg-fabric``: +1.11 ns and
-       +0.40 ns).
-
-       Three reworks of the router's allocation stage were timed with
-       ``make synth-router-m1`` and left out of the RTL, because none beat
-       the figure above on register paths: the L and M bypass requested
-       from registered state (-0.23 ns register to register, -0.63 ns from
-       ports), the drop decision and the mesh bypass taken off the credit
-       return (-0.05 ns and -0.24 ns), and a head register per VC with a
-       registered drain priority (+0.03 ns and -0.33 ns, whose worst port
-       paths start at the quasi-static ``link_present`` and ``cfg_route``).
-       The router's best figure is the +0.07 ns register to register and
-       -0.35 ns from ``s_l_valid`` of the RTL before tree routing.
-
-       The figures above were measured before the router built every SA
-       request from registers (request descriptions per VC, the registered
-       drop decision, the NI request bundle and the quasi-static input
-       delays of ``syn/constraint.sdc``). That RTL has not been timed yet,
-       so ``make synth-router-m1``, ``make synth-router-m0`` and ``make
-       synth-tile`` have no figure for it, and the target stays missed until
-       they have run.
+     - On the router that builds every SA request from registers, ``make
+       synth-router-m1`` meets the clock on register-to-register paths by
+       +0.07 ns, short of the 0.15 ns wanted before placement, and misses
+       it by 0.36 ns from ports. Its worst register path starts at an M
+       input's VC count and runs through that input's request, an output
+       arbiter and the N input's credit return into the credit count of the
+       N link receiver. The worst port path is the same path started at
+       ``s_mp_valid`` with the 625 ps port delay. These are the figures of
+       the second attempt at this RTL (see the implementation chapter). The
+       first attempt gave -0.62 ns and -0.54 ns (``make synth-router-m1``)
+       and -0.48 ns and -0.61 ns (``make synth-router-m0``), both on the
+       single gate that masked the own C bits for every input's route
+       compute. ``make synth-router-m0`` has no figure for the second
+       attempt. The tile (``make synth-tile``: -0.45 ns register to
+       register, -0.42 ns from ports) has not been timed since the router
+       built its SA requests from registers. The tile NI (``make
+       synth-tile-ni``: +0.53 ns register to register, +0.25 ns from
+       ports), the target NI (``make synth-target-ni``: +0.58 ns and
+       +0.10 ns) and the configuration fabric (``make synth-cfg-fabric``:
+       +1.11 ns and +0.40 ns) meet the clock.
    * - ``make pnr``
      - Not run. No run has reached detailed routing, so there is no layout
        figure of setup, hold or DRC. The reduced router synthesizes to
@@ -314,15 +295,19 @@ Not built or not run
   ran for over ten minutes without finishing. The 2x2 top holds every module
   kind and the same generate loops. ``make lint`` checks the 8x8 top.
 * The router's SA requests are built from registers. On that RTL ``make
-  test-router_small`` (43 tests, ``VC_DEPTH`` = 2), ``make test-mesh`` (4x4,
-  3 cycles per hop, one VC streaming 400 flits on five credits, random and
-  noise), ``make test-top`` (46 tests, ``lat_hop`` 3.00 cycles per hop on
-  both networks, ``lat_corner`` 13 cycles against the scaled budget of 14),
-  ``make test-tni``, ``make test-xni``, ``make test-xni_small``, ``make
-  elab`` and the router ``ni_reset`` proof passed. ``make test-router``,
-  ``make test-alloc`` and ``make test-top_noise`` have not run on it yet,
-  and the router ``bmc`` proof is in the failing tests above.
-* ``ynk_input_unit`` holds about 840 lines of logic, past the 600 at which a
+  test-top`` (46 tests, ``lat_hop`` 3.00 cycles per hop on both networks,
+  ``lat_corner`` 13 cycles against the scaled budget of 14), ``make
+  test-tni``, ``make test-xni``, ``make test-xni_small`` and the router
+  ``ni_reset`` proof passed. With the second timing attempt (own C-bit
+  copies per input unit, per-port drop checks of NI arrivals, the sideband
+  change word and the ST select loaded every cycle), ``make
+  test-router_small`` and ``make test-router`` (43 tests each), ``make
+  test-alloc`` (9 tests), ``make test-mesh`` (4x4, 3 cycles per hop, one VC
+  streaming 400 flits in 406 cycles on five credits, random and noise) and
+  ``make elab`` passed. ``make test-router`` and ``make test-alloc`` passed
+  on the first attempt as well. ``make test-top``, ``make test-top_noise``, the
+  other NI suites and the router proofs have not run on that RTL.
+* ``ynk_input_unit`` holds about 900 lines of logic, past the 600 at which a
   module is split.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
   which can interleave with a broadcast that takes the VC in the same cycle.

@@ -328,15 +328,33 @@ the credit, owner and retry-room masks and the pick select. The drop decision
 of the picked head is registered in the same way, so the cancel of a dropped
 head reaches the grant beside the CRC-16 check. Route compute still runs in
 SA on the picked head, for the lookahead port written in ST and for the drop
-event, and neither is on the grant path. Route compute of an NI flit that
-arrives into an empty VC starts at the NI's output flop.
+event, and neither is on the grant path.
+
+The drop decision of an NI flit that arrives into an empty VC is the one
+drop that cannot be registered, because the NI flit reaches the router only
+in SA. The L and M inputs therefore check that flit for every output port at
+once, with one route compute per port whose lookahead port is a constant,
+and the one-hot port of the NI bundle selects the result. A port code that
+has no one-hot bit (6, 7, or M at a router without M) is dropped as a bad
+port. The selected drop enters the cancel in its last AND-OR, so neither
+the port decode nor the VC head select lies between the NI flop and the
+grant.
+
+Every input unit masks its own copy of the C bits with the failed links,
+rather than taking the masked bundle from the router. The masked bundle
+feeds the route compute of every input, about 190 gate inputs per bit, and
+a single driver for that load took 0.9 ns before placement.
 
 After the grant, the freed VC is the picked one, which is known a cycle early.
-The link receiver selects the sideband word of that VC from words whose
-CRC-8 is built from registers, and the credit valid drives only the last
-2:1 mux into the sideband register. The age and starvation bits of the
-allocator compare the registered wait count and its increment with their
-limits, and the grant only picks one of the results.
+The link receiver builds, from registers, the sideband word without a credit
+and the change that a credit for the picked VC makes to it (count field and
+CRC-8). The credit valid then reaches the sideband register through one AND
+and one XOR level. The ST select of an input (VC, slot, control word and
+lookahead port) is loaded in every cycle, not only on a grant, which keeps
+the grant off about 40 flop enables. The crossbar reads it only in the cycle
+after a grant. The age and starvation bits of the allocator compare the
+registered wait count and its increment with their limits, and the grant
+only picks one of the results.
 
 Differences from the plan
 -------------------------
@@ -417,7 +435,7 @@ nack_episode_sustained_load         sustained load on E while every ninth cycle 
 random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit errors on all links
 =================================== ==================================================================
 
-Every test passes at ``VC_DEPTH`` = 2 (``make test-router_small``). The
-product size (``make test-router``) has not been run on the current RTL. The link
+Every test passes at ``VC_DEPTH`` = 2 (``make test-router_small``) and at
+the product size (``make test-router``), 43 tests each. The link
 failure test checks the end state (credits, idle, assertions) and the traffic
 that follows, but it does not yet compare the truncated packets flit by flit.
