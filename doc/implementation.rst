@@ -255,9 +255,9 @@ Router
    becomes the N input's credit return (0.38 ns) and ends in the credit
    count of the N link receiver (0.24 ns), with 0.07 ns to spare. The worst
    port path is the same path started at ``s_mp_valid`` with the 625 ps
-   port delay (-0.36 ns). Synthesis still buffers the pick and request
-   signals as chains of ``BUFx2`` and ``BUFx3`` cells inside each input
-   unit, about 0.15 ns on this path before placement.
+   port delay (-0.36 ns). On this path the M input's choice between its
+   held pick and the NI arrival drives about 70 gate inputs through a chain
+   of four ``BUFx2`` cells, which costs about 0.3 ns before placement.
 
 Tile NI
    The worst register path runs from the splitter's packet address register
