@@ -232,15 +232,15 @@ Router
    placement, and the worst register path of ``synth-router-m1`` ran from a
    link-failure register through it, the L input's request, an output
    arbiter and another input's credit return into its sideband register
-   (-0.62 ns). With that gate left out of the timing graph
-   (``set_disable_timing`` in OpenSTA on the same netlist), the worst
-   register path started at the L
-   input's VC read pointer, read the VC head and ran the head's route
-   compute to decide the drop of an NI arrival, and ended in the L input's
-   VC count through the cancel and the allocator (-0.14 ns). The worst port
-   path was the same drop started at ``s_mp_flit`` (-0.48 ns). The worst
-   port path of ``synth-router-m0`` is that drop started at ``s_l_flit``
-   (-0.61 ns).
+   (-0.62 ns). The worst register path of ``synth-router-m0`` crossed the
+   same gate (-0.48 ns). With that gate left out of the timing graph
+   (``set_disable_timing`` in OpenSTA on the ``synth-router-m1`` netlist),
+   the worst register path started at the L input's VC read pointer, read
+   the VC head and ran the head's route compute to decide the drop of an NI
+   arrival, and ended in the L input's VC count through the cancel and the
+   allocator (-0.14 ns). The worst port path was the same drop started at
+   ``s_mp_flit`` (-0.48 ns). The worst port path of ``synth-router-m0`` is
+   that drop started at ``s_l_flit`` (-0.61 ns).
 
    The second run has four changes. Every input unit masks its own copy of
    the C bits. The L and M inputs check the drop of an NI arrival for every
@@ -250,8 +250,8 @@ Router
    The ST select is loaded in every cycle, off the grant.
 
    In the second run of ``synth-router-m1`` the worst register path starts
-   at an M input's VC count, forms that input's request (0.68 ns, with a
-   net of 28 gate inputs at 0.10 ns), crosses an output arbiter (0.64 ns),
+   at an M input's VC count, forms that input's request (0.68 ns), crosses
+   an output arbiter (0.64 ns),
    becomes the N input's credit return (0.38 ns) and ends in the credit
    count of the N link receiver (0.24 ns), with 0.07 ns to spare. The worst
    port path is the same path started at ``s_mp_valid`` with the 625 ps
