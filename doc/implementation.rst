@@ -112,13 +112,13 @@ cell. Slack is in ns.
      - In to out
      - Target
    * - ynk_router, HAS_M 0
-     - 373,012
-     - 52,324
+     - 376,655
+     - 52,309
      - 0
-     - -0.48
-     - -0.61
-     - +0.51
-     - +0.59
+     - +0.10
+     - -0.36
+     - +1.10
+     - +1.25
      - ``synth-router-m0``
    * - ynk_router, HAS_M 1
      - 440,621
@@ -166,10 +166,7 @@ cell. Slack is in ns.
      - +0.51
      - ``synth-tile``
 
-The router with the M port was run on the current RTL. The router without
-it was run on the RTL before the current one, which differs in the four
-changes listed under Critical paths, and the current RTL has not been timed
-without the M port. The tile row was run before the router built every SA
+Both router rows were run on the current RTL. The tile row was run before the router built every SA
 request from registers, and the tile has not been timed since. The tile NI,
 target NI and fabric rows were run before the fuse strap was taken to the
 tile NI through the tile's NI reset register. That change is in the tile
@@ -198,6 +195,7 @@ Target                       RTL          Reg to reg In to reg  Reg to out In to
 ``synth-router-m1``          first        -0.62      -0.54      +0.35      +0.43
 ``synth-router-m1``          second       +0.07      -0.36      +0.99      +1.25
 ``synth-router-m0``          first        -0.48      -0.61      +0.51      +0.59
+``synth-router-m0``          second       +0.10      -0.36      +1.10      +1.25     
 ============================ ============ ========== ========== ========== ==========
 
 Total negative slack of ``synth-router-m1`` went from -485 ns to -156 ns,
@@ -258,6 +256,11 @@ Router
    port delay (-0.36 ns). On this path the M input's choice between its
    held pick and the NI arrival drives about 70 gate inputs through a chain
    of four ``BUFx2`` cells, which costs about 0.3 ns before placement.
+
+   In the second run of ``synth-router-m0`` the worst register path is the
+   same kind of path from the L input's VC count into the sideband register
+   of the E link receiver (+0.10 ns), and the worst port path starts at
+   ``s_l_valid`` (-0.36 ns).
 
 Tile NI
    The worst register path runs from the splitter's packet address register

@@ -181,10 +181,9 @@ Missed targets
        first attempt gave -0.62 ns and -0.54 ns (``make synth-router-m1``)
        and -0.48 ns and -0.61 ns (``make synth-router-m0``), both on the
        single gate that masked the own C bits for every input's route
-       compute. ``make synth-router-m0`` has no figure for the second
-       attempt, and its best figure is -0.18 ns register to register and
-       -0.59 ns from ports, on the RTL before the SA requests were built
-       from registers. The tile (``make synth-tile``: -0.45 ns register to
+       compute. The second attempt gave +0.10 ns register to register and
+       -0.36 ns from ports without the M port (``make synth-router-m0``,
+       worst port path from ``s_l_valid``). The tile (``make synth-tile``: -0.45 ns register to
        register, -0.42 ns from ports) has not been timed since the router
        built its SA requests from registers. The tile NI (``make
        synth-tile-ni``: +0.53 ns register to register, +0.25 ns from
