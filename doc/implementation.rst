@@ -276,7 +276,8 @@ Tile
    && !fuse``, and that term reaches the gate through the reset buffer tree
    of the whole NI (about 0.35 ns). The worst register path therefore
    starts at the tile's NI reset register, passes this gate into the
-   router's L input and continues along the router path above (-0.45 ns).
+   router's L input and continues through the router's allocation stage
+   (-0.45 ns, on the RTL before the SA requests were built from registers).
    On the RTL before the change of the fuse strap's path the worst port
    path was the same path started at ``fuse`` (-0.96 ns). With the strap
    reaching the NI only through the NI reset register, the worst port path
