@@ -1185,7 +1185,7 @@ module tb_xni #(
 
     // Fill the table with full-line reads held at the controller
     for (int n = 0; n < XNI_ENTRIES; n++) begin
-      void'(new_request(20 + n % 4, 1'b0, 64'h6a00_0000 + n * 64, 5, 1));
+      void'(new_request(20 + n % 4, 1'b0, 64'h6a00_0000 + n * 64, MAX_SIZE, 1));
       send_request(next_req_id - 1, 1'b0);
     end
     while (jobs.size() < XNI_ENTRIES && tx_queue.size() > 0) @(negedge clk);
@@ -1196,7 +1196,7 @@ module tb_xni #(
     // leave more slowly than refused reads arrive, then release the held reads
     credit_delay = 3 * VC_DEPTH;
     for (int n = 0; n < flood; n++) begin
-      void'(new_request(40 + n % 8, 1'b0, 64'h6b00_0000 + n * 64, 5, 1));
+      void'(new_request(40 + n % 8, 1'b0, 64'h6b00_0000 + n * 64, MAX_SIZE, 1));
       send_request(next_req_id - 1, 1'b0);
     end
     wait_cycles(100);
