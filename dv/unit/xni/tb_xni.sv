@@ -1346,9 +1346,9 @@ module tb_xni #(
     // Offer at least 800 reads, and more until both back-to-back cases have been seen often
     for (int n = 0; n < 3000; n++) begin
       int tile = 24 + n % 8;
-      if (n >= 800 && r_same_id - same_start >= 120 && r_same_id_gap - gap_start >= 120) break;
       longint line = 64'h9000_0000 + longint'($urandom % 48) * 64;
       int size = (n % 6 == 5) ? MAX_SIZE : $urandom % MAX_SIZE;
+      if (n >= 800 && r_same_id - same_start >= 120 && r_same_id_gap - gap_start >= 120) break;
       if (free_tag(tile) < 0) begin
         wait_cycles(10);
         continue;
