@@ -164,7 +164,16 @@ has been run on the 2x2 mesh, and ``fuse_part``, ``fuse_commit`` and
 ``fault_log`` also on the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh``). There
 ``fuse_commit`` found 4 ``SINK`` records and no lost event 168 cycles after it
 released the reads, ``fault_log`` read 32, 8 and 0, and ``fuse_part`` found 4
-``MSG_REJECT`` records and 2 lost events for its 6 rejected messages.
+``MSG_REJECT`` records and 2 lost events for its 6 rejected messages. On the
+8x8 mesh (``make test-full-top`` on d00c410) ``router_dead``,
+``router_dead_edge``, ``router_hb_stop``, ``link_fail_mid``,
+``link_silent``, ``garbage``, ``fuse_one``, ``fuse_two``, ``fuse_commit``,
+``fuse_part`` and ``reconf_exclude`` passed, and ``fault_log`` passed when
+run from the same build. The router death raised the interrupt 242 cycles
+after it at (3,3) and 250 at (7,5), and the bypass committed 18,053 and
+18,051 cycles after it, most of them the APB writes of the bypass case. The
+damaged link raised it 46 cycles after the damage began and the silent one
+271, and their bypass committed 2,217 and 2,469 cycles after it.
 
 Faults are injected by the testbench, never by the design. The bound module
 ``ynk_fault_inject`` (``dv/tb/ynk_fault_inject.sv``) forces the link channels

@@ -18,9 +18,14 @@ Failing tests
    * - Test
      - Reason
    * - ``top8`` ``reconf_load``
-     - In the last 8x8 run the uniform phase committed 1,930 cycles after
-       the command and the hot-spot phase 536 cycles after it, both by
-       RECONF_CYCLES, but 41 snoops completed by the snoop timeout, among
+     - In ``make test-full-top`` on d00c410, with the uncapped load, the
+       uniform phase aborted at step 2 after 1,738 cycles by RECONF_CYCLES
+       and the hot-spot phase committed after 536, and 62 errors were
+       counted, most of them snoops completed by the timeout with all 63
+       copies delivered. In the run before it the uniform phase committed
+       1,930 cycles after the command and the hot-spot phase 536 cycles
+       after it, both by RECONF_CYCLES, but 41 snoops completed by the
+       snoop timeout, among
        them 30 that the C_SNP stop had held through the commit and that
        timed out together 4,096 cycles after the stops were released. The
        uniform phase offered 0.3 flits per tile per cycle between tiles that
@@ -41,8 +46,22 @@ Failing tests
        reproduced below 8x8. The test now caps its load by the busiest
        channel as ``fuse_part`` does (0.120 flits per tile per cycle on 8x8
        by the checker), and the capped test has not run on the 8x8 mesh.
+   * - ``top8`` ``reconf_snoop``
+     - Run from the binary of ``make test-full-top`` on d00c410, the test
+       (12 snoops from every tile at once, more fed behind them, then the
+       repartition) aborted the sequence, and snoops that tiles 21 to 46
+       issued at its start completed by the 4,096-cycle snoop timeout with
+       all 63 copies delivered. Every snoop crosses every link of the
+       spanning tree, so 768 snoops of one and two flits need over 1,100
+       cycles on each tree link at the least, and a broadcast takes its
+       whole set of outputs at once. Whether the acks or the broadcasts
+       were late, and whether a snoop can wait without bound for its output
+       set, has not been traced. The test passes on the 2x2 and 4x4 meshes.
    * - ``top8`` ``reconf_abort``
-     - In the last 8x8 run the second command aborted at step 2 after 1,759
+     - In ``make test-full-top`` on d00c410, with the uncapped load, the
+       first command aborted at step 1 after 13 cycles as the test intends
+       and the second at step 2 after 1,753 cycles, with 77 errors. In the
+       run before it the second command aborted at step 2 after 1,759
        cycles on snoops outstanding in the broadcast units, and the snoop
        that tile 0 issued as the load started (TID 1) completed by the
        snoop timeout 4,096 cycles later. The two tests run the same load
@@ -109,57 +128,21 @@ Failing tests
        interface chapter suggests, and it has not been traced. ``mem_busy``
        has not been run before the fix, and ``isolation`` has not been run
        on the 4x4 mesh after it.
-   * - ``top8`` ``fuse_part``
-     - The last 8x8 run (the ``make test-full`` build with the arguments of
-       ``dv/tb/run.sh``) offered 0.3 flits per member per cycle, which the
-       turn-model routes of the 47-member partition of ``two_part_fused``
-       cannot carry, because they put 1.12 flits per cycle on the link east
-       from (2,0). 0.2060 was accepted, with 3,143 flits left waiting at tile
-       (0,7). The test now offers 0.133, which puts 0.5 flits per cycle on
-       that link (see the testbench chapter), and has not been run at 8x8
-       since. The same run counted 12 ``MSG_REJECT`` records and 4 lost
-       events where the test expected 6 rejections. The 16 events were 16
-       rejected messages, because 10 of the snoops had a header-only first
-       beat followed by a second beat, which the interface chapter rejects
-       for its length. The snoops are now legal, and the test counts the
-       rejections from the error messages that come back. It passes on the
-       2x2 mesh, which has no load phase, and on the 4x4 mesh (``MESH_X=4
-       MESH_Y=4 bash dv/tb/run.sh fuse_part``), where ``two_part_fused_4x4``
-       needs 0.54 at 0.3 and the test offers 0.277.
-   * - ``top8`` ``link_fail_mid``, ``link_silent``
-     - In the last 8x8 run (``make test-full-top``) both tests failed on
-       ``a_head_when_closed`` of class 0 (C_REQ) in ``ynk_tile_ni_chk.sv`` at
-       the tile NI of (3,3), after the link from (3,3) to (4,3) failed (the
-       interrupt came 46 and 271 cycles after the damage began). The tile NI
-       checked a coherence message's destination in every cycle, so a
-       message to (4,3) whose head had left when the link failed was
-       rejected half injected, and the next message of the class started
-       while its packet was open. The tile NI test ``link cut under a
-       message`` gives the same assertion on the ingress before the fix. The
-       check now decides at the head only, and both tests pass on the 2x2
-       mesh. They have not been run on the 8x8 mesh since the fix.
    * - ``mesh8`` ``random``, ``noise``
-     - In ``make test-full-mesh`` on b1cca5a the open-loop random test of
+     - In ``make test-full-mesh`` on d00c410 the open-loop random test of
        the 8x8 mesh testbench (72 endpoints, tiles and controllers, 0.3
-       flits per endpoint per cycle) accepted 0.2801 of 0.3000 over its
-       3,000-cycle window, with 443 flits left in the source queue of
-       endpoint 40, and 0.2785 with one word in 10,000 damaged over
-       10,000 cycles (1,574 flits at endpoint 15). Every flit was delivered
-       intact and in order, and the zero-load, stream and crossing-broadcast
-       tests passed (44 cycles corner to corner). Endpoints 40 and 15 are
-       the tiles at (0,5) and (7,1), whose routers also host a controller
-       endpoint offering 0.3 of its own. With XY routing the busiest links
-       of this mix, the edge columns between rows 3 and 4, carry 0.78 flits
-       per cycle by calculation, and the queues grow at tiles on those
-       columns. Where the router saturates in this mix has not been traced.
-   * - ``top8`` ``mixed_load``
-     - The last 8x8 run offered 0.3 flits per node per cycle with a fifth of
-       its draws as line requests to the eight edge controllers, and 0.202
-       of 0.301 was accepted. With XY routing every request travels along
-       column 0 or column 7 after its row, so the link from (0,4) to (0,5)
-       would have to carry 1.15 flits per cycle. The test now offers 0.130,
-       which puts 0.5 flits per cycle on that link (see the testbench
-       chapter), and has not been run at 8x8 since.
+       flits per endpoint per cycle) accepted 0.2781 of 0.3000 over its
+       3,000-cycle window, with 554 flits left in the source queue of
+       endpoint 8, and 0.2782 with one word in 10,000 damaged over 10,000
+       cycles (1,531 flits at endpoint 8). Every flit was delivered intact
+       and in order, and the zero-load, stream and crossing-broadcast tests
+       passed (44 cycles corner to corner). The run on b1cca5a gave 0.2801
+       and 0.2785. In this mix the routers that also host a controller
+       endpoint offer 0.6 flits per cycle between them, and with XY routing
+       the edge-column links between rows 3 and 4 carry 0.78 flits per cycle
+       by calculation. Where the router saturates in this mix has not been
+       traced. The top-level ``uniform`` test, whose load is the
+       requirement's, is accepted in full at 8x8.
 
 Missed targets
 --------------
@@ -172,16 +155,14 @@ Missed targets
      - Status
    * - Uniform random traffic at 0.3 flits per node per cycle accepted in
        full, with one bit error per 10,000 flits
-     - Without bit errors the target is met on the 8x8 top level (``make
-       test-full``, ``uniform``: 0.3000 offered and accepted over a
-       10,000-cycle window after 1,000 cycles of warm-up, 1 flit left
-       waiting). The form with bit errors, ``uniform_noise``, has not been
-       run on the 8x8 top level. On the 2x2 top level it passes at one error
-       per 2,000 words (``make test-top_noise``), because a 2x2 link carries
-       too few flits in the window for one error per 10,000. The random test
-       of the mesh testbench offers 0.3 flits per endpoint per cycle open
-       loop and accepts it in full on the 4x4 mesh (``make test-mesh``), and
-       has not been run in that form on the 8x8 mesh.
+     - Met on the 8x8 top level. Without bit errors ``make test-full``
+       on d00c410 (``uniform``) accepted 0.3000 of the 0.3000 offered over a
+       10,000-cycle window after 1,000 cycles of warm-up, with 1 flit left
+       waiting. With one error per 10,000 words ``make test-full-noise`` on
+       the earlier b1cca5a (``uniform_noise``) accepted 0.3000 with 1 flit
+       left waiting, and has not run on the current RTL. Not met by the
+       open-loop random test of the 8x8 mesh testbench, whose 72 endpoints
+       include the eight controllers (see ``mesh8`` above).
    * - 480 MHz at the slow corner
      - On the router that builds every SA request from registers, ``make
        synth-router-m1`` meets the clock on register-to-register paths by
@@ -265,11 +246,11 @@ Not built or not run
   The top-level test ``coherence`` loads an 8x8 configuration case and runs
   only there. The other tests that load a case use ``two_rows_2x2`` on the
   2x2 mesh.
-* Of the fault tests of the fault chapter, ``router_dead`` and
-  ``router_hb_stop`` pass on the 8x8 top level and ``link_fail_mid`` and ``link_silent`` fail there (above). The
-  others have been run on the 2x2 top level only (``make test-top``), and
-  their 8x8 cases exist (``bypass_router_7_5``, ``two_part`` and
-  ``two_part_fused``).
+* The fault tests ``router_dead``, ``router_dead_edge``,
+  ``router_hb_stop``, ``link_fail_mid``, ``link_silent``, ``garbage``,
+  ``fuse_one``, ``fuse_two``, ``fuse_commit`` and ``fuse_part`` passed on the
+  8x8 top level in ``make test-full-top`` on d00c410, and ``fault_log``
+  passed when run from the same build.
 * The controller models of the testbench pick among the responses that are
   ready with ``$urandom``, and the hot phase of ``isolation`` draws the data
   of its messages with ``$urandom`` too. Where the simulator keeps one
