@@ -760,8 +760,11 @@ compile and 291 s to run its 46 tests, in elapsed time on the same machine.
 Counted at those figures, ``make test`` and ``make coverage`` together need
 about 57 minutes of processor time, which gives an estimate of 29 minutes on
 two cores. The 2x2 top level with counters at ``-Os``, and
-``lint``, ``elab``, ``formal`` and ``mutants``, have not been timed with
-this change, so the two-core time of the whole ``.ci/run`` is not known yet.
+``lint``, ``elab``, ``formal`` and ``mutants``, have not been timed on two
+cores with this change. The whole ``.ci/run`` took 1,726 s on six cores of
+the shared machine, of which ``make formal`` took 1,088 s with its two
+proofs at a time, and ``make mutants`` alone took 22 min 46 s pinned to two
+cores, so the whole run does not fit in 60 minutes on two cores.
 
 Known issues
 ------------
@@ -772,12 +775,11 @@ Known issues
 
    * - Issue
      - Reason
-   * - some partition shapes are unroutable
+   * - LBDR cannot route some partition shapes
      - One deroute port per router cannot serve two destinations that lie
        due north, south, east or west and are reached through different
-       ports. The configurator reports such shapes.
+       ports. The configurator routes such shapes with tree routing (see the
+       routing chapter), and ``make sweep`` found no shape left unrouted.
    * - reconfiguration can abort under saturation of several classes
      - The drain budget holds for one saturated class. Buffers of every
        class full toward one tile cannot pass its L port in 2,000 cycles.
-   * - DRAIN_TIMEOUT reset value is below the saturated snoop step
-     - Firmware sets it to 1,536 or more before reconfiguring under load.
