@@ -47,9 +47,10 @@ Failing tests
        channel as ``fuse_part`` does (0.120 flits per tile per cycle on 8x8
        by the checker), and the capped test has not run on the 8x8 mesh.
    * - ``top8`` ``reconf_snoop``
-     - Run from the binary of ``make test-full-top`` on d00c410, the test
-       (12 snoops from every tile at once, more fed behind them, then the
-       repartition) aborted the sequence, and snoops that tiles 21 to 46
+     - In ``make test-full-top`` on d00c410 the test (12 snoops from every
+       tile at once, more fed behind them, then the repartition) aborted the
+       sequence after 1,729 cycles with 291 errors, and snoops that
+       tiles 21 to 46
        issued at its start completed by the 4,096-cycle snoop timeout with
        all 63 copies delivered. Every snoop crosses every link of the
        spanning tree, so 768 snoops of one and two flits need over 1,100
