@@ -159,17 +159,21 @@ cell. Slack is in ns.
      - +0.40
      - ``synth-cfg-fabric``
    * - ynk_tile, HAS_M 1
-     - 521,721
-     - 84,754
+     - 587,347
+     - 85,196
      - 12
-     - -0.45
-     - -0.42
-     - +0.75
-     - +0.51
+     - +0.03
+     - -0.40
+     - +0.72
+     - +0.58
      - ``synth-tile``
 
-Both router rows were run on the current RTL. The tile row was run before the router built every SA
-request from registers, and the tile has not been timed since. The tile NI,
+Both router rows and the tile row were run on the current RTL. In the tile
+the worst register path (+0.03 ns) starts at the VC count of the router's L
+input and forms its request, and every negative
+port path starts at ``s_mp_valid``, which comes from the target NI outside
+the tile with the 625 ps port delay, and ends in the credit count and the
+sideband register of a link receiver (-0.40 ns). The tile NI,
 target NI and fabric rows were run before the fuse strap was taken to the
 tile NI through the tile's NI reset register. That change is in the tile
 wrapper only, so the RTL of those units is the same. Their runs also gave

@@ -179,9 +179,9 @@ Missed targets
        single gate that masked the own C bits for every input's route
        compute. The second attempt gave +0.10 ns register to register and
        -0.36 ns from ports without the M port (``make synth-router-m0``,
-       worst port path from ``s_l_valid``). The tile (``make synth-tile``: -0.45 ns register to
-       register, -0.42 ns from ports) has not been timed since the router
-       built its SA requests from registers. The tile NI (``make
+       worst port path from ``s_l_valid``). The tile (``make synth-tile``) meets the clock by +0.03 ns register to
+       register and misses it by 0.40 ns from ``s_mp_valid``, the target
+       NI's input with the 625 ps port delay, on the current RTL. The tile NI (``make
        synth-tile-ni``: +0.53 ns register to register, +0.25 ns from
        ports), the target NI (``make synth-target-ni``: +0.58 ns and
        +0.10 ns) and the configuration fabric (``make synth-cfg-fabric``:
