@@ -284,10 +284,10 @@ Tile
    starts at the tile's NI reset register, passes this gate into the
    router's L input and continues through the router's allocation stage
    (-0.45 ns, on the RTL before the SA requests were built from registers).
-   On the RTL before the change of the fuse strap's path the worst port
-   path was the same path started at ``fuse`` (-0.96 ns). With the strap
-   reaching the NI only through the NI reset register, the worst port path
-   starts at ``link_present`` and ends in an M input's VC count (-0.42 ns).
+   On the current RTL, where the router takes its L and M requests from the
+   NI request bundle, that path is gone. The worst register path forms the
+   L input's request from its VC count (+0.03 ns), and every negative port
+   path starts at ``s_mp_valid`` (-0.40 ns).
    Every path that ends at an AXI or stream port meets the clock.
 
 Configuration fabric
