@@ -76,6 +76,18 @@ Failing tests
        below 8x8. The load is now capped in the same way, and the capped
        test has not run on the 8x8 mesh. It passes on the 2x2 and 4x4
        meshes.
+   * - ``top8`` ``mem_hot``
+     - In ``make test-full-top`` on d00c410, before GRANTs were given the
+       target NI's message queue ahead of refusals, every tile sending line
+       requests to controller 4 got SLVERR on writes and reads of tiles far
+       from it (tiles 25, 32 and 53 among them) from cycle 16,465, 16,384
+       cycles after the load began, so requests waited out the entry
+       timeout. The log held 45 grant reclaims and no entry timeout, with
+       103 records overflowed, and 113 errors were counted. The fix that
+       ``grant_flood`` checks has not run on the 8x8 mesh, and a resend that
+       arrives after GRANT_TIMEOUT is refused again (see below), which can
+       keep far tiles waiting in the same way. The test passes on the 2x2
+       and 4x4 meshes.
    * - ``top8`` ``isolation``
      - The spread of the idle figure cannot be brought well below 1% within
        an hour of 8x8 simulation with this load. The figure varies like a
@@ -94,10 +106,11 @@ Failing tests
        memory traffic at 32,000 cycles the 4x4 change was +0.13%, with a
        standard error of 0.41% from the paired batches, and the spread 0.69%. The
        test passes on the 2x2 mesh, whose partition 0 has two tiles.
-       The 8x8 run of b1cca5a with seed 1 answered reads and writes of
-       tiles 6, 7, 13, 14 and 15 with SLVERR between cycles 109,130 and
-       109,194, in the memory phase of partition 0 with partition 1 idle
-       and no fault injected. A mechanism that fits was found in the target
+       The 8x8 runs of b1cca5a and of d00c410 (``make test-full-top``)
+       with seed 1 gave the same coherence figures and answered reads and
+       writes of tiles 6, 7, 13, 14 and 15 with SLVERR from cycle 109,130,
+       in the memory phase of partition 0 with partition 1 idle and no fault
+       injected. A mechanism that fits was found in the target
        NI and fixed. It has not been reproduced as an entry timeout on a
        smaller mesh, and the 8x8 run has not been repeated, so it is not
        shown that it was the cause. The target NI sent RETRY and
