@@ -107,10 +107,11 @@ Failing tests
        standard error of 0.41% from the paired batches, and the spread 0.69%. The
        test passes on the 2x2 mesh, whose partition 0 has two tiles.
        The 8x8 runs of b1cca5a and of d00c410 (``make test-full-top``)
-       with seed 1 gave the same coherence figures and answered reads and
-       writes of tiles 6, 7, 13, 14 and 15 with SLVERR from cycle 109,130,
-       in the memory phase of partition 0 with partition 1 idle and no fault
-       injected. A mechanism that fits was found in the target
+       with seed 1 gave the same coherence figures and answered requests
+       with SLVERR from cycle 109,130 (reads and writes of tiles 6, 7, 13,
+       14 and 15 in the first run, reads of tile 15 in the second when this
+       was written), in the memory phase of partition 0 with partition 1
+       idle and no fault injected. A mechanism that fits was found in the target
        NI and fixed. It has not been reproduced as an entry timeout on a
        smaller mesh, and the 8x8 run has not been repeated, so it is not
        shown that it was the cause. The target NI sent RETRY and
