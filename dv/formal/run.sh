@@ -16,10 +16,11 @@ runs=(
   "ynk_formal_link.sby bmc"
   "ynk_formal_link.sby failure"
   "ynk_formal_link.sby progress"
+  "ynk_formal_link.sby kind"
 )
 
 # Fail at once when a tool is missing
-for tool in sby yosys yosys-abc; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
   if ! command -v "${tool}" >/dev/null 2>&1; then
     echo "FAIL formal: ${tool} not found"
     echo "0 passed, ${#runs[@]} failed"

@@ -9,13 +9,14 @@ bmc: mode bmc
 bmc: depth 15
 failure: mode prove
 kind: mode prove
+kind: depth 2
 progress: mode bmc
 progress: depth 20
 
 [engines]
 bmc: abc bmc3
 failure: abc pdr
-kind: abc pdr
+kind: smtbmc yices
 progress: abc bmc3
 
 [script]
