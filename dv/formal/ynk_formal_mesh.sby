@@ -3,6 +3,7 @@ bmc
 
 [options]
 aigsmt none
+skip_prep on
 mode bmc
 depth 7
 
@@ -12,12 +13,14 @@ abc bmc3
 [script]
 read_slang -I include -D FORMAL ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_mesh.sv --top ynk_formal_mesh
 prep -top ynk_formal_mesh
-# Out-of-range reads of the VC buffers leave undefined bits that the AIGER
-# writer rejects, so map the memories here and make every such bit free.
+# Out-of-range reads of the VC buffers and of variable part-selects leave
+# undefined bits that the AIGER writer rejects, so map those here and make
+# every such bit free. Only $shiftx is lowered, because optimizing the whole
+# design after a full techmap took most of the mesh preparation time.
 flatten
 memory_map -formal
-techmap
-opt -fast
+opt -fast -keepdc
+techmap t:$shiftx
 setundef -undriven -anyseq
 setundef -anyseq
 opt_clean
