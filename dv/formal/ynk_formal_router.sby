@@ -1,26 +1,38 @@
 [tasks]
 bmc
 ni_reset
+kind
 
 [options]
-aigsmt none
-mode bmc
+bmc: aigsmt none
+bmc: skip_prep on
+bmc: mode bmc
+ni_reset: aigsmt none
+ni_reset: skip_prep on
+ni_reset: mode bmc
 bmc: depth 9
 ni_reset: depth 8
+kind: mode prove
+kind: depth 4
 
 [engines]
-abc bmc3
+bmc: abc dc2; scorr; dc2; bmc3
+ni_reset: abc dc2; scorr; dc2; bmc3
+kind: smtbmc yices
 
 [script]
 bmc: read_slang -I include -D FORMAL ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
 ni_reset: read_slang -I include -D FORMAL -D NI_RESET ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
+kind: read_slang -I include -D FORMAL -D INDUCTION ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_link_inv.sv ynk_formal_router.sv --top ynk_formal_router
 prep -top ynk_formal_router
-# Out-of-range reads of the VC buffers leave undefined bits that the AIGER
-# writer rejects, so map the memories here and make every such bit free.
+# Out-of-range reads of the VC buffers and of variable part-selects leave
+# undefined bits that the AIGER writer rejects, so map those here and make
+# every such bit free. Only $shiftx is lowered, because optimizing the whole
+# design after a full techmap took most of the mesh preparation time.
 flatten
 memory_map -formal
-techmap
-opt -fast
+opt -fast -keepdc
+techmap t:$shiftx
 setundef -undriven -anyseq
 setundef -anyseq
 opt_clean
@@ -42,4 +54,5 @@ ynk_formal_crc.v
 ../../rtl/router/ynk_output_unit.v
 ../../rtl/router/ynk_router.v
 ynk_formal_router_grant.sv
+ynk_formal_link_inv.sv
 ynk_formal_router.sv

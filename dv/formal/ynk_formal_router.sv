@@ -459,6 +459,8 @@ module ynk_formal_router #(
         assert (held_reg[OUT_L][vc] <= COUNT_W'(VC_DEPTH));
       end
 
+      // Packet, tracked-flit and C-bit checks stay bounded
+`ifndef INDUCTION
       for (out = 0; out < NUM_OUT; out = out + 1) begin
         if (out_valid[out]) begin
           // Whole packets, one at a time in each output VC
@@ -485,6 +487,7 @@ module ynk_formal_router #(
       if (e_sa_accept && e_sa_flit[`YNK_RF_HEAD]) begin
         assert (e_conn);
       end
+`endif
 
       // Nothing handed to an NI in reset
       if (l_ni_reset && l_reset_d1_reg) begin
@@ -495,5 +498,226 @@ module ynk_formal_router #(
       assert (link_failed == '0);
     end
   end
+
+`ifdef INDUCTION
+  // Router state read for the invariants
+  localparam int NP = 5;
+  localparam int RC_W = $clog2(VC_DEPTH + 1);
+  localparam int PTR_W = (VC_DEPTH > 1) ? $clog2(VC_DEPTH) : 1;
+  localparam [1:0] MODE_IDLE = 2'd0;
+  localparam [1:0] MODE_UNI = 2'd1;
+  localparam [1:0] MODE_BCAST = 2'd2;
+
+  wire [RC_W-1:0] in_count[NP][NUM_VC];
+  wire [1:0] in_mode[NP][NUM_VC];
+  wire [`YNK_PORT_WIDTH-1:0] in_out[NP][NUM_VC];
+  wire [PTR_W-1:0] in_rd[NP][NUM_VC];
+  wire [PTR_W-1:0] in_wr[NP][NUM_VC];
+  wire [NUM_VC-1:0] in_open[NP];
+  wire [NUM_VC-1:0] in_closing[NP];
+  wire [RC_W-1:0] out_credit[NP][NUM_VC];
+  wire [NUM_VC-1:0] out_owned[NP];
+  wire [NUM_VC-1:0] out_hold[NP];
+  wire [`YNK_PORT_WIDTH-1:0] out_owner[NP][NUM_VC];
+  wire [NP-1:0] st_valid;
+  wire [NP-1:0] st_sink;
+  wire [CLS_W-1:0] st_cls[NP];
+
+  genvar port_index;
+  genvar vc_index;
+  generate
+    for (port_index = 0; port_index < NP; port_index = port_index + 1) begin : g_state
+      assign in_open[port_index] = u_router.g_in[port_index].u_input.open_reg;
+      assign in_closing[port_index] = u_router.g_in[port_index].u_input.closing_reg;
+      assign out_owned[port_index] = u_router.g_out[port_index].u_output.owner_valid_reg;
+      assign out_hold[port_index] = u_router.g_out[port_index].u_output.hold_reg;
+      assign st_valid[port_index] = u_router.g_out[port_index].u_output.st_valid;
+      assign st_sink[port_index] = u_router.g_out[port_index].u_output.st_sink;
+      assign st_cls[port_index] = u_router.g_out[port_index].u_output.st_cls;
+      for (vc_index = 0; vc_index < NUM_VC; vc_index = vc_index + 1) begin : g_vc
+        assign in_count[port_index][vc_index] = u_router.g_in[port_index].u_input.count_reg[vc_index];
+        assign in_mode[port_index][vc_index] = u_router.g_in[port_index].u_input.mode_reg[vc_index];
+        assign in_out[port_index][vc_index] = u_router.g_in[port_index].u_input.out_reg[vc_index];
+        assign in_rd[port_index][vc_index] = u_router.g_in[port_index].u_input.rd_ptr_reg[vc_index];
+        assign in_wr[port_index][vc_index] = u_router.g_in[port_index].u_input.wr_ptr_reg[vc_index];
+        assign out_credit[port_index][vc_index] = u_router.g_out[port_index].u_output.credit_reg[vc_index];
+        assign out_owner[port_index][vc_index] = u_router.g_out[port_index].u_output.owner_reg[vc_index];
+      end
+    end
+  endgenerate
+
+  wire [NUM_VC-1:0] l_credit_pending = u_router.l_credit_reg;
+
+  // Reset seen in the last cycle
+  logic after_reset_reg;
+  always @(posedge clk) after_reset_reg <= !rst_n;
+
+  // Retry buffers of both east link directions
+  localparam int ENTRY_W = LF_W - 2;
+  wire [RETRY_DEPTH*ENTRY_W-1:0] out_entries;
+  wire [RETRY_DEPTH*ENTRY_W-1:0] in_entries;
+  genvar slot;
+  generate
+    for (slot = 0; slot < RETRY_DEPTH; slot = slot + 1) begin : g_entry
+      assign out_entries[slot*ENTRY_W+:ENTRY_W] = u_router.g_link[DIR_E].u_tx.entry_reg[slot];
+      assign in_entries[slot*ENTRY_W+:ENTRY_W] = u_east_tx.entry_reg[slot];
+    end
+  endgenerate
+
+  // Link from the router to the east neighbour
+  wire [COUNT_W-1:0] out_unsent[NUM_VC];
+  wire [COUNT_W-1:0] out_returning[NUM_VC];
+
+  ynk_formal_link_inv #(
+      .FLIT_WIDTH (FLIT_WIDTH),
+      .RETRY_DEPTH(RETRY_DEPTH),
+      .COUNT_W    (COUNT_W)
+  ) u_out_link (
+      .check          (rst_n && started_reg),
+      .after_reset    (after_reset_reg),
+      .head           (u_router.g_link[DIR_E].u_tx.head_reg),
+      .tail           (u_router.g_link[DIR_E].u_tx.tail_reg),
+      .send           (u_router.g_link[DIR_E].u_tx.send_reg),
+      .free           (u_router.g_link[DIR_E].u_tx.free_reg),
+      .entries        (out_entries),
+      .link_data      (u_router.g_link[DIR_E].u_tx.link_data_reg),
+      .link_valid     (u_router.g_link[DIR_E].u_tx.link_valid_reg),
+      .link_hb        (u_router.g_link[DIR_E].u_tx.link_hb_reg),
+      .credit_seen    (u_router.g_link[DIR_E].u_tx.credit_seen_reg),
+      .tx_failed      (u_router.g_link[DIR_E].u_tx.failed_reg),
+      .nbr_dead       (u_router.g_link[DIR_E].u_tx.nbr_dead_reg),
+      .expected       (u_east_rx.expected_reg),
+      .rx_data        (u_east_rx.rx_flit_reg),
+      .rx_valid       (u_east_rx.rx_valid_reg),
+      .rx_hb          (u_east_rx.rx_hb_reg),
+      .sb             (u_east_rx.sb_reg),
+      .credit_count   (u_east_rx.credit_count_reg),
+      .episode_counted(u_east_rx.episode_counted_reg),
+      .rx_nack_tgl    (u_east_rx.nack_tgl_reg),
+      .rx_failed      (u_east_rx.failed_reg),
+      .unsent         (out_unsent),
+      .returning      (out_returning)
+  );
+
+  // Link from the east neighbour to the router
+  wire [COUNT_W-1:0] in_unsent[NUM_VC];
+  wire [COUNT_W-1:0] in_returning[NUM_VC];
+
+  ynk_formal_link_inv #(
+      .FLIT_WIDTH (FLIT_WIDTH),
+      .RETRY_DEPTH(RETRY_DEPTH),
+      .COUNT_W    (COUNT_W)
+  ) u_in_link (
+      .check          (rst_n && started_reg),
+      .after_reset    (after_reset_reg),
+      .head           (u_east_tx.head_reg),
+      .tail           (u_east_tx.tail_reg),
+      .send           (u_east_tx.send_reg),
+      .free           (u_east_tx.free_reg),
+      .entries        (in_entries),
+      .link_data      (u_east_tx.link_data_reg),
+      .link_valid     (u_east_tx.link_valid_reg),
+      .link_hb        (u_east_tx.link_hb_reg),
+      .credit_seen    (u_east_tx.credit_seen_reg),
+      .tx_failed      (u_east_tx.failed_reg),
+      .nbr_dead       (u_east_tx.nbr_dead_reg),
+      .expected       (u_router.g_link[DIR_E].u_rx.expected_reg),
+      .rx_data        (u_router.g_link[DIR_E].u_rx.rx_flit_reg),
+      .rx_valid       (u_router.g_link[DIR_E].u_rx.rx_valid_reg),
+      .rx_hb          (u_router.g_link[DIR_E].u_rx.rx_hb_reg),
+      .sb             (u_router.g_link[DIR_E].u_rx.sb_reg),
+      .credit_count   (u_router.g_link[DIR_E].u_rx.credit_count_reg),
+      .episode_counted(u_router.g_link[DIR_E].u_rx.episode_counted_reg),
+      .rx_nack_tgl    (u_router.g_link[DIR_E].u_rx.nack_tgl_reg),
+      .rx_failed      (u_router.g_link[DIR_E].u_rx.failed_reg),
+      .unsent         (in_unsent),
+      .returning      (in_returning)
+  );
+
+  // Credits plus occupancy, exclusive ownership and packet state
+  integer lane;
+  integer port;
+  integer owner;
+  always @(posedge clk) begin
+    if (rst_n && started_reg) begin
+      for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
+        // Sender credits at L against the L input
+        assert (in_count[PORT_L][lane] <= RC_W'(VC_DEPTH));
+        assert (l_used_reg[lane] == COUNT_W'(in_count[PORT_L][lane]) + COUNT_W'(l_credit_pending[lane]));
+        if (l_wait_reg) begin
+          assert (l_credit_reg[lane] == '0);
+        end else begin
+          assert (l_credit_reg[lane] + l_used_reg[lane] == COUNT_W'(VC_DEPTH));
+        end
+
+        // Output credits at L against the flits on their way and held by the NI
+        assert (COUNT_W'(out_credit[PORT_L][lane]) +
+            COUNT_W'(st_valid[PORT_L] && !st_sink[PORT_L] && (st_cls[PORT_L] == lane)) +
+            COUNT_W'(m_l_valid && (l_out_cls == lane)) + held_reg[OUT_L][lane] == COUNT_W'(VC_DEPTH));
+
+        // Credits across the east link in both directions
+        assert (COUNT_W'(out_credit[PORT_E][lane]) +
+            COUNT_W'(st_valid[PORT_E] && !st_sink[PORT_E] && (st_cls[PORT_E] == lane)) +
+            out_unsent[lane] + held_reg[OUT_E][lane] + out_returning[lane] == COUNT_W'(VC_DEPTH));
+        assert (e_credit_reg[lane] + in_unsent[lane] + COUNT_W'(in_count[PORT_E][lane]) +
+            in_returning[lane] == COUNT_W'(VC_DEPTH));
+
+        for (port = 0; port < NP; port = port + 1) begin
+          // Buffer pointers follow the count
+          assert (in_count[port][lane] <= RC_W'(VC_DEPTH));
+          assert (in_wr[port][lane] == PTR_W'(in_rd[port][lane] + PTR_W'(in_count[port][lane])));
+          assert (out_credit[port][lane] <= RC_W'(VC_DEPTH));
+
+          // A unicast packet open at an input owns its output VC, and only it
+          if (lane != `YNK_CLS_C_SNP) begin
+            assert (in_mode[port][lane] != MODE_BCAST);
+            if (out_owned[port][lane]) begin
+              assert (out_owner[port][lane] < NP);
+            end
+            if (in_mode[port][lane] == MODE_UNI) begin
+              assert (in_out[port][lane] < NP);
+              for (owner = 0; owner < NP; owner = owner + 1) begin
+                if (in_out[port][lane] == owner) begin
+                  assert (out_owned[owner][lane] && (out_owner[owner][lane] == port));
+                end
+              end
+            end
+            for (owner = 0; owner < NP; owner = owner + 1) begin
+              if (out_owned[owner][lane] && (out_owner[owner][lane] == port)) begin
+                assert ((in_mode[port][lane] == MODE_UNI) && (in_out[port][lane] == owner));
+              end
+            end
+          end
+        end
+
+        // Absent links bring no flit
+        for (port = 0; port < NP; port = port + 1) begin
+          if ((port != PORT_L) && (port != PORT_E)) begin
+            assert (in_count[port][lane] == '0);
+            assert (in_mode[port][lane] == MODE_IDLE);
+            assert (!in_open[port][lane]);
+          end
+        end
+
+        // The NI and the L input agree on the open packet
+        // A packet cut by an NI reset stays open at the input until its
+        // error tail leaves, and the NI waits for that before it sends again.
+        if (l_wait_reg) begin
+          assert (!l_open_reg[lane]);
+        end
+        if (in_closing[PORT_L][lane]) begin
+          assert (in_open[PORT_L][lane] && l_wait_reg);
+        end else begin
+          assert (l_open_reg[lane] == in_open[PORT_L][lane]);
+        end
+        for (port = 0; port < NP; port = port + 1) begin
+          if (port != PORT_L) begin
+            assert (!in_closing[port][lane]);
+          end
+        end
+      end
+    end
+  end
+`endif
 
 endmodule
