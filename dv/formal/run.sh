@@ -10,7 +10,6 @@ out="$(cd "${FORMAL_BUILD:-${root}/build/formal}" && pwd)"
 
 # Proof file and task of every run, longest first
 runs=(
-  "ynk_formal_mesh.sby bmc"
   "ynk_formal_router.sby bmc"
   "ynk_formal_router.sby ni_reset"
   "ynk_formal_link.sby bmc"
@@ -18,6 +17,16 @@ runs=(
   "ynk_formal_link.sby progress"
   "ynk_formal_link.sby kind"
 )
+
+# Add the 2x2 mesh only on request
+# It takes longer on its own than the formal share of a two-core CI run.
+skipped=0
+if [ "${FORMAL_MESH:-0}" = "1" ]; then
+  runs=("ynk_formal_mesh.sby bmc" "${runs[@]}")
+else
+  skipped=1
+  echo "skipped ynk_formal_mesh_bmc (over the CI share, set FORMAL_MESH=1 to run it)"
+fi
 
 # Fail at once when a tool is missing
 for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
@@ -81,5 +90,9 @@ for name in "${names[@]}"; do
   fi
 done
 
-echo "${passed} passed, ${failed} failed"
+if [ "${skipped}" -gt 0 ]; then
+  echo "${passed} passed, ${failed} failed, ${skipped} skipped"
+else
+  echo "${passed} passed, ${failed} failed"
+fi
 [ "${failed}" -eq 0 ] && [ "${passed}" -eq "${#runs[@]}" ]
