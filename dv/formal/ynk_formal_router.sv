@@ -690,6 +690,17 @@ module ynk_formal_router #(
           end
         end
 
+        // No output sinks, because no link fails and the NI is not reset
+        for (port = 0; port < NP; port = port + 1) begin
+`ifdef NI_RESET
+          if (port != PORT_L) begin
+            assert (out_hold[port][lane] == 1'b0);
+          end
+`else
+          assert (out_hold[port][lane] == 1'b0);
+`endif
+        end
+
         // Absent links bring no flit
         for (port = 0; port < NP; port = port + 1) begin
           if ((port != PORT_L) && (port != PORT_E)) begin
