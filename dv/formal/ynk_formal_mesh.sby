@@ -3,7 +3,6 @@ bmc
 
 [options]
 aigsmt none
-skip_prep on
 mode bmc
 depth 7
 

@@ -5,10 +5,8 @@ kind
 
 [options]
 bmc: aigsmt none
-bmc: skip_prep on
 bmc: mode bmc
 ni_reset: aigsmt none
-ni_reset: skip_prep on
 ni_reset: mode bmc
 bmc: depth 9
 ni_reset: depth 8
