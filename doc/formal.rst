@@ -9,10 +9,12 @@ reads through ``read_slang``. Every property also exists as a concurrent
 assertion in a checker in ``dv/bind``, which the link and router unit tests
 bind and run in Verilator.
 
-The failure properties of the link pair are proved for every depth with
-``abc pdr``. Every other run is a bounded model check with ``abc bmc3`` and
-states its depth. The section on what is left out says why the flit path is
-still bounded.
+Every property of the link pair except its latency bound is proved for
+every depth, the failure properties with ``abc pdr`` and the flit path by
+k-induction with ``smtbmc`` and yices. The router and mesh runs are bounded model checks with
+``abc bmc3`` and state their depth, and the router task ``kind`` shows how
+far induction gets on the router. The section on what is left out says what
+is still bounded and why.
 
 Running the proofs
 ------------------
@@ -25,9 +27,20 @@ which calls ``dv/formal/run.sh``. The script runs the proof tasks two at a
 time, writes each run to ``build/formal/<proof>_<task>`` with its log
 ``build/formal/<proof>_<task>.log`` next to it, prints ``PASS`` or ``FAIL``
 per task as it ends, and finishes with ``N passed, N failed``. It exits
-non-zero when a tool is missing, when a task reports anything other than
-PASS (a failed assertion, an undecided proof or an error), when a task
-passes its time limit, or when a task leaves no verdict.
+non-zero when a tool is missing (sby, Yosys, ABC, yosys-smtbmc or yices),
+when a task reports anything other than PASS (a failed assertion, an
+undecided proof or an error), when a task passes its time limit, or when a
+task leaves no verdict.
+
+The 2x2 mesh task takes longer on its own than the share of a two-core CI
+run that formal has (about 15 minutes), so ``make formal`` leaves it out,
+says so in its output and counts it as skipped. You run it as well with::
+
+    FORMAL_MESH=1 make formal
+
+The router task ``kind`` is not part of ``make formal``, because its
+induction step fails (see the section on router induction). You run it with
+``sby -f ynk_formal_router.sby kind`` from ``dv/formal``.
 
 ===================== ============ =============================================
 Variable              Default      Meaning
@@ -35,6 +48,7 @@ Variable              Default      Meaning
 ``FORMAL_TIMEOUT``    1800         seconds allowed for each task
 ``FORMAL_JOBS``       2            tasks run at the same time
 ``FORMAL_BUILD``      build/formal output folder
+``FORMAL_MESH``       0            1 adds the 2x2 mesh task
 ===================== ============ =============================================
 
 Sizes
@@ -149,23 +163,35 @@ failure                                           a receiver fails exactly when
                                                   transmitter saw ``fail_in`` or FAIL
 ================================================= ======================================
 
-The exactly-once, window and credit properties and the check that a failure
-reaches the transmitter stay with the bounded task ``bmc``. The harness also
-holds the invariants that would close them by induction (each live retry
-entry holds its own sequence number, a good CRC and its index as payload,
-the flit on the wire and in the receive register is a copy of its live entry,
-and credits, held slots, unaccepted entries and credits on their way sum to
-``VC_DEPTH`` per class). The task ``kind`` runs them with ``abc pdr`` and
-the CRC model of the router proof (see below), which fits this harness
-because its damage flips CRC bits only. In one run, stopped after 14
-minutes under a load of about 12, it proved 52 of the 63 assertions for
-every depth. These include the exactly-once and in-order check on every
-accepted flit, the watched flit's fields, the window, every retry-entry
-invariant and the copy on the wire. The copy in the receive register, the
-five credit sums and the five credit bounds were still open. ``make
-formal`` does not run the task, because it ends undecided, and the credit
-bound stays with ``bmc``. With the real CRC, ``smtbmc`` with bitwuzla had
-not decided the induction step at length 2 after five minutes.
+The task ``kind`` proves the remaining properties for every depth: exactly
+once and in order, the watched flit's fields, the window, the credit bound
+and the check that a failure reaches the transmitter. It runs k-induction
+with ``smtbmc`` and yices at an induction length of 2, and adds these
+invariants of the flit path to the ones above:
+
+================================================= ======================================
+Invariant                                         Statement
+================================================= ======================================
+retry entries                                     each live entry holds its own sequence
+                                                  number, a good CRC and its index as
+                                                  payload, and the watched entry its
+                                                  fields
+copies                                            the flit on the wire and the one in
+                                                  the receive register are copies of
+                                                  their live entry
+credits                                           while both ends are up, sender
+                                                  credits, held slots, entries not yet
+                                                  accepted and credits on their way sum
+                                                  to ``VC_DEPTH`` per class
+================================================= ======================================
+
+The task reads the CRC model of the router proof (see below), which fits
+this harness because its damage flips CRC bits only. The bounded task
+``bmc`` keeps the real CRC and checks the same properties to depth 15, which
+also shows that both ends cover the same message bits. With the real CRC the
+induction step at length 4 was not decided by yices within 300 s, and
+``abc pdr`` with the CRC model had left the credit sums open after 14
+minutes.
 
 Single router
 -------------
@@ -242,14 +268,92 @@ damage, so no replay has to fit.
 The bound is set by the solver. The tracked-flit checks take most of it,
 because they pull the payload path and the unreset contents of every VC and
 retry buffer into the problem. With the real CRC, frame 9 did not end within
-the 1,800 s limit. With the CRC model below, frame 8 alone took 173 s on its
-own and 292 s beside the mesh task in ``make formal``, and frame 9 was
-stopped unfinished. Without the tracked flits frame 8 took 35 s.
+the 1,800 s limit, and with the CRC model below frame 9 was stopped
+unfinished. Without the tracked flits frame 8 took 35 s.
 
-Reads of the VC buffers at an index past their last entry leave undefined
-bits, which the AIGER writer of ``abc bmc3`` rejects. The router proof file
-therefore maps the memories itself and turns every undefined bit into a free
-input. This can only add behaviours, so a pass still holds.
+Both router tasks let ABC simplify the model before ``bmc3`` (``dc2``,
+``scorr``, ``dc2``). In a single run this took the AIG from 5,249 latches
+and 183,067 AND gates to 4,715 latches and 68,593 AND gates, cut frame 8
+from 133 s to 52 s, and cut the whole engine step from 160 s to 107 s. The
+AIG has no register with an undefined initial value, which ABC would
+otherwise take as zero, so ``scorr`` keeps every behaviour from reset. The
+same simplification did not help the mesh, where ``dc2`` and ``bmc3``
+together took 143 s against 140 s for ``bmc3`` alone.
+
+Reads of the VC buffers at an index past their last entry, and variable
+part-selects past the end of a vector, leave undefined bits, which the
+AIGER writer of ``abc bmc3`` rejects. The router and mesh proof files
+therefore map the memories and those part-selects (``$shiftx``) themselves
+and turn every undefined bit into a free input. This can only add
+behaviours, so a pass still holds. The rest of the design is lowered by
+sby itself when it writes the AIGER model, because a full ``techmap``
+followed by ``opt -fast`` in the proof script took most of the mesh
+preparation time. The sby preparation step cannot be skipped
+(``skip_prep``), because it lowers the assertion cells that the AIGER
+writer reads.
+
+Router induction
+~~~~~~~~~~~~~~~~
+
+The task ``kind`` runs the router harness with k-induction (``smtbmc`` with
+yices, induction length 4) and adds these invariants as assertions. The
+east link invariants come from ``ynk_formal_link_inv``, which states the
+link pair invariants for a fault-free channel and is placed once per
+direction.
+
+================================================= ======================================
+Invariant                                         Statement
+================================================= ======================================
+credits at the L input                            NI credits plus flits written and not
+                                                  yet returned equal ``VC_DEPTH`` per VC,
+                                                  except that the NI holds no credit
+                                                  while it waits after a reset, and the
+                                                  flits not yet returned are the L
+                                                  input's occupancy plus the credit in
+                                                  the router's return register
+credits at the L output                           router credits, the flit in ST, the
+                                                  flit in the L output register and the
+                                                  flits held by the NI sum to
+                                                  ``VC_DEPTH`` per VC
+credits across the east link                      in each direction, sender credits, the
+                                                  flit in ST, retry entries not yet
+                                                  accepted, flits held by the receiver
+                                                  and credits on their way sum to
+                                                  ``VC_DEPTH`` per VC
+buffer pointers                                   every VC's write pointer is its read
+                                                  pointer plus its occupancy
+output VC owner                                   a unicast packet open at an input owns
+                                                  the VC of its output port, and an owned
+                                                  output VC names an input port whose
+                                                  packet is open toward it. Only the
+                                                  snoop VC takes the broadcast mode
+NI packet state                                   the NI and the L input agree on which
+                                                  VCs hold an open packet, except for a
+                                                  packet cut by an NI reset, which stays
+                                                  open at the input until its error
+                                                  tail leaves while the NI waits
+absent links                                      the N, S and W inputs stay empty and
+                                                  idle
+no sink                                           no output holds a VC in its sink,
+                                                  because no link fails and the task
+                                                  has no NI reset
+east link                                         the link pair invariants above, and
+                                                  no link end fails
+================================================= ======================================
+
+The task does not close, and ``make formal`` does not run it. Its base case
+holds for 4 steps, and its last run took 261 s, which ended with the
+induction step failing on the credit sum of the east-to-router direction
+for one class. The runs before it failed on states that the invariants
+above now exclude: output credits above ``VC_DEPTH`` on the east port
+before the link invariants were added, a broadcast mode on a unicast VC,
+a closing VC without an NI reset, and an output VC held in its sink
+without a failed link. The packet, tracked-flit and C-bit checks are left
+out of the task, because their invariants are not written: the HEAD and
+TAIL order of the flits in every VC buffer, retry buffer and output
+register against the packet state at both ends, and where each tracked
+flit can be. Those properties therefore hold only to the depths of
+``bmc`` and ``ni_reset``, which the section on the router depth justifies.
 
 Link CRC model
 ~~~~~~~~~~~~~~
@@ -469,19 +573,19 @@ every harness and router signal.
 What is left out
 ----------------
 
-* Unbounded proofs of the whole flit path. With the real CRC and the
+* Unbounded proofs of the link flit path with the real CRC. With the
   flit-path invariants, ``abc pdr`` proved 37 of the 62 assertions within
-  ten minutes, every one of them a pointer, sideband or failure assertion.
-  k-induction at length 2 with bitwuzla, and at length 4 with yices, was
-  not decided in five minutes. Clause learning does poorly on the CRC
-  relations that tie each copy of a flit to its retry entry. With the CRC
-  model the task ``kind`` proves exactly-once delivery, order and the window
-  (above) but not the credit sums, and it is not part of ``make formal``.
-  The link depth covers a damaged
-  flit, its nack over the five-cycle ack loop and the replay that follows.
-  The router depth is set out in the section on the router depth. Both
-  depths are set by the solver time, which grows by three to five times
-  with every cycle added.
+  ten minutes, every one of them a pointer, sideband or failure assertion,
+  and k-induction with yices at length 4 was not decided within 300 s.
+  Clause learning does poorly on the CRC relations that tie each copy of a
+  flit to its retry entry. The task ``kind`` therefore proves the flit path
+  with the CRC model, and ``bmc`` checks it with the real CRC to depth 15,
+  which covers a damaged flit, its nack over the five-cycle ack loop and the
+  replay that follows.
+* Unbounded proofs of the router and the mesh. The router depth is set out
+  in the section on the router depth, and the router task ``kind`` in the
+  section on router induction. Both bounded depths are set by the solver
+  time, which grows by three to five times with every cycle added.
 * Liveness beyond the link latency bound. No proof shows that a router
   grants every waiting flit.
 * The heartbeat flit (sent after 63 idle cycles), the heartbeat timeout and
@@ -490,47 +594,80 @@ What is left out
   exclusion.
 * The M, N, S and W ports of the router beyond the six cycles that the
   mesh proof covers.
-* A deep 2x2 mesh proof. Under a load of about 12, Yosys took 13 minutes
-  to prepare the mesh model with the CRC model (5 min for the proof file's
-  script, 3.6 min for the sby preparation and 4.4 min for the AIGER
-  model, 4.1 GB peak), and ``abc bmc3`` then reached frame 5 in 36 s and
-  frame 6 in 271 s. Frame 7, for depth 8, was stopped undecided after 19
-  minutes. Depth 7 reaches one link receiver but not a second hop or a
-  replay.
+* A deep 2x2 mesh proof. In the ``make formal`` run pinned to two cores
+  that still held the mesh (see the results), Yosys took 18 minutes to
+  prepare the mesh model (310 s for the proof file's script, 169 s for the
+  sby preparation and 611 s for the AIGER model, 4.1 GB peak), and ``abc
+  bmc3`` then reached frame 5 in 53 s and frame 6 in 364 s. Frame 7, for depth 8, was stopped undecided after 19 minutes in
+  an earlier run. Depth 7 reaches one link receiver but not a second hop or
+  a replay.
 
 Results
 -------
 
-This run was made with ``make formal`` (two tasks at a time) and Yosys 0.69
-on a shared eight-core machine under a load of about 12. Frame 0 is the
-reset cycle, so a depth of N covers the first N - 1 cycles after reset.
+These runs were made with Yosys 0.69 on a shared eight-core machine with a
+load average of about 15. ``make formal`` was pinned to two cores with
+``taskset -c 4,5``, to stand for a two-core CI machine, but other jobs ran
+on those cores as well, so the times are longer than on an idle machine.
+Frame 0 is the reset cycle, so a depth of N covers the first N - 1 cycles
+after reset. The model size is the AIG that the engine reads, in latches
+and AND gates, after the ABC simplification where a task has one.
 
-=============== ===== ====== =================================================
-Task            Depth Time   Result
-=============== ===== ====== =================================================
-mesh bmc        7     1268 s pass, no assertion fails in frames 0 to 6
-router bmc      9     482 s  pass, no assertion fails in frames 0 to 8
-router ni_reset 8     246 s  pass, no assertion fails in frames 0 to 7
-link bmc        15    221 s  pass, no assertion fails in frames 0 to 14
-link failure    any   26 s   pass, ``abc pdr`` proved every assertion
-link progress   20    165 s  pass, no assertion fails in frames 0 to 19
-=============== ===== ====== =================================================
+=============== ============== ======== =============== ======= ============================
+Task            Engine         Depth    Model           Time    Result
+=============== ============== ======== =============== ======= ============================
+router bmc      ABC ``dc2``,   9        4,715 / 68,593  419 s   pass, no assertion fails in
+                ``scorr``,                                      frames 0 to 8
+                ``dc2``,
+                ``bmc3``
+router ni_reset as router bmc  8        4,723 / 68,851  360 s   pass, no assertion fails in
+                                                                frames 0 to 7
+link bmc        ``abc bmc3``   15       627 / 9,087     191 s   pass, no assertion fails in
+                                                                frames 0 to 14
+link failure    ``abc pdr``    any      608 / 12,417    18 s    pass, every assertion proved
+link progress   ``abc bmc3``   20       558 / 8,251     154 s   pass, no assertion fails in
+                                                                frames 0 to 19
+link kind       ``smtbmc``     length 2 SMT model       33 s    pass, base case and
+                yices                                           induction step
+mesh bmc        ``abc bmc3``   7        25,048 /        skipped not run, see below
+                                        1,089,110
+router kind     ``smtbmc``     length 4 SMT model       261 s   not in ``make formal``,
+                yices                                           induction step fails
+=============== ============== ======== =============== ======= ============================
 
-The whole run took 1,268 s of wall time and 2,199 s of processor time, 6
-passed and 0 failed. The mesh task sets the wall time. Of its 1,268 s, Yosys
-spent 797 s in the proof file's script (5.1 GB peak), 77 s in the sby
-preparation and 191 s writing the AIGER model, and ``abc bmc3`` 158 s. The
-router ``bmc`` task spent 326 s in ``abc bmc3``, 292 s of it in frame 8.
+The whole ``make formal`` run took 592 s of wall time and 866 s of
+processor time, 6 passed, 0 failed and 1 skipped, within the formal share of
+about 15 minutes. The router ``kind`` time is from its own run outside
+``make formal``.
 
-The mesh preparation is the part to cut. With ``opt -fast -keepdc`` run
-before ``techmap`` and only ``opt_clean`` after it, a single run of the
-mesh took 5.0, 3.6 and 4.4 minutes for the three Yosys steps under a
-similar load, 13 minutes against 17.8 here. That order was not taken into
-the proof files. On the router it saved only 27 s of 180 s and left a model
-half as large again (23,115 against 15,715 AND gates), which may cost the
-solver more than it saves, and it has not been run through ``make formal``.
+The run before the mesh was left out, with the same pinning, took 1,537 s
+of wall time and 2,073 s of processor time, 7 passed and 0 failed. The mesh
+task set it at 1,537 s: 310 s for the proof file's script, 169 s for the
+sby preparation, 611 s for the AIGER model (4.1 GB peak) and 365 s in
+``abc bmc3`` (1,089,110 AND gates and 25,048 latches, frame 6 alone
+311 s). In the same run the router ``bmc`` task took 449 s, ``ni_reset``
+344 s, link ``bmc`` 354 s, ``failure`` 25 s, ``progress`` 268 s and link
+``kind`` 54 s.
+
+The mesh preparation order was changed for these runs. The proof script
+used to run a full ``techmap`` and ``opt -fast`` after ``memory_map``, and
+that one step took 797 s of the 1,268 s mesh task in an earlier ``make
+formal`` run under a load of about 12 (1,065 s for all three Yosys steps).
+The script now runs ``opt -fast -keepdc`` on the word-level design and
+lowers only ``$shiftx``. A single run of the mesh task with this script,
+not pinned and under a load of about 4, then took 771 s: 137 s, 115 s and
+338 s for the three Yosys steps and 140 s in ``abc bmc3``. A single run of
+the router ``bmc`` task took 105 s for its three Yosys steps, against the
+180 s recorded before for the old order. A variant that optimized each
+module with ``opt -full`` before flattening was slower and was stopped after
+6 minutes in the first step.
+
+Faster engines were tried on the bounded link tasks. ``smtbmc`` with yices
+reached step 10 of the link ``bmc`` task after 110 s and had not finished
+step 11 three minutes later, where ``abc bmc3`` checks all 15 steps in
+about 220 s, so the link tasks keep ``abc bmc3``.
 
 With the twin checkers bound, ``make test-link`` passed its 13 tests and
 ``make test-router`` and ``make test-router_small`` passed their 24 tests
 each, before the mesh harness was added. They were not run again for
-this change, which touches no checker in ``dv/bind``.
+these changes, which touch no checker in ``dv/bind``.

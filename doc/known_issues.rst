@@ -273,40 +273,44 @@ Not built or not run
   differ in the controllers' response order as well as in the hot neighbour,
   which adds to the noise of the change. This was found by reading the
   testbench, has not been checked in a run and is not fixed.
-* Only the failure properties of the link pair are proved for every depth
-  in ``make formal`` (``abc pdr``). Its exactly-once, window and credit
-  properties are bounded at depth 15 there. With the CRC model of
-  ``doc/formal.rst`` the link task ``kind`` (``abc pdr``) proved the
-  exactly-once, order and window checks for every depth in a 14-minute run,
-  but the credit sums and bounds and the copy in the receive register were
-  still open when it was stopped, so the task stays outside ``make formal``.
-  From the RTL timing, a go-back-N replay of the full four-entry retry
-  buffer ends with its last flit accepted 8 cycles after the damaged flit
-  was on the wire, so depth 15 holds such a replay of flits written from
-  the first cycle after reset.
+* The link pair's flit path (exactly once, in order, window and credits) is
+  proved for every depth only with the CRC model of ``doc/formal.rst``
+  (task ``kind``). With the real CRC the induction step was not decided
+  within 300 s, so with the real CRC these properties are bounded at depth
+  15 (task ``bmc``). From the RTL timing, a go-back-N replay of the full
+  four-entry retry buffer ends with its last flit accepted 8 cycles after
+  the damaged flit was on the wire, so depth 15 holds such a replay of flits
+  written from the first cycle after reset.
 * The router proof is bounded at depth 9, and at depth 8 with NI resets.
   Depth 10 was given up on the router that builds every SA request from
   registers, because its frame 9 did not end within the 1,800 s limit.
-  ``doc/formal.rst`` says what depth 9 holds. No induction has been tried on
-  the router, because the invariants it needs (credits plus occupancy per
-  VC and port, and each output VC's owner against the packet state of its
-  input) are not written.
+  ``doc/formal.rst`` says what depth 9 holds: a three-flit packet injected
+  whole at L with the next head behind it, both inputs contending for the L
+  output VCs, and the credit loops of the L input and the east output
+  turning, with no replay because the router harness has no damage. The
+  router task ``kind`` (k-induction at length 4, outside ``make formal``)
+  holds the credit, ownership and east link invariants, but its induction
+  step still fails on the credit sum of the east-to-router direction, and
+  it leaves out the packet, tracked-flit and C-bit checks, whose invariants
+  are not written.
 * The 2x2 mesh proof is bounded at depth 7, six cycles after reset. Frame 6
-  alone took 235 s under load, and frame 7 was stopped undecided after 19
-  minutes, so depth 8 does not fit in ``make formal``. Depth 7 covers a
-  flit from an NI into its own router and across one link receiver, not a
-  second hop, a replay after damage, or a whole packet at its destination.
-  The mesh leaves out NI resets, link failure and drain exclusion.
-* ``make formal`` took 1,268 s of wall time with two tasks at a time on a
-  shared machine under a load of about 12, and the mesh task alone set it,
-  with 797 s in one Yosys step of its model preparation. That is over a
-  third of the 60-minute CI budget on two cores.
-  ``doc/formal.rst`` gives a script order that shortened the mesh
-  preparation in a single run and has not been adopted.
-* The router and mesh proofs use a CRC model that gives every CRC its init
-  value (``doc/formal.rst``). A mismatch between the message bits that the
-  transmitter and the receiver cover would pass there, and only the link
-  pair proof, which keeps the real CRC, would catch it.
+  alone took 311 s in the pinned ``make formal`` run of ``doc/formal.rst``,
+  and frame 7 was stopped undecided after 19 minutes in an earlier run, so
+  depth 8 does not fit. Depth 7 covers a flit from an
+  NI into its own router and across one link receiver, not a second hop, a
+  replay after damage, or a whole packet at its destination. The mesh leaves
+  out NI resets, link failure and drain exclusion.
+* The 2x2 mesh proof is not part of ``make formal``, because on its own it
+  takes longer than the formal share of a two-core CI run (about 15
+  minutes). In a ``make formal`` run pinned to two cores that still held it,
+  the mesh task took 1,537 s and set the wall time (``doc/formal.rst``).
+  ``make formal`` reports it as skipped, and you run it with
+  ``FORMAL_MESH=1 make formal``.
+* The router and mesh proofs and the link task ``kind`` use a CRC model that
+  gives every CRC its init value (``doc/formal.rst``). A mismatch between
+  the message bits that the transmitter and the receiver cover would pass
+  there, and only the link pair tasks ``bmc`` and ``progress``, which keep
+  the real CRC, would catch it.
 * The router delivers a C_REQ or C_RSP head at L of a tree-mode router even
   when DST_M is set, because ``ynk_tree_route`` ignores DST_M. The tile NI
   never sets DST_M on those classes, so the mesh proof assumes the same, and
