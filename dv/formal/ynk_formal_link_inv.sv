@@ -55,11 +55,14 @@ module ynk_formal_link_inv #(
   logic [RETRY_DEPTH-1:0] live;
   logic [RETRY_DEPTH-1:0] entry_ok;
   logic [RETRY_DEPTH-1:0] waiting;
+  logic [INDEX_W-1:0] slot_offset;
   integer slot;
   always @(*) begin
     for (slot = 0; slot < RETRY_DEPTH; slot = slot + 1) begin
+      // Take the slot offset modulo the depth before widening it
+      slot_offset = INDEX_W'(slot) - head[INDEX_W-1:0];
       entry[slot] = entries[slot*ENTRY_W+:ENTRY_W];
-      live[slot] = SEQ_W'(INDEX_W'(slot) - head[INDEX_W-1:0]) < occupancy;
+      live[slot] = {{(SEQ_W - INDEX_W) {1'b0}}, slot_offset} < occupancy;
       entry_ok[slot] = (entry[slot][INDEX_W-1:0] == INDEX_W'(slot)) &&
           (SEQ_W'(entry[slot][SEQ_W-1:0] - head) < occupancy) &&
           (entry[slot][CRC_LSB+:16] == `YNK_CRC16_INIT) &&
