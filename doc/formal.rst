@@ -38,9 +38,10 @@ says so in its output and counts it as skipped. You run it as well with::
 
     FORMAL_MESH=1 make formal
 
-The router task ``kind`` is not part of ``make formal``, because its
-induction step fails (see the section on router induction). You run it with
-``sby -f ynk_formal_router.sby kind`` from ``dv/formal``.
+The router tasks ``kind`` and ``inv`` are not part of ``make formal``,
+because the induction step of ``kind`` fails (see the section on router
+induction). You run them with ``sby -f ynk_formal_router.sby kind inv``
+from ``dv/formal``.
 
 ===================== ============ =============================================
 Variable              Default      Meaning
@@ -342,18 +343,30 @@ east link                                         the link pair invariants above
 ================================================= ======================================
 
 The task does not close, and ``make formal`` does not run it. Its base case
-holds for 4 steps, and its last run took 261 s, which ended with the
-induction step failing on the credit sum of the east-to-router direction
-for one class. The runs before it failed on states that the invariants
-above now exclude: output credits above ``VC_DEPTH`` on the east port
-before the link invariants were added, a broadcast mode on a unicast VC,
-a closing VC without an NI reset, and an output VC held in its sink
-without a failed link. The packet, tracked-flit and C-bit checks are left
-out of the task, because their invariants are not written: the HEAD and
-TAIL order of the flits in every VC buffer, retry buffer and output
-register against the packet state at both ends, and where each tracked
-flit can be. Those properties therefore hold only to the depths of
-``bmc`` and ``ni_reset``, which the section on the router depth justifies.
+holds for 4 steps. Its last run took 194 s, and its induction step failed on
+the owner invariant: the L output's VC of one class was owned by the L
+input while that input's VC of the class was in drop mode. The credit sums
+and every other invariant held in that step. The runs before it failed on
+states that the invariants above now exclude: output credits above
+``VC_DEPTH`` on the east port before the link invariants were added, a
+broadcast mode on a unicast VC, a closing VC without an NI reset, an output
+VC held in its sink without a failed link, and retry slots that the link
+invariants took for empty because their offset was not taken modulo the
+depth.
+
+The task ``inv`` checks the same harness and invariants as a bounded run
+from reset (``abc bmc3`` after ``dc2``, ``scorr``, ``dc2``, depth 8). It
+passed in 324 s, so no invariant fails in frames 0 to 7. The state that
+ends the last induction run is therefore taken as a gap in the invariants
+and not as a reachable state of the router, but it was not analysed
+further. Neither task is part of ``make formal``.
+
+The packet, tracked-flit and C-bit checks are left out of both tasks,
+because their invariants are not written: the HEAD and TAIL order of the
+flits in every VC buffer, retry buffer and output register against the
+packet state at both ends, and where each tracked flit can be. Those
+properties therefore hold only to the depths of ``bmc`` and ``ni_reset``,
+which the section on the router depth justifies.
 
 Link CRC model
 ~~~~~~~~~~~~~~
@@ -631,8 +644,11 @@ link kind       ``smtbmc``     length 2 SMT model       33 s    pass, base case 
                 yices                                           induction step
 mesh bmc        ``abc bmc3``   7        25,048 /        skipped not run, see below
                                         1,089,110
-router kind     ``smtbmc``     length 4 SMT model       261 s   not in ``make formal``,
+router kind     ``smtbmc``     length 4 SMT model       194 s   not in ``make formal``,
                 yices                                           induction step fails
+router inv      as router bmc  8        not recorded    324 s   not in ``make formal``,
+                                                                no invariant fails in
+                                                                frames 0 to 7
 =============== ============== ======== =============== ======= ============================
 
 The whole ``make formal`` run took 592 s of wall time and 866 s of
