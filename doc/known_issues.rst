@@ -299,10 +299,10 @@ Not built or not run
 * The 2x2 mesh proof is bounded at depth 7, six cycles after reset. Frame 6
   alone took 311 s in the pinned ``make formal`` run of ``doc/formal.rst``,
   and frame 7 was stopped undecided after 19 minutes in an earlier run, so
-  depth 8 does not fit. Depth 7 covers a flit from an
-  NI into its own router and across one link receiver, not a second hop, a
-  replay after damage, or a whole packet at its destination. The mesh leaves
-  out NI resets, link failure and drain exclusion.
+  depth 8 does not fit. Depth 7 covers a flit from an NI into its own
+  router and across one link receiver, not a second hop, a replay after
+  damage, or a whole packet at its destination. The mesh leaves out NI
+  resets, link failure and drain exclusion.
 * The 2x2 mesh proof is not part of ``make formal``, because on its own it
   takes longer than the formal share of a two-core CI run (about 15
   minutes). In a ``make formal`` run pinned to two cores that still held it,
