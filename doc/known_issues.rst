@@ -356,8 +356,14 @@ Not built or not run
   the controller's router at (3,1) completed 2,333 bursts and tiles 12 and
   13 at the far side 291 and 254. GRANTs go round robin over tiles, not
   over requests.
-* ``ynk_input_unit`` holds about 900 lines of logic, past the 600 at which a
-  module is split.
+* ``make equiv`` has not completed a run, so the split of ``ynk_input_unit``
+  into three modules is shown only by ``make test-router``,
+  ``test-router_small``, ``test-alloc``, ``test-link``, ``test-mesh`` and
+  ``elab``, which pass. With the router flattened into one module, eqy did
+  not finish its partition step in 15 minutes and then formed 79,348
+  partitions, and with every module merged into one partition its partition
+  step crashed. The committed version, which proves only the input units,
+  has not been run. ``make equiv-product`` has not been run.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
   which can interleave with a broadcast that takes the VC in the same cycle.
   The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the

@@ -101,7 +101,35 @@ Input unit
 
 ``ynk_input_unit`` holds five VC buffers of ``VC_DEPTH`` flits in flops and,
 per VC, a mode, the owned output port and the lookahead port of the packet in
-progress.
+progress. It is built from two submodules.
+
+==================== ===============================================================
+Module               Contents
+==================== ===============================================================
+``ynk_input_unit``   VC state (occupancy, pointers, mode, owned and lookahead
+                     port, open and closing flags, broadcast set), the VC pick,
+                     the pop, the credit return and the drop events
+``ynk_input_buffer`` flit storage, the head of every VC, the flit behind the
+                     picked head and the ST select registers
+``ynk_input_route``  the masked own bundle, every route compute of the input,
+                     the registered stay and behind descriptions, the pick
+                     eligibility and the request of every VC
+==================== ===============================================================
+
+``ynk_input_route`` holds one array of ``ynk_route_compute`` instances: one
+per VC head, one for the flit behind the pick, one for the picked head, and
+one for the arrival on a mesh input or one per output port on the L and M
+inputs. The head of the snoop VC also gives the registered broadcast set.
+
+``make equiv`` checks with eqy that the split changed nothing. The gold side
+reads the last unsplit ``ynk_input_unit`` from the repository history and
+every other file from the working tree. Each input unit is compared as one
+module with its registers paired by name, and the modules that both sides
+read from the same files are left out as black boxes. The check runs at
+``FLIT_WIDTH`` = 8, ``VC_DEPTH`` = 2 and ``RETRY_DEPTH`` = 4, with and
+without the M port, and ``make equiv-product`` runs it at the product size.
+Neither target is part of CI, and neither has yet completed a run (see the
+known issues).
 
 ================ =====================================================================
 Mode             Meaning

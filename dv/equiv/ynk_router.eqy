@@ -11,8 +11,8 @@ gold-match /(buf_mem.*|pkt_ctrl_reg.*|st_[a-z]+_reg.*)/ u_buffer.\1
 gold-match /(stay_.*|pop_[a-z]+_reg.*|popped_reg.*|g_lt_bundle\..*)/ u_route.\1
 gold-match /g_[a-z]+_pick\.(pick_reg.*|u_pick\..*)/ \1
 
-# Prove each module as one partition, from its matched registers
-[partition *]
+# Prove each input unit as one partition, from its matched registers
+[partition *.u_input]
 merge *
 
 [strategy sat]

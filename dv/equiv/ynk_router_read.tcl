@@ -38,5 +38,8 @@ foreach part {ynk_input_buffer ynk_input_route ynk_route_compute ynk_lbdr ynk_tr
 }
 flatten
 hierarchy -top ynk_router
+
+# Leave out the modules that both sides read from the same files
+blackbox * ynk_router %d ynk_input_unit* %d
 memory_map
 opt_clean
