@@ -359,11 +359,12 @@ Not built or not run
 * ``make equiv`` has not completed a run, so the split of ``ynk_input_unit``
   into three modules is shown only by ``make test-router``,
   ``test-router_small``, ``test-alloc``, ``test-link``, ``test-mesh`` and
-  ``elab``, which pass. With the router flattened into one module, eqy did
-  not finish its partition step in 15 minutes and then formed 79,348
-  partitions, and with every module merged into one partition its partition
-  step crashed. The committed version, which proves only the input units,
-  has not been run. ``make equiv-product`` has not been run.
+  ``elab``, which pass. Earlier forms of the check were stopped. With the
+  router flattened, the partition step of eqy ran for more than 14 minutes.
+  With the router hierarchy kept, it formed 79,348 partitions of one proof
+  each, and with every module merged into one partition it crashed. The
+  committed form, which proves only the input units, and
+  ``make equiv-product`` have not been run.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
   which can interleave with a broadcast that takes the VC in the same cycle.
   The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the
