@@ -31,7 +31,7 @@ procs
 # Keep the router's own hierarchy and flatten the parts of every input unit
 # The split moved registers between modules, so each input unit is compared
 # as one piece. Flattened as one module, the reduced router did not get
-# through the partition step of eqy in 15 minutes.
+# through the partition step of eqy in 14 minutes.
 setattr -mod -set keep_hierarchy 1
 foreach part {ynk_input_buffer ynk_input_route ynk_route_compute ynk_lbdr ynk_tree_route ynk_prio_rr ynk_rr_arb} {
   setattr -mod -unset keep_hierarchy $part*
