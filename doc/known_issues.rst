@@ -363,8 +363,10 @@ Not built or not run
   router flattened, the partition step of eqy ran for more than 14 minutes.
   With the router hierarchy kept, it formed 79,348 partitions of one proof
   each, and with every module merged into one partition it crashed. The
-  committed form, which proves only the input units, and
-  ``make equiv-product`` have not been run.
+  committed form, which proves only the input units, also crashes in the
+  partition step (signal 11), while it merges the bits of the pick
+  arbiter's key input, which moved from ``g_lt_pick.u_pick`` to ``u_pick``.
+  ``make equiv-product`` has not been run.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
   which can interleave with a broadcast that takes the VC in the same cycle.
   The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the
