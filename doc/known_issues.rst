@@ -363,8 +363,17 @@ Not built or not run
   the controller's router at (3,1) completed 2,333 bursts and tiles 12 and
   13 at the far side 291 and 254. GRANTs go round robin over tiles, not
   over requests.
-* ``ynk_input_unit`` holds about 900 lines of logic, past the 600 at which a
-  module is split.
+* ``make equiv`` has not completed a run, so the split of ``ynk_input_unit``
+  into three modules is shown only by ``make test-router``,
+  ``test-router_small``, ``test-alloc``, ``test-link``, ``test-mesh`` and
+  ``elab``, which pass. Earlier forms of the check were stopped. With the
+  router flattened, the partition step of eqy ran for more than 14 minutes.
+  With the router hierarchy kept, it formed 79,348 partitions of one proof
+  each, and with every module merged into one partition it crashed. The
+  committed form, which proves only the input units, also crashes in the
+  partition step (signal 11), while it merges the bits of the pick
+  arbiter's key input, which moved from ``g_lt_pick.u_pick`` to ``u_pick``.
+  ``make equiv-product`` has not been run.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
   which can interleave with a broadcast that takes the VC in the same cycle.
   The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the
