@@ -18,14 +18,14 @@ runs=(
   "ynk_formal_link.sby kind"
 )
 
-# Add the 2x2 mesh only on request
-# It takes longer on its own than the formal share of a two-core CI run.
+# Put the 2x2 mesh first, because it is the longest task
+# Set FORMAL_MESH=0 to leave it out of a local run.
 skipped=0
-if [ "${FORMAL_MESH:-0}" = "1" ]; then
+if [ "${FORMAL_MESH:-1}" = "1" ]; then
   runs=("ynk_formal_mesh.sby bmc" "${runs[@]}")
 else
   skipped=1
-  echo "skipped ynk_formal_mesh_bmc (over the CI share, set FORMAL_MESH=1 to run it)"
+  echo "skipped ynk_formal_mesh_bmc (FORMAL_MESH=0)"
 fi
 
 # Fail at once when a tool is missing
