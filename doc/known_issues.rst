@@ -55,9 +55,31 @@ Failing tests
        all 63 copies delivered. Every snoop crosses every link of the
        spanning tree, so 768 snoops of one and two flits need over 1,100
        cycles on each tree link at the least, and a broadcast takes its
-       whole set of outputs at once. Whether the acks or the broadcasts
-       were late, and whether a snoop can wait without bound for its output
-       set, has not been traced. The test passes on the 2x2 and 4x4 meshes.
+       whole set of outputs at once. The 8x8 run did not show whether the
+       acks or the broadcasts were late. On the 4x4 mesh the same kind of
+       timeout is shown by ``snoop_fair`` (see below), where the acks were
+       late, and that is the likely cause here. It has not been confirmed
+       on the 8x8 mesh. The test passes on the 2x2 and 4x4 meshes.
+   * - ``snoop_fair`` on the 4x4 mesh (a manual run of ``dv/tb/run.sh``)
+     - With every tile's snoop stream kept full and a 1,024-cycle snoop
+       timeout, 7 snoops completed by the timeout with all 15 copies
+       delivered. The acks were late at the members. At the timeout of TID
+       4f of tile 15, tiles 12, 13 and 14 had their copies but had not yet
+       handed their acks to their NIs, and the last ack of TID 2d of tile
+       13 entered its NI 995 cycles after the snoop did. The testbench
+       queues each ack behind the earlier acks of its tile only, so the
+       C_RSP ingress of those top-row tiles took acks more slowly than
+       snoops reached them. Where the C_RSP flow was held (NI ingress,
+       router L input or C_RSP links) has not been traced. The test passes
+       on the 2x2 mesh, where a 4,000-cycle run with a 256-cycle snoop
+       timeout had no timeout either. It has not run on the 8x8 mesh.
+
+       A router change that reserved the output set of a snoop head waiting
+       for it was tried against this test and withdrawn. With the 64-cycle
+       age limit as the threshold it halved the messages checked (14,000
+       against 25,712 in the same window) and counted 980 errors, most of
+       them timeouts. With a 255-cycle threshold it counted 25 errors
+       against the 7 above. Neither version is in the RTL.
    * - ``top8`` ``reconf_abort``
      - In ``make test-full-top`` on d00c410, with the uncapped load, the
        first command aborted at step 1 after 13 cycles as the test intends

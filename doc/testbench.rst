@@ -273,6 +273,15 @@ Tests
        members and complete without the timeout flag, and snoops after the
        commit must reach exactly the new members.
      - 2x2, 4x4 (manual), 8x8
+   * - ``snoop_fair``
+     - Sets the snoop timeout to 1,024 cycles (4,096 on meshes larger than
+       4x4) and keeps the snoop stream of every tile full for 8,000 cycles,
+       with one- and two-beat snoops. A tile's own snoop needs every tree
+       port of its router at once, while the snoops passing through take
+       turns on those ports, and every member acks every snoop on C_RSP.
+       Every snoop must reach every other member once and complete without
+       the timeout flag.
+     - 2x2, 4x4 (manual)
    * - ``mem_hot``
      - Every tile keeps up to 16 line requests open to the first east
        controller, reads and writes for half of the window and reads alone

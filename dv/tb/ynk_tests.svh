@@ -33,6 +33,7 @@ class tests;
       "quota_two_part": quota_two_part();
       "reconf_bcast": reconf_bcast();
       "reconf_snoop": reconf_snoop();
+      "snoop_fair": snoop_fair();
       "mem_hot": mem_hot();
       "mem_busy": mem_busy();
       "lat_hop": lat_hop();

@@ -126,6 +126,44 @@
     e.drain(20000);
   endtask
 
+  // Every tile offers snoops at saturation, and every snoop must complete before its timeout.
+  // A tile's own snoop needs every tree port of its router at once while the snoops passing
+  // through take turns on those ports, and every member acks every snoop on C_RSP. Meshes up
+  // to 4x4 use a 1,024-cycle timeout, larger ones the reset value of 4,096 cycles.
+  task snoop_fair();
+    int window = 8000;
+    int timeout = (e.tiles > 16) ? 256 : 64;
+    int ready_gap = 0;
+    longint start = ynk_tb_cycle;
+    void'($value$plusargs("fair_window=%d", window));
+    void'($value$plusargs("fair_timeout=%d", timeout));
+    void'($value$plusargs("fair_ready_gap=%d", ready_gap));
+    reseed(13);
+    e.knobs(0, ready_gap, 0, 4);
+
+    // Shorten the snoop timeout on every tile
+    for (int node = 0; node < e.tiles; node++)
+      e.reg_write(e.node_reg(node, `YNK_R_TIMEOUTS), {16'(timeout), 16'h0400});
+    e.reconfigure();
+    $display("[%0d] every tile offers snoops for %0d cycles, snoop timeout %0d cycles", ynk_tb_cycle,
+             window, timeout * 16);
+
+    // Keep every snoop stream full
+    for (int cycle = 0; cycle < window; cycle++) begin
+      for (int tile = 0; tile < e.tiles; tile++) begin
+        if (e.stream_tx[tile][`YNK_CLS_C_SNP].queue.size() < 4)
+          e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 1 + draw(2)));
+      end
+      if (cycle % 2000 == 1999)
+        $display("[%0d] %0d of %0d cycles offered, %0d messages checked", ynk_tb_cycle, cycle + 1,
+                 window, e.sb.msgs_checked);
+      e.cycles(1);
+    end
+    e.drain(20000);
+    $display("[%0d] %0d messages checked in %0d cycles", ynk_tb_cycle, e.sb.msgs_checked,
+             ynk_tb_cycle - start);
+  endtask
+
   // Line reads and writes from every tile to the first east controller at saturation, with the
   // reset timeouts, then reads alone, whose one-flit requests reach the target NI back to back.
   // A network without faults must answer every one of them with OKAY, however long a request
