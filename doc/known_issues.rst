@@ -67,10 +67,13 @@ Failing tests
        4f of tile 15, tiles 12, 13 and 14 had their copies but had not yet
        handed their acks to their NIs, and the last ack of TID 2d of tile
        13 entered its NI 995 cycles after the snoop did. The testbench
-       queues each ack behind the earlier acks of its tile only, so the
-       C_RSP ingress of those top-row tiles took acks more slowly than
-       snoops reached them. Where the C_RSP flow was held (NI ingress,
-       router L input or C_RSP links) has not been traced. The test passes
+       queues each ack behind the earlier acks of its tile only, and the
+       test reports that backlog. The C_RSP ingress of the top-row tiles
+       12 to 15 refused acks in 6,011 to 6,611 of the 8,000 cycles, with up
+       to 111 acks waiting at tile 13, against at most 8 waiting and 283
+       refused cycles at tile 0. Whether the acks were then held in the NI,
+       at the router's L input behind a waiting snoop head, or on the C_RSP
+       links has not been traced. The test passes
        on the 2x2 mesh, where a 4,000-cycle run with a 256-cycle snoop
        timeout had no timeout either. It has not run on the 8x8 mesh.
 
