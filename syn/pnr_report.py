@@ -2,12 +2,14 @@
 """Layout summary of one or more ORFS runs."""
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
 
 CORNER_LINE = re.compile(
     r"^(\w+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+) power (\S+)$")
+DRC_ENTRY = re.compile(r"^\s*violation type:")
 
 
 def fail(message):
@@ -15,14 +17,27 @@ def fail(message):
     sys.exit(1)
 
 
+def number(text, where):
+    try:
+        value = float(text)
+    except (TypeError, ValueError):
+        fail(f"cannot parse '{text}' in {where}")
+    if math.isnan(value):
+        fail(f"{where} gives NaN")
+    return value
+
+
 def read_metrics(path, keys):
     if not path.is_file():
         fail(f"missing report {path}")
-    metrics = json.loads(path.read_text())
+    try:
+        metrics = json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        fail(f"cannot parse {path}: {error}")
     for key in keys:
         if key not in metrics:
             fail(f"{path.name} has no {key}")
-    return [float(metrics[key]) for key in keys]
+    return [number(metrics[key], f"{path.name} {key}") for key in keys]
 
 
 def read_corners(path):
@@ -33,11 +48,18 @@ def read_corners(path):
         match = CORNER_LINE.match(line)
         if not match:
             fail(f"cannot parse '{line}' in {path}")
-        corners[match.group(1)] = [float(value) for value in match.groups()[1:]]
+        corners[match.group(1)] = [number(value, path.name) for value in match.groups()[1:]]
     for corner in ("WC", "BC"):
         if corner not in corners:
             fail(f"{path} has no {corner} corner")
     return corners
+
+
+def count_drc(path):
+    # The router writes an empty file when it leaves no violation
+    if not path.is_file():
+        fail(f"missing report {path}")
+    return sum(1 for line in path.read_text().splitlines() if DRC_ENTRY.match(line))
 
 
 def report(work, nickname):
@@ -51,18 +73,27 @@ def report(work, nickname):
     drc, antenna = read_metrics(logs / "5_2_route.json", [
         "detailedroute__route__drc_errors", "detailedroute__antenna__violating__nets"])
     corners = read_corners(reports / "6_corners.rpt")
-    wc_setup_ws, wc_setup_tns, _, _, wc_power = corners["WC"]
-    _, _, bc_hold_ws, _, _ = corners["BC"]
+    wc_setup_ws, wc_setup_tns, wc_hold_ws, _, wc_power = corners["WC"]
+    bc_setup_ws, _, bc_hold_ws, bc_hold_tns, _ = corners["BC"]
+
+    # Check the metric against the router's own report
+    drc_listed = count_drc(reports / "5_route_drc.rpt")
+    if drc_listed != drc:
+        fail(f"5_route_drc.rpt lists {drc_listed} violations, the metric {drc:.0f}")
+    if not (reports / "drt_antennas.log").is_file():
+        fail(f"missing report {reports / 'drt_antennas.log'}")
 
     # Print one block per run, slack in ns
     print(f"{nickname}:")
     print(f"  cells {cells:.0f} ({macros:.0f} macros), area {area:.1f} um2, "
           f"utilization {utilization * 100:.1f}%")
     print(f"  WC setup worst {wc_setup_ws / 1000:+.3f} ns, total {wc_setup_tns / 1000:.3f} ns")
-    print(f"  BC hold worst {bc_hold_ws / 1000:+.3f} ns")
+    print(f"  BC hold worst {bc_hold_ws / 1000:+.3f} ns, total {bc_hold_tns / 1000:.3f} ns")
+    print(f"  WC hold worst {wc_hold_ws / 1000:+.3f} ns, BC setup worst {bc_setup_ws / 1000:+.3f} ns")
     print(f"  power at WC {wc_power * 1000:.2f} mW")
     print(f"  detailed route: {drc:.0f} DRC violations, {antenna:.0f} antenna nets")
-    return wc_setup_ws >= 0 and bc_hold_ws >= 0 and drc == 0 and antenna == 0
+    slacks = (wc_setup_ws, wc_hold_ws, bc_setup_ws, bc_hold_ws)
+    return min(slacks) >= 0 and drc == 0 and antenna == 0
 
 
 def main():
