@@ -5,8 +5,10 @@ PNR_TOP ?= router
 PNR_OUT ?= $(REPO_DIR)/build/pnr
 
 # Reduced parameters of every layout run
-PNR_FLIT_WIDTH  ?= 8
-PNR_DATA_WIDTH  ?= 256
+# FLIT_WIDTH 192 is the narrowest width that holds the memory header whole,
+# and the routers of a mesh must take the flit width of its NIs.
+PNR_FLIT_WIDTH  ?= 192
+PNR_DATA_WIDTH  ?= 64
 PNR_ADDR_WIDTH  ?= 40
 PNR_VC_DEPTH    ?= 2
 PNR_RETRY_DEPTH ?= 4
@@ -16,7 +18,41 @@ PNR_XNI_ENTRIES ?= 8
 PNR_MESH_PARAMS = MESH_X 2 MESH_Y 2 FLIT_WIDTH $(PNR_FLIT_WIDTH) VC_DEPTH $(PNR_VC_DEPTH)
 PNR_NI_PARAMS   = $(PNR_MESH_PARAMS) DATA_WIDTH $(PNR_DATA_WIDTH) ADDR_WIDTH $(PNR_ADDR_WIDTH)
 
-# Router with the M port, also the router macro of the mesh
+# Abstract, layout and libraries of a finished block run
+pnr_block = $(PNR_OUT)/$(1)/work/results/asap7/pnr_$(1)/base/$(2)
+pnr_lefs  = $(foreach run,$(1),$(call pnr_block,$(run),$(PNR_MACRO_$(run)).lef))
+pnr_gds   = $(foreach run,$(1),$(call pnr_block,$(run),6_final.gds))
+pnr_libs  = $(foreach run,$(1),$(call pnr_block,$(run),$(PNR_MACRO_$(run))_$(2).lib))
+
+# Input unit macros of the router, one per port in port order
+PNR_INPUTS = input_n input_e input_s input_w input_l input_m
+PNR_PORT_input_n = 0
+PNR_PORT_input_e = 1
+PNR_PORT_input_s = 2
+PNR_PORT_input_w = 3
+PNR_PORT_input_l = 4
+PNR_PORT_input_m = 5
+$(foreach run,$(PNR_INPUTS),$(eval PNR_MACRO_$(run) = ynk_input_unit_$(run:input_%=%)))
+PNR_MACRO_router    = ynk_router
+PNR_MACRO_tile_ni   = ynk_tile_ni
+PNR_MACRO_target_ni = ynk_target_ni
+
+# Input unit of one port, the only port-specific part of the router
+ifneq ($(filter $(PNR_TOP),$(PNR_INPUTS)),)
+PNR_PORT = $(PNR_PORT_$(PNR_TOP))
+
+export DESIGN_NAME        = $(PNR_MACRO_$(PNR_TOP))
+export VERILOG_FILES      = $(call file_list,rtl/ynk_router.f) $(SYN_DIR)/pnr/ynk_pnr_input.v
+export VERILOG_DEFINES    = -DYNK_PNR_INPUT=$(DESIGN_NAME)
+export VERILOG_TOP_PARAMS = FLIT_WIDTH $(PNR_FLIT_WIDTH) VC_DEPTH $(PNR_VC_DEPTH) NUM_PORTS 6 \
+                            IN_PORT $(PNR_PORT) HAS_M 1 LT_PICK $(if $(filter 0 1 2 3,$(PNR_PORT)),1,0)
+export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+endif
+
+# Router with the M port from the six input unit macros, also the router
+# macro of the mesh. PNR_INPUT_MACROS 0 keeps the input units in the router.
+PNR_INPUT_MACROS ?= 1
+
 ifeq ($(PNR_TOP),router)
 export DESIGN_NAME        = ynk_router
 export VERILOG_FILES      = $(call file_list,rtl/ynk_router.f)
@@ -24,11 +60,30 @@ export VERILOG_TOP_PARAMS = HAS_M 1 FLIT_WIDTH $(PNR_FLIT_WIDTH) VC_DEPTH $(PNR_
                             RETRY_DEPTH $(PNR_RETRY_DEPTH)
 endif
 
+ifeq ($(PNR_TOP)$(PNR_INPUT_MACROS),router1)
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/pnr/inputs.tcl
+
+# Flatten the rest of the router, because the pass that keeps large modules
+# needs a size for every black box.
+export SYNTH_HIERARCHICAL = 0
+
+export ADDITIONAL_LEFS = $(call pnr_lefs,$(PNR_INPUTS))
+export ADDITIONAL_GDS  = $(call pnr_gds,$(PNR_INPUTS))
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(call pnr_libs,$(PNR_INPUTS),WC)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(call pnr_libs,$(PNR_INPUTS),BC)
+
+# Strap the input units on M5 and M6 and bring the router grid out on M6
+export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export MACRO_ROWS_HALO_X = 2
+export MACRO_ROWS_HALO_Y = 2
+endif
+
 # Tile NI macro
 ifeq ($(PNR_TOP),tile_ni)
 export DESIGN_NAME        = ynk_tile_ni
 export VERILOG_FILES      = $(call rtl_files,rtl/common/*.v rtl/tni/*.v)
 export VERILOG_TOP_PARAMS = $(PNR_NI_PARAMS) TNI_ENTRIES $(PNR_TNI_ENTRIES)
+export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 endif
 
 # Target NI macro, one for both controllers because CTRL_INDEX changes no logic
@@ -36,12 +91,12 @@ ifeq ($(PNR_TOP),target_ni)
 export DESIGN_NAME        = ynk_target_ni
 export VERILOG_FILES      = $(call rtl_files,rtl/common/*.v rtl/xni/*.v)
 export VERILOG_TOP_PARAMS = $(PNR_NI_PARAMS) XNI_ENTRIES $(PNR_XNI_ENTRIES)
+export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 endif
 
 # 2x2 mesh with four tile NIs and two target NIs, from the block macros
 ifeq ($(PNR_TOP),mesh)
 PNR_BLOCKS = router tile_ni target_ni
-pnr_block = $(PNR_OUT)/$(1)/work/results/asap7/pnr_$(1)/base/$(2)
 
 export DESIGN_NAME        = ynk_noc_top
 export VERILOG_FILES      = $(call file_list,rtl/ynk_noc_top.f)
@@ -57,21 +112,21 @@ export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/pnr/blocks.tcl
 # modules needs a size for every black box and stops without one.
 export SYNTH_HIERARCHICAL = 0
 
-export ADDITIONAL_LEFS = $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),ynk_$(block).lef))
-export ADDITIONAL_GDS  = $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),6_final.gds))
-export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
-                         $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),ynk_$(block)_WC.lib))
-export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
-                         $(foreach block,$(PNR_BLOCKS),$(call pnr_block,$(block),ynk_$(block)_BC.lib))
+# The router abstract holds the input unit macros, and its layout merges
+# their GDS, so the mesh lists only its own three blocks.
+export ADDITIONAL_LEFS = $(call pnr_lefs,$(PNR_BLOCKS))
+export ADDITIONAL_GDS  = $(call pnr_gds,$(PNR_BLOCKS))
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call pnr_libs,$(PNR_BLOCKS),WC)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call pnr_libs,$(PNR_BLOCKS),BC)
 
-# Connect the block grids on M5 and M6, as the platform does for BLOCKS
-export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+# Strap the NIs on M5 and M6 and the router, whose grid ends on M6, on M7
+export PDN_TCL           = $(SYN_DIR)/pnr/pdn_mesh.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 endif
 
 # Map every RAM wrapper over 4,096 bits to register-file macros, as in synthesis
-ifneq ($(PNR_TOP),router)
+ifneq ($(filter $(PNR_TOP),tile_ni target_ni mesh),)
 export VERILOG_DEFINES  = -DYNK_RAM_MACRO
 export ADDITIONAL_LEFS += $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS += $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
