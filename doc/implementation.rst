@@ -310,47 +310,91 @@ Target NI
 Layout
 ------
 
-``make pnr`` lays out the 2x2 mesh with its interfaces hierarchically. The
-router, the tile NI and the target NI are each hardened as a macro in a run
-of their own, and the mesh (``ynk_noc_top`` at ``MESH_X`` and ``MESH_Y`` of 2,
-with four tile NIs and two target NIs) is then placed and routed from their
-abstracts. Every run reads ``syn/pnr/config.mk`` and ``syn/constraint.sdc``,
-and ``PNR_TOP`` selects the run:
+``make pnr`` lays out the 2x2 mesh with its interfaces hierarchically, in
+three levels. Each of the six input units of the router is hardened as a
+macro in a run of its own. The router is then hardened from them, and the
+tile NI and the target NI are hardened alone. Last, the mesh
+(``ynk_noc_top`` at ``MESH_X`` and ``MESH_Y`` of 2, with four tile NIs and
+two target NIs) is placed and routed from the router and NI abstracts.
+Every run reads ``syn/pnr/config.mk`` and ``syn/constraint.sdc``, and
+``PNR_TOP`` selects the run:
 
-============== ================ =================================================
-``PNR_TOP``    Top module       Run
-============== ================ =================================================
-``router``     ynk_router       router with the M port, to its abstract
-``tile_ni``    ynk_tile_ni      tile NI, to its abstract
-``target_ni``  ynk_target_ni    target NI, to its abstract
-``mesh``       ynk_noc_top      2x2 mesh from the three macros, to the end
-``all``                         the four runs above in this order (default)
-============== ================ =================================================
+=============== ==================== ================================================
+``PNR_TOP``     Top module           Run
+=============== ==================== ================================================
+``input_n``     ynk_input_unit_n     input unit of the N port, to its abstract
+``input_e``     ynk_input_unit_e     input unit of the E port, to its abstract
+``input_s``     ynk_input_unit_s     input unit of the S port, to its abstract
+``input_w``     ynk_input_unit_w     input unit of the W port, to its abstract
+``input_l``     ynk_input_unit_l     input unit of the L port, to its abstract
+``input_m``     ynk_input_unit_m     input unit of the M port, to its abstract
+``router``      ynk_router           router with the M port from the six input
+                                     unit macros, to its abstract
+``tile_ni``     ynk_tile_ni          tile NI, to its abstract
+``target_ni``   ynk_target_ni        target NI, to its abstract
+``mesh``        ynk_noc_top          2x2 mesh from the three block macros, to the end
+``all``                              the ten runs above in this order (default)
+=============== ==================== ================================================
 
-You run one part with, for example, ``make pnr PNR_TOP=router NUM_CORES=4``.
-The mesh run reads the abstracts from ``$(BUILD)/pnr/<run>/work``, so the
-three block runs must have finished first. Each run copies ``rtl/`` and
-``syn/`` into ``$(BUILD)/pnr/<run>/src`` as synthesis does. After each run
-``syn/pnr_report.py`` prints its cells (every instance but fillers, with
-macros and tap cells), area and utilization, the worst
-setup slack and total negative slack at WC, the worst hold slack at BC, the
-power at WC, and the DRC and antenna counts after detailed routing. It fails
-when a report or a figure is missing or a line cannot be parsed, and when a
-run does not close. The per-corner figures come from
-``syn/pnr/corners.tcl``, which the flow runs after its final report and which
-writes ``6_corners.rpt``. The flow's own reports give the worst slack over
-both corners only.
+You run one part with, for example, ``make pnr PNR_TOP=input_n NUM_CORES=4``.
+The router run reads the input unit abstracts and the mesh run reads the
+router and NI abstracts from ``$(BUILD)/pnr/<run>/work``, so the runs that
+they read must have finished first. Each run copies ``rtl/`` and ``syn/``
+into ``$(BUILD)/pnr/<run>/src`` as synthesis does.
 
-The block runs are chained by ``make pnr`` rather than by the flow's
-``BLOCKS`` variable. With two corners the flow writes one abstract library
-per corner (``ynk_router_WC.lib`` and ``ynk_router_BC.lib``), while
-``BLOCKS`` expects a single typical library. The mesh run lists the WC
-libraries for setup and the BC libraries for hold, and uses the platform's
-power grid for blocks. In its synthesis the router and the NIs are black
-boxes, and ``syn/pnr/blocks.tcl`` removes the parameters of their instances
-before the netlist is written. Yosys rejects a parameter on an instance of a
-library cell and OpenROAD cannot read one, so every instance takes the macro
-built with the values of ``syn/pnr/config.mk``.
+After each run ``syn/pnr_report.py`` prints its cells (every instance but
+fillers, with macros and tap cells), area and utilization, the worst setup
+slack and total negative slack at WC, the worst hold slack and total
+negative slack at BC, the other two worst slacks (hold at WC, setup at BC),
+the power at WC, and the DRC and antenna counts after detailed routing. A
+run closes when all four worst slacks are zero or positive and both counts
+are zero. The script fails when a report or a figure is missing, a figure
+is not a number, a line of the corner report cannot be parsed, or the
+violations listed in ``5_route_drc.rpt`` differ in number from the
+detailed-route metric. The per-corner figures come from
+``syn/pnr/corners.tcl``, which the flow runs after its final report and
+which writes ``6_corners.rpt``, because the flow's own reports give the
+worst slack over both corners only.
+
+Hierarchy and power grid
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow finds a macro by module name, while the frontend elaborates the
+six input units from one module with six parameter sets. Each input unit
+run therefore synthesizes ``syn/pnr/ynk_pnr_input.v``, a wrapper that
+instantiates ``ynk_input_unit`` with the port's parameters and takes its
+module name from the ``YNK_PNR_INPUT`` define. In the router run,
+``syn/pnr/inputs.tcl`` gives each elaborated input unit the same name and
+makes it a black box, so every instance takes the macro of its own port.
+The rest of the router is flattened, because the flow's pass that keeps
+large modules needs a size for every black box.
+
+The runs are chained by ``make pnr`` rather than by the flow's ``BLOCKS``
+variable. With two corners the flow writes one abstract library per corner
+(``ynk_router_WC.lib`` and ``ynk_router_BC.lib``), while ``BLOCKS`` expects a
+single typical library. A parent run lists the WC libraries for setup and
+the BC libraries for hold. In the mesh synthesis the router and the NIs are
+black boxes, and ``syn/pnr/blocks.tcl`` removes the parameters of their
+instances before the netlist is written. Yosys rejects a parameter on an
+instance of a library cell and OpenROAD cannot read one, so every instance
+takes the macro built with the values of ``syn/pnr/config.mk``.
+
+Each level has its own power grid:
+
+================ ============================== =====================================
+Runs             Grid                           Top straps and pins
+================ ============================== =====================================
+input units, NIs platform's grid for a block    M5, with a ring on M4 and M5
+router           platform's grid for blocks     M6, with straps on M5 and M6 over
+                 with macros                    the input units
+mesh             ``syn/pnr/pdn_mesh.tcl``       M7 over the router, M6 over the NIs
+================ ============================== =====================================
+
+The router grid ends on M6, so the mesh cannot strap it on M6 as the
+platform's grid does for a block. ``syn/pnr/pdn_mesh.tcl`` adds M7 straps
+and a ring on M6 and M7, and connects the router macro from M6 to M7 and
+the NI macros from M5 to M6. The grids of the router and the mesh have not
+been run.
 
 Reduced configuration
 ~~~~~~~~~~~~~~~~~~~~~
@@ -364,96 +408,123 @@ product's logic.
 Parameter        Reduced value  Reason
 ================ ============== ==================================================
 ``HAS_M``        1              the 6x6 router has every port kind
-``FLIT_WIDTH``   8              routers never read the payload
+``FLIT_WIDTH``   192            the narrowest width that holds the memory header
+                                (``YNK_HM_W``), and one width serves a whole mesh
 ``VC_DEPTH``     2              as in the router proof
 ``RETRY_DEPTH``  4              as in the router and link proofs
+``DATA_WIDTH``   64             a line is still two data flits, and the header
+                                keeps every field whole
+``ADDR_WIDTH``   40             the product's
 ``TNI_ENTRIES``  8              NI runs and mesh run
 ``XNI_ENTRIES``  8              NI runs and mesh run
-``DATA_WIDTH``   256            the product's, NI runs and mesh run
-``ADDR_WIDTH``   40             the product's, NI runs and mesh run
 ================ ============== ==================================================
 
-Both NIs take a reduced width with the same logic as at full size (see the
-NI chapters). Their line is two data flits of ``DATA_WIDTH`` bits, and the
-memory header keeps its 192 bits with every field whole. The table gives
-their synthesis at ``DATA_WIDTH`` 64, ``FLIT_WIDTH`` 192, 8 entries, 2-flit
-buffers and a 2x2 mesh, at the slow corner before placement. Every line RAM
-is under 4,096 bits at 8 entries, so both stay in flops without macros. The
-target NI has no path from an input port to an output port, and its worst
-port path ends in the grant unit's wait counts, as at full size.
+Both NIs take the reduced data width with the same logic as at full size
+(see the NI chapters). At 8 entries every line RAM is under 4,096 bits, so
+both NIs stay in flops without macros.
 
-================================== ================ ================ ===========================
-Figure                             Tile NI          Target NI        Target
-================================== ================ ================ ===========================
-Cells after synthesis              48,391           32,720           ``synth-tile-ni-small``,
-Flops                              8,809            5,575            ``synth-target-ni-small``
-Register to register, WC           +0.83 ns         +0.68 ns
-Input port to register, WC         +0.44 ns         +0.27 ns
-Register to output, WC             +0.89 ns         +1.27 ns
-Input port to output, WC           +0.28 ns         none
-================================== ================ ================ ===========================
+The routers never read the payload and would be far smaller with a narrow
+flit. A router alone at ``FLIT_WIDTH`` 8 came to 72,433 cells on the RTL
+before the per-VC head route computes were added. In a mesh the router must
+carry the NI's flit, and at 192 bits the whole router is 225,625 cells. The
+table splits it by unit:
 
-Each NI is under the 60,000-cell guide of a run. An NI cannot take the
-``FLIT_WIDTH`` of 8 that the router runs use, because the memory header
-needs 192 bits, and one mesh needs one flit width for its routers and NIs.
-``syn/pnr/config.mk`` still gives the NI runs ``FLIT_WIDTH`` 8 and
-``DATA_WIDTH`` 256, so the tile NI, target NI and mesh runs have not been
-built.
+=============================== ============== ======= ==================================
+Part, at ``FLIT_WIDTH`` 192     Cells          Flops   Contents
+=============================== ============== ======= ==================================
+Input unit, each                about 27,600   2,621   VC buffers and eight or nine route
+                                to 27,900      to      computes
+                                               2,641
+Link transmitter, each          about 8,400    1,298   retry buffer, CRC-16 of the flit
+                                                       and of the heartbeat flit
+Link receiver, each             about 2,600    339     CRC-16 of the flit, six CRC-8
+                                                       words of the sideband
+Crossbar                        6,300          0
+Allocator                       4,727          342
+Output units and the rest       3,936          947     events, L and M output registers
+Whole router                    225,625        23,642  ``make synth-pnr-router``
+=============================== ============== ======= ==================================
 
-The mesh uses one router macro, the one with the M port, at all four tiles.
-The flow maps every instance of a module to one macro by name, and the
-routers without the M port differ only in a parameter, so they cannot have a
-macro of their own. At tiles (0,0) and (1,0) the M port of the macro is held
-in reset, as the mesh ties it, and the layout carries its unused area.
+The parts are the per-module counts in ``synth_stat.txt`` of that
+hierarchical synthesis, with each route compute and CRC module added to the
+unit that holds it. An input unit holds 2,250 flops of VC buffer (five VCs
+of two 225-bit router flits) with the muxes around them, and its route
+computes come to about 11,000 cells. A mesh input has one route compute
+for its LT bundle, one for the picked head, one for the snoop VC, one for
+the flit behind the head and one for the head of each VC. An L or M input
+has no LT bundle. The six input units are three quarters of the router, so
+each is hardened on its own, and the rest of the router synthesizes flat
+to 52,068 cells around them (see Results).
 
 What the reduced runs do not show
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The reduced runs show placement, clock tree, routing and hold repair of the
-product's control logic. They do not show:
+product's control logic with a 192-bit payload. They do not show:
 
-* the 256-bit datapath. A full-size router carries a 256-bit payload in
-  every buffer entry, retry buffer entry and crossbar leg. At 321,358 and
-  374,133 cells (see the synthesis results above) it is beyond the memory of one flat run
-  on ASAP7. Its wiring congestion and the CRC-16 over a link flit of more
-  than 300 bits are timed only before placement, by ``make synth-router-m0``
-  and ``make synth-router-m1``;
+* the full 256-bit datapath with five-flit VCs and an eight-entry retry
+  buffer. A full-size router (376,655 and 440,621 cells, see the synthesis
+  results above) is beyond the memory of a layout run on ASAP7, and its
+  wiring congestion is timed only before placement, by ``make
+  synth-router-m0`` and ``make synth-router-m1``;
+* the router without the M port. The mesh places the router with the M
+  port at all four tiles, because the flow maps every instance of a module
+  to one macro by name and the two routers differ only in a parameter. At
+  tiles (0,0) and (1,0) the M port of the macro is held in reset, as the
+  mesh ties it, and the layout carries its unused area;
+* the allocation stage as one placed block. Its path runs from an input
+  unit's request through the allocator and back into an input unit's pop,
+  credit return and sideband load, so it crosses the input unit macro twice
+  in a cycle. Each input unit run meets the generic 30% port budget of
+  ``syn/constraint.sdc`` rather than the budget of that path, and only the
+  router run, through the abstracts, times the path as a whole;
 * the 8x8 configuration fabric. Its 64 nodes, the depth of its broadcast and
-  reduce trees and its wire lengths across the die appear only in
-  ``make synth-cfg-fabric``;
-* the full NI tables. At 64 entries the line RAMs map to register-file
-  macros, and at 8 entries they stay in flops.
+  reduce trees and its wire lengths across the die appear only in ``make
+  synth-cfg-fabric``;
+* the full NI tables and the 256-bit AXI data. At 64 entries the line RAMs
+  map to register-file macros, and at 8 entries they stay in flops.
 
 Results
 ~~~~~~~
 
-No layout run has finished, so the table below has no layout figure yet.
-Synthesis of the reduced router ran on the current RTL.
+No layout run has gone past the floorplan, so there is no figure of setup,
+hold or DRC after routing. The runs below are the first steps of ``make
+pnr`` on the current RTL, one at a time: ``syn/synth_unit.sh pnr <run>
+PNR_TOP=<run>`` with ``FLOW_TARGET`` set to ``floorplan``, or to
+``synth-report`` for a run that reads abstracts. The flow makes those
+abstracts prerequisites of its synthesized database, so the router and mesh
+runs wrote their netlist and then stopped. Cells and flops are those of the
+synthesized netlist, where a black box counts as one cell.
 
-================================== ================ ==========================
-Figure                             Reduced router   Target
-================================== ================ ==========================
-Cells after synthesis              72,433           ``synth-pnr-router``
-Flops                              7,390            ``synth-pnr-router``
-Register to register, WC           -0.08 ns         ``synth-pnr-router``
-Input port to register, WC         -0.53 ns         ``synth-pnr-router``
-Register to output, WC             +1.03 ns         ``synth-pnr-router``
-Input port to output, WC           +0.56 ns         ``synth-pnr-router``
-Reset from X, netlist in Icarus    passes           ``gate-pnr-router``
-Layout (setup, hold, DRC)          not run          ``pnr``, ``PNR_TOP=router``
-================================== ================ ==========================
+=================== ============== ======= ============================================
+Run                 Cells          Flops   Flow result
+=================== ============== ======= ============================================
+``input_l``         27,515         2,621   floorplan with the block grid, 25,737
+                                           instances at 55.2% utilization
+``router``          52,068         7,817   synthesis with the six input unit macros as
+                                           black boxes, stopped before the floorplan
+``tile_ni``         not run                tile NI, ``make synth-tile-ni-small`` gives
+                                           48,391 cells and 8,809 flops
+``target_ni``       32,421         5,575   floorplan with the block grid, 32,546
+                                           instances at 55.2% utilization
+``mesh``            40,363         6,737   synthesis with the four routers, four tile
+                                           NIs and two target NIs as black boxes and no
+                                           parameter left on them, stopped before the
+                                           floorplan
+=================== ============== ======= ============================================
 
-The reduced router is over the 60,000-cell guide of a layout run, although
-its payload is 8 bits. Most of its cells are control logic that the reduced
-configuration keeps whole. The six input units come to 33,018 cells and
-their twelve route computes (one for the picked head and one for the snoop
-VC of each input) to 14,640. The link transmitters take 9,908, the
-allocator 5,179 and the link receivers 5,136 with their CRC-8 words. Going
-further would remove product logic, so the configuration stops here and the
-miss is listed in the known issues. Both worst paths end in the L input's VC
-count and lookahead register (``g_in[4]``), as in the full-size router
-without the M port, and the port path is that path started at an input with
-the 625 ps input delay.
+The other five input unit runs differ from ``input_l`` only in their port
+parameters, and the hierarchical synthesis above puts all six within 300
+cells of one another. They have not been run on their own. The mesh glue
+holds the tile wrappers, the configuration nodes and the configuration tree
+of the 2x2 mesh.
+
+The whole router at the layout parameters misses the clock before placement
+at the slow corner by 0.24 ns from ports (``make synth-pnr-router``). Its
+register paths meet it by +0.14 ns, and its paths to outputs by +1.13 ns
+from registers and +1.21 ns from ports. The worst paths end in the M
+input's VC counts, and the worst port path starts at an input with the
+625 ps port delay.
 
 ``make gate-pnr-router`` reads the netlist of ``make synth-pnr-router`` with
 the ASAP7 RVT cell models and ``empty.v`` in Icarus, with every flop unknown
@@ -465,4 +536,5 @@ and credit outputs, ``idle``, ``rt_export``, the event valid and lost bits,
 reset, and the check runs for 200 cycles after reset. Flit fields other than
 valid and heartbeat, and the event code and data, are not checked. The
 testbench also fails if the outputs are known before the first edge, which
-would mean that the cell models did not start from X.
+would mean that the cell models did not start from X. The check passed on
+the router netlist at ``FLIT_WIDTH`` 8 and has not been run at 192.

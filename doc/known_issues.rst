@@ -201,26 +201,28 @@ Missed targets
        +0.10 ns) and the configuration fabric (``make synth-cfg-fabric``:
        +1.11 ns and +0.40 ns) meet the clock.
    * - ``make pnr``
-     - Not run. No run has reached detailed routing, so there is no layout
-       figure of setup, hold or DRC. The reduced router synthesizes to
-       72,433 cells (``make synth-pnr-router``), over the 60,000-cell guide
-       of a layout run, and by the figure of about 18 GB for 60,000 cells it
-       needs more memory than one run should take. Its cells are control
-       logic that the reduced configuration keeps (see the implementation
-       chapter). Before placement it misses the clock at the slow corner by
-       0.08 ns register to register and 0.53 ns from ports. Both NIs take
-       ``DATA_WIDTH`` 64 and ``FLIT_WIDTH`` 192, where with 8 entries and
-       2-flit buffers the tile NI synthesizes to 48,391 cells (``make
-       synth-tile-ni-small``) and the target NI to 32,720 (``make
-       synth-target-ni-small``). The memory header needs ``FLIT_WIDTH`` of
-       at least 192, while the runs use ``FLIT_WIDTH`` 8, so the tile NI,
-       target NI and mesh runs have not been built.
-       The mesh places the router with the M port at all
-       four tiles, because the router without it has no macro of its own.
-       A synthesis of the mesh glue at the product's widths, with the blocks
-       as black boxes, stopped in the flow's hierarchy pass for lack of a
-       size for the black boxes. The mesh config now flattens the glue and
-       strips every block parameter, and that synthesis has not run again.
+     - Not run to the end. No run has gone past the floorplan, so there is
+       no layout figure of setup, hold or DRC. Every run now takes
+       ``FLIT_WIDTH`` 192, the narrowest width that holds the memory header,
+       and ``DATA_WIDTH`` 64. At that width the whole router synthesizes to
+       225,625 cells (``make synth-pnr-router``), so each of its six input
+       units (about 28,000 cells each) is hardened as a macro of its own,
+       and the router run around them synthesizes to 52,068 cells (the first
+       step of ``make pnr``, see the implementation chapter). The tile
+       NI (48,391 cells, ``make synth-tile-ni-small``) and the target NI
+       (32,720, ``make synth-target-ni-small``) are under the 60,000-cell
+       guide as they are, and the mesh glue synthesizes to 40,363 cells with
+       the blocks as black boxes. The ``input_l`` and ``target_ni`` runs
+       reached the end of the floorplan. The router and mesh runs can go past
+       synthesis only when the abstracts they read exist, and their power
+       grids (``syn/pnr/pdn_mesh.tcl`` at the mesh) have not been run.
+       Each input unit run meets the generic 30% port budget, while the
+       allocation path crosses the input unit macro twice in a cycle, so the
+       input unit runs can close and the router run still miss. Before
+       placement the whole router misses the clock at the slow corner by
+       0.24 ns from ports and meets it by +0.14 ns register to register. The
+       mesh places the router with the M port at all four tiles, because the
+       router without it has no macro of its own.
    * - Reconfiguration under load within 2,000 cycles
      - ``reconf_load`` commits in 87 cycles under the uniform load and in 82
        under the hot spot on the 2x2 mesh (``MESH_X=2 MESH_Y=2
