@@ -503,8 +503,8 @@ Run                 Cells          Flops   Flow result
                                            instances at 55.2% utilization
 ``router``          52,068         7,817   synthesis with the six input unit macros as
                                            black boxes, stopped before the floorplan
-``tile_ni``         not run                tile NI, ``make synth-tile-ni-small`` gives
-                                           48,391 cells and 8,809 flops
+``tile_ni``         48,391         8,809   floorplan with the block grid, 43,962
+                                           instances at 55.4% utilization
 ``target_ni``       32,421         5,575   floorplan with the block grid, 32,546
                                            instances at 55.2% utilization
 ``mesh``            40,363         6,737   synthesis with the four routers, four tile
