@@ -536,5 +536,14 @@ and credit outputs, ``idle``, ``rt_export``, the event valid and lost bits,
 reset, and the check runs for 200 cycles after reset. Flit fields other than
 valid and heartbeat, and the event code and data, are not checked. The
 testbench also fails if the outputs are known before the first edge, which
-would mean that the cell models did not start from X. The check passed on
-the router netlist at ``FLIT_WIDTH`` 8 and has not been run at 192.
+would mean that the cell models did not start from X.
+
+The check passed on the router netlist at ``FLIT_WIDTH`` 8. On the netlist at
+192 (``make gate-pnr-router`` on the netlist of ``make synth-pnr-router``)
+it fails. ``mp_ni_rx_empty`` is unknown after the reset edge, and after
+reset the unknowns reach the idle bits, the M credit outputs, the valid bits
+of the four link flits and the event valid bit, and stay for all 200 cycles.
+In the RTL that flag depends only on the M input's count, open and closing
+registers, which reset clears. A reading of the netlist's D input of one
+such count register found every term gated by ``rst_n``, so the cause has
+not been found.

@@ -220,7 +220,11 @@ Missed targets
        allocation path crosses the input unit macro twice in a cycle, so the
        input unit runs can close and the router run still miss. Before
        placement the whole router misses the clock at the slow corner by
-       0.24 ns from ports and meets it by +0.14 ns register to register. The
+       0.24 ns from ports and meets it by +0.14 ns register to register.
+       ``make gate-pnr-router``, which passed at ``FLIT_WIDTH`` 8, fails on
+       the netlist at 192: ``mp_ni_rx_empty`` is unknown after the reset
+       edge, and unknowns reach the idle bits, the M credits and the link
+       valid bits after reset, cause not found. The
        mesh places the router with the M port at all four tiles, because the
        router without it has no macro of its own.
    * - Reconfiguration under load within 2,000 cycles
