@@ -544,6 +544,9 @@ it fails. ``mp_ni_rx_empty`` is unknown after the reset edge, and after
 reset the unknowns reach the idle bits, the M credit outputs, the valid bits
 of the four link flits and the event valid bit, and stay for all 200 cycles.
 In the RTL that flag depends only on the M input's count, open and closing
-registers, which reset clears. A reading of the netlist's D input of one
-such count register found every term gated by ``rst_n``, so the cause has
-not been found.
+registers, which reset clears. With four reset edges the result is the
+same, and a probe of those registers in the same simulation found every one
+of them 0 except bit 1 of the VC 4 count, which stays unknown. Synthesis
+mapped the VC 4 count as a flop with enable and folded its reset into the D
+logic, while the other four counts kept a reset flop type. Whether the
+unknown comes from that logic or from the cell models has not been found.

@@ -224,7 +224,8 @@ Missed targets
        ``make gate-pnr-router``, which passed at ``FLIT_WIDTH`` 8, fails on
        the netlist at 192: ``mp_ni_rx_empty`` is unknown after the reset
        edge, and unknowns reach the idle bits, the M credits and the link
-       valid bits after reset, cause not found. The
+       valid bits after reset. Bit 1 of the M input's VC 4 count stays
+       unknown through four reset edges, cause not found. The
        mesh places the router with the M port at all four tiles, because the
        router without it has no macro of its own.
    * - Reconfiguration under load within 2,000 cycles
