@@ -499,6 +499,8 @@ synthesized netlist, where a black box counts as one cell.
 =================== ============== ======= ============================================
 Run                 Cells          Flops   Flow result
 =================== ============== ======= ============================================
+``input_n``         27,735         2,640   floorplan with the block grid, 25,959
+                                           instances at 55.1% utilization
 ``input_l``         27,515         2,621   floorplan with the block grid, 25,737
                                            instances at 55.2% utilization
 ``router``          52,068         7,817   synthesis with the six input unit macros as
@@ -513,9 +515,10 @@ Run                 Cells          Flops   Flow result
                                            floorplan
 =================== ============== ======= ============================================
 
-The other five input unit runs differ from ``input_l`` only in their port
-parameters, and the hierarchical synthesis above puts all six within 300
-cells of one another. They have not been run on their own. The mesh glue
+The ``input_e``, ``input_s``, ``input_w`` and ``input_m`` runs differ from
+these two only in their port parameters, and the hierarchical synthesis
+above puts all six input units within 300 cells of one another. Those four
+have not been run on their own. The mesh glue
 holds the tile wrappers, the configuration nodes and the configuration tree
 of the 2x2 mesh.
 

@@ -212,8 +212,8 @@ Missed targets
        NI (48,391 cells, ``make synth-tile-ni-small``) and the target NI
        (32,720, ``make synth-target-ni-small``) are under the 60,000-cell
        guide as they are, and the mesh glue synthesizes to 40,363 cells with
-       the blocks as black boxes. The ``input_l``, ``tile_ni`` and
-       ``target_ni`` runs reached the end of the floorplan. The router and mesh runs can go past
+       the blocks as black boxes. The ``input_n``, ``input_l``, ``tile_ni``
+       and ``target_ni`` runs reached the end of the floorplan. The router and mesh runs can go past
        synthesis only when the abstracts they read exist, and their power
        grids (``syn/pnr/pdn_mesh.tcl`` at the mesh) have not been run.
        Each input unit run meets the generic 30% port budget, while the
