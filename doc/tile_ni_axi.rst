@@ -223,6 +223,11 @@ the oldest entry of that controller's list back to PEND, and it is sent again
 with GRANTED = 1. A GRANT with an empty list is ignored, and the target NI
 reclaims the entry it reserved.
 
+The injection pick serves entries in PEND that were granted ahead of those
+waiting for their first injection. The reservation at the target NI lapses if
+the resend arrives too late, so a resend must not queue behind the tile's own
+backlog of new requests, which are likely to be refused anyway.
+
 The window and the controller enable are checked again whenever a packet is
 about to be injected, first time or resend. A packet that now fails completes
 with DECERR without being sent.
@@ -371,6 +376,9 @@ crossings from the data width.
      - a slow ID overtaken by fast ones, order within one ID
    * - retry
      - RETRY then GRANT for reads and writes
+   * - resend first
+     - a GRANT arrives while eight first sends wait at a stalled M_REQ port,
+       and the resend must be at most the third packet after the port opens
    * - window resend
      - a held read outside the new window completes with DECERR unsent
    * - window first

@@ -134,16 +134,18 @@ module ynk_tni_axi_inject #(
     end
   endfunction
 
-  // Pick a waiting entry
+  // Pick a waiting entry, resends first
   wire [TNI_ENTRIES-1:0] pick_onehot;
   wire [    ENTRY_W-1:0] pick_index;
+  wire [TNI_ENTRIES-1:0] resend_vec = pend_vec & granted_vec;
+  wire [TNI_ENTRIES-1:0] pick_req = (|resend_vec) ? resend_vec : pend_vec;
 
   ynk_rr_arb #(
       .NUM_REQ(TNI_ENTRIES)
   ) u_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (pend_vec),
+      .req    (pick_req),
       .advance(issue_valid),
       .gnt    (pick_onehot)
   );

@@ -700,6 +700,46 @@
     if (mreq_granted == granted_before) error($sformatf("%s was not sent again on a grant", what));
   endtask
 
+  // A granted resend leaves ahead of first sends that were queued before its GRANT. Only the
+  // output register and the next register can already hold first sends.
+  task automatic t_resend_first();
+    int saved = grant_delay;
+    int packets_release;
+    int granted_before;
+    int position = -1;
+    int waited = 0;
+    $display("resend first: a GRANT arrives while eight first sends wait at a stalled port");
+    retry_pct = 100;
+    grant_delay = 100;
+    begin
+      int packets_before = mreq_packets;
+      axi_read(0, MEM_BASE + 40'h5000, 0, MAXS, 1);
+      while (mreq_packets == packets_before) @(posedge clk);
+    end
+    retry_pct = 0;
+
+    // Stall the port and queue eight reads behind it until the GRANT has arrived
+    mreq_stall = 100;
+    for (int k = 1; k <= 8; k++) axi_read(k, MEM_BASE + 40'h5000 + addr_t'(k * 64), 0, MAXS, 1);
+    wait_cycles(grant_delay + 60);
+
+    // Release the port and find the resend among the packets that follow
+    packets_release = mreq_packets;
+    granted_before = mreq_granted;
+    mreq_stall = 0;
+    while (mreq_granted == granted_before && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (mreq_granted == granted_before) error("the held read was not sent again");
+    else position = mreq_packets - packets_release;
+    $display("  resend was packet %0d after the release", position);
+    if (position > 3) error($sformatf("resend left as packet %0d after the release, limit 3", position));
+    drain();
+    grant_delay = saved;
+    finish_test("resend first");
+  endtask
+
   // Held entries that expire at the tail and in the middle of their held list
   task automatic t_held_expiry();
     int saved_grant = grant_delay;
@@ -780,6 +820,7 @@
     t_errors();
     t_reorder();
     t_retry();
+    t_resend_first();
     t_window_resend();
     t_window_first();
     t_device();
