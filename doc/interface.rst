@@ -541,14 +541,23 @@ In a network without faults the timeout must outlast the longest wait at a
 busy controller. Once a controller refuses, each request that meets it costs
 it up to about 9 cycles (a refused write passes the target NI's intake twice
 with its data, and a refused read needs RETRY, GRANT and its data on M_RSP).
-While any tile waits, the controller also admits at most 8 requests (its
-grant slots) per round trip T of a GRANT and its resend. A request can wait
-for every other request open at its controller, so with R requests open there
-the wait stays below R x max(9, T/8) cycles plus one round trip, as long as
-every resend arrives within GRANT_TIMEOUT of its GRANT. A later resend finds
-its reservation reclaimed, is refused again and waits for another GRANT.
+Every free entry can be reserved by a GRANT, so the controller admits up to Q
+requests of a partition per round trip T of a GRANT and its resend, where Q is
+the smaller of the partition's quota and XNI_ENTRIES. A request can wait for
+every other request open at its controller, so with R requests open there the
+wait stays below R x max(9, T/Q) cycles plus one round trip, as long as every
+resend arrives within the life of its grant.
 
-The reset value of 16,384 cycles covers about 1,300 requests at one
+A resend that arrives after its grant was reclaimed is admitted if the quota
+rule allows, and is otherwise refused again. Its tile then waits for another
+GRANT, whose life is twice as long (see Quotas and grants). A tile whose round
+trip stays below 16 x GRANT_TIMEOUT loses at most four grants between two
+resets of the target NI. Each loss costs at most one more wait of the bound
+above, so no request waits five times that bound. The bound assumes that the controller
+answers every request and that the controllers together serve requests faster
+than the tiles send them.
+
+The reset value of 16,384 cycles covers about 1,800 requests at one
 controller of the 8x8 mesh, whose longest round trip is about 100 cycles
 without load. Requests spread by the address interleave stay well inside
 this, since 64 tiles with every tile NI entry in use put 512 on each
@@ -670,10 +679,17 @@ target NI picks a partition that is eligible under the same rule and has a
 waiting tile, round robin over partitions, then round robin over that
 partition's waiting tiles. It reserves an entry for that tile, decrements the
 tile's waiting count and sends it a GRANT. The next request from that tile with
-GRANTED = 1 takes the reserved entry. A reservation not used within
-GRANT_TIMEOUT cycles is freed and logged as ``YNK_EVT_GRANT_RECLAIM``. A
-request with GRANTED = 1 that finds no reservation for its tile (for example
-after ``ctrl_rst_n``) is handled as a new request.
+GRANTED = 1 takes the reserved entry. Up to XNI_ENTRIES reservations can be
+held at once.
+
+A reservation not used within its life is freed and logged as
+``YNK_EVT_GRANT_RECLAIM``. The life is GRANT_TIMEOUT x 2^L cycles, where L is
+the miss level of the tile (0 to 4). L is 0 after a reset of the target NI, and
+the reclaim of a reservation that was made at the current L of its tile raises
+L by one.
+A request with GRANTED = 1 that finds no reservation for its tile (its
+reservation was reclaimed, or ``ctrl_rst_n`` cleared it) is accepted under the
+first three conditions above, without the fourth, and is otherwise refused.
 
 The target NI never stops consuming M_REQ for lack of a free entry, because a
 request it cannot take is refused at once. It can stall M_REQ only while its
@@ -683,8 +699,9 @@ refused requests arrive back to back. The stall always ends, because a tile NI
 always consumes M_RSP (every entry has room for its own response).
 
 A tile NI that gets RETRY keeps the request and its data. At a GRANT it resends
-its oldest held request for that controller with GRANTED = 1. With no request
-held it ignores the GRANT.
+its oldest held request for that controller with GRANTED = 1, ahead of any
+request that waits for its first injection. With no request held it ignores
+the GRANT.
 
 Packets
 -------
@@ -1182,7 +1199,7 @@ Target NI node registers
    * - GRANT_TIMEOUT
      - 16
      - immediate
-     - [15:0] cycles a reserved entry waits for its resend
+     - [15:0] cycles a reserved entry waits for its resend at miss level 0
      - 256
    * - STATUS
      - 17

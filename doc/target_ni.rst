@@ -249,9 +249,16 @@ A refused request gets a RETRY (header only, with its TAG, GEN and EPOCH), and
 its tile's waiting count is raised. Whenever a partition with waiting tiles
 could be admitted, the NI picks one round robin over partitions and then round
 robin over the waiting tiles of that partition, reserves one entry for that
-tile in one of 8 grant slots and sends it a GRANT (header only, TAG 0). The
+tile in one of XNI_ENTRIES grant slots and sends it a GRANT (header only, TAG
+0). There is a slot for every entry, so every free entry can be reserved while
+GRANTs are in flight, and the admission rate is not tied to the round trip of a
+GRANT and its resend. The
 partition and tile picks are registered stages, and an offer is checked
-against the current counts and waiting list when it is taken. A GRANT enters
+against the current counts and waiting list when it is taken. The partition
+pick holds its choice while no partition is eligible, and no offer is made in
+the cycle after it moves, because the tile pick then still follows the
+pointer of the previous partition. Without these two rules every offer made
+as an entry frees would go to the lowest-numbered waiting tile. A GRANT enters
 the same queue as the RETRY messages, behind the RETRY of the refusal that it
 answers. If it could overtake that RETRY, the tile would find nothing held,
 ignore the GRANT, and wait for another that never comes. A GRANT takes the
@@ -260,8 +267,26 @@ register meanwhile. While refused requests arrive back to back and the
 responses leave more slowly, each place that frees would otherwise go to the
 next refusal, and no GRANT would leave until the requests stopped. A
 resend with GRANTED = 1 from a tile that holds a grant uses it without a quota
-check. A grant that is not used within ``cfg_grant_timeout`` cycles is
-released and logged as ``YNK_EVT_GRANT_RECLAIM`` with the tile as destination.
+check. A grant that is not used within its life is released and logged as
+``YNK_EVT_GRANT_RECLAIM`` with the tile as destination.
+
+The life of a grant is ``cfg_grant_timeout`` shifted left by the miss level of
+its tile. Each tile has a level from 0 to 4, which is 0 after a reset. The
+reclaim of a grant that was given at the current level of its tile raises that
+level by one, and nothing lowers it until the next reset. Grants given together
+at one level and reclaimed together therefore raise it by one step only. A far
+tile in a loaded mesh whose resends take longer than ``cfg_grant_timeout`` to
+arrive loses a few grants and is then served at a level where its resends
+arrive in time. It would otherwise lose every grant it gets while other tiles
+keep the waiting list full. A tile whose round trip stays below 16 ×
+``cfg_grant_timeout`` loses at most four grants over the time between resets.
+A higher level costs capacity only when a tile ignores its GRANT, and then the
+entry is held for at most 16 × ``cfg_grant_timeout`` cycles.
+
+A resend with GRANTED = 1 whose grant has already been reclaimed is admitted
+under the quota rule without the waiting-tile condition, because it has had its
+turn. Only if that rule fails is it refused again, and its tile waits for
+another GRANT.
 
 The NI admits at most one request or grant every other cycle, so the counts,
 sums and free-entry pick that the decision reads are registered and still
@@ -405,6 +430,17 @@ You run the full-size testbench with ``make test-xni``.
        cycles and no grant may be reclaimed. At full size it left after 81
        cycles with 152 refused reads still queued, where the RTL that let
        refusals go first held it for 1,205 cycles, until the last of them.
+     - pass
+   * - late_grant
+     - four near tiles resend at once and four far tiles 600 cycles after
+       each GRANT, with a 256-cycle grant timeout and a quota of a quarter of
+       the entries, while every tile keeps 8 requests open (3 in the reduced
+       configuration) for 12,000 cycles. At least one grant must be
+       reclaimed, the slowest far tile must complete at least 1/16 as many
+       requests in the window as the four near tiles together, and no
+       request may wait longer from its first send to its response than the
+       bound of the interface chapter with a 700-cycle round trip (3,452
+       cycles at full size, 9,100 in the reduced configuration).
      - pass
    * - stop
      - no response packet starts while the M_RSP stop is set, and the held

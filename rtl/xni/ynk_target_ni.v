@@ -339,12 +339,17 @@ module ynk_target_ni #(
   wire decide = (in_state_reg == IN_HDR) && !cooldown_reg;
   wire accept_grant = hdr_granted_reg && use_hit && alloc_found;
   wire accept_plain = eligible[hdr_part_reg] && !waiting_parts[hdr_part_reg] && alloc_found;
-  wire accept = decide && (accept_grant || accept_plain);
+
+  // A resend whose grant was reclaimed before it arrived goes ahead of the waiting tiles,
+  // because it has already had its turn
+  wire accept_late = hdr_granted_reg && !use_hit && eligible[hdr_part_reg] && alloc_found;
+  wire accept_any = accept_grant || accept_plain || accept_late;
+  wire accept = decide && accept_any;
 
   // A pending GRANT enters the message queue ahead of a new refusal. Refusals arriving back
   // to back would otherwise take every place that frees and hold the GRANT for as long as
   // requests keep coming.
-  wire refuse = decide && !(accept_grant || accept_plain) && retry_space && !grant_msg_valid;
+  wire refuse = decide && !accept_any && retry_space && !grant_msg_valid;
   wire use_take = accept && accept_grant;
 
   // Grant offer when no request is admitted
@@ -491,7 +496,8 @@ module ynk_target_ni #(
 
   ynk_xni_grant #(
       .MESH_X(MESH_X),
-      .MESH_Y(MESH_Y)
+      .MESH_Y(MESH_Y),
+      .GRANT_SLOTS(E)
   ) u_grant (
       .clk(clk),
       .rst_n(rst_int_n),

@@ -48,6 +48,9 @@ module ynk_xni_grant #(
   localparam SLOT_WIDTH = $clog2(GRANT_SLOTS);
   localparam [COUNT_WIDTH-1:0] COUNT_MAX = {COUNT_WIDTH{1'b1}};
   localparam X_BITS = $clog2(MESH_X);
+  localparam LEVEL_WIDTH = 3;
+  localparam [LEVEL_WIDTH-1:0] LEVEL_MAX = 3'd4;
+  localparam TIMER_WIDTH = 16 + 4;
   localparam integer X_MASK_I = MESH_X - 1;
   localparam [`YNK_COORD_W-1:0] X_MASK = X_MASK_I[`YNK_COORD_W-1:0];
 
@@ -73,7 +76,14 @@ module ynk_xni_grant #(
   reg [GRANT_SLOTS-1:0] slot_valid_reg;
   reg [`YNK_TILE_W-1:0] slot_tile_reg[0:GRANT_SLOTS-1];
   reg [3:0] slot_part_reg[0:GRANT_SLOTS-1];
-  reg [15:0] slot_timer_reg[0:GRANT_SLOTS-1];
+  reg [TIMER_WIDTH-1:0] slot_timer_reg[0:GRANT_SLOTS-1];
+
+  // Each grant a tile lets expire doubles the life of its later ones, up to 16 times the
+  // timeout, until the next reset. A far tile whose resends cannot arrive within the timeout
+  // would otherwise lose every grant it gets. A longer life costs capacity only when a tile
+  // ignores its GRANT.
+  reg [LEVEL_WIDTH-1:0] miss_level_reg[0:TILES-1];
+  reg [LEVEL_WIDTH-1:0] slot_level_reg[0:GRANT_SLOTS-1];
 
   // Partition pick, round robin, on registered eligibility
   reg [3:0] part_last_reg;
@@ -96,15 +106,21 @@ module ynk_xni_grant #(
       .index(part_pick)
   );
 
+  // Hold the partition while none is eligible, and mark a cycle in which it moves. The tile
+  // pick reads its last winner a cycle late, so its first pick after a move follows the old
+  // partition's pointer. Taken at once, that pick would always favour the lowest waiting tile.
+  reg part_moved_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       eligible_reg   <= {NUM_PARTS{1'b0}};
       part_pick_reg  <= 4'd0;
       part_found_reg <= 1'b0;
+      part_moved_reg <= 1'b0;
     end else begin
       eligible_reg   <= eligible;
-      part_pick_reg  <= part_pick;
       part_found_reg <= part_found;
+      part_moved_reg <= part_found && (part_pick != part_pick_reg);
+      if (part_found) part_pick_reg <= part_pick;
     end
   end
 
@@ -169,7 +185,7 @@ module ynk_xni_grant #(
       offer_x_reg <= {`YNK_COORD_W{1'b0}};
       offer_y_reg <= {`YNK_COORD_W{1'b0}};
     end else begin
-      offer_valid_reg <= part_found_reg && tile_found && !grant_fire;
+      offer_valid_reg <= part_found_reg && tile_found && !grant_fire && !part_moved_reg;
       offer_part_reg <= part_pick_reg;
       offer_tile_reg <= tile_pick;
       offer_x_reg <= tile_pick_x;
@@ -191,6 +207,10 @@ module ynk_xni_grant #(
   assign offer_valid = offer_valid_reg && slot_free && !msg_valid && offer_waiting;
   assign offer_part  = offer_part_reg;
   assign grant_fire  = offer_valid && offer_take;
+
+  // Grant life for the offered tile
+  wire [LEVEL_WIDTH-1:0] offer_level = miss_level_reg[offer_tile_reg];
+  wire [TIMER_WIDTH-1:0] grant_life = {4'd0, cfg_grant_timeout} << offer_level;
 
   // Grant lookup for a resend
   reg [SLOT_WIDTH-1:0] use_slot;
@@ -218,7 +238,7 @@ module ynk_xni_grant #(
     expired_slot  = {SLOT_WIDTH{1'b0}};
     expired_found = 1'b0;
     for (n = GRANT_SLOTS - 1; n >= 0; n = n - 1) begin
-      if (slot_valid_reg[n] && (slot_timer_reg[n] == 16'd0) &&
+      if (slot_valid_reg[n] && (slot_timer_reg[n] == {TIMER_WIDTH{1'b0}}) &&
           !(use_fire && (use_slot == n[SLOT_WIDTH-1:0]))) begin
         expired_slot  = n[SLOT_WIDTH-1:0];
         expired_found = 1'b1;
@@ -251,6 +271,32 @@ module ynk_xni_grant #(
     end
   end
 
+  // Miss levels. Only a grant given at the current level of its tile raises it, so a burst of
+  // grants that expire together raises it by one step, not by one per grant.
+  reg [`YNK_TILE_W-1:0] expired_tile;
+  reg [LEVEL_WIDTH-1:0] expired_level;
+  always @(*) begin
+    expired_tile  = slot_tile_reg[expired_slot];
+    expired_level = slot_level_reg[expired_slot];
+  end
+  wire expired_current = expired_level == miss_level_reg[expired_tile];
+
+  integer level_tile;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (level_tile = 0; level_tile < TILES; level_tile = level_tile + 1) begin
+        miss_level_reg[level_tile] <= {LEVEL_WIDTH{1'b0}};
+      end
+    end else begin
+      for (level_tile = 0; level_tile < TILES; level_tile = level_tile + 1) begin
+        if (expired_found && expired_current && (expired_tile == level_tile[`YNK_TILE_W-1:0]) &&
+            (miss_level_reg[level_tile] != LEVEL_MAX)) begin
+          miss_level_reg[level_tile] <= miss_level_reg[level_tile] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Pointers, slots and messages
   integer q;
   always @(posedge clk) begin
@@ -270,8 +316,8 @@ module ynk_xni_grant #(
 
       // Count down live grants
       for (q = 0; q < GRANT_SLOTS; q = q + 1) begin
-        if (slot_valid_reg[q] && slot_timer_reg[q] != 16'd0) begin
-          slot_timer_reg[q] <= slot_timer_reg[q] - 16'd1;
+        if (slot_valid_reg[q] && slot_timer_reg[q] != {TIMER_WIDTH{1'b0}}) begin
+          slot_timer_reg[q] <= slot_timer_reg[q] - 1'b1;
         end
       end
 
@@ -291,7 +337,8 @@ module ynk_xni_grant #(
         slot_valid_reg[free_slot] <= 1'b1;
         slot_tile_reg[free_slot] <= offer_tile_reg;
         slot_part_reg[free_slot] <= offer_part_reg;
-        slot_timer_reg[free_slot] <= cfg_grant_timeout;
+        slot_level_reg[free_slot] <= offer_level;
+        slot_timer_reg[free_slot] <= grant_life;
         msg_valid <= 1'b1;
         msg_route <= {offer_part_reg, offer_y_reg, offer_x_reg};
       end

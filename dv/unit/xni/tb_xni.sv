@@ -265,6 +265,16 @@ module tb_xni #(
     end
   endtask
 
+  // Resend delay per tile after its GRANT, and the wait of each request from its first send
+  int resend_delay[int];
+  int delayed_id[$];
+  int delayed_due[$];
+  int first_sent[int];
+  int open_by_tile[int];
+  int done_by_tile[int];
+  int longest_wait = 0;
+  int longest_wait_tile = -1;
+
   int rsp_heads = 0;
   int trunc_events = 0;
   int rsp_cut = 0;
@@ -301,6 +311,7 @@ module tb_xni #(
     flit_t head;
     int first_half = (r.addr % LINE) >= HALF;
     int last_half = 0;
+    if (!first_sent.exists(id)) first_sent[id] = cycle;
     for (int b = 0; b < LINE; b++) if (r.covered[b]) last_half = b >= HALF;
     head = route_ctrl(r.tile, r.part, 1'b1, !r.write, 1'b0);
     head[PL+:4] = r.write ? `YNK_OP_WR : `YNK_OP_RD;
@@ -364,6 +375,7 @@ module tb_xni #(
     reqs[id] = r;
     req_by_key[tile*64+r.tag] = id;
     outstanding++;
+    open_by_tile[tile] = open_by_tile.exists(tile) ? open_by_tile[tile] + 1 : 1;
     return id;
   endfunction
 
@@ -420,7 +432,12 @@ module tb_xni #(
       grant_rx_tile[tile]++;
       if (!ignore_grants && held.exists(tile) && held[tile].size() > 0) begin
         int id = held[tile].pop_front();
-        send_request(id, 1'b1);
+        if (resend_delay.exists(tile)) begin
+          delayed_id.push_back(id);
+          delayed_due.push_back(cycle + resend_delay[tile]);
+        end else begin
+          send_request(id, 1'b1);
+        end
       end else if (ignore_grants && held.exists(tile) && held[tile].size() > 0) begin
         orphaned[tile] = orphaned.exists(tile) ? orphaned[tile] + 1 : 1;
       end
@@ -486,8 +503,28 @@ module tb_xni #(
       reqs[id].done = 1;
       req_by_key.delete(tile * 64 + tag);
       outstanding--;
+      note_wait(id, tile);
     end
   endtask
+
+  // Record the wait of a completed request and its tile's counts
+  function automatic void note_wait(int id, int tile);
+    int waited = first_sent.exists(id) ? int'(cycle) - first_sent[id] : 0;
+    if (waited > longest_wait) begin
+      longest_wait = waited;
+      longest_wait_tile = tile;
+    end
+    if (open_by_tile.exists(tile)) open_by_tile[tile]--;
+    done_by_tile[tile] = done_by_tile.exists(tile) ? done_by_tile[tile] + 1 : 1;
+  endfunction
+
+  // Send delayed resends when they fall due, in the order of their GRANTs
+  always @(negedge clk) begin
+    while (delayed_due.size() > 0 && int'(cycle) >= delayed_due[0]) begin
+      void'(delayed_due.pop_front());
+      send_request(delayed_id.pop_front(), 1'b1);
+    end
+  end
 
   // A response that an exclusion closed (cut) or whose header the router ignored (lost).
   // Its tile would complete the request with an error or by its own timeout.
@@ -1219,6 +1256,72 @@ module tb_xni #(
     finish_test("grant_flood");
   endtask
 
+  // Far tiles resend later than the grant timeout while near tiles keep the waiting list full.
+  // Each far tile must still be served, and no request may wait longer than the bound of the
+  // interface chapter, R x max(9, T / Q) + T, with R requests open, a round trip T of the
+  // 600-cycle delay plus 100 cycles of queues, and the quota Q.
+  task automatic test_late_grant();
+    int near_tiles[4] = '{8, 9, 10, 11};
+    int far_tiles[4] = '{12, 13, 14, 15};
+    int window = 12000;
+    int live_limit = FULL_SIZE ? 8 : 3;
+    int quota = XNI_ENTRIES / 4;
+    int round_trip = 700;
+    int per_request = (round_trip / quota > 9) ? round_trip / quota : 9;
+    int wait_limit = 8 * live_limit * per_request + round_trip;
+    int start_reclaim = reclaim_events;
+    int near_done = 0;
+    int far_least = -1;
+    $display("test late_grant: resends of four tiles arrive 600 cycles after their GRANT, with a 256-cycle grant timeout");
+    cfg_quota = {16{16'h0040}};
+    set_quota(0, quota, 0);
+    cfg_grant_timeout = 16'd256;
+    slave_latency = 40;
+    retry_seen = 0;
+    grant_seen = 0;
+    longest_wait = 0;
+    longest_wait_tile = -1;
+    foreach (far_tiles[n]) resend_delay[far_tiles[n]] = 600;
+    foreach (near_tiles[n]) done_by_tile[near_tiles[n]] = 0;
+    foreach (far_tiles[n]) done_by_tile[far_tiles[n]] = 0;
+
+    // Keep every tile at its limit of open requests for the window
+    for (int step = 0; step < window; step++) begin
+      for (int n = 0; n < 8; n++) begin
+        int tile = (n < 4) ? near_tiles[n] : far_tiles[n-4];
+        int open = open_by_tile.exists(tile) ? open_by_tile[tile] : 0;
+        if (open < live_limit && tx_queue.size() < 8) begin
+          void'(random_request(tile, $urandom % 2, 64'h7000_0000 + tile * 64'h10_0000 +
+                               ($urandom % 256) * LINE));
+          send_request(next_req_id - 1, 1'b0);
+        end
+      end
+      if (step % 4000 == 3999)
+        $display("  %0d of %0d cycles, %0d refused, %0d GRANTs, %0d reclaimed", step + 1, window,
+                 retry_seen, grant_seen, reclaim_events - start_reclaim);
+      @(negedge clk);
+    end
+    foreach (near_tiles[n]) near_done += done_by_tile[near_tiles[n]];
+    foreach (far_tiles[n]) begin
+      if (far_least < 0 || done_by_tile[far_tiles[n]] < far_least) far_least = done_by_tile[far_tiles[n]];
+    end
+    $display("  in the window: near tiles completed %0d requests, the slowest far tile %0d",
+             near_done, far_least);
+    wait_drain(40000, "late_grant");
+    $display("  longest wait %0d cycles at tile %0d, %0d refused, %0d GRANTs, %0d reclaimed",
+             longest_wait, longest_wait_tile, retry_seen, grant_seen, reclaim_events - start_reclaim);
+    check(retry_seen > 0, "no request refused");
+    check(reclaim_events > start_reclaim, "no late resend met a reclaimed grant");
+    check(far_least * 16 >= near_done, $sformatf(
+          "a far tile completed %0d requests in the window, the four near tiles %0d", far_least,
+          near_done));
+    check(longest_wait <= wait_limit, $sformatf("a request of tile %0d waited %0d cycles, limit %0d",
+                                               longest_wait_tile, longest_wait, wait_limit));
+    resend_delay.delete();
+    slave_latency = 20;
+    finish_test("late_grant");
+  endtask
+
   task automatic test_ctrl_reset();
     int dropped;
     int gap_saved;
@@ -1608,6 +1711,7 @@ module tb_xni #(
     test_grant_queue_full();
     test_grant_queue_room();
     test_grant_flood();
+    test_late_grant();
     test_stop();
     test_ctrl_reset();
     test_rsp_bundle();
