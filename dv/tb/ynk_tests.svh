@@ -35,6 +35,7 @@ class tests;
       "reconf_snoop": reconf_snoop();
       "mem_hot": mem_hot();
       "mem_busy": mem_busy();
+      "grant_late": grant_late();
       "lat_hop": lat_hop();
       "lat_corner": lat_corner();
       "uniform": uniform();

@@ -1032,3 +1032,67 @@
     if (!same_line_data(check, second.wdata))
       e.sb.error($sformatf("line %0h read back without the second write's data", line));
   endtask
+
+  // Every tile keeps 4 line requests open at one controller that admits 4, with a grant
+  // timeout of 16 cycles, shorter than any GRANT round trip, and a controller latency of 20 to
+  // 40 cycles, so the target NI refuses most first sends and its first grants expire before
+  // their resends arrive. The load stays below
+  // what the mesh carries to one controller, so a wait comes from the NIs and not from the
+  // mesh. Every request must end with OKAY, no entry timeout may be logged, and no request may
+  // wait a quarter of the 16,384-cycle entry timeout.
+  task grant_late();
+    int ctrl = e.ctrls / 2;
+    int node = `YNK_NODE_XNI_BASE + ctrl;
+    int window = 20000;
+    int live_limit = 4;
+    int wait_limit = 4096;
+    int line_index[64];
+    int done_before = e.sb.bursts_checked;
+    longint start = ynk_tb_cycle;
+    longint longest = 0;
+    int slowest = 0;
+    void'($value$plusargs("late_window=%d", window));
+    reseed(13);
+
+    // Set the quota and the grant timeout of the controller
+    e.reg_write(e.node_reg(node, `YNK_X_QUOTA0), 32'h0000_0004);
+    e.reconfigure();
+    e.reg_write(e.node_reg(node, `YNK_X_GRANT_TIMEOUT), 32'd16);
+    e.knobs(0, 0, 20, 40);
+    $display("[%0d] every tile keeps %0d line requests open at controller %0d, quota 4, grant timeout 16, for %0d cycles",
+             ynk_tb_cycle, live_limit, ctrl, window);
+
+    // Keep every tile at its limit
+    for (int cycle = 0; cycle < window; cycle++) begin
+      for (int tile = 0; tile < e.tiles; tile++) begin
+        if (e.master[tile].pending.size() < 2 && e.master[tile].live.size() < live_limit) begin
+          e.submit(e.burst(tile, draw(2), line_at(tile, ctrl, line_index[tile] % 512), 1, 5,
+                           `YNK_BURST_INCR, draw(4)));
+          line_index[tile]++;
+        end
+      end
+      if (cycle % 4096 == 4095)
+        $display("[%0d] %0d of %0d cycles offered, %0d bursts checked", ynk_tb_cycle, cycle + 1,
+                 window, e.sb.bursts_checked - done_before);
+      e.cycles(1);
+    end
+    e.drain(80000);
+    $display("[%0d] %0d bursts checked in %0d cycles", ynk_tb_cycle, e.sb.bursts_checked - done_before,
+             ynk_tb_cycle - start);
+
+    // Check the longest wait and the log, then restore the controller
+    for (int tile = 0; tile < e.tiles; tile++) begin
+      if (e.master[tile].wait_longest > longest) begin
+        longest = e.master[tile].wait_longest;
+        slowest = tile;
+      end
+    end
+    report_waits();
+    if (longest > wait_limit)
+      e.sb.error($sformatf("a request of tile %0d waited %0d cycles, limit %0d", slowest, longest,
+                           wait_limit));
+    check_clean_log();
+    e.reg_write(e.node_reg(node, `YNK_X_GRANT_TIMEOUT), 32'd256);
+    e.reg_write(e.node_reg(node, `YNK_X_QUOTA0), 32'h0000_0040);
+    e.reconfigure();
+  endtask
