@@ -553,9 +553,9 @@ rule allows, and is otherwise refused again. Its tile then waits for another
 GRANT, whose life is twice as long (see Quotas and grants). A tile whose round
 trip stays below 16 x GRANT_TIMEOUT loses at most four grants between two
 resets of the target NI. Each loss costs at most one more wait of the bound
-above, so no request waits five times that bound. The bound assumes that the controller
-answers every request and that the controllers together serve requests faster
-than the tiles send them.
+above, so no request waits five times that bound. The bound assumes that the
+controller answers every request and that the controllers together serve
+requests faster than the tiles send them.
 
 The reset value of 16,384 cycles covers about 1,800 requests at one
 controller of the 8x8 mesh, whose longest round trip is about 100 cycles
@@ -686,10 +686,10 @@ A reservation not used within its life is freed and logged as
 ``YNK_EVT_GRANT_RECLAIM``. The life is GRANT_TIMEOUT x 2^L cycles, where L is
 the miss level of the tile (0 to 4). L is 0 after a reset of the target NI, and
 the reclaim of a reservation that was made at the current L of its tile raises
-L by one.
-A request with GRANTED = 1 that finds no reservation for its tile (its
-reservation was reclaimed, or ``ctrl_rst_n`` cleared it) is accepted under the
-first three conditions above, without the fourth, and is otherwise refused.
+L by one. A request with GRANTED = 1 that finds no reservation for its tile
+(its reservation was reclaimed, or ``ctrl_rst_n`` cleared it) is accepted
+under the first three conditions above, without the fourth, and is otherwise
+refused.
 
 The target NI never stops consuming M_REQ for lack of a free entry, because a
 request it cannot take is refused at once. It can stall M_REQ only while its

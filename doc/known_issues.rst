@@ -83,11 +83,23 @@ Failing tests
        from it (tiles 25, 32 and 53 among them) from cycle 16,465, 16,384
        cycles after the load began, so requests waited out the entry
        timeout. The log held 45 grant reclaims and no entry timeout, with
-       103 records overflowed, and 113 errors were counted. The fix that
-       ``grant_flood`` checks has not run on the 8x8 mesh, and a resend that
-       arrives after GRANT_TIMEOUT is refused again (see below), which can
-       keep far tiles waiting in the same way. The test passes on the 2x2
-       and 4x4 meshes.
+       103 records overflowed, and 113 errors were counted. Two further
+       mechanisms that keep far tiles waiting were then shown in the xni test
+       ``late_grant`` and fixed. A resend that arrived after its grant was
+       reclaimed was refused again for as long as other tiles waited, and
+       the tile pick of the target NI gave nearly every grant to the
+       lowest-numbered waiting tiles, because it restarted from the old
+       partition's pointer each time the partition became eligible again.
+       Before the fix, with four tiles resending 600 cycles after each GRANT
+       and a 256-cycle grant timeout, the slowest of them completed 66
+       requests in 12,000 cycles against 1,121 for the four prompt tiles,
+       and one request waited 4,629 cycles. In the reduced configuration the
+       slow tiles completed none in the window and one request waited 16,758
+       cycles. The target NI now has a grant slot for every entry, doubles
+       the grant life of a tile after each miss, admits a late resend under
+       the quota rule, holds its partition pick, and the tile NI sends
+       resends ahead of first sends. That RTL has not run on the 8x8 mesh.
+       The test passes on the 2x2 and 4x4 meshes.
    * - ``top8`` ``isolation``
      - The spread of the idle figure cannot be brought well below 1% within
        an hour of 8x8 simulation with this load. The figure varies like a
@@ -339,23 +351,29 @@ Not built or not run
   ``make elab`` passed. ``make test-router`` and ``make test-alloc`` passed
   on the first attempt as well. ``make test-top``, ``make test-top_noise``, the
   other NI suites and the router proofs have not run on that RTL.
-* A resend that reaches its controller later than GRANT_TIMEOUT (256 cycles
-  at reset) after its GRANT finds the reservation reclaimed, is refused again
-  and waits for another GRANT. Where the round trip of a GRANT and its resend
-  stays above GRANT_TIMEOUT, as it can for far tiles in a saturated 8x8 mesh,
-  such a tile can miss every GRANT until the load drops, and its requests
-  then end at the entry timeout. ``mem_hot`` on the 4x4 mesh logged 6
-  reclaims in 40,000 cycles. This was found by reading the target NI and has
-  not been shown on the 8x8 mesh.
-* While any tile waits for a GRANT, a controller admits at most 8 requests
-  (its grant slots) per round trip of a GRANT and its resend, which at about
-  100 cycles on the 8x8 mesh is below its service rate.
+* A tile whose GRANT round trip stays above 16 x GRANT_TIMEOUT (4,096 cycles
+  at reset) still loses every grant, because the grant life stops doubling
+  there. Its late resends are admitted only when the quota rule allows.
+* A resend takes any live grant of its tile, not the oldest. A late resend
+  can therefore use the grant of a later GRANT, whose own resend then finds
+  none and is handled as late. This was seen in the ``late_grant`` trace and
+  costs one more refusal each time.
+* The tile pick of the target NI reads its last winner a cycle late, so a
+  tile that is still waiting can get two grants in a row. This was found by
+  reading the grant module and is not fixed.
+* ``synth-target-ni`` has not run since the grant slots grew from 8 to
+  XNI_ENTRIES (64). The lookup of a resend's grant, the pick of an expired
+  grant and the miss-level update now span 64 slots, and their timing is not
+  known. The figures in the implementation chapter are from the earlier RTL.
 * A controller that refuses nothing admits requests in their order of
   arrival, which the round-robin arbiters of the mesh tilt toward the tiles
   near it. In ``mem_hot`` on the 4x4 mesh before the GRANT fix, the tile on
   the controller's router at (3,1) completed 2,333 bursts and tiles 12 and
   13 at the far side 291 and 254. GRANTs go round robin over tiles, not
-  over requests.
+  over requests. With every tile of the 4x4 mesh keeping 16 line requests
+  open at controller 4 (an earlier form of ``grant_late``), no request was
+  refused and one of tile 13 waited 6,743 cycles, with the same figures
+  before and after the target NI changes, so that wait comes from the mesh.
 * ``ynk_input_unit`` holds about 900 lines of logic, past the 600 at which a
   module is split.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
