@@ -93,9 +93,11 @@ Failing tests
        Before the fix, with four tiles resending 600 cycles after each GRANT
        and a 256-cycle grant timeout, the slowest of them completed 66
        requests in 12,000 cycles against 1,121 for the four prompt tiles,
-       and one request waited 4,629 cycles (full size, the reduced
-       configuration was not run on that RTL). After the fix the figures
-       were 113 against 940 and 1,611 cycles (``make test-xni``). The target
+       and one request waited 4,629 cycles at full size. In the reduced
+       configuration the slow tiles completed none and one request waited
+       16,984 cycles, past the tile NI's entry timeout. After the fix the
+       figures were 113 against 940 and 1,611 cycles (``make test-xni``),
+       and 6 against 39 and 6,208 cycles (``make test-xni_small``). The target
        NI now has a grant slot for every entry, doubles
        the grant life of a tile after each miss, admits a late resend under
        the quota rule, holds its partition pick, and the tile NI sends
