@@ -288,6 +288,14 @@ Tests
        a break. Every burst must end OKAY with its data, and the fault log
        must hold nothing but grant reclaims.
      - 2x2, 8x8
+   * - ``grant_late``
+     - Every tile keeps 4 line requests open to the first east controller,
+       whose quota is set to 4, its grant timeout to 16 cycles (below every
+       GRANT round trip) and its latency to 20 to 40 cycles, for 20,000
+       cycles. Every burst must end OKAY with its data, the fault log must
+       hold nothing but grant reclaims, and no request may wait more than
+       4,096 cycles from its address handshake to its response.
+     - 2x2, 4x4 (manual)
    * - ``reset_top``
      - ``rst_n`` in mid-traffic. A read, a write, a message and an APB read
        wait at the ports when the reset ends. Nothing may be accepted before
