@@ -110,8 +110,9 @@ Failing tests
        13) and the log held 96 grant reclaims instead of 8, with 12,200
        bursts checked instead of 10,404. This has not been traced.
        ``mem_busy`` gave the same figures as before (10,143 cycles at tile
-       12, no reclaim), so its hot controller refused nothing and its wait
-       comes from the mesh.
+       12, no reclaim), which suggests that its hot controller refused
+       little or nothing and that the wait comes from the mesh. The refusals
+       were not counted.
    * - ``top8`` ``isolation``
      - The spread of the idle figure cannot be brought well below 1% within
        an hour of 8x8 simulation with this load. The figure varies like a
