@@ -101,11 +101,13 @@ Failing tests
        NI now has a grant slot for every entry, doubles
        the grant life of a tile after each miss, admits a late resend under
        the quota rule, holds its partition pick, and the tile NI sends
-       resends ahead of first sends. That RTL has not run on the 8x8 mesh
-       or on the 2x2 top level. On the 4x4 mesh (``MESH_X=4 MESH_Y=4 bash
-       dv/tb/run.sh grant_late mem_hot mem_busy``, seed 1) all three pass.
-       ``grant_late`` waited at most 2,962 cycles there, where the RTL
-       before the change waited 9,048 cycles on the 2x2 mesh. In
+       resends ahead of first sends. That RTL has not run on the 8x8 mesh,
+       and of ``make test-top`` only ``grant_late``, ``mem_hot`` and
+       ``mem_busy`` have run on it. They pass on the 2x2 and 4x4 meshes
+       (``bash dv/tb/run.sh grant_late mem_hot mem_busy``, seed 1).
+       ``grant_late`` waited at most 416 cycles on the 2x2 mesh with 7
+       grant reclaims, where the RTL before the change waited 9,048 cycles
+       with 993, and at most 2,962 cycles on the 4x4 mesh. In
        ``mem_hot`` the longest wait rose from 6,519 to 8,829 cycles (tile
        13) and the log held 96 grant reclaims instead of 8, with 12,200
        bursts checked instead of 10,404. This has not been traced.
