@@ -36,6 +36,7 @@ class tests;
       "snoop_fair": snoop_fair();
       "mem_hot": mem_hot();
       "mem_busy": mem_busy();
+      "grant_late": grant_late();
       "lat_hop": lat_hop();
       "lat_corner": lat_corner();
       "uniform": uniform();
