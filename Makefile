@@ -7,10 +7,12 @@ PYTHON     ?= python3
 VJOBS      ?= 2
 INC        := -Irtl/include
 SIM_FLAGS  := --binary --timing --assert -j $(VJOBS) -Wno-fatal -Wno-lint -Wno-style
-SHIPPED    := ynk_router ynk_mesh ynk_noc_top
 SUITE      := $(PYTHON) dv/run_suite.py
-SUITES     := regs config cases alloc router router_small link mesh cfg xni xni_small xni_narrow tni tni_narrow \
-              tni_axi tni_axi_narrow bcast top top_noise
+
+# Longest first, so that make -j starts them early and the run does not end on one of them
+SHIPPED    := ynk_noc_top ynk_mesh ynk_router
+SUITES     := top mesh top_noise cfg router_small router tni_axi config xni_small tni xni alloc tni_narrow \
+              xni_narrow link tni_axi_narrow regs cases bcast
 
 # The suites that coverage measures build once, with coverage counters, and leave their data
 # in COVER_DATA
@@ -19,10 +21,25 @@ COVER_DATA   := $(BUILD)/coverage/data
 COVER_FLAGS  := --coverage-line --coverage-user --coverage-per-instance
 COVER_FILE    = +verilator+coverage+file+$(COVER_DATA)/$(1).dat
 
+# Keep loops of more than 1,000 statements as loops. Verilator inlines a testbench task at
+# every call and then unrolls the loops around it, which gives the router testbench 48 MB
+# of C++ at the default limit of 30,000 statements and 32 MB at this one.
+UNROLL       := --unroll-stmts 1000
+
 # Compile the C++ of a unit whose tests run for seconds at -O0, which halves its compile.
-# The cfg unit and the top level run for minutes, so they keep the default -Os.
+# The cfg suite runs in 27 s at -O0 and 8 s at -O1, against a compile of 75 s and 153 s
+# of processor time, so it is one of them. The 2x2 top level runs for minutes and keeps
+# the default -Os.
 QUICK_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
-QUICK_SIM    := $(VERILATOR) $(SIM_FLAGS) $(addprefix -MAKEFLAGS ,$(QUICK_OPT))
+QUICK_SIM    := $(VERILATOR) $(SIM_FLAGS) $(UNROLL) $(addprefix -MAKEFLAGS ,$(QUICK_OPT))
+
+# Cache the C++ objects of the builds when ccache is installed. Every testbench build
+# compiles the same Verilator runtime, which the cache then compiles once per flag set.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_DEPEND ?= 1
+endif
 
 # A clean clone has no build folder; the suites write their logs into it
 $(shell mkdir -p $(BUILD) $(COVER_DATA))
@@ -89,17 +106,18 @@ test-link:
 	  dv/bind/ynk_formal_link_chk.sv dv/bind/ynk_formal_link_bind.sv dv/bind/ynk_cover_link.sv --top-module tb_link \
 	  -Mdir $(BUILD)/link -o tb_link > $(BUILD)/link.log 2>&1 && $(BUILD)/link/tb_link +verilator+seed+1 $(call COVER_FILE,link)"
 
-# The mesh runs at 4x4 here; the 8x8 mesh is in test-full because of its build time
+# The mesh runs at 4x4 here, with its C++ at -O0, which saves more compile time than its two
+# runs lose. The 8x8 mesh is in test-full because of its build time.
 MESH_RUN = $(VERILATOR) $(SIM_FLAGS) -fno-inline -f dv/unit/mesh/tb_mesh.f --top-module tb_mesh
 
 test-mesh:
-	@$(SUITE) mesh -- bash -c "$(MESH_RUN) -GMESH_X=4 -GMESH_Y=4 -Mdir $(BUILD)/mesh4 -o tb_mesh \
+	@$(SUITE) mesh -- bash -c "$(MESH_RUN) $(addprefix -MAKEFLAGS ,$(QUICK_OPT)) -GMESH_X=4 -GMESH_Y=4 -Mdir $(BUILD)/mesh4 -o tb_mesh \
 	  > $(BUILD)/mesh4.log 2>&1 && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 \
 	  && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000"
 
 test-cfg:
 	@rm -f $(COVER_DATA)/cfg.dat
-	@$(SUITE) cfg -- bash -c "$(VERILATOR) $(SIM_FLAGS) $(COVER_FLAGS) -f dv/unit/cfg/tb_cfg.f dv/bind/ynk_cover_cfg.sv --top-module tb_cfg \
+	@$(SUITE) cfg -- bash -c "$(QUICK_SIM) $(COVER_FLAGS) -f dv/unit/cfg/tb_cfg.f dv/bind/ynk_cover_cfg.sv --top-module tb_cfg \
 	  -Mdir $(BUILD)/cfg -o tb_cfg > $(BUILD)/cfg.log 2>&1 && $(BUILD)/cfg/tb_cfg $(call COVER_FILE,cfg)"
 
 test-xni:
@@ -126,7 +144,7 @@ test-tni:
 test-tni_axi:
 	@rm -f $(COVER_DATA)/tni_axi*.dat
 	@$(SUITE) tni_axi -- env BUILD_DIR=$(BUILD)/tni_axi COVER_DIR=$(COVER_DATA) \
-	  VFLAGS="$(COVER_FLAGS) $(addprefix -MAKEFLAGS ,$(QUICK_OPT)) dv/bind/ynk_cover_tni_axi.sv" \
+	  VFLAGS="$(COVER_FLAGS) $(UNROLL) $(addprefix -MAKEFLAGS ,$(QUICK_OPT)) dv/bind/ynk_cover_tni_axi.sv" \
 	  bash dv/unit/tni_axi/run.sh
 
 # The broadcast unit's member count runs in Icarus Verilog, whose X values show an adder
@@ -142,7 +160,7 @@ test-tni_narrow:
 
 test-tni_axi_narrow:
 	@$(SUITE) tni_axi_narrow -- env BUILD_DIR=$(BUILD)/tni_axi_narrow BUILDS=8narrow \
-	  VFLAGS="$(addprefix -MAKEFLAGS ,$(QUICK_OPT))" bash dv/unit/tni_axi/run.sh
+	  VFLAGS="$(UNROLL) $(addprefix -MAKEFLAGS ,$(QUICK_OPT))" bash dv/unit/tni_axi/run.sh
 
 # Top-level testbench on the 2x2 mesh; test-full runs it on the 8x8 mesh
 test-top:
