@@ -144,9 +144,9 @@ if [ "${NOISE:-0}" = 1 ]; then
   fi
   noise_flags=(-DYNK_TB_NOISE)
 fi
-# Compile meshes above 4x4 with lighter C++ optimization, which keeps the 8x8 build within
-# 15 minutes and 12 GB. The run-once construction code gets none.
-opt_flags=()
+# Compile the run-once construction code at -O0 at every size, and meshes above 4x4 with
+# lighter C++ optimization, which keeps the 8x8 build within 15 minutes and 12 GB
+opt_flags=(OPT_SLOW=-O0)
 LIGHT_OPT=${LIGHT_OPT:-$([ $((MESH_X * MESH_Y)) -gt 16 ] && echo 1 || echo 0)}
 if [ "$LIGHT_OPT" = 1 ]; then
   echo "  with C++ optimization -O1, and -O0 for construction code"
