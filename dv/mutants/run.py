@@ -64,6 +64,10 @@ ICARUS = {
     "bcast": (["dv/unit/bcast/tb_bcast.v", "rtl/tni/ynk_tni_bcast.v"], "tb_bcast"),
 }
 
+# C++ optimization of each build. The cfg and xni rows each simulate tens of thousands
+# of cycles, which -O1 runs about three times faster than -O0 for twice the compile.
+OPTIMIZE = {"cfg": "-O1", "xni": "-O1"}
+
 # Longest builds first, so that the two build slots end close together
 BUILD_ORDER = ["top", "router", "cfg", "tni", "xni", "tni_axi", "alloc", "link", "bcast"]
 
@@ -100,8 +104,12 @@ def build(folder, test):
     with open(os.path.join(folder, "mutant_bind.sv"), "w") as handle:
         handle.write("bind %s ynk_mutant_watchdog u_mutant_watchdog (.clk(clk));\n" % top)
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "1"]
-    # Compile the C++ at -O0, because the compile takes minutes and every test runs in seconds
-    command += ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+    level = OPTIMIZE.get(test, "-O0")
+    command += ["-MAKEFLAGS", "OPT_FAST=%s OPT_SLOW=-O0 OPT_GLOBAL=%s" % (level, level)]
+
+    # Keep long loops rolled, as the Makefile does, because the testbench tasks inlined
+    # into them fill the C++ otherwise
+    command += ["--unroll-stmts", "1000"]
     command += extra + [SELECT, WATCHDOG, "mutant_bind.sv", "-f", flist]
     if test == "top":
         binds = sorted(os.path.join("dv", "bind", name)
