@@ -104,9 +104,10 @@ ends with ``N passed, N failed``. It exits non-zero on any failure.
        checker while you debug. A run without them is not a passing run.
    * - ``LIGHT_OPT``
      - With 1, the C++ model is compiled with ``-O1`` (``OPT_FAST`` and
-       ``OPT_GLOBAL``) and its construction code with ``-O0``
-       (``OPT_SLOW``) instead of the Verilator default ``-Os``. It is 1
+       ``OPT_GLOBAL``) instead of the Verilator default ``-Os``. It is 1
        unless set for meshes of more than 16 tiles and 0 for smaller ones.
+       The construction code (``OPT_SLOW``) is compiled with ``-O0`` at
+       every size, because it runs once.
    * - ``VFLAGS``
      - Extra Verilator options, for example the coverage options.
    * - ``MAKE_VARS``
@@ -116,7 +117,7 @@ ends with ``N passed, N failed``. It exits non-zero on any failure.
        ``top_NAME.dat``.
 
 ``make test`` builds the 2x2 bench once, with the coverage options and the
-C++ at ``-O0``, and each test writes its data for ``make coverage``. The
+C++ at ``-Os``, and each test writes its data for ``make coverage``. The
 noisy-channel build of ``make test-top_noise`` is a second build without
 coverage.
 
