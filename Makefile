@@ -168,10 +168,11 @@ test-top:
 	@$(SUITE) top -- env MESH_X=2 MESH_Y=2 JOBS=$(VJOBS) BUILD=$(BUILD)/tb_2x2 COVER_DIR=$(COVER_DATA) \
 	  VFLAGS="$(COVER_FLAGS)" bash dv/tb/run.sh
 
-# The 2x2 links carry about 2,000 flits each in the window, so they get one bit error per 2,000
+# The 2x2 links carry about 2,000 flits each in the window, so they get one bit error per 2,000.
+# The two tests run for under a minute at -O0, so this build is compiled at -O0.
 test-top_noise:
 	@$(SUITE) top_noise -- env MESH_X=2 MESH_Y=2 KNOWN_SUITE=top_noise NOISE=1 NOISE_PERIOD=2000 JOBS=$(VJOBS) \
-	  BUILD=$(BUILD)/tb_2x2_noise bash dv/tb/run.sh uniform_noise reset_split
+	  MAKE_VARS="$(QUICK_OPT)" BUILD=$(BUILD)/tb_2x2_noise bash dv/tb/run.sh uniform_noise reset_split
 
 # Full-size runs, outside CI because the 8x8 builds take tens of minutes. The 8x8 tests run
 # TJOBS at a time, and the reconfiguration tests need about an hour each of simulation there.
