@@ -642,129 +642,106 @@ of ``make test-full`` reaches these points, but it is not measured.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs what is missing and runs ``make -O -j "$(nproc)" lint
-test elab coverage formal mutants``. It must finish within 60 minutes on a
-machine with two cores, where ``make`` runs two targets at a time. A tool
+``.ci/run`` installs what is missing, ccache among it, and runs ``make -O -j
+"$(nproc)" lint test elab coverage formal mutants``. The requirements aim at
+half an hour for these six targets, and the run must end within 60 minutes on
+a machine with two cores, where ``make`` runs two targets at a time. A tool
 that is missing and has no Debian package (slang, sby, eqy) stops the run at
 once. ``run_suite.py`` prints the elapsed and the processor time of every
 suite, and ``dv/tb/run.sh`` its build time.
 
-Each testbench of ``make test`` is built once. Before, ``make coverage``
-built every measured unit testbench and the 2x2 top level a second time with
-coverage counters, one after another, and ran the 46 top-level tests again at
-``-O0``. That second pass took 28 minutes of an 8-core CI run, and a run
-pinned to two cores was stopped after 71 minutes with it still running. Now
-``make coverage`` only merges and reports.
+Builds
+~~~~~~
 
-The figures below were measured with ``make -O -j2 test coverage`` on a clean
-clone, on the shared 8-core machine with a load average of 11 to 14 from
-other builds and simulations. The processor time is that of the suite's
-build and run together, summed over its processes. Elapsed times on that
-machine are up to three times the processor time, because the suites waited
-for the processors.
+On two cores the run is bound by processor time, and most of it goes into
+compiling the C++ of the testbenches. Each testbench of ``make test`` is
+built once, with coverage counters where ``make coverage`` measures it, and
+``make coverage`` only merges and reports. The C++ optimization of each build
+follows from its compile and run times.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 26 18 18 16
+   :widths: 34 16 50
 
-   * - Suite
-     - Build
-     - Processor time
-     - Elapsed
-     - Tests passed
-   * - ``regs``, ``cases``
-     - none
-     - 2 s
-     - 3 s
-     - 434, 23
-   * - ``config``
-     - none
-     - 147 s
-     - 171 s
-     - 31
-   * - ``alloc``
-     - coverage, ``-O0``
-     - 102 s
-     - 122 s
-     - 9
-   * - ``router_small``
-     - coverage, ``-O0``
-     - 255 s
+   * - Build
+     - C++
+     - Reason
+   * - Unit testbenches, ``cfg``, the 4x4 mesh, the noisy 2x2 top level
+     - ``-O0``
+     - The runs are short, so the compile dominates.
+   * - 2x2 top level of ``make test``
+     - ``-Os``
+     - Its 50 tests run for minutes.
+   * - Mutant copies of ``cfg`` and ``xni``
+     - ``-O1``
+     - Each of their rows simulates tens of thousands of cycles.
+   * - Other mutant copies
+     - ``-O0``
+     - The rows run for seconds.
+
+The construction code (``OPT_SLOW``) is compiled at ``-O0`` everywhere,
+because it runs once. The unit and mutant builds keep loops of more than
+1,000 statements as loops (``--unroll-stmts 1000``). Verilator inlines a
+testbench task at every call and then unrolls the loops around it, so the
+router testbench came to 48 MB of C++ at the default limit of 30,000
+statements and comes to 32 MB with this one. When ccache is installed, the
+Makefile passes it to every build with its cache in ``build/make/ccache``,
+so the Verilator runtime that each build links is compiled once per set of
+flags. ``make`` starts the longest lint targets and suites first, so that
+the run does not end on one of them alone.
+
+Measured time
+~~~~~~~~~~~~~
+
+The figures below are processor times, which is what a two-core machine
+spends. The new ones were measured pinned to two cores of the shared 8-core
+machine (``taskset -c 2,3``) while other builds ran at a load average of 8
+to 12. The earlier figures of ``cfg``, ``mesh`` and ``top_noise`` come from
+the ``.ci/run`` on six cores of the same machine on 136164b, and those of
+``router`` and ``alloc`` were measured pinned, like the new ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 18 38
+
+   * - Suite or target
+     - Before
+     - After
+     - Measured by
+   * - ``test-cfg``
      - 305 s
-     - 35
-   * - ``link``
-     - coverage, ``-O0``
-     - 51 s
-     - 52 s
-     - 13
-   * - ``xni_small``
-     - coverage, ``-O0``
-     - 104 s
-     - 269 s
-     - 13
-   * - ``tni``
-     - coverage, ``-O0``
-     - 110 s
-     - 206 s
-     - 26
-   * - ``tni_axi``
-     - three, coverage, ``-O0``
-     - 204 s
-     - 431 s
-     - 84
-   * - ``mesh``
-     - ``-Os``, 4x4
-     - 471 s
-     - 801 s
-     - 2
-   * - ``top_noise``
-     - ``-Os``, 2x2 noisy channel
-     - 270 s
-     - 289 s
-     - 2
-   * - ``router``
-     - ``-Os``
-     - 534 s
-     - 649 s
-     - 35
-   * - ``xni``
-     - ``-Os``
-     - 210 s
-     - 477 s
-     - 13
-   * - ``cfg``
-     - coverage, ``-O0``
-     - 169 s
-     - 311 s
-     - 19
+     - 102 s
+     - build and run at ``-O0`` (75 s and 27 s)
+   * - ``test-mesh``
+     - 632 s
+     - 441 s
+     - build at ``-O0`` and its two runs (341 s, 34 s and 66 s)
+   * - ``test-top_noise``
+     - 331 s
+     - 202 s
+     - ``dv/tb/run.sh`` with ``NOISE=1`` at ``-O0``
+   * - ``test-router``
+     - 166 s
+     - 103 s
+     - build and run at ``-O0``, both pinned, before and after
+       ``--unroll-stmts 1000``
+   * - ``test-alloc``
+     - 72 s
+     - 33 s
+     - the same, with coverage counters
 
-The suites of the reduced width were timed alone on the same shared machine,
-without coverage counters: ``tni_narrow`` took 71 s
-of processor time (42 s elapsed, 28 tests), ``tni_axi_narrow`` 40 s (23 s
-elapsed, 30 tests, one build) and ``xni_narrow`` 70 s (43 s elapsed, 16
-tests).
-
-The ``router``, ``xni`` and ``cfg`` rows were measured before ``router`` and
-``xni`` moved to ``-O0`` and ``cfg`` to ``-Os``. In the run before the change,
-on the same machine, the ``-Os`` builds of ``alloc`` and ``router_small``
-took 232 s and 454 s of elapsed time in Verilator alone, against 122 s and
-305 s for the whole coverage suite now.
-
-Every test of the suites above gave the same verdict with coverage counters
-as without them. Of the 46 tests of ``top``, the 14 that ran before the run was
-stopped passed at ``-O0`` with counters, as they do without.
-
-The suites above add up to 2,629 s of processor time. In the run before the
-change, the 2x2 top level without counters took 65 s to convert, 404 s to
-compile and 291 s to run its 46 tests, in elapsed time on the same machine.
-Counted at those figures, ``make test`` and ``make coverage`` together need
-about 57 minutes of processor time, which gives an estimate of 29 minutes on
-two cores. The 2x2 top level with counters at ``-Os``, and
-``lint``, ``elab``, ``formal`` and ``mutants``, have not been timed on two
-cores with this change. The whole ``.ci/run`` took 1,726 s on six cores of
-the shared machine, of which ``make formal`` took 1,088 s with its two
-proofs at a time, and ``make mutants`` alone took 22 min 46 s pinned to two
-cores, so the whole run does not fit in 60 minutes on two cores.
+The other suites were not timed alone after the change. Their builds also
+keep long loops rolled and use ccache. Counted
+at the six-core figures for the suites not timed, ``make test`` comes to
+about 2,870 s of processor time, against 3,568 s before. With ``lint`` at
+915 s (its Verilator runs on the two-processor ``.ci/run`` of 136164b, where
+``ynk_noc_top`` took 526 s, ``ynk_mesh`` 383 s and ``ynk_router`` 7 s, and
+slang takes about a second for each build), ``formal`` at 1,937 s and
+``mutants`` at its earlier 2,104 s of user time, the run needs about
+7,830 s of processor time, or 65 minutes on two cores, before ``elab`` and
+``coverage``. Neither the aim of half an hour nor the limit of 60 minutes
+is met by this estimate, which does not yet count the cuts to ``mutants``
+and ``formal``.
 
 Known issues
 ------------
