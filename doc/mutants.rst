@@ -166,8 +166,13 @@ rewrite of M12::
 
 The package ``dv/mutants/ynk_mutant_pkg.sv`` reads the number from the
 plusarg ``+ynk_mutant=N``. The copy is built with Verilator and one C++ job,
-at ``-O0``, because the compile costs more than the short runs gain. The test
-is run once with ``+ynk_mutant=0``, the unmutated baseline, and once for each
+at ``-O0``, because the compile costs more than the short runs gain. The
+``cfg`` and ``xni`` copies are the exception and are built at ``-O1``,
+because each of their rows simulates tens of thousands of cycles. Loops of
+more than 1,000 statements are kept as loops (``--unroll-stmts 1000``), as in
+``make test``, which shortens the compile of the testbenches whose tasks are
+inlined into loops. The construction code is compiled at ``-O0`` in every
+copy. The test is run once with ``+ynk_mutant=0``, the unmutated baseline, and once for each
 of its mutants. Two builds or runs go at a time, the longest builds first. A
 mutant of a test whose baseline fails gets no verdict.
 
@@ -350,10 +355,22 @@ stops at its first failure, a row with an eqy script is proved without its
 test, and eqy runs on one job. The run before those changes, with two jobs
 and no pinning on the same machine, took 1,128 s, with the xni rows left
 without a verdict by a testbench error since fixed and the proof of M50
-stopped by hand. The cuts that remain are to name the
-test that kills each cfg, router and xni row, so that a row runs that test
-alone, and to lower the cycle watchdog from four times the baseline for the
-xni rows that hang. These have not been made.
+stopped by hand.
+
+Three later changes to the builds aim at the two largest parts of the table.
+The ``cfg`` and ``xni`` copies are compiled at ``-O1``, every copy keeps
+loops of more than 1,000 statements rolled, and ``make mutants`` passes
+ccache to the builds. The unit testbenches were timed pinned to two cores
+with the same options as the copies but without the mutant switches. The
+``cfg`` suite ran in 8 s at ``-O1`` and 27 s at ``-O0``, for a compile of
+153 s and 75 s of processor time, so a ``cfg`` row that runs the suite up to
+a failure takes about a third of its former time. The router testbench
+compiled in 93 s instead of 158 s and ran in 9.5 s instead of 7.5 s. The
+whole ``make mutants`` has not been timed with these changes.
+
+Two cuts remain. The ``cfg``, ``router``, ``xni``, ``tni`` and ``tni_axi``
+testbenches cannot yet run one named test, so a row cannot run only the test
+that kills it, and the cycle watchdog was left at four times the baseline.
 
 Tests for the former survivors
 ------------------------------
