@@ -695,52 +695,83 @@ Measured time
 
 The figures below are processor times, which is what a two-core machine
 spends. The new ones were measured pinned to two cores of the shared 8-core
-machine (``taskset -c 2,3``) while other builds ran at a load average of 8
-to 12. The earlier figures of ``cfg``, ``mesh`` and ``top_noise`` come from
-the ``.ci/run`` on six cores of the same machine on 136164b, and those of
-``router`` and ``alloc`` were measured pinned, like the new ones.
+machine (``taskset -c 2,3``) while other builds ran at a load average of 10
+to 14. The earlier ones come from the ``.ci/run`` on six cores of the same
+machine on 136164b. The unit suites ran in one ``make -O -j2`` with the
+targets below, on a clean build folder, in 396 s of elapsed time and 615 s
+of processor time. ccache served 61 of the 210 compiles, which are the
+Verilator runtime of every build after the first.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 18 18 38
+   :widths: 34 18 18 30
 
-   * - Suite or target
+   * - Suite
      - Before
      - After
-     - Measured by
+     - Tests passed
    * - ``test-cfg``
      - 305 s
-     - 102 s
-     - build and run at ``-O0`` (75 s and 27 s)
-   * - ``test-mesh``
-     - 632 s
-     - 441 s
-     - build at ``-O0`` and its two runs (341 s, 34 s and 66 s)
-   * - ``test-top_noise``
-     - 331 s
-     - 202 s
-     - ``dv/tb/run.sh`` with ``NOISE=1`` at ``-O0``
-   * - ``test-router``
-     - 166 s
-     - 103 s
-     - build and run at ``-O0``, both pinned, before and after
-       ``--unroll-stmts 1000``
+     - 88 s
+     - 22
+   * - ``test-router_small``
+     - 278 s
+     - 126 s
+     - 43
+   * - ``test-tni_axi``
+     - 178 s
+     - 120 s
+     - 90
+   * - ``test-xni_small``
+     - 111 s
+     - 42 s
+     - 18
+   * - ``test-tni``
+     - 101 s
+     - 42 s
+     - 28
+   * - ``test-xni``
+     - 99 s
+     - 49 s
+     - 18
    * - ``test-alloc``
-     - 72 s
-     - 33 s
-     - the same, with coverage counters
+     - 83 s
+     - 22 s
+     - 9
+   * - ``test-tni_narrow``
+     - 82 s
+     - 34 s
+     - 28
+   * - ``test-xni_narrow``
+     - 68 s
+     - 34 s
+     - 18
+   * - ``test-link``
+     - 55 s
+     - 25 s
+     - 14
+   * - ``test-tni_axi_narrow``
+     - 49 s
+     - 32 s
+     - 30
 
-The other suites were not timed alone after the change. Their builds also
-keep long loops rolled and use ccache. Counted
-at the six-core figures for the suites not timed, ``make test`` comes to
-about 2,870 s of processor time, against 3,568 s before. With ``lint`` at
-915 s (its Verilator runs on the two-processor ``.ci/run`` of 136164b, where
-``ynk_noc_top`` took 526 s, ``ynk_mesh`` 383 s and ``ynk_router`` 7 s, and
-slang takes about a second for each build), ``formal`` at 1,937 s and
-``mutants`` at its earlier 2,104 s of user time, the run needs about
-7,830 s of processor time, or 65 minutes on two cores, before ``elab`` and
-``coverage``. The aim of half an hour is not met by this estimate, which
-does not yet count the cuts to ``mutants`` and ``formal``.
+Three suites were timed alone with the commands of their targets, pinned in
+the same way. ``test-mesh`` took 441 s at ``-O0`` (a compile of 341 s and
+runs of 34 s and 66 s) against 632 s, ``test-top_noise`` 202 s against
+331 s, and ``test-router`` 103 s against 166 s measured pinned before the
+change. Each passed every test.
+
+``test-top``, ``test-config``, ``lint``, ``elab``, ``coverage``, ``formal``
+and ``mutants`` were not timed after the change. Counted at the six-core
+figures for ``test-top`` (854 s) and ``test-config`` (113 s), ``make test``
+comes to about 2,330 s of processor time, against 3,568 s before. With
+``lint`` at 915 s (its Verilator runs on the two-processor ``.ci/run`` of
+136164b, where ``ynk_noc_top`` took 526 s, ``ynk_mesh`` 383 s and
+``ynk_router`` 7 s, and slang takes about a second for each build),
+``formal`` at 1,937 s and ``mutants`` at its earlier 2,104 s of user time,
+the run needs about 7,290 s of processor time, or 61 minutes on two cores,
+before ``elab`` and ``coverage``. The aim of half an hour is not met by this
+estimate, which does not count the cuts to ``mutants`` and ``formal``.
 
 Known issues
 ------------
