@@ -699,8 +699,7 @@ machine (``taskset -c 2,3``) while other builds ran at a load average of 10
 to 14. The earlier ones come from the ``.ci/run`` on six cores of the same
 machine on 136164b. The unit suites ran in one ``make -O -j2`` with the
 targets below, on a clean build folder, in 396 s of elapsed time and 615 s
-of processor time. ccache served 61 of the 210 compiles, which are the
-Verilator runtime of every build after the first.
+of processor time, and ccache found 61 of their 210 compiles in its cache.
 
 .. list-table::
    :header-rows: 1
