@@ -760,17 +760,21 @@ runs of 34 s and 66 s) against 632 s, ``test-top_noise`` 202 s against
 331 s, and ``test-router`` 103 s against 166 s measured pinned before the
 change. Each passed every test.
 
-``test-top``, ``test-config``, ``lint``, ``elab``, ``coverage``, ``formal``
-and ``mutants`` were not timed after the change. Counted at the six-core
-figures for ``test-top`` (854 s) and ``test-config`` (113 s), ``make test``
-comes to about 2,330 s of processor time, against 3,568 s before. With
-``lint`` at 915 s (its Verilator runs on the two-processor ``.ci/run`` of
-136164b, where ``ynk_noc_top`` took 526 s, ``ynk_mesh`` 383 s and
-``ynk_router`` 7 s, and slang takes about a second for each build),
-``formal`` at 1,937 s and ``mutants`` at its earlier 2,104 s of user time,
-the run needs about 7,290 s of processor time, or 61 minutes on two cores,
-before ``elab`` and ``coverage``. The aim of half an hour is not met by this
-estimate, which does not count the cuts to ``mutants`` and ``formal``.
+``test-top`` then ran alone in the same way and passed its 50 tests in
+830 s of processor time (718 s elapsed), against 854 s. The coverage report
+of these builds took 24 s and gave 2836/2843 lines (99.8%) and 1326/1329
+branches (99.8%), the figures of the six-core run.
+
+``test-config``, ``lint``, ``elab``, ``formal`` and ``mutants`` were not
+timed after the change. Counted at the six-core figure for ``test-config``
+(113 s), ``make test`` comes to about 2,300 s of processor time, against
+3,568 s before. With ``lint`` at 915 s (its Verilator runs on the
+two-processor ``.ci/run`` of 136164b, where ``ynk_noc_top`` took 526 s,
+``ynk_mesh`` 383 s and ``ynk_router`` 7 s, and slang takes about a second
+for each build), ``formal`` at 1,937 s and ``mutants`` at its earlier
+2,104 s of user time, the run needs about 7,280 s of processor time, or 61
+minutes on two cores, before ``elab``. The aim of half an hour is not met by
+this estimate, which does not count the cuts to ``mutants`` and ``formal``.
 
 Known issues
 ------------
