@@ -763,17 +763,18 @@ change. Each passed every test.
 ``test-top`` then ran alone in the same way and passed its 50 tests in
 830 s of processor time (718 s elapsed), against 854 s. The coverage report
 of these builds took 24 s and gave 2836/2843 lines (99.8%) and 1326/1329
-branches (99.8%), the figures of the six-core run.
+branches (99.8%), the figures of the six-core run. ``make elab`` took 240 s
+and found nothing.
 
-``test-config``, ``lint``, ``elab``, ``formal`` and ``mutants`` were not
-timed after the change. Counted at the six-core figure for ``test-config``
+``test-config``, ``lint``, ``formal`` and ``mutants`` were not timed after
+the change. Counted at the six-core figure for ``test-config``
 (113 s), ``make test`` comes to about 2,300 s of processor time, against
 3,568 s before. With ``lint`` at 915 s (its Verilator runs on the
 two-processor ``.ci/run`` of 136164b, where ``ynk_noc_top`` took 526 s,
 ``ynk_mesh`` 383 s and ``ynk_router`` 7 s, and slang takes about a second
 for each build), ``formal`` at 1,937 s and ``mutants`` at its earlier
-2,104 s of user time, the run needs about 7,280 s of processor time, or 61
-minutes on two cores, before ``elab``. The aim of half an hour is not met by
+2,104 s of user time, the run needs about 7,520 s of processor time, or 63
+minutes on two cores. The aim of half an hour is not met by
 this estimate, which does not count the cuts to ``mutants`` and ``formal``.
 
 Known issues
