@@ -40,6 +40,8 @@ CASES = {
     "two_part_fused_2x2": (ynk_shapes.top_right, (), (), False),
     "two_part_fused_4x4": (ynk_shapes.top_right, (), (), False),
     "two_part_4x4": (ynk_shapes.top_right, (), (), False),
+    "default_4x4": (ynk_shapes.single, (), (), True),
+    "default_2x2": (ynk_shapes.single, (), (), True),
 }
 
 # Tree roots other than the most central router, as partition → (x, y)
@@ -48,7 +50,8 @@ TREE_ROOTS = {"path13_renum": {0: (1, 4)}}
 # Cases on a mesh other than 8x8
 MESH_SIZE = {"two_rows_2x2": (2, 2), "tree_2x2": (2, 2), "tree_rows_2x2": (2, 2),
              "two_part_fused_2x2": (2, 2), "two_part_fused_4x4": (4, 4),
-             "two_part_4x4": (4, 4), "bypass_link_1_1_2_1_4x4": (4, 4)}
+             "two_part_4x4": (4, 4), "bypass_link_1_1_2_1_4x4": (4, 4),
+             "default_4x4": (4, 4), "default_2x2": (2, 2)}
 
 # Fused tiles as (x, y), transit only and left out of every member mask. On 8x8, (2,2) is the
 # root of partition 0 and (6,5) the neighbour of controller 6's router, and on 4x4 (1,1) and
