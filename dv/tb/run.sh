@@ -19,12 +19,12 @@ tree_repart tree_renumber tree_pairs tree_pairs_path tree_tile_reset uniform uni
 mixed_load reconf_exclude retry_repartition garbage fuse_one fuse_two fuse_commit lat_corner
 smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line same_line_reset
 quota_two_part reconf_bcast reconf_snoop mem_hot mem_busy reset_top reset_tile reset_ctrl reset_status stale_rsp partial_pkt lat_hop
-bcast_opposing bcast_cross fault_log grant_reclaim first_access"
+bcast_opposing bcast_cross fault_log grant_reclaim first_access reconf_snoop_cross mem_far"
 
 # Configuration case each test loads, checked before the test runs
 needs_case() {
   case "$1" in
-    coherence | quota_two_part | reconf_bcast | reconf_snoop | isolation | reconf_load | reconf_abort | retry_repartition | tree_*) return 0 ;;
+    coherence | quota_two_part | reconf_bcast | reconf_snoop | reconf_snoop_cross | isolation | reconf_load | reconf_abort | retry_repartition | tree_*) return 0 ;;
     garbage | fuse_part | router_dead | router_dead_edge | router_hb_stop | link_fail_mid | link_silent) return 0 ;;
     *) return 1 ;;
   esac
@@ -53,6 +53,9 @@ case_of() {
     22:quota_two_part | 22:reconf_bcast | 22:reconf_snoop | 22:isolation | 22:reconf_load | 22:reconf_abort | 22:retry_repartition | 22:garbage)
       echo dv/tests/cases/two_rows_2x2.apb
       ;;
+    88:reconf_snoop_cross) echo dv/tests/cases/two_part.apb,dv/tests/cases/default.apb ;;
+    44:reconf_snoop_cross) echo dv/tests/cases/two_part_4x4.apb,dv/tests/cases/default_4x4.apb ;;
+    22:reconf_snoop_cross) echo dv/tests/cases/two_rows_2x2.apb,dv/tests/cases/default_2x2.apb ;;
     88:tree_pairs) echo dv/tests/cases/snake.apb ;;
     88:tree_pairs_path | 88:tree_tile_reset) echo dv/tests/cases/path13.apb ;;
     88:tree_repart) echo dv/tests/cases/two_part.apb,dv/tests/cases/path13.apb ;;

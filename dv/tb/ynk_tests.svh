@@ -10,6 +10,7 @@ class tests;
   endfunction
 
   task run(string name);
+    watch_start(name);
     case (name)
       "smoke": smoke();
       "bursts": bursts();
@@ -63,8 +64,9 @@ class tests;
       "tree_renumber": tree_renumber();
       "tree_tile_reset": tree_tile_reset();
       "first_access": first_access();
-      default: e.sb.error($sformatf("no test named %s", name));
+      default: run_verif(name);
     endcase
+    watch_finish();
   endtask
 
   // Tiles a test drives, every tile on small meshes
@@ -1032,4 +1034,5 @@ class tests;
   `include "ynk_tests_fault.svh"
   `include "ynk_tests_tree.svh"
   `include "ynk_tests_reconf.svh"
+  `include "ynk_tests_verif.svh"
 endclass
