@@ -288,6 +288,42 @@ Tests
        a break. Every burst must end OKAY with its data, and the fault log
        must hold nothing but grant reclaims.
      - 2x2, 8x8
+   * - ``reconf_snoop_cross``
+     - Commands six repartitions in turn between a split case and the
+       whole mesh (``two_part_4x4`` and ``default_4x4`` on 4x4,
+       ``two_rows_2x2`` and ``default_2x2`` on 2x2, ``two_part`` and
+       ``default`` on 8x8, ``+cross_rounds`` changes the count). Before each
+       command every tile fills its snoop slots, keeps its snoop stream
+       full, and sends C_REQ and C_RSP messages, mostly to tiles of its own
+       column, so that they share the spanning-tree links with the snoops
+       and their acks. The command comes 20 to 419 cycles after the snoops
+       start, drawn from the seed (``+cross_warmup`` fixes it). Until the sequence ends, tiles also send C_REQ
+       messages to the tiles that the commit takes out of or brings into
+       their partition. Each commit must come within 2,000 cycles by
+       RECONF_CYCLES. Every snoop must complete without the timeout flag and
+       pass the reconfiguration checks below. A request to a tile that the
+       commit takes out of the partition must be rejected or delivered
+       before the stops are released, and a request to a tile that it brings
+       in must be rejected or delivered after the command. The log may hold
+       only rejected requests and grant reclaims.
+     - 2x2, 4x4 (manual), 8x8
+   * - ``mem_far``
+     - The tiles nearest to controller 0 keep 32 line requests open there,
+       three reads in four, and the farthest tiles (4 hops or more on 4x4,
+       the one 2 hops away on 2x2) keep 16, half of them writes. The
+       controller takes 20 to 60 cycles for each request, so its entries
+       stay full, and read data, refusals and GRANTs share its response
+       port. A burst takes an AXI ID that no open burst of its tile holds.
+       The load runs once at the reset quotas and once with the quota of
+       partition 0 cut to 16 entries, so that the controller refuses without
+       a break, each for 20,000 cycles (8,000 on 2x2, ``+far_window``).
+       After each, every burst must end OKAY with its data, the longest wait from an address handshake to
+       its response must stay within 8,192 cycles, half the entry timeout at
+       reset, and the log must hold nothing but grant reclaims. The test
+       reports the longest wait of the near and the far tiles and the count
+       of reclaims, each of which is a GRANT whose resend came later than
+       GRANT_TIMEOUT.
+     - 2x2, 4x4 (manual), 8x8
    * - ``reset_top``
      - ``rst_n`` in mid-traffic. A read, a write, a message and an APB read
        wait at the ports when the reset ends. Nothing may be accepted before
@@ -633,6 +669,48 @@ be brought well below 1% with this load (see the known issues). The change
 with coherence traffic alone does not depend on the window, because partition
 0 then shares no router or link with partition 1. The idle and hot phases of
 one seed delivered the same flits in every batch on the 2x2 and 4x4 meshes.
+
+Reconfiguration checks
+----------------------
+
+In ``reconf_load``, ``reconf_abort``, ``reconf_snoop``, ``reconf_exclude``,
+``reconf_bcast`` and ``reconf_snoop_cross`` a watcher beside the
+scoreboard follows every sequence on the APB port and every snoop from its
+acceptance to its completion. It takes the command from the write to
+RECONF_CMD, the outcome from the first STATUS read with bit 1 clear, and the
+release of the stops from RECONF_CYCLES. The scoreboard already finds a lost
+message or burst (an expectation still open after the drain), a duplicate
+(a message or snoop copy that no expectation takes) and a snoop that reaches
+neither exactly its old nor exactly its new members. The watcher adds the
+checks below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Property
+     - Check
+   * - A commit under load comes within 2,000 cycles
+     - RECONF_CYCLES of every sequence that commits is 2,000 or less.
+   * - A snoop is counted against the membership it was sent to
+     - Every tile that the snoop reached has handed its ack to its NI before
+       the completion arrives.
+   * - A snoop injected before the stop completes on the old configuration
+     - A snoop that reached exactly its old members, where the two differ,
+       completes before the stops of a commit during its life are released.
+   * - A snoop held through the commit uses the new configuration
+     - A snoop that reached exactly its new members, where the two differ,
+       was first delivered after a committed sequence released its stops. An
+       aborted sequence allows only the old members.
+   * - Traffic goes on in the new partitions
+     - Every member tile whose member mask a commit changed receives a
+       message after the release.
+
+Of the older tests only ``reconf_snoop`` and ``reconf_load`` move tiles
+while snoops are out, and none of them sends a message across the boundary
+that the commit moves. ``reconf_snoop_cross`` does both. A snoop accepted in
+the few cycles between the release and the test's own update of the
+register model is judged against the old members without the timing rule.
 
 Measured results
 ----------------
