@@ -255,25 +255,37 @@ Not built or not run
   east from its root (2,2), and with them the partition measured 0.062. No
   routing of that shape brings the four links between columns 3 and 4 below
   0.82.
-* ``reconf_snoop_cross`` and ``mem_far``, the watcher of the reconfiguration
-  checks and the ``default_4x4`` and ``default_2x2`` cases have not run on the
-  2x2 or 8x8 mesh. An earlier form of both tests ran on the 4x4 mesh
-  (``MESH_X=4 MESH_Y=4 dv/tb/run.sh``, seed 1). ``reconf_snoop_cross`` with
-  four rounds and the command 40 cycles after the snoops started committed
-  after 615, 526, 522 and 467 cycles by RECONF_CYCLES, every snoop completed
-  without the timeout flag and after all its acks, 294 snoops reached
-  exactly their old members and 154 exactly their new ones, and of 452
-  requests across the moving boundary 218 were delivered and 234 rejected,
-  none late. ``mem_far`` with one phase of 40,000 cycles at the reset quotas
-  completed 16,212 bursts with OKAY (1,182 of them from the four far tiles),
-  with a longest wait of 4,268 cycles (4,077 at the far tile 15) and no
-  grant reclaim or other record in the log. So neither the snoop timeouts
-  nor the SLVERR answers of the 8x8 runs were reproduced on the 4x4 mesh.
-  The same run found that the timing rule of the watcher, as first written,
-  rejected snoops accepted before the release and injected after it, and
-  that a tile moved to a partition in which it only sends was counted as
-  idle. Both rules were corrected, and the corrected watcher, the six-round
-  form and the two-phase form have not run.
+* ``reconf_snoop_cross`` and ``mem_far`` have not run on the 8x8 mesh, so
+  neither the snoop timeouts nor the SLVERR answers of the 8x8 runs have been
+  reproduced by them. Both pass on the 2x2 mesh (``MESH_X=2 MESH_Y=2
+  dv/tb/run.sh``, seed 1), and so do ``reconf_snoop``, ``reconf_load``,
+  ``reconf_abort``, ``reconf_exclude`` and ``reconf_bcast`` with the watcher
+  of the reconfiguration checks. There ``reconf_snoop_cross`` committed six
+  times within 103 to 167 cycles by RECONF_CYCLES, 687 snoops reached
+  exactly their old members and 57 exactly their new ones, and of 405
+  requests across the moving boundary 185 were delivered and 220 rejected,
+  none on the wrong side of the commit. ``mem_far`` gave a longest wait of
+  766 cycles at the reset quotas and 1,372 with the quota of 16, with 11
+  grant reclaims in the second phase, so a resend came later than
+  GRANT_TIMEOUT even on the 2x2 mesh, and every burst still ended OKAY. In
+  the last round of ``reconf_snoop_cross`` the rejected requests overflowed
+  the log by 40 records, so the log check of that round saw only the first
+  32.
+* An earlier form of both tests ran on the 4x4 mesh (``MESH_X=4 MESH_Y=4
+  dv/tb/run.sh``, seed 1). ``reconf_snoop_cross`` with four rounds and the
+  command 40 cycles after the snoops started committed after 615, 526, 522
+  and 467 cycles by RECONF_CYCLES, every snoop completed without the
+  timeout flag and after all its acks, 294 snoops reached exactly their old
+  members and 154 exactly their new ones, and of 452 requests across the
+  moving boundary 218 were delivered and 234 rejected, none late.
+  ``mem_far`` with one phase of 40,000 cycles at the reset quotas completed
+  16,212 bursts with OKAY (1,182 of them from the four far tiles), with a
+  longest wait of 4,268 cycles (4,077 at the far tile 15) and no grant
+  reclaim or other record in the log. That run also found that the timing
+  rule of the watcher, as first written, rejected snoops accepted before
+  the release and injected after it, and that a tile moved to a partition
+  in which it only sends was counted as idle. Both rules were corrected
+  before the 2x2 run.
 * The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
   to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh
   tests on 4x4. ``make test-full`` runs both at 8x8 and is not part of CI.
