@@ -709,8 +709,10 @@ checks below.
 Of the older tests only ``reconf_snoop`` and ``reconf_load`` move tiles
 while snoops are out, and none of them sends a message across the boundary
 that the commit moves. ``reconf_snoop_cross`` does both. A snoop accepted in
-the few cycles between the release and the test's own update of the
-register model is judged against the old members without the timing rule.
+the few cycles between the STATUS read that shows a commit and the test's
+update of the register model can reach its old members without an error,
+because the watcher then cannot tell it from one accepted before the
+command.
 
 Measured results
 ----------------
