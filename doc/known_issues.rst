@@ -257,8 +257,16 @@ Not built or not run
   0.82.
 * ``reconf_snoop_cross`` and ``mem_far`` have not run on the 8x8 mesh, so
   neither the snoop timeouts nor the SLVERR answers of the 8x8 runs have been
-  reproduced by them. Both pass on the 2x2 mesh (``MESH_X=2 MESH_Y=2
-  dv/tb/run.sh``, seed 1), and so do ``reconf_snoop``, ``reconf_load``,
+  reproduced by them. On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh``,
+  seed 1) ``reconf_snoop_cross`` passes with six commits within 418 to 643
+  cycles by RECONF_CYCLES, 739 snoops on exactly their old members and 229
+  on exactly their new ones, and 1,362 requests across the moving boundary,
+  416 delivered and 946 rejected, none on the wrong side of the commit. The
+  rejected requests overflowed the log by 80 records over its rounds, so
+  part of its log check saw only rejections. ``reconf_snoop``,
+  ``reconf_load``, ``reconf_abort``, ``reconf_exclude`` and ``reconf_bcast``
+  pass there with the watcher. Both new tests pass on the 2x2 mesh
+  (``MESH_X=2 MESH_Y=2 dv/tb/run.sh``, seed 1), and so do ``reconf_snoop``, ``reconf_load``,
   ``reconf_abort``, ``reconf_exclude`` and ``reconf_bcast`` with the watcher
   of the reconfiguration checks. There ``reconf_snoop_cross`` committed six
   times within 103 to 167 cycles by RECONF_CYCLES, 687 snoops reached
