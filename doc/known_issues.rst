@@ -143,6 +143,18 @@ Failing tests
        interface chapter suggests, and it has not been traced. ``mem_busy``
        has not been run before the fix, and ``isolation`` has not been run
        on the 4x4 mesh after it.
+   * - ``top`` ``mem_far``
+     - On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh mem_far``, seed 1)
+       the phase at the reset quotas passed (longest wait 4,377 cycles at
+       the far tile 15, no grant reclaim). In the phase with the quota of
+       partition 0 cut to 16 entries at controller 0, tiles 13, 14 and 15
+       got SLVERR on reads and writes from cycle 37,715, about 16,400 cycles
+       after the phase began, so requests ran into the 16,384-cycle entry
+       timeout in a network without faults. The log held 32 grant reclaims
+       and 6 entry timeouts, with 13 records overflowed, and the longest wait
+       was 17,818 cycles (tile 13). This fits the resend that comes later
+       than GRANT_TIMEOUT and is refused again (see below). The same test
+       passes on the 2x2 mesh, with 11 grant reclaims in that phase.
    * - ``mesh8`` ``random``, ``noise``
      - In ``make test-full-mesh`` on d00c410 the open-loop random test of
        the 8x8 mesh testbench (72 endpoints, tiles and controllers, 0.3
