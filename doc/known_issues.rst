@@ -267,9 +267,10 @@ Not built or not run
   east from its root (2,2), and with them the partition measured 0.062. No
   routing of that shape brings the four links between columns 3 and 4 below
   0.82.
-* ``reconf_snoop_cross`` and ``mem_far`` have not run on the 8x8 mesh, so
-  neither the snoop timeouts nor the SLVERR answers of the 8x8 runs have been
-  reproduced by them. On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh``,
+* ``reconf_snoop_cross`` and ``mem_far`` have not run on the 8x8 mesh. The
+  snoop timeouts of the 8x8 runs have not been reproduced below 8x8, and the
+  SLVERR answers were reproduced by ``mem_far`` on the 4x4 mesh (failing
+  tests above). On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh``,
   seed 1) ``reconf_snoop_cross`` passes with six commits within 418 to 643
   cycles by RECONF_CYCLES, 739 snoops on exactly their old members and 229
   on exactly their new ones, and 1,362 requests across the moving boundary,
