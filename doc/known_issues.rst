@@ -195,6 +195,18 @@ Failing tests
        interface chapter suggests, and it has not been traced. ``mem_busy``
        has not been run before the fix, and ``isolation`` has not been run
        on the 4x4 mesh after it.
+   * - ``top`` ``mem_far``
+     - On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh mem_far``, seed 1)
+       the phase at the reset quotas passed (longest wait 4,377 cycles at
+       the far tile 15, no grant reclaim). In the phase with the quota of
+       partition 0 cut to 16 entries at controller 0, tiles 13, 14 and 15
+       got SLVERR on reads and writes from cycle 37,715, about 16,400 cycles
+       after the phase began, so requests ran into the 16,384-cycle entry
+       timeout in a network without faults. The log held 32 grant reclaims
+       and 6 entry timeouts, with 13 records overflowed, and the longest wait
+       was 17,818 cycles (tile 13). This fits the resend that comes later
+       than GRANT_TIMEOUT and is refused again (see below). The same test
+       passes on the 2x2 mesh, with 11 grant reclaims in that phase.
    * - ``mesh8`` ``random``, ``noise``
      - In ``make test-full-mesh`` on d00c410 the open-loop random test of
        the 8x8 mesh testbench (72 endpoints, tiles and controllers, 0.3
@@ -314,6 +326,46 @@ Not built or not run
   east from its root (2,2), and with them the partition measured 0.062. No
   routing of that shape brings the four links between columns 3 and 4 below
   0.82.
+* ``reconf_snoop_cross`` and ``mem_far`` have not run on the 8x8 mesh. The
+  snoop timeouts of the 8x8 runs have not been reproduced below 8x8, and the
+  SLVERR answers were reproduced by ``mem_far`` on the 4x4 mesh (failing
+  tests above). On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh``,
+  seed 1) ``reconf_snoop_cross`` passes with six commits within 418 to 643
+  cycles by RECONF_CYCLES, 739 snoops on exactly their old members and 229
+  on exactly their new ones, and 1,362 requests across the moving boundary,
+  416 delivered and 946 rejected, none on the wrong side of the commit. The
+  rejected requests overflowed the log by 80 records over its rounds, so
+  part of its log check saw only rejections. ``reconf_snoop``,
+  ``reconf_load``, ``reconf_abort``, ``reconf_exclude`` and ``reconf_bcast``
+  pass there with the watcher. Both new tests pass on the 2x2 mesh
+  (``MESH_X=2 MESH_Y=2 dv/tb/run.sh``, seed 1), and so do ``reconf_snoop``, ``reconf_load``,
+  ``reconf_abort``, ``reconf_exclude`` and ``reconf_bcast`` with the watcher
+  of the reconfiguration checks. There ``reconf_snoop_cross`` committed six
+  times within 103 to 167 cycles by RECONF_CYCLES, 687 snoops reached
+  exactly their old members and 57 exactly their new ones, and of 405
+  requests across the moving boundary 185 were delivered and 220 rejected,
+  none on the wrong side of the commit. ``mem_far`` gave a longest wait of
+  766 cycles at the reset quotas and 1,372 with the quota of 16, with 11
+  grant reclaims in the second phase, so a resend came later than
+  GRANT_TIMEOUT even on the 2x2 mesh, and every burst still ended OKAY. In
+  the last round of ``reconf_snoop_cross`` the rejected requests overflowed
+  the log by 40 records, so the log check of that round saw only the first
+  32.
+* An earlier form of both tests ran on the 4x4 mesh (``MESH_X=4 MESH_Y=4
+  dv/tb/run.sh``, seed 1). ``reconf_snoop_cross`` with four rounds and the
+  command 40 cycles after the snoops started committed after 615, 526, 522
+  and 467 cycles by RECONF_CYCLES, every snoop completed without the
+  timeout flag and after all its acks, 294 snoops reached exactly their old
+  members and 154 exactly their new ones, and of 452 requests across the
+  moving boundary 218 were delivered and 234 rejected, none late.
+  ``mem_far`` with one phase of 40,000 cycles at the reset quotas completed
+  16,212 bursts with OKAY (1,182 of them from the four far tiles), with a
+  longest wait of 4,268 cycles (4,077 at the far tile 15) and no grant
+  reclaim or other record in the log. That run also found that the timing
+  rule of the watcher, as first written, rejected snoops accepted before
+  the release and injected after it, and that a tile moved to a partition
+  in which it only sends was counted as idle. Both rules were corrected
+  before the 2x2 run.
 * The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
   to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh
   tests on 4x4. ``make test-full`` runs both at 8x8 and is not part of CI.
