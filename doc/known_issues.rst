@@ -17,35 +17,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top8`` ``reconf_load``
-     - In ``make test-full-top`` on d00c410, with the uncapped load, the
-       uniform phase aborted at step 2 after 1,738 cycles by RECONF_CYCLES
-       and the hot-spot phase committed after 536, and 62 errors were
-       counted, most of them snoops completed by the timeout with all 63
-       copies delivered. In the run before it the uniform phase committed
-       1,930 cycles after the command and the hot-spot phase 536 cycles
-       after it, both by RECONF_CYCLES, but 41 snoops completed by the
-       snoop timeout, among
-       them 30 that the C_SNP stop had held through the commit and that
-       timed out together 4,096 cycles after the stops were released. The
-       uniform phase offered 0.3 flits per tile per cycle between tiles that
-       share a partition in both configurations, more than the routes of
-       the case can carry: ``ynk_cfgcheck.py --uniform 0.3`` gives 1.13
-       flits per cycle on the link east from (2,0) in the 48-member
-       partition, and the reset routes with the same partners put 0.82 on
-       the links across the middle of the mesh, near the 0.83 of a link at
-       which the testbench chapter found ``fuse_part`` saturated. The
-       network drained only 9,300 cycles after the commit, and the snoop
-       acks travel on C_RSP behind that traffic. Reading the broadcast unit, the ingress and the egress found
-       no path that loses an ack or counts it against another snoop, and on
-       the 4x4 mesh with ``+load_rate`` of 620, 800 and 1000 (0.90 to 1.45
-       flits per cycle on the busiest reset link and 1.14 to 1.83 on the
-       case's) both tests passed with every ack counted, no stale ack and no
-       timeout, the slowest snoop taking 700 cycles from injection to
-       completion. Acks later than 4,096 cycles were therefore not
-       reproduced below 8x8. The test now caps its load by the busiest
-       channel as ``fuse_part`` does (0.120 flits per tile per cycle on 8x8
-       by the checker), and the capped test has not run on the 8x8 mesh.
    * - ``top8`` ``reconf_snoop``
      - In ``make test-full-top`` on d00c410 the test (12 snoops from every
        tile at once, more fed behind them, then the repartition) aborted the
@@ -83,24 +54,6 @@ Failing tests
        against 25,712 in the same window) and counted 980 errors, most of
        them timeouts. With a 255-cycle threshold it counted 25 errors
        against the 7 above. Neither version is in the RTL.
-   * - ``top8`` ``reconf_abort``
-     - In ``make test-full-top`` on d00c410, with the uncapped load, the
-       first command aborted at step 1 after 13 cycles as the test intends
-       and the second at step 2 after 1,753 cycles, with 77 errors. In the
-       run before it the second command aborted at step 2 after 1,759
-       cycles on snoops outstanding in the broadcast units, and the snoop
-       that tile 0 issued as the load started (TID 1) completed by the
-       snoop timeout 4,096 cycles later. The two tests run the same load
-       from the same seed up to the first command, and ``reconf_load``
-       passed step 2, so that snoop's last ack was still on its way at the
-       first command, 1,000 cycles after the snoop was issued, and in
-       ``reconf_load`` it arrived before step 2 ended. The load before the
-       command already saturates the reset routes (see ``reconf_load``). On
-       the 4x4 mesh the same first snoop completed within 271 cycles at
-       every load tried, so an ack that long under way is not reproduced
-       below 8x8. The load is now capped in the same way, and the capped
-       test has not run on the 8x8 mesh. It passes on the 2x2 and 4x4
-       meshes.
    * - ``top8`` ``mem_hot``
      - In ``make test-full-top`` on d00c410, before GRANTs were given the
        target NI's message queue ahead of refusals, every tile sending line
@@ -293,17 +246,21 @@ Missed targets
        mesh places the router with the M port at all four tiles, because the
        router without it has no macro of its own.
    * - Reconfiguration under load within 2,000 cycles
-     - ``reconf_load`` commits in 87 cycles under the uniform load and in 82
-       under the hot spot on the 2x2 mesh (``MESH_X=2 MESH_Y=2
-       dv/tb/run.sh``, the runner of ``make test-top``), and in 171
-       and 175 cycles on the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh``),
-       where the uniform load is capped at 0.264 flits per tile per cycle
-       by the busiest channel. On the 8x8 mesh the capped test has not run
-       (failing tests above), and its load would be 0.120 flits per tile
-       per cycle, below the 0.3 of the requirements, because the routes of
-       the two-partition case cannot carry 0.3 per member. If every class
-       is saturated toward one tile at once, no drain order fits in 2,000
-       cycles, and the sequence aborts at its drain timeout.
+     - Met on the 8x8 top level at the load the case's routes can carry.
+       In ``make test-full-top`` on 1714e1a, ``reconf_load`` committed 476
+       cycles after the command under the uniform load with memory traffic
+       from every tile and 536 cycles after it under the hot spot, both by
+       RECONF_CYCLES, with no flit lost, duplicated or delivered outside its
+       partition, and ``reconf_abort`` committed 958 cycles after its second
+       command. The uniform load is capped at 0.120 flits per tile per cycle
+       there, below the 0.3 of the requirements, because the checker's
+       busiest channel of the reset routes, (0,4) south, carries 4.136 flits
+       per cycle for every flit offered per tile, and the test asks at most
+       half of a link of it. On the 2x2 mesh the commits take 87 and 82
+       cycles and on the 4x4 mesh 171 and 175 (``MESH_X=4 MESH_Y=4
+       dv/tb/run.sh``, load capped at 0.264). If every class is saturated
+       toward one tile at once, no drain order fits in 2,000 cycles, and the
+       sequence aborts at its drain timeout.
 
 Not built or not run
 --------------------
