@@ -253,8 +253,8 @@ Tests
        otherwise.
      - 2x2, 8x8
    * - ``quota_two_part``
-     - Loads the ``two_part`` case, gives controller 0 a quota of 4 entries
-       for each partition and a reservation of 2 for partition 1, and loads
+     - Loads the ``two_part`` case, gives controller 0 a quota of 2 entries
+       for partition 0 and 4 for partition 1 with a reservation of 2, and loads
        it from four tiles of each partition. All bursts must complete
        exactly, and no partition may hold more requests at the controller
        than its quota.

@@ -963,7 +963,7 @@ class tests;
   // Two partitions at one controller's quota
   task quota_two_part();
     int ctrl = 0;
-    int quota[2] = '{4, 4};
+    int quota[2] = '{2, 4};
     int reserve[2] = '{0, 2};
     int part_of_addr[longint unsigned];
     int peak[2];
