@@ -51,6 +51,7 @@ module ynk_input_route #(
     input wire [NUM_PORTS*`YNK_NUM_VC-1:0] out_pkt_ok,
     input wire [NUM_PORTS*`YNK_NUM_VC-1:0] out_vc_free,
     input wire [            NUM_PORTS-1:0] out_tx_ok,
+    input wire [            NUM_PORTS-1:0] snoop_blocked,
 
     // Arrival class and route of the picked head
     output wire [    `YNK_NUM_VC-1:0] arr_cls,
@@ -72,7 +73,8 @@ module ynk_input_route #(
     output reg [           `YNK_NUM_VC-1:0] vc_drop,
     output reg                              snoop_acq,
     output reg                              snoop_set_ok,
-    output reg [             NUM_PORTS-1:0] snoop_set_now
+    output reg [             NUM_PORTS-1:0] snoop_set_now,
+    output wire                             snoop_wait
 );
 
   localparam NUM_VC = `YNK_NUM_VC;
@@ -314,8 +316,9 @@ module ynk_input_route #(
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
       for (port = 0; port < NP; port = port + 1) begin
         credit_col[vc*NP+port] = out_credit_ok[port*NUM_VC+vc] && out_tx_ok[port];
-        free_col[vc*NP+port] = out_vc_free[port*NUM_VC+vc];
-        snoop_room[vc*NP+port] = out_pkt_ok[port*NUM_VC+vc] && out_vc_free[port*NUM_VC+vc];
+        free_col[vc*NP+port] = out_vc_free[port*NUM_VC+vc] &&
+            !((vc[CLS_W-1:0] == `YNK_CLS_C_SNP) && snoop_blocked[port]);
+        snoop_room[vc*NP+port] = out_pkt_ok[port*NUM_VC+vc] && free_col[vc*NP+port];
       end
     end
   end
@@ -327,6 +330,13 @@ module ynk_input_route #(
   reg [PORT_W-1:0] est_port;
   reg [NP-1:0] col_credit;
   reg [NP-1:0] col_vc_free;
+  // Count a snoop head as eligible only when its registered set has room
+  // The other VCs of the input are picked while it waits. A head without a
+  // registered set stays eligible.
+  wire snoop_ready = !snoop_set_ok || (snoop_set_now == {NP{1'b0}}) ||
+      ((snoop_set_now & ~snoop_room[`YNK_CLS_C_SNP*NP+:NP]) == {NP{1'b0}});
+  assign snoop_wait = snoop_set_ok && (snoop_set_now != {NP{1'b0}}) && has_flit[`YNK_CLS_C_SNP];
+
   always @(*) begin : estimate_eligibility
     integer vc;
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
@@ -335,7 +345,10 @@ module ynk_input_route #(
       col_vc_free = free_col[vc*NP+:NP];
       est_port = uni_vcs[vc] ? out_ports[vc*PORT_W+:PORT_W] : est_head[`YNK_RF_LA_PORT];
       if (idle_vcs[vc]) begin
-        if (!est_head[`YNK_RF_HEAD] || est_head[`YNK_RF_BCAST] || (est_port >= NP)) begin
+        if (est_head[`YNK_RF_HEAD] && est_head[`YNK_RF_BCAST] &&
+            (vc[CLS_W-1:0] == `YNK_CLS_C_SNP)) begin
+          elig[vc] = has_flit[vc] && snoop_ready;
+        end else if (!est_head[`YNK_RF_HEAD] || est_head[`YNK_RF_BCAST] || (est_port >= NP)) begin
           elig[vc] = has_flit[vc];
         end else begin
           elig[vc] = has_flit[vc] && col_credit[est_port] && col_vc_free[est_port];
@@ -421,6 +434,8 @@ module ynk_input_route #(
         if (snoop_acq) begin
           vc_ports = snoop_set_now;
         end
+      end else if (vc_spec[vc] && (vc[CLS_W-1:0] == `YNK_CLS_C_SNP)) begin
+        vc_ports = hd_ports & ~snoop_blocked;
       end else if (vc_spec[vc]) begin
         vc_ports = hd_ports;
       end else if (uni_vcs[vc]) begin
