@@ -520,6 +520,7 @@ module tb_router;
   // ---------------------------------------------------------------------
   int buffered[NP][NV];
   int drain_pct = 100;
+  logic [NP-1:0] drain_hold = '0;
   int received = 0;
   int last_rx_cycle[NP];
 
@@ -619,7 +620,7 @@ module tb_router;
         for (int k = 0; k < NV; k++)
         if (pick < 0 && buffered[o][(start+k)%NV] > 0) pick = (start + k) % NV;
         buf_pick[o] <= pick;
-        drain_ok[o] <= $urandom_range(0, 99) < drain_pct;
+        drain_ok[o] <= !drain_hold[o] && $urandom_range(0, 99) < drain_pct;
       end
     end
   end
@@ -667,6 +668,7 @@ module tb_router;
     failed_port = -1;
     inject_pct = 100;
     drain_pct = 100;
+    drain_hold = '0;
     check_on = 1'b1;
     for (int s = 0; s < NP; s++) src_q[s].delete();
     for (int o = 0; o < NP; o++)

@@ -790,6 +790,44 @@
     finish_test("broadcast_stalled_copies", 40000);
   endtask
 
+  // Acks from L must pass a snoop head from L that waits for port N. The
+  // first snoop leaves N fewer credits than a whole packet, and N is not
+  // drained, so the second snoop cannot acquire its set.
+  task automatic test_ack_behind_snoop();
+    localparam int PKT = (VC_DEPTH < 3) ? VC_DEPTH : 3;
+    localparam int NUM_ACKS = 60;
+    int first_len;
+    int waited;
+    reset_all();
+    first_len = VC_DEPTH - PKT + 1;
+    drain_hold[`YNK_PORT_N] = 1'b1;
+    arm_monitors();
+
+    // Queue both snoops, then the acks behind them
+    send_packet(PL, `YNK_CLS_C_SNP, first_len, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0);
+    send_packet(PL, `YNK_CLS_C_SNP, 1, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0);
+    for (int k = 0; k < NUM_ACKS; k++) begin
+      send_packet(PL, `YNK_CLS_C_RSP, 1, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+    end
+
+    // Count the acks on E while N is held
+    waited = 0;
+    while (out_count[`YNK_PORT_E] < first_len + NUM_ACKS && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("  %0d of %0d acks left on E in %0d cycles with the snoop head waiting",
+             out_count[`YNK_PORT_E] - first_len, NUM_ACKS, waited);
+    if (waited > 4 * NUM_ACKS) begin
+      $display("ERROR %0d: acks held behind a snoop head that cannot acquire", cycle);
+      errors++;
+    end
+
+    // Release N and let the snoop go
+    drain_hold = '0;
+    finish_test("ack_behind_blocked_snoop", 20000);
+  endtask
+
   // Sustained load on E through a long run of damaged flits and replays. The
   // error threshold is raised so that the link stays up.
   task automatic test_nack_episode_load();
@@ -850,6 +888,7 @@
     test_drop_then_head();
     test_crc_lone_flit();
     test_broadcast_stalled_copies();
+    test_ack_behind_snoop();
     test_nack_episode_load();
     test_tree_routes();
     test_tree_dest();
