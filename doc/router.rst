@@ -271,6 +271,37 @@ credits for a whole packet (three flits, or ``VC_DEPTH`` if smaller). Each
 copy then leaves when its output grants it, and the flit leaves its VC when
 the last copy has gone.
 
+A snoop head that waits for its set does not hold up the other VCs of its
+input. The VC pick counts the head as eligible only when, in the cycle of the
+pick, every port of its registered set has a free snoop VC and credits for a
+whole packet. The other VCs (C_RSP acks, for example) are picked meanwhile as
+if the snoop VC were empty. A head whose set is not registered yet, or whose
+set is empty, stays eligible, so it costs the input at most one pick.
+
+Because a large set is seldom free all at once, a waiting head could lose its
+ports to smaller sets indefinitely. To avoid this, a head that has waited for
+the age limit reserves its set. One head per router holds the reservation,
+taken in round robin over the inputs and kept until the head acquires or
+leaves its VC. While it is held, no other input acquires a snoop VC of the
+reserved set or sends a unicast snoop head onto one, so the VCs of the set
+become free as their present packets leave and stay free until the holder
+takes them. The wait of a snoop head is bounded as follows:
+
+=============================================== ==========================================
+Phase                                           Bound in cycles
+=============================================== ==========================================
+before the reservation can be taken             the age limit (``AGE_LIMIT`` of ARB_CFG)
+reservations of other inputs ahead of it        at most five, each bounded as below
+reserved VCs becoming free with packet credits  the time for the packets that own them to
+                                                leave and for three credits to return
+pick and acquisition once the set is free       the starvation bound plus 30 (five VCs
+                                                times six inputs)
+=============================================== ==========================================
+
+These bounds follow from the arbitration described here and are not proved.
+The third phase depends on the downstream snoop VCs draining, which holds
+because snoops leave a router only away from the port they entered by.
+
 The set that a head acquires is the registered one. In SA it is masked with
 the live C bits, so a link that fails in the cycle before is left out as
 route compute would leave it out. A body takes its ports from the registered
@@ -352,7 +383,14 @@ Timing
 
 In SA the output arbiters see requests built from registers through a few
 AND-OR levels: the stay or behind description, the VC mode, the occupancy,
-the credit, owner and retry-room masks and the pick select. The drop decision
+the credit, owner and retry-room masks and the pick select. The reserved
+set of the allocator is registered, and each input receives it already
+masked for its own port, so it adds one AND input to the acquisition check
+and to the eligibility of the snoop VC. The eligibility of a snoop head is
+an AND-OR over its registered set and the output registers, in parallel with
+the port select of a unicast head, and it ends in the pick register. The
+release of the reservation reads the acquisition grant and ends in a flop.
+The drop decision
 of the picked head is registered in the same way, so the cancel of a dropped
 head reaches the grant beside the CRC-16 check. Route compute still runs in
 SA on the picked head, for the lookahead port written in ST and for the drop
@@ -453,6 +491,8 @@ backpressure_all_ports              random traffic with consumers at 15 percent
 ni_reset_partial_packet_l, _m       error tail, sink with events, empty flag, traffic right after
 drain_exclude_sink                  idle forced, L sinks
 opposing_broadcasts                 three-flit snoops crossing under backpressure
+ack_behind_blocked_snoop            60 acks from L pass a snoop head from L whose N port has no
+                                    packet credits, within four cycles per ack
 link_failure_mid_packet             traffic keeps flowing around a link that fails mid-packet
 reset_mid_traffic                   rst_n under traffic, clean state, traffic right after
 partition_drop_then_head            a three-flit packet dropped at the partition boundary, followed at once
@@ -464,6 +504,6 @@ random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit er
 =================================== ==================================================================
 
 Every test passes at ``VC_DEPTH`` = 2 (``make test-router_small``) and at
-the product size (``make test-router``), 43 tests each. The link
+the product size (``make test-router``), 44 tests each. The link
 failure test checks the end state (credits, idle, assertions) and the traffic
 that follows, but it does not yet compare the truncated packets flit by flit.
