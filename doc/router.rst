@@ -376,7 +376,11 @@ directions of the port are failed. The C bits of the port are masked in
 ``rt_export`` at once. The output becomes a sink, so packets that own or wait
 for it drain at full rate and their credits return upstream. Heads that reach
 route compute later are dropped by the C bit check. Packets left open in the
-input VCs of that port are closed with synthesized error tails.
+input VCs of that port are closed with synthesized error tails. The output
+unit starts sinking grants in the cycle after the failure, to keep the
+failure off the allocation path, but a flit already in ST is sunk from the
+cycle of the failure. A head granted in the last cycle before the failure is
+therefore dropped without an event, and its packet finishes into the sink.
 
 Timing
 ------

@@ -151,6 +151,7 @@ module ynk_router #(
   wire [NP-1:0] st_valid;
   wire [NP*NP-1:0] st_sel;
   wire [NP-1:0] st_sink;
+  wire [NP-1:0] st_sink_unit;
 
   wire [NP-1:0] credit_valid;
   wire [NP*CLS_W-1:0] credit_vc;
@@ -461,7 +462,7 @@ module ynk_router #(
           .tx_ok     (out_tx_ok[port]),
           .st_valid  (st_valid[port]),
           .st_sel    (st_sel[port*NP+:NP]),
-          .st_sink   (st_sink[port]),
+          .st_sink   (st_sink_unit[port]),
           .cls_busy  (out_cls_busy[port*NUM_VC+:NUM_VC]),
           .evt_valid (src_valid[NP+port]),
           .evt_code  (src_event[(NP+port)*EVT_W+`YNK_EVT_DATA_W+:`YNK_EVT_CODE_W]),
@@ -469,6 +470,12 @@ module ynk_router #(
       );
     end
   endgenerate
+
+  // Sink the ST flits of a link from the cycle it fails
+  // The output unit sinks only from the cycle after, so a flit granted just
+  // before the failure would otherwise go to the failed link with its C bit
+  // already cleared.
+  assign st_sink = st_sink_unit | {{(NP - NUM_MESH) {1'b0}}, link_failed};
 
   // Crossbar
   ynk_crossbar #(
