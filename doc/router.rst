@@ -276,31 +276,14 @@ input. The VC pick counts the head as eligible only when, in the cycle of the
 pick, every port of its registered set has a free snoop VC and credits for a
 whole packet. The other VCs (C_RSP acks, for example) are picked meanwhile as
 if the snoop VC were empty. A head whose set is not registered yet, or whose
-set is empty, stays eligible, so it costs the input at most one pick.
+set is empty, stays eligible. The other VCs therefore lose a pick to a
+waiting snoop head only in its first cycle, or when its set was free in the
+cycle of the pick and another input took part of it in the next.
 
-Because a large set is seldom free all at once, a waiting head could lose its
-ports to smaller sets indefinitely. To avoid this, a head that has waited for
-the age limit reserves its set. One head per router holds the reservation,
-taken in round robin over the inputs and kept until the head acquires or
-leaves its VC. While it is held, no other input acquires a snoop VC of the
-reserved set or sends a unicast snoop head onto one, so the VCs of the set
-become free as their present packets leave and stay free until the holder
-takes them. The wait of a snoop head is bounded as follows:
-
-=============================================== ==========================================
-Phase                                           Bound in cycles
-=============================================== ==========================================
-before the reservation can be taken             the age limit (``AGE_LIMIT`` of ARB_CFG)
-reservations of other inputs ahead of it        at most five, each bounded as below
-reserved VCs becoming free with packet credits  the time for the packets that own them to
-                                                leave and for three credits to return
-pick and acquisition once the set is free       the starvation bound plus 30 (five VCs
-                                                times six inputs)
-=============================================== ==========================================
-
-These bounds follow from the arbitration described here and are not proved.
-The third phase depends on the downstream snoop VCs draining, which holds
-because snoops leave a router only away from the port they entered by.
+The router does not bound the wait of the snoop head itself. A large set is
+seldom free all at once under load, and smaller sets can keep taking some of
+its ports. A reservation of the set of an aged head was tried and withdrawn,
+because it deadlocked the 4x4 mesh (see ``doc/known_issues.rst``).
 
 The set that a head acquires is the registered one. In SA it is masked with
 the live C bits, so a link that fails in the cycle before is left out as
@@ -387,13 +370,13 @@ Timing
 
 In SA the output arbiters see requests built from registers through a few
 AND-OR levels: the stay or behind description, the VC mode, the occupancy,
-the credit, owner and retry-room masks and the pick select. The reserved
-set of the allocator is registered, and each input receives it already
-masked for its own port, so it adds one AND input to the acquisition check
-and to the eligibility of the snoop VC. The eligibility of a snoop head is
-an AND-OR over its registered set and the output registers, in parallel with
-the port select of a unicast head, and it ends in the pick register. The
-release of the reservation reads the acquisition grant and ends in a flop.
+the credit, owner and retry-room masks and the pick select. The eligibility
+of a snoop head reuses the acquisition check of its VC (registered set, free
+output VCs and packet credits, all from registers) and ends in the pick
+register, in parallel with the port select of a unicast head. Nothing was
+added between the pick register and the grant. The ST sink of a mesh output
+is the output unit's sink bit ORed with ``link_failed``, one gate before the
+link transmitter's valid.
 The drop decision
 of the picked head is registered in the same way, so the cancel of a dropped
 head reaches the grant beside the CRC-16 check. Route compute still runs in

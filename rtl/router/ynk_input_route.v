@@ -51,7 +51,6 @@ module ynk_input_route #(
     input wire [NUM_PORTS*`YNK_NUM_VC-1:0] out_pkt_ok,
     input wire [NUM_PORTS*`YNK_NUM_VC-1:0] out_vc_free,
     input wire [            NUM_PORTS-1:0] out_tx_ok,
-    input wire [            NUM_PORTS-1:0] snoop_blocked,
 
     // Arrival class and route of the picked head
     output wire [    `YNK_NUM_VC-1:0] arr_cls,
@@ -73,8 +72,7 @@ module ynk_input_route #(
     output reg [           `YNK_NUM_VC-1:0] vc_drop,
     output reg                              snoop_acq,
     output reg                              snoop_set_ok,
-    output reg [             NUM_PORTS-1:0] snoop_set_now,
-    output wire                             snoop_wait
+    output reg [             NUM_PORTS-1:0] snoop_set_now
 );
 
   localparam NUM_VC = `YNK_NUM_VC;
@@ -316,9 +314,8 @@ module ynk_input_route #(
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
       for (port = 0; port < NP; port = port + 1) begin
         credit_col[vc*NP+port] = out_credit_ok[port*NUM_VC+vc] && out_tx_ok[port];
-        free_col[vc*NP+port] = out_vc_free[port*NUM_VC+vc] &&
-            !((vc[CLS_W-1:0] == `YNK_CLS_C_SNP) && snoop_blocked[port]);
-        snoop_room[vc*NP+port] = out_pkt_ok[port*NUM_VC+vc] && free_col[vc*NP+port];
+        free_col[vc*NP+port] = out_vc_free[port*NUM_VC+vc];
+        snoop_room[vc*NP+port] = out_pkt_ok[port*NUM_VC+vc] && out_vc_free[port*NUM_VC+vc];
       end
     end
   end
@@ -335,7 +332,6 @@ module ynk_input_route #(
   // registered set stays eligible.
   wire snoop_ready = !snoop_set_ok || (snoop_set_now == {NP{1'b0}}) ||
       ((snoop_set_now & ~snoop_room[`YNK_CLS_C_SNP*NP+:NP]) == {NP{1'b0}});
-  assign snoop_wait = snoop_set_ok && (snoop_set_now != {NP{1'b0}}) && has_flit[`YNK_CLS_C_SNP];
 
   always @(*) begin : estimate_eligibility
     integer vc;
@@ -434,8 +430,6 @@ module ynk_input_route #(
         if (snoop_acq) begin
           vc_ports = snoop_set_now;
         end
-      end else if (vc_spec[vc] && (vc[CLS_W-1:0] == `YNK_CLS_C_SNP)) begin
-        vc_ports = hd_ports & ~snoop_blocked;
       end else if (vc_spec[vc]) begin
         vc_ports = hd_ports;
       end else if (uni_vcs[vc]) begin

@@ -44,7 +44,6 @@ module ynk_input_unit #(
     input wire [NUM_PORTS*`YNK_NUM_VC-1:0] out_pkt_ok,
     input wire [NUM_PORTS*`YNK_NUM_VC-1:0] out_vc_free,
     input wire [            NUM_PORTS-1:0] out_tx_ok,
-    input wire [            NUM_PORTS-1:0] snoop_blocked,
 
     // Request to the allocator
     output reg  [     NUM_PORTS-1:0] req_out,
@@ -52,7 +51,6 @@ module ynk_input_unit #(
     output wire                      req_spec,
     output wire                      req_acq,
     output wire [     NUM_PORTS-1:0] acq_set,
-    output wire                      acq_wait,
     output wire                      req_head,
     output wire                      req_tail,
     output wire                      cancel,
@@ -348,7 +346,6 @@ module ynk_input_unit #(
       .out_pkt_ok        (out_pkt_ok),
       .out_vc_free       (out_vc_free),
       .out_tx_ok         (out_tx_ok),
-      .snoop_blocked     (snoop_blocked),
       .arr_cls           (arr_cls),
       .arr_drop          (arr_drop),
       .rc_out_port       (rc_out_port),
@@ -366,8 +363,7 @@ module ynk_input_unit #(
       .vc_drop           (vc_drop),
       .snoop_acq         (snoop_acq),
       .snoop_set_ok      (snoop_set_ok),
-      .snoop_set_now     (snoop_set_now),
-      .snoop_wait        (acq_wait)
+      .snoop_set_now     (snoop_set_now)
   );
 
   // Classify the picked flit

@@ -143,8 +143,6 @@ module ynk_router #(
   wire [NP*NP-1:0] out_gnt;
   wire [NP*NP-1:0] in_gnt;
   wire [NP-1:0] acq_win;
-  wire [NP-1:0] acq_wait;
-  wire [NP*NP-1:0] snoop_blocked;
 
   wire [NP*RF_W-1:0] st_flit;
   wire [NP*RF_W-1:0] xbar_flit;
@@ -380,13 +378,11 @@ module ynk_router #(
           .out_pkt_ok    (out_pkt_ok),
           .out_vc_free   (out_vc_free),
           .out_tx_ok     (out_tx_ok),
-          .snoop_blocked (snoop_blocked[port*NP+:NP]),
           .req_out       (req_out[port*NP+:NP]),
           .req_cls       (req_cls[port*CLS_W+:CLS_W]),
           .req_spec      (req_spec[port]),
           .req_acq       (req_acq[port]),
           .acq_set       (acq_set[port*NP+:NP]),
-          .acq_wait      (acq_wait[port]),
           .req_head      (req_head[port]),
           .req_tail      (req_tail[port]),
           .cancel        (cancel[port]),
@@ -424,9 +420,6 @@ module ynk_router #(
       .out_gnt         (out_gnt),
       .in_gnt          (in_gnt),
       .acq_win         (acq_win),
-      .acq_wait        (acq_wait),
-      .acq_set         (acq_set),
-      .snoop_blocked   (snoop_blocked),
       .vc_aged         (vc_aged),
       .vc_starve       (vc_starve)
   );

@@ -26,11 +26,6 @@ module ynk_vc_sw_alloc #(
     output reg  [NUM_PORTS*NUM_PORTS-1:0] in_gnt,
     output wire [          NUM_PORTS-1:0] acq_win,
 
-    // Snoop set reservation
-    input  wire [          NUM_PORTS-1:0] acq_wait,
-    input  wire [NUM_PORTS*NUM_PORTS-1:0] acq_set,
-    output reg  [NUM_PORTS*NUM_PORTS-1:0] snoop_blocked,
-
     // Wait state per input VC
     output reg [NUM_PORTS*`YNK_NUM_VC-1:0] vc_aged,
     output reg [NUM_PORTS*`YNK_NUM_VC-1:0] vc_starve
@@ -41,7 +36,6 @@ module ynk_vc_sw_alloc #(
   localparam CLS_W = `YNK_CLS_WIDTH;
   localparam KEY_W = 5;
   localparam WAIT_W = 8;
-  localparam [NUM_VC-1:0] SNOOP_HOT = {{(NUM_VC - 1) {1'b0}}, 1'b1} << `YNK_CLS_C_SNP;
 
   // Decode the class of each request
   reg [NUM_VC-1:0] cls_hot[0:NP-1];
@@ -86,68 +80,6 @@ module ynk_vc_sw_alloc #(
       .gnt    (acq_pick)
   );
   assign acq_win = acq_pick & ~cancel;
-
-  // Reserve the set of one aged snoop head
-  // The snoop VCs of the set are kept from every other input until the head
-  // acquires or leaves its VC. Without this, smaller sets can keep taking
-  // some of its ports, and a large set may never be free at once.
-  reg [NP-1:0] aged_snoop;
-  always @(*) begin : find_aged_snoops
-    integer input_port;
-    for (input_port = 0; input_port < NP; input_port = input_port + 1) begin
-      aged_snoop[input_port] = acq_wait[input_port] &&
-          (|(vc_aged[input_port*NUM_VC+:NUM_VC] & SNOOP_HOT));
-    end
-  end
-
-  reg resv_valid_reg;
-  reg [NP-1:0] resv_owner_reg;
-  reg [NP-1:0] resv_set_reg;
-  wire [NP-1:0] resv_pick;
-  wire resv_take = !resv_valid_reg && (|aged_snoop);
-  wire resv_keep = resv_valid_reg && (|(resv_owner_reg & acq_wait & ~acq_win));
-
-  ynk_rr_arb #(
-      .NUM_REQ(NP)
-  ) u_resv_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (aged_snoop & {NP{!resv_valid_reg}}),
-      .advance(1'b1),
-      .gnt    (resv_pick)
-  );
-
-  reg [NP-1:0] resv_set_next;
-  always @(*) begin : select_reserved_set
-    integer input_port;
-    resv_set_next = {NP{1'b0}};
-    for (input_port = 0; input_port < NP; input_port = input_port + 1) begin
-      resv_set_next = resv_set_next | ({NP{resv_pick[input_port]}} & acq_set[input_port*NP+:NP]);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      resv_valid_reg <= 1'b0;
-      resv_owner_reg <= {NP{1'b0}};
-      resv_set_reg   <= {NP{1'b0}};
-    end else if (resv_take) begin
-      resv_valid_reg <= 1'b1;
-      resv_owner_reg <= resv_pick;
-      resv_set_reg   <= resv_set_next;
-    end else if (!resv_keep) begin
-      resv_valid_reg <= 1'b0;
-      resv_owner_reg <= {NP{1'b0}};
-      resv_set_reg   <= {NP{1'b0}};
-    end
-  end
-
-  always @(*) begin : block_reserved_set
-    integer input_port;
-    for (input_port = 0; input_port < NP; input_port = input_port + 1) begin
-      snoop_blocked[input_port*NP+:NP] = resv_owner_reg[input_port] ? {NP{1'b0}} : resv_set_reg;
-    end
-  end
 
   // Compare the keys once for every output
   reg [NP*NP-1:0] outranks;

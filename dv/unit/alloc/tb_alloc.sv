@@ -22,9 +22,6 @@ module tb_alloc;
   logic [NP-1:0] cancel = '0;
   logic [NP*NV-1:0] vc_busy = '0;
   logic [NP*NV-1:0] out_vc_free = '1;
-  logic [NP-1:0] acq_wait = '0;
-  logic [NP*NP-1:0] acq_set = '0;
-  logic [NP*NP-1:0] snoop_blocked;
 
   logic [NP*NP-1:0] out_gnt;
   logic [NP*NP-1:0] in_gnt;
@@ -50,9 +47,6 @@ module tb_alloc;
       .out_gnt         (out_gnt),
       .in_gnt          (in_gnt),
       .acq_win         (acq_win),
-      .acq_wait        (acq_wait),
-      .acq_set         (acq_set),
-      .snoop_blocked   (snoop_blocked),
       .vc_aged         (vc_aged),
       .vc_starve       (vc_starve)
   );
@@ -65,10 +59,6 @@ module tb_alloc;
   int wait_cycles[NP][NV];
   bit m_gnt[NP][NP];
   bit m_acq[NP];
-  bit m_resv_valid;
-  int m_resv_owner;
-  int last_resv;
-  logic [NP-1:0] m_resv_set;
 
   function automatic int cls_of(int p);
     return int'(req_cls[p*CW+:CW]);
@@ -131,22 +121,6 @@ module tb_alloc;
     bit want[NP];
     int winner;
     bit served[NP];
-
-    // Reservation of an aged snoop head's set
-    if (!m_resv_valid) begin
-      for (int p = 0; p < NP; p++)
-        want[p] = acq_wait[p] && wait_cycles[p][`YNK_CLS_C_SNP] >= age_limit_seen;
-      winner = round_robin(want, last_resv, 1'b0);
-      if (winner >= 0) begin
-        last_resv = winner;
-        m_resv_valid = 1;
-        m_resv_owner = winner;
-        m_resv_set = acq_set[winner*NP+:NP];
-      end
-    end else if (!acq_wait[m_resv_owner] || m_acq[m_resv_owner]) begin
-      m_resv_valid = 0;
-    end
-
     for (int p = 0; p < NP; p++) want[p] = req_acq[p];
     winner = round_robin(want, last_acq, 1'b0);
     if (winner >= 0) last_acq = winner;
@@ -206,14 +180,6 @@ module tb_alloc;
         end
       end
     end
-    for (int p = 0; p < NP; p++) begin
-      automatic logic [NP-1:0] blocked = (m_resv_valid && m_resv_owner != p) ? m_resv_set : '0;
-      if (snoop_blocked[p*NP+:NP] !== blocked) begin
-        $display("ERROR %0d: blocked set of input %0d is %b, model %b", cycle, p,
-                 snoop_blocked[p*NP+:NP], blocked);
-        errors++;
-      end
-    end
     if ($countones(acq_win) > 1) begin
       $display("ERROR %0d: two broadcasts acquired in one cycle", cycle);
       errors++;
@@ -239,8 +205,6 @@ module tb_alloc;
     cancel = '0;
     vc_busy = '0;
     out_vc_free = '1;
-    acq_wait = '0;
-    acq_set = '0;
   endtask
 
   task automatic start_test();
@@ -254,10 +218,6 @@ module tb_alloc;
       for (int p = 0; p < NP; p++) grant_count[o][p] = 0;
     end
     last_acq = NP - 1;
-    last_resv = NP - 1;
-    m_resv_valid = 0;
-    m_resv_owner = 0;
-    m_resv_set = '0;
     for (int p = 0; p < NP; p++) for (int v = 0; v < NV; v++) wait_cycles[p][v] = 0;
     age_limit_seen = age_limit;
     starve_limit_seen = starve_limit;

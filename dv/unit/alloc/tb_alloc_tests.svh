@@ -170,62 +170,12 @@
         end
       end
       out_vc_free = (NP * NV)'({$urandom, $urandom});
-      for (int p = 0; p < NP; p++) begin
-        acq_wait[p] = vc_busy[p*NV+`YNK_CLS_C_SNP] && $urandom_range(0, 7) != 0;
-        acq_set[p*NP+:NP] = NP'($urandom_range(1, 63));
-      end
       step();
     end
     age_limit = 8'd64;
     starve_limit = 8'd16;
     drain_prio = '0;
     end_test($sformatf("random_against_model_seed_%0d", seed));
-  endtask
-
-  // An aged snoop head reserves its set against the other inputs until it
-  // acquires, and a second aged head waits for the first to finish
-  task automatic test_snoop_reservation();
-    start_test();
-    for (int k = 0; k < 80; k++) begin
-      clear_inputs();
-      vc_busy[2*NV+`YNK_CLS_C_SNP] = 1'b1;
-      vc_busy[4*NV+`YNK_CLS_C_SNP] = k >= 10;
-      acq_wait[2] = 1'b1;
-      acq_wait[4] = k >= 10;
-      acq_set[2*NP+:NP] = 6'b001011;
-      acq_set[4*NP+:NP] = 6'b000110;
-      req_cls[2*CW+:CW] = `YNK_CLS_C_SNP;
-      step();
-    end
-    if (snoop_blocked[0*NP+:NP] !== 6'b001011 || snoop_blocked[2*NP+:NP] !== 6'b0) begin
-      $display("ERROR %0d: input 2 holds no reservation after 80 cycles", cycle);
-      errors++;
-    end
-
-    // Let input 2 acquire, then input 4 takes the reservation
-    clear_inputs();
-    vc_busy[2*NV+`YNK_CLS_C_SNP] = 1'b1;
-    vc_busy[4*NV+`YNK_CLS_C_SNP] = 1'b1;
-    acq_wait = 6'b010100;
-    acq_set[2*NP+:NP] = 6'b001011;
-    acq_set[4*NP+:NP] = 6'b000110;
-    req_cls[2*CW+:CW] = `YNK_CLS_C_SNP;
-    req_cls[4*CW+:CW] = `YNK_CLS_C_SNP;
-    req_acq[2] = 1'b1;
-    req_spec[2] = 1'b1;
-    req_out[2*NP+:NP] = 6'b001011;
-    step();
-    clear_inputs();
-    vc_busy[4*NV+`YNK_CLS_C_SNP] = 1'b1;
-    acq_wait[4] = 1'b1;
-    acq_set[4*NP+:NP] = 6'b000110;
-    req_cls[4*CW+:CW] = `YNK_CLS_C_SNP;
-    repeat (2) step();
-    if (snoop_blocked[2*NP+:NP] !== 6'b000110 || snoop_blocked[4*NP+:NP] !== 6'b0) begin
-      $display("ERROR %0d: input 4 did not take the reservation after input 2 acquired", cycle);
-      errors++;
-    end
-    end_test("snoop_reservation");
   endtask
 
   initial begin
@@ -236,7 +186,6 @@
     test_network_priority();
     test_drain_priority();
     test_broadcast_acquire();
-    test_snoop_reservation();
     test_random(1);
     test_random(2);
     test_random(3);
