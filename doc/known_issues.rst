@@ -71,9 +71,7 @@ Failing tests
        test reports that backlog. The C_RSP ingress of the top-row tiles
        12 to 15 refused acks in 6,011 to 6,611 of the 8,000 cycles, with up
        to 111 acks waiting at tile 13, against at most 8 waiting and 283
-       refused cycles at tile 0. Whether the acks were then held in the NI,
-       at the router's L input behind a waiting snoop head, or on the C_RSP
-       links has not been traced. The test passes
+       refused cycles at tile 0. The test passes
        on the 2x2 mesh, where a 4,000-cycle run with a 256-cycle snoop
        timeout had no timeout either. It has not run on the 8x8 mesh.
 
@@ -83,6 +81,42 @@ Failing tests
        against 25,712 in the same window) and counted 980 errors, most of
        them timeouts. With a 255-cycle threshold it counted 25 errors
        against the 7 above. Neither version is in the RTL.
+
+       A probe bound to every input unit for one run counted the cycles in
+       which the C_RSP VC of an input held a flit. At the L inputs of tiles
+       12 to 15 it held acks in 8,207 to 8,738 cycles. It was picked in
+       2,227 to 2,580 of them and lost the pick to a snoop head without a
+       request (its set not free) in 1,608 to 1,832. In the other 4,101 to
+       4,624 another VC was picked or the ack had no credit or free VC at
+       its output, which the probe did not separate. The E and W inputs of
+       the same routers held acks in 3,614 to 6,699 cycles with no snoop
+       head involved. Acks therefore wait behind blocked snoop heads at the
+       L inputs for about a fifth of the run, and longer for the C_RSP
+       outputs.
+
+       Two more router changes were run against the test and withdrawn.
+       Making a snoop head eligible for the pick only when its registered
+       set had room removed the late acks (the NIs refused acks in 16,073
+       tile-cycles in all, against 46,877), but the first snoop of every
+       tile then waited for its set. 15 snoops completed by the timeout
+       with 0 to 3 of 15 copies delivered, 30 errors in all. The other 4x4
+       runs of ``reconf_snoop``, ``reconf_load``, ``reconf_abort``,
+       ``reconf_bcast``, ``bcast_opposing`` and ``bcast_cross`` passed with
+       it. Adding a reservation of the set of a snoop head that had waited
+       for the age limit stalled every snoop stream (252 messages checked,
+       141 errors). The likely cause, found by reading and not traced, is
+       a cycle of waits between the holders of neighbouring routers, where
+       a head blocked by one reservation holds the credits that another
+       holder waits for. An acquisition that does not depend on the input's
+       pick could bound the wait of a broadcast without holding the acks,
+       and it has not been built.
+   * - ``router`` and ``router_small`` ``ack_behind_blocked_snoop``
+     - 60 single-flit acks from L to E wait behind a snoop head from L
+       whose port N has fewer credits than a packet. At the product size
+       24 of the 60 acks left in 1,000 cycles, against the four cycles per
+       ack that the test allows, because the waiting snoop head keeps
+       winning the pick of the L input once it is starving and aged. See
+       ``snoop_fair`` above for the changes tried.
    * - ``top8`` ``reconf_abort``
      - In ``make test-full-top`` on d00c410, with the uncapped load, the
        first command aborted at step 1 after 13 cycles as the test intends

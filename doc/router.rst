@@ -271,19 +271,10 @@ credits for a whole packet (three flits, or ``VC_DEPTH`` if smaller). Each
 copy then leaves when its output grants it, and the flit leaves its VC when
 the last copy has gone.
 
-A snoop head that waits for its set does not hold up the other VCs of its
-input. The VC pick counts the head as eligible only when, in the cycle of the
-pick, every port of its registered set has a free snoop VC and credits for a
-whole packet. The other VCs (C_RSP acks, for example) are picked meanwhile as
-if the snoop VC were empty. A head whose set is not registered yet, or whose
-set is empty, stays eligible. The other VCs therefore lose a pick to a
-waiting snoop head only in its first cycle, or when its set was free in the
-cycle of the pick and another input took part of it in the next.
-
-The router does not bound the wait of the snoop head itself. A large set is
-seldom free all at once under load, and smaller sets can keep taking some of
-its ports. A reservation of the set of an aged head was tried and withdrawn,
-because it deadlocked the 4x4 mesh (see ``doc/known_issues.rst``).
+A snoop head that waits for its set is eligible for the VC pick of its input
+in every cycle, and while it is picked the other VCs of the input wait. This
+holds acks (C_RSP) behind a snoop head that cannot acquire, as
+``ack_behind_blocked_snoop`` shows (see ``doc/known_issues.rst``).
 
 The set that a head acquires is the registered one. In SA it is masked with
 the live C bits, so a link that fails in the cycle before is left out as
@@ -370,14 +361,7 @@ Timing
 
 In SA the output arbiters see requests built from registers through a few
 AND-OR levels: the stay or behind description, the VC mode, the occupancy,
-the credit, owner and retry-room masks and the pick select. The eligibility
-of a snoop head reuses the acquisition check of its VC (registered set, free
-output VCs and packet credits, all from registers) and ends in the pick
-register, in parallel with the port select of a unicast head. Nothing was
-added between the pick register and the grant. The ST sink of a mesh output
-is the output unit's sink bit ORed with ``link_failed``, one gate before the
-link transmitter's valid.
-The drop decision
+the credit, owner and retry-room masks and the pick select. The drop decision
 of the picked head is registered in the same way, so the cancel of a dropped
 head reaches the grant beside the CRC-16 check. Route compute still runs in
 SA on the picked head, for the lookahead port written in ST and for the drop
@@ -398,15 +382,17 @@ rather than taking the masked bundle from the router. The masked bundle
 feeds the route compute of every input, about 190 gate inputs per bit, and
 a single driver for that load took 0.9 ns before placement.
 
-After the grant, the freed VC is the picked one, which is known a cycle early.
-The link receiver builds, from registers, the sideband word without a credit
-and the change that a credit for the picked VC makes to it (count field and
-CRC-8). The credit valid then reaches the sideband register through one AND
-and one XOR level. The ST select of an input (VC, slot, control word and
-lookahead port) is loaded in every cycle, not only on a grant, which keeps
-the grant off about 40 flop enables. The crossbar reads it only in the cycle
-after a grant. The age and starvation bits of the allocator compare the
-registered wait count and its increment with their limits, and the grant
+After the grant, the freed VC is the picked one, which is known a cycle
+early. The link receiver builds, from registers, the sideband word without a
+credit and the change that a credit for the picked VC makes to it (count
+field and CRC-8). The credit valid then reaches the sideband register
+through one AND and one XOR level. The ST sink of a mesh output is the
+output unit's sink bit ORed with ``link_failed``, one gate before the valid
+of the link transmitter. The ST select of an input (VC, slot, control word
+and lookahead port) is loaded in every cycle, not only on a grant, which
+keeps the grant off about 40 flop enables. The crossbar reads it only in the
+cycle after a grant. The age and starvation bits of the allocator compare
+the registered wait count and its increment with their limits, and the grant
 only picks one of the results.
 
 Differences from the plan
@@ -490,7 +476,9 @@ nack_episode_sustained_load         sustained load on E while every ninth cycle 
 random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit errors on all links
 =================================== ==================================================================
 
-Every test passes at ``VC_DEPTH`` = 2 (``make test-router_small``) and at
-the product size (``make test-router``), 44 tests each. The link
-failure test checks the end state (credits, idle, assertions) and the traffic
-that follows, but it does not yet compare the truncated packets flit by flit.
+The suite has 44 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
+and at the product size (``make test-router``). Every test passes at both
+sizes except ``ack_behind_blocked_snoop``, which is a listed known failure.
+The link failure test checks the end state (credits, idle, assertions) and
+the traffic that follows, but it does not yet compare the truncated packets
+flit by flit.

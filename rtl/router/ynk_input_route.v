@@ -327,12 +327,6 @@ module ynk_input_route #(
   reg [PORT_W-1:0] est_port;
   reg [NP-1:0] col_credit;
   reg [NP-1:0] col_vc_free;
-  // Count a snoop head as eligible only when its registered set has room
-  // The other VCs of the input are picked while it waits. A head without a
-  // registered set stays eligible.
-  wire snoop_ready = !snoop_set_ok || (snoop_set_now == {NP{1'b0}}) ||
-      ((snoop_set_now & ~snoop_room[`YNK_CLS_C_SNP*NP+:NP]) == {NP{1'b0}});
-
   always @(*) begin : estimate_eligibility
     integer vc;
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
@@ -341,10 +335,7 @@ module ynk_input_route #(
       col_vc_free = free_col[vc*NP+:NP];
       est_port = uni_vcs[vc] ? out_ports[vc*PORT_W+:PORT_W] : est_head[`YNK_RF_LA_PORT];
       if (idle_vcs[vc]) begin
-        if (est_head[`YNK_RF_HEAD] && est_head[`YNK_RF_BCAST] &&
-            (vc[CLS_W-1:0] == `YNK_CLS_C_SNP)) begin
-          elig[vc] = has_flit[vc] && snoop_ready;
-        end else if (!est_head[`YNK_RF_HEAD] || est_head[`YNK_RF_BCAST] || (est_port >= NP)) begin
+        if (!est_head[`YNK_RF_HEAD] || est_head[`YNK_RF_BCAST] || (est_port >= NP)) begin
           elig[vc] = has_flit[vc];
         end else begin
           elig[vc] = has_flit[vc] && col_credit[est_port] && col_vc_free[est_port];
