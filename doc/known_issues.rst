@@ -111,12 +111,12 @@ Failing tests
        pick could bound the wait of a broadcast without holding the acks,
        and it has not been built.
    * - ``router`` and ``router_small`` ``ack_behind_blocked_snoop``
-     - 60 single-flit acks from L to E wait behind a snoop head from L whose port N
-       has fewer credits than a packet. At the product size 24 of the 60
-       acks left in 1,000 cycles (22 at ``VC_DEPTH`` = 2), against the four
-       cycles per ack that the test allows, because the waiting snoop head
-       keeps winning the pick of the L input once it is starving and aged.
-       See ``snoop_fair`` above for the changes tried.
+     - 60 single-flit acks from L to E wait behind a snoop head from L whose
+       port N has fewer credits than a packet. At the product size 24 of the
+       60 acks left in 1,000 cycles (22 at ``VC_DEPTH`` = 2), against the
+       four cycles per ack that the test allows, because the waiting snoop
+       head keeps winning the pick of the L input once it is starving and
+       aged. See ``snoop_fair`` above for the changes tried.
    * - ``top8`` ``reconf_abort``
      - In ``make test-full-top`` on d00c410, with the uncapped load, the
        first command aborted at step 1 after 13 cycles as the test intends
