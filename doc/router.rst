@@ -271,6 +271,11 @@ credits for a whole packet (three flits, or ``VC_DEPTH`` if smaller). Each
 copy then leaves when its output grants it, and the flit leaves its VC when
 the last copy has gone.
 
+A snoop head that waits for its set is eligible for the VC pick of its input
+in every cycle, and while it is picked the other VCs of the input wait. This
+holds acks (C_RSP) behind a snoop head that cannot acquire, as
+``ack_behind_blocked_snoop`` shows (see ``doc/known_issues.rst``).
+
 The set that a head acquires is the registered one. In SA it is masked with
 the live C bits, so a link that fails in the cycle before is left out as
 route compute would leave it out. A body takes its ports from the registered
@@ -345,7 +350,11 @@ directions of the port are failed. The C bits of the port are masked in
 ``rt_export`` at once. The output becomes a sink, so packets that own or wait
 for it drain at full rate and their credits return upstream. Heads that reach
 route compute later are dropped by the C bit check. Packets left open in the
-input VCs of that port are closed with synthesized error tails.
+input VCs of that port are closed with synthesized error tails. The output
+unit starts sinking grants in the cycle after the failure, to keep the
+failure off the allocation path, but a flit already in ST is sunk from the
+cycle of the failure. A head granted in the last cycle before the failure is
+therefore dropped without an event, and its packet finishes into the sink.
 
 Timing
 ------
@@ -373,15 +382,17 @@ rather than taking the masked bundle from the router. The masked bundle
 feeds the route compute of every input, about 190 gate inputs per bit, and
 a single driver for that load took 0.9 ns before placement.
 
-After the grant, the freed VC is the picked one, which is known a cycle early.
-The link receiver builds, from registers, the sideband word without a credit
-and the change that a credit for the picked VC makes to it (count field and
-CRC-8). The credit valid then reaches the sideband register through one AND
-and one XOR level. The ST select of an input (VC, slot, control word and
-lookahead port) is loaded in every cycle, not only on a grant, which keeps
-the grant off about 40 flop enables. The crossbar reads it only in the cycle
-after a grant. The age and starvation bits of the allocator compare the
-registered wait count and its increment with their limits, and the grant
+After the grant, the freed VC is the picked one, which is known a cycle
+early. The link receiver builds, from registers, the sideband word without a
+credit and the change that a credit for the picked VC makes to it (count
+field and CRC-8). The credit valid then reaches the sideband register
+through one AND and one XOR level. The ST sink of a mesh output is the
+output unit's sink bit ORed with ``link_failed``, one gate before the valid
+of the link transmitter. The ST select of an input (VC, slot, control word
+and lookahead port) is loaded in every cycle, not only on a grant, which
+keeps the grant off about 40 flop enables. The crossbar reads it only in the
+cycle after a grant. The age and starvation bits of the allocator compare
+the registered wait count and its increment with their limits, and the grant
 only picks one of the results.
 
 Differences from the plan
@@ -453,6 +464,8 @@ backpressure_all_ports              random traffic with consumers at 15 percent
 ni_reset_partial_packet_l, _m       error tail, sink with events, empty flag, traffic right after
 drain_exclude_sink                  idle forced, L sinks
 opposing_broadcasts                 three-flit snoops crossing under backpressure
+ack_behind_blocked_snoop            60 acks from L pass a snoop head from L whose N port has no
+                                    packet credits, within four cycles per ack
 link_failure_mid_packet             traffic keeps flowing around a link that fails mid-packet
 reset_mid_traffic                   rst_n under traffic, clean state, traffic right after
 partition_drop_then_head            a three-flit packet dropped at the partition boundary, followed at once
@@ -463,7 +476,9 @@ nack_episode_sustained_load         sustained load on E while every ninth cycle 
 random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit errors on all links
 =================================== ==================================================================
 
-Every test passes at ``VC_DEPTH`` = 2 (``make test-router_small``) and at
-the product size (``make test-router``), 43 tests each. The link
-failure test checks the end state (credits, idle, assertions) and the traffic
-that follows, but it does not yet compare the truncated packets flit by flit.
+The suite has 44 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
+and at the product size (``make test-router``). Every test passes at both
+sizes except ``ack_behind_blocked_snoop``, which is a listed known failure.
+The link failure test checks the end state (credits, idle, assertions) and
+the traffic that follows, but it does not yet compare the truncated packets
+flit by flit.
