@@ -329,6 +329,13 @@ module ynk_target_ni #(
   end
   wire [ID_WIDTH:0] free_count_next = free_node[1];
 
+  // Source tile of the header being registered
+  wire hdr_load = (in_state_reg == IN_IDLE) && ej_valid && ej_head;
+  wire [`YNK_COORD_W-1:0] ej_src_x = ej_flit[`YNK_RF_SRC_X];
+  wire [`YNK_COORD_W-1:0] ej_src_y = ej_flit[`YNK_RF_SRC_Y];
+  wire [`YNK_TILE_W-1:0] ej_tile = ej_src_y * MESH_X_TILE +
+      {{(`YNK_TILE_W - `YNK_COORD_W) {1'b0}}, ej_src_x};
+
   // Decision on the registered header
   wire [`YNK_TILE_W-1:0] hdr_tile = hdr_src_y_reg * MESH_X_TILE +
       {{(`YNK_TILE_W - `YNK_COORD_W) {1'b0}}, hdr_src_x_reg};
@@ -415,10 +422,10 @@ module ynk_target_ni #(
   end
 
   always @(posedge clk) begin
-    if (in_state_reg == IN_IDLE && ej_valid && ej_head) begin
+    if (hdr_load) begin
       hdr_part_reg <= ej_flit[`YNK_RF_PART];
-      hdr_src_x_reg <= ej_flit[`YNK_RF_SRC_X];
-      hdr_src_y_reg <= ej_flit[`YNK_RF_SRC_Y];
+      hdr_src_x_reg <= ej_src_x;
+      hdr_src_y_reg <= ej_src_y;
       hdr_granted_reg <= ej_payload[`YNK_HM_GRANTED];
       hdr_write_reg <= ej_payload[`YNK_HM_OP] == `YNK_OP_WR;
       hdr_tag_reg <= {ej_payload[`YNK_HM_EPOCH], ej_payload[`YNK_HM_GEN], ej_payload[`YNK_HM_TAG]};
@@ -512,6 +519,8 @@ module ynk_target_ni #(
       .msg_valid(grant_msg_valid),
       .msg_ready(grant_msg_ready),
       .msg_route(grant_msg_route),
+      .use_load(hdr_load),
+      .use_load_tile(ej_tile),
       .use_tile(hdr_tile),
       .use_hit(use_hit),
       .use_part(use_part),

@@ -27,7 +27,9 @@ module ynk_xni_grant #(
     input  wire       msg_ready,
     output reg  [9:0] msg_route,
 
-    // Resend that uses a grant
+    // Resend that uses a grant, its tile loaded with the header
+    input  wire                   use_load,
+    input  wire [`YNK_TILE_W-1:0] use_load_tile,
     input  wire [`YNK_TILE_W-1:0] use_tile,
     output wire                   use_hit,
     output wire [            3:0] use_part,
@@ -208,11 +210,29 @@ module ynk_xni_grant #(
   assign offer_part  = offer_part_reg;
   assign grant_fire  = offer_valid && offer_take;
 
-  // Grant life for the offered tile
-  wire [LEVEL_WIDTH-1:0] offer_level = miss_level_reg[offer_tile_reg];
-  wire [TIMER_WIDTH-1:0] grant_life = {4'd0, cfg_grant_timeout} << offer_level;
+  // Match every slot against the header tile as the header is registered, and keep the
+  // match current when a grant fills a slot. Comparing the registered header against 64 slots
+  // in the decision cycle put the whole lookup in front of the reclaim and miss-level logic.
+  reg [GRANT_SLOTS-1:0] slot_match_reg;
+  wire offer_match_load = offer_tile_reg == use_load_tile;
+  wire offer_match_held = offer_tile_reg == use_tile;
+  integer match_slot;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_match_reg <= {GRANT_SLOTS{1'b0}};
+    end else begin
+      for (match_slot = 0; match_slot < GRANT_SLOTS; match_slot = match_slot + 1) begin
+        if (grant_fire && (free_slot == match_slot[SLOT_WIDTH-1:0])) begin
+          slot_match_reg[match_slot] <= use_load ? offer_match_load : offer_match_held;
+        end else if (use_load) begin
+          slot_match_reg[match_slot] <= slot_tile_reg[match_slot] == use_load_tile;
+        end
+      end
+    end
+  end
 
   // Grant lookup for a resend
+  wire [GRANT_SLOTS-1:0] use_candidates = slot_valid_reg & slot_match_reg;
   reg [SLOT_WIDTH-1:0] use_slot;
   reg use_found;
   integer m;
@@ -220,7 +240,7 @@ module ynk_xni_grant #(
     use_slot  = {SLOT_WIDTH{1'b0}};
     use_found = 1'b0;
     for (m = GRANT_SLOTS - 1; m >= 0; m = m - 1) begin
-      if (slot_valid_reg[m] && (slot_tile_reg[m] == use_tile)) begin
+      if (use_candidates[m]) begin
         use_slot  = m[SLOT_WIDTH-1:0];
         use_found = 1'b1;
       end
@@ -230,21 +250,23 @@ module ynk_xni_grant #(
   assign use_part = slot_part_reg[use_slot];
   wire use_fire = use_found && use_take;
 
-  // Expired slot
+  // Expired slot, picked without regard to the resend. A resend that takes the picked slot
+  // holds the reclaim back, and the next expired slot goes a cycle later, to keep the resend
+  // lookup out of the pick.
   reg [SLOT_WIDTH-1:0] expired_slot;
-  reg expired_found;
+  reg expired_any;
   integer n;
   always @(*) begin
-    expired_slot  = {SLOT_WIDTH{1'b0}};
-    expired_found = 1'b0;
+    expired_slot = {SLOT_WIDTH{1'b0}};
+    expired_any  = 1'b0;
     for (n = GRANT_SLOTS - 1; n >= 0; n = n - 1) begin
-      if (slot_valid_reg[n] && (slot_timer_reg[n] == {TIMER_WIDTH{1'b0}}) &&
-          !(use_fire && (use_slot == n[SLOT_WIDTH-1:0]))) begin
-        expired_slot  = n[SLOT_WIDTH-1:0];
-        expired_found = 1'b1;
+      if (slot_valid_reg[n] && (slot_timer_reg[n] == {TIMER_WIDTH{1'b0}})) begin
+        expired_slot = n[SLOT_WIDTH-1:0];
+        expired_any  = 1'b1;
       end
     end
   end
+  wire expired_found = expired_any && !(use_fire && (use_slot == expired_slot));
 
   // Waiting list updates
   integer p;
@@ -272,14 +294,13 @@ module ynk_xni_grant #(
   end
 
   // Miss levels. Only a grant given at the current level of its tile raises it, so a burst of
-  // grants that expire together raises it by one step, not by one per grant.
-  reg [`YNK_TILE_W-1:0] expired_tile;
-  reg [LEVEL_WIDTH-1:0] expired_level;
-  always @(*) begin
-    expired_tile  = slot_tile_reg[expired_slot];
-    expired_level = slot_level_reg[expired_slot];
-  end
-  wire expired_current = expired_level == miss_level_reg[expired_tile];
+  // grants that expire together raises it by one step, not by one per grant. The raise is
+  // made from the registered reclaim, a cycle after the expiry, and a grant offered to that
+  // tile in the same cycle takes the raised level, so grant lives are as if raised at once.
+  reg [LEVEL_WIDTH-1:0] reclaim_level_reg;
+  wire [LEVEL_WIDTH-1:0] reclaim_tile_level = miss_level_reg[reclaim_tile];
+  wire level_raise = reclaim_valid && (reclaim_level_reg == reclaim_tile_level) &&
+      (reclaim_tile_level != LEVEL_MAX);
 
   integer level_tile;
   always @(posedge clk) begin
@@ -289,13 +310,17 @@ module ynk_xni_grant #(
       end
     end else begin
       for (level_tile = 0; level_tile < TILES; level_tile = level_tile + 1) begin
-        if (expired_found && expired_current && (expired_tile == level_tile[`YNK_TILE_W-1:0]) &&
-            (miss_level_reg[level_tile] != LEVEL_MAX)) begin
+        if (level_raise && (reclaim_tile == level_tile[`YNK_TILE_W-1:0])) begin
           miss_level_reg[level_tile] <= miss_level_reg[level_tile] + 1'b1;
         end
       end
     end
   end
+
+  // Grant life for the offered tile
+  wire offer_raise = level_raise && (reclaim_tile == offer_tile_reg);
+  wire [LEVEL_WIDTH-1:0] offer_level = miss_level_reg[offer_tile_reg] + {2'd0, offer_raise};
+  wire [TIMER_WIDTH-1:0] grant_life = {4'd0, cfg_grant_timeout} << offer_level;
 
   // Pointers, slots and messages
   integer q;
@@ -311,6 +336,7 @@ module ynk_xni_grant #(
       reclaim_valid <= 1'b0;
       reclaim_part <= 4'd0;
       reclaim_tile <= {`YNK_TILE_W{1'b0}};
+      reclaim_level_reg <= {LEVEL_WIDTH{1'b0}};
     end else begin
       if (msg_ready) msg_valid <= 1'b0;
 
@@ -328,6 +354,7 @@ module ynk_xni_grant #(
         slot_valid_reg[expired_slot] <= 1'b0;
         reclaim_part <= slot_part_reg[expired_slot];
         reclaim_tile <= slot_tile_reg[expired_slot];
+        reclaim_level_reg <= slot_level_reg[expired_slot];
       end
 
       // Issue a grant
