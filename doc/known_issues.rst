@@ -261,8 +261,8 @@ Missed targets
        register and misses it by 0.40 ns from ``s_mp_valid``, the target
        NI's input with the 625 ps port delay, on the current RTL. The tile NI (``make
        synth-tile-ni``: +0.53 ns register to register, +0.25 ns from
-       ports), the target NI (``make synth-target-ni``: +0.58 ns and
-       +0.10 ns) and the configuration fabric (``make synth-cfg-fabric``:
+       ports), the target NI (``make synth-target-ni``: +0.47 ns and
+       +0.19 ns) and the configuration fabric (``make synth-cfg-fabric``:
        +1.11 ns and +0.40 ns) meet the clock.
    * - ``make pnr``
      - Not run to the end. No run has gone past the floorplan, so there is
@@ -467,10 +467,10 @@ Not built or not run
 * The tile pick of the target NI reads its last winner a cycle late, so a
   tile that is still waiting can get two grants in a row. This was found by
   reading the grant module and is not fixed.
-* ``synth-target-ni`` has not run since the grant slots grew from 8 to
-  XNI_ENTRIES (64). The lookup of a resend's grant, the pick of an expired
-  grant and the miss-level update now span 64 slots, and their timing is not
-  known. The figures in the implementation chapter are from the earlier RTL.
+* The target NI row of the implementation chapter (93,076 cells, +0.58 ns)
+  is from the RTL with 8 grant slots. The figures of the current RTL, with 64
+  slots, are in the timing section of the target NI chapter
+  (``make synth-target-ni``).
 * A controller that refuses nothing admits requests in their order of
   arrival, which the round-robin arbiters of the mesh tilt toward the tiles
   near it. In ``mem_hot`` on the 4x4 mesh before the GRANT fix, the tile on

@@ -288,6 +288,18 @@ under the quota rule without the waiting-tile condition, because it has had its
 turn. Only if that rule fails is it refused again, and its tile waits for
 another GRANT.
 
+The grant slots are compared with the source tile of a request as its header
+is registered, a cycle before the decision, and the result is kept per slot.
+When a GRANT fills a slot in that time, the slot's result is set from the
+granted tile. The decision then only combines these results with the live
+slots. A reclaim raises the miss level a cycle after the grant expires, from
+the registered reclaim, and a GRANT given to that tile in the same cycle
+takes the raised level, so grant lives are the same as with an immediate
+raise. When a resend uses the expired grant that the reclaim would take in the
+same cycle, the resend keeps it and no grant is reclaimed in that cycle. Any
+other expired grant is reclaimed in a later cycle, because its timer stays at
+zero.
+
 The NI admits at most one request or grant every other cycle, so the counts,
 sums and free-entry pick that the decision reads are registered and still
 current. A
@@ -361,6 +373,37 @@ reset is taken normally.
 During a reconfiguration the NI stops injecting responses at a packet
 boundary while ``cfg_stop`` bit M_RSP is set. Completed entries, retries and
 grants then wait in the NI and leave with the new routes after the commit.
+
+Timing
+------
+
+The grant module holds one slot per entry, so a lookup across all 64 slots
+must not sit in series with the reclaim and the miss-level update. The slot
+match is therefore registered with the header, and the miss level is raised
+from the registered reclaim, as described above. You time the unit with
+``make synth-target-ni`` (full size, CTRL_INDEX 0, slow corner, before
+placement). On the current RTL it gives the following figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25
+
+   * - Figure
+     - Value
+   * - Cells
+     - 107,947
+   * - Flops
+     - 14,269
+   * - Worst register path (``u_grant/slot_valid_reg`` to ``count_reg``)
+     - 1.54 ns, slack +0.47 ns
+   * - Worst port path (``cfg_quota`` to ``u_grant/wait_count_reg``)
+     - slack +0.19 ns
+   * - Worst path from ``hdr_src_x_reg`` or ``hdr_src_y_reg``
+     - 0.65 ns
+   * - Worst path into ``u_grant/miss_level_reg``
+     - 0.93 ns
+
+The port path includes the 625 ps input delay of ``cfg_quota``.
 
 Verification
 ------------
