@@ -159,6 +159,29 @@ module tb_xni #(
     end
   endfunction
 
+  // Check the registered slot match against a full search of the grant slots. The match is
+  // taken when the header is registered and patched when a grant fills a slot, so a missed
+  // patch shows here as a resend that finds no grant or the wrong one.
+  always @(posedge clk) begin
+    if (rst_n && dut.rst_int_n && dut.decide) begin
+      automatic int header_tile = int'(dut.hdr_src_y_reg) * MESH_X + int'(dut.hdr_src_x_reg);
+      automatic bit expect_hit = 0;
+      automatic int expect_part = 0;
+      for (int slot = XNI_ENTRIES - 1; slot >= 0; slot--) begin
+        if (dut.u_grant.slot_valid_reg[slot] && int'(dut.u_grant.slot_tile_reg[slot]) == header_tile) begin
+          expect_hit = 1;
+          expect_part = int'(dut.u_grant.slot_part_reg[slot]);
+        end
+      end
+      check(dut.use_hit == expect_hit, $sformatf("grant lookup of tile %0d gave hit %0d, slots give %0d",
+                                                 header_tile, dut.use_hit, expect_hit));
+      if (expect_hit) begin
+        check(int'(dut.use_part) == expect_part, $sformatf("grant lookup of tile %0d gave partition %0d, slots give %0d",
+                                                           header_tile, dut.use_part, expect_part));
+      end
+    end
+  end
+
   task automatic finish_test(string name);
     check_reclaims();
     if (errors == 0) begin
