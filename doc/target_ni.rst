@@ -420,7 +420,9 @@ router takes it, no request flit from the second cycle of a drain exclusion,
 no response flit sent and no credit returned during one, AXI stability, bursts
 inside a line, that the partition counts equal the held entries plus the live
 grants, and that the packer never reads a half in the cycle it is written. Every RDATA flit is checked byte by byte, including the
-zero bytes that no beat touched.
+zero bytes that no beat touched. In every decision cycle the testbench
+also compares the grant lookup (hit and partition) with a search of all live
+grant slots for the header's tile.
 
 You run the full-size testbench with ``make test-xni``.
 
