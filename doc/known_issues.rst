@@ -207,10 +207,11 @@ Failing tests
        was 17,818 cycles (tile 13). This fits the resend that comes later
        than GRANT_TIMEOUT and is refused again (see below). The same test
        passes on the 2x2 mesh, with 11 grant reclaims in that phase.
-       These figures are from the RTL with 8 grant slots. With 64 slots and
-       the registered slot match, the same run passes. In the phase with the
-       quota of 16 the longest wait was 4,798 cycles (tile 13), and the log
-       held 21 grant reclaims and no entry timeout.
+       These figures are from the RTL with 8 grant slots. With 64 slots, miss
+       levels and late resends admitted, the same run passes, both before and
+       after the grant slot match was registered, with the same figures. In
+       the phase with the quota of 16 the longest wait was 4,798 cycles
+       (tile 13), and the log held 21 grant reclaims and no entry timeout.
    * - ``mesh8`` ``random``, ``noise``
      - In ``make test-full-mesh`` on d00c410 the open-loop random test of
        the 8x8 mesh testbench (72 endpoints, tiles and controllers, 0.3
