@@ -194,6 +194,11 @@ Failing tests
        was 17,818 cycles (tile 13). This fits the resend that comes later
        than GRANT_TIMEOUT and is refused again (see below). The same test
        passes on the 2x2 mesh, with 11 grant reclaims in that phase.
+       These figures are from the RTL with 8 grant slots. With 64 slots, miss
+       levels and late resends admitted, the same run passes, both before and
+       after the grant slot match was registered, with the same figures. In
+       the phase with the quota of 16 the longest wait was 4,798 cycles
+       (tile 13), and the log held 21 grant reclaims and no entry timeout.
    * - ``mesh8`` ``random``, ``noise``
      - In ``make test-full-mesh`` on d00c410 the open-loop random test of
        the 8x8 mesh testbench (72 endpoints, tiles and controllers, 0.3
@@ -248,8 +253,8 @@ Missed targets
        register and misses it by 0.40 ns from ``s_mp_valid``, the target
        NI's input with the 625 ps port delay, on the current RTL. The tile NI (``make
        synth-tile-ni``: +0.53 ns register to register, +0.25 ns from
-       ports), the target NI (``make synth-target-ni``: +0.58 ns and
-       +0.10 ns) and the configuration fabric (``make synth-cfg-fabric``:
+       ports), the target NI (``make synth-target-ni``: +0.47 ns and
+       +0.19 ns) and the configuration fabric (``make synth-cfg-fabric``:
        +1.11 ns and +0.40 ns) meet the clock.
    * - ``make pnr``
      - Not run to the end. No run has gone past the floorplan, so there is
@@ -458,10 +463,10 @@ Not built or not run
 * The tile pick of the target NI reads its last winner a cycle late, so a
   tile that is still waiting can get two grants in a row. This was found by
   reading the grant module and is not fixed.
-* ``synth-target-ni`` has not run since the grant slots grew from 8 to
-  XNI_ENTRIES (64). The lookup of a resend's grant, the pick of an expired
-  grant and the miss-level update now span 64 slots, and their timing is not
-  known. The figures in the implementation chapter are from the earlier RTL.
+* The target NI row of the implementation chapter (93,076 cells, +0.58 ns)
+  is from the RTL with 8 grant slots. The figures of the current RTL, with 64
+  slots, are in the timing section of the target NI chapter
+  (``make synth-target-ni``).
 * A controller that refuses nothing admits requests in their order of
   arrival, which the round-robin arbiters of the mesh tilt toward the tiles
   near it. In ``mem_hot`` on the 4x4 mesh before the GRANT fix, the tile on
