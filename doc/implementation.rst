@@ -141,12 +141,12 @@ cell. Slack is in ns.
      - +0.25
      - ``synth-tile-ni``
    * - ynk_target_ni, CTRL_INDEX 0
-     - 93,076
-     - 12,031
+     - 107,947
+     - 14,269
      - 22
-     - +0.58
-     - +0.10
-     - +1.18
+     - +0.47
+     - +0.19
+     - +1.15
      - none
      - ``synth-target-ni``
    * - ynk_cfg_fabric, 8x8

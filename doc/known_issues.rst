@@ -89,7 +89,20 @@ Failing tests
        head keeps winning the pick of the L input once it is starving and
        aged. See ``snoop_fair`` above for the changes tried.
    * - ``top8`` ``mem_hot``
-     - In ``make test-full-top`` on d00c410, before GRANTs were given the
+     - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
+       test-full-top`` runs it), which has the 64 grant slots, miss levels
+       and late resends of the target NI, still failed with 227 errors.
+       Requests of far tiles (32, 33, 34, 40, 41, 43, 50, 52, 56 and 57
+       among them) got SLVERR from cycle 16,465, 16,384 cycles after the
+       load began, and the longest wait from address to response was 23,026
+       cycles (tile 56), so requests issued at the start waited through the
+       whole load. The log held 32 grant reclaims and 0 entry timeouts, and
+       288 records overflowed. Whether these requests waited for a GRANT at
+       the controller or never reached it through the M_REQ links near
+       controller 4, which every tile loads, has not been traced. The
+       figures below are from the earlier runs.
+
+       In ``make test-full-top`` on d00c410, before GRANTs were given the
        target NI's message queue ahead of refusals, every tile sending line
        requests to controller 4 got SLVERR on writes and reads of tiles far
        from it (tiles 25, 32 and 53 among them) from cycle 16,465, 16,384
@@ -182,23 +195,6 @@ Failing tests
        interface chapter suggests, and it has not been traced. ``mem_busy``
        has not been run before the fix, and ``isolation`` has not been run
        on the 4x4 mesh after it.
-   * - ``top`` ``mem_far``
-     - On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh mem_far``, seed 1)
-       the phase at the reset quotas passed (longest wait 4,377 cycles at
-       the far tile 15, no grant reclaim). In the phase with the quota of
-       partition 0 cut to 16 entries at controller 0, tiles 13, 14 and 15
-       got SLVERR on reads and writes from cycle 37,715, about 16,400 cycles
-       after the phase began, so requests ran into the 16,384-cycle entry
-       timeout in a network without faults. The log held 32 grant reclaims
-       and 6 entry timeouts, with 13 records overflowed, and the longest wait
-       was 17,818 cycles (tile 13). This fits the resend that comes later
-       than GRANT_TIMEOUT and is refused again (see below). The same test
-       passes on the 2x2 mesh, with 11 grant reclaims in that phase.
-       These figures are from the RTL with 8 grant slots. With 64 slots, miss
-       levels and late resends admitted, the same run passes, both before and
-       after the grant slot match was registered, with the same figures. In
-       the phase with the quota of 16 the longest wait was 4,798 cycles
-       (tile 13), and the log held 21 grant reclaims and no entry timeout.
    * - ``mesh8`` ``random``, ``noise``
      - In ``make test-full-mesh`` on d00c410 the open-loop random test of
        the 8x8 mesh testbench (72 endpoints, tiles and controllers, 0.3
