@@ -32,11 +32,12 @@ when a task reports anything other than PASS (a failed assertion, an
 undecided proof or an error), when a task passes its time limit, or when a
 task leaves no verdict.
 
-The 2x2 mesh task takes longer on its own than the share of a two-core CI
-run that formal has (about 15 minutes), so ``make formal`` leaves it out,
-says so in its output and counts it as skipped. You run it as well with::
+The 2x2 mesh task runs first, because it is the longest, and it runs in
+``make formal`` and in CI. For a quick local run without it you set::
 
-    FORMAL_MESH=1 make formal
+    FORMAL_MESH=0 make formal
+
+which prints that the mesh task was skipped and counts it as skipped.
 
 The router tasks ``kind`` and ``inv`` are not part of ``make formal``,
 because the induction step of ``kind`` fails (see the section on router
@@ -49,7 +50,7 @@ Variable              Default      Meaning
 ``FORMAL_TIMEOUT``    1800         seconds allowed for each task
 ``FORMAL_JOBS``       2            tasks run at the same time
 ``FORMAL_BUILD``      build/formal output folder
-``FORMAL_MESH``       0            1 adds the 2x2 mesh task
+``FORMAL_MESH``       1            0 leaves out the 2x2 mesh task
 ===================== ============ =============================================
 
 Sizes
@@ -651,10 +652,13 @@ router inv      as router bmc  8        not recorded    324 s   not in ``make fo
                                                                 frames 0 to 7
 =============== ============== ======== =============== ======= ============================
 
-The whole ``make formal`` run took 592 s of wall time and 866 s of
-processor time, 6 passed, 0 failed and 1 skipped, within the formal share of
-about 15 minutes. The router ``kind`` time is from its own run outside
-``make formal``.
+Without the mesh task a ``make formal`` run pinned to two cores took 592 s
+of wall time and 866 s of processor time. With it, on the RTL with the split
+input unit and not pinned (load average 13 to 16), ``make formal`` passed 7
+of 7 in 1,299 s of wall time and 1,980 s of processor time, the mesh task
+setting the wall time. The mesh time in the table is from that run, the
+other times are from the pinned run. The router ``kind`` time is from its
+own run outside ``make formal``.
 
 The run before the mesh was left out, with the same pinning, took 1,537 s
 of wall time and 2,073 s of processor time, 7 passed and 0 failed. The mesh

@@ -406,12 +406,10 @@ Not built or not run
   router and across one link receiver, not a second hop, a replay after
   damage, or a whole packet at its destination. The mesh leaves out NI
   resets, link failure and drain exclusion.
-* The 2x2 mesh proof is not part of ``make formal``, because on its own it
-  takes longer than the formal share of a two-core CI run (about 15
-  minutes). In a ``make formal`` run pinned to two cores that still held it,
-  the mesh task took 1,537 s and set the wall time (``doc/formal.rst``).
-  ``make formal`` reports it as skipped, and you run it with
-  ``FORMAL_MESH=1 make formal``.
+* The 2x2 mesh proof takes longer on its own than the formal share of a
+  two-core CI run (about 15 minutes). In a ``make formal`` run pinned to two
+  cores it took 1,537 s and set the wall time (``doc/formal.rst``). It stays
+  in ``make formal`` and CI, because the requirements name it.
 * The router and mesh proofs and the link task ``kind`` use a CRC model that
   gives every CRC its init value (``doc/formal.rst``). A mismatch between
   the message bits that the transmitter and the receiver cover would pass
