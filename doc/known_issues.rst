@@ -88,6 +88,17 @@ Failing tests
        four cycles per ack that the test allows, because the waiting snoop
        head keeps winning the pick of the L input once it is starving and
        aged. See ``snoop_fair`` above for the changes tried.
+   * - ``top8`` ``grant_late``
+     - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
+       test-full-top`` runs it, before the grant slot match was registered)
+       answered every burst with OKAY, but a request of tile 16 waited
+       13,392 cycles from address to response, against the test's limit of
+       4,096 cycles, over 1,046 bursts in 26,459 cycles. The log held 32
+       grant reclaims and 102 records overflowed. With a grant timeout of
+       16 cycles a grant lives at most 256 cycles at the highest miss level,
+       and a tile whose GRANT round trip is longer loses every grant (see
+       the miss levels below), which fits far tiles of a loaded 8x8 mesh.
+       This has not been traced. The test passes on the 2x2 and 4x4 meshes.
    * - ``top8`` ``mem_hot``
      - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
        test-full-top`` runs it), which has the 64 grant slots, miss levels
