@@ -487,8 +487,8 @@ product's control logic with a 192-bit payload. They do not show:
 Results
 ~~~~~~~
 
-No layout run has gone past the floorplan, so there is no figure of setup,
-hold or DRC after routing. The runs below are the first steps of ``make
+No layout run has reached routing, so there is no figure of setup, hold or
+DRC after routing. The runs below are the first steps of ``make
 pnr`` on the current RTL, one at a time: ``syn/synth_unit.sh pnr <run>
 PNR_TOP=<run>`` with ``FLOW_TARGET`` set to ``floorplan``, or to
 ``synth-report`` for a run that reads abstracts. The flow makes those
@@ -514,6 +514,36 @@ Run                 Cells          Flops   Flow result
                                            parameter left on them, stopped before the
                                            floorplan
 =================== ============== ======= ============================================
+
+One layout of a flat router ran past placement, before the router was laid
+out from input unit macros: ``make pnr PNR_TOP=router PNR_FLIT_WIDTH=8
+PNR_INPUT_MACROS=0 NUM_CORES=4`` (the config of 1714e1a, whose input unit
+was not yet split). It was stopped in clock tree synthesis after 2 hours,
+because routing could not end within the time left for it.
+
+=================================== ===========================================
+Step                                Result
+=================================== ===========================================
+Synthesis                           130,120 cells, 14,642 um2
+Floorplan and placement             55% utilization, 13,512 um2 of cells
+Detailed placement, WC              worst setup slack -227 ps, TNS -120.4 ns,
+                                    worst path from ``s_l_valid`` to
+                                    ``m_mp_credit[3]``
+Clock tree, hold repair             4,272 endpoints with hold violations, worst
+                                    -439 ps, on link receiver flit registers
+                                    fed from input ports, -336 ps and +7.2% of
+                                    area after 70 minutes of repair
+Peak memory of one flow step        about 1.6 GB up to the clock tree
+=================================== ===========================================
+
+The hold violations come from the port constraints, not from the logic.
+``syn/constraint.sdc`` gives every data input a minimum delay of 20 ps
+against the ideal clock, while after clock tree synthesis the capturing
+flops see the propagated clock about 0.4 ns later. Between two routers of a
+mesh the launching flop sits behind the same kind of clock tree, so the
+minimum input and output delays of the next attempt must include the clock
+insertion delay of the neighbour, or the flow inserts about 0.4 ns of delay
+on every input path and misses setup there instead.
 
 The ``input_e``, ``input_s``, ``input_w`` and ``input_m`` runs differ from
 these two only in their port parameters, and the hierarchical synthesis

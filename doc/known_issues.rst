@@ -264,8 +264,14 @@ Missed targets
        +0.19 ns) and the configuration fabric (``make synth-cfg-fabric``:
        +1.11 ns and +0.40 ns) meet the clock.
    * - ``make pnr``
-     - Not run to the end. No run has gone past the floorplan, so there is
-       no layout figure of setup, hold or DRC. Every run now takes
+     - Not run to the end. No run has reached routing, so there is no
+       layout figure of setup, hold or DRC. A flat router at ``FLIT_WIDTH``
+       8 (``make pnr PNR_TOP=router PNR_FLIT_WIDTH=8 PNR_INPUT_MACROS=0`` on
+       1714e1a) was placed at 55% utilization with a worst setup slack of
+       -227 ps at WC, and was stopped in hold repair after the clock tree,
+       where 4,272 input paths missed hold by up to 439 ps because the port
+       minimum delays leave out the neighbour's clock insertion delay (see
+       the Layout section of the implementation chapter). Every run now takes
        ``FLIT_WIDTH`` 192, the narrowest width that holds the memory header,
        and ``DATA_WIDTH`` 64. At that width the whole router synthesizes to
        225,625 cells (``make synth-pnr-router``), so each of its six input
