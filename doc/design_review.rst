@@ -115,8 +115,11 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - Buffer depths, entry counts and widths are parameters, and
        ``make pnr`` runs a reduced configuration under about 60,000 cells.
-     - ``make synth-pnr-router`` gives 59,349 cells for the reduced router.
-       The 2x2 mesh with its NIs does not fit yet (known issue)
+     - ``make pnr`` hardens the six input units of the router (about 27,700
+       cells each at ``FLIT_WIDTH`` 192), the router around them (52,068),
+       the tile NI (48,391) and the target NI (32,421) as macros, and the
+       mesh glue synthesizes to 40,363 cells. No run has reached routing
+       (known issue)
    * - 13
      - One bit error drops the bad flit and the ones behind it, each counted,
        so a healthy link at one error per 10,000 flits can be declared failed.
