@@ -133,13 +133,23 @@ because it needs most of the machine:
 
    MESH_X=8 MESH_Y=8 JOBS=6 dv/tb/run.sh smoke
 
-With ``LIGHT_OPT`` and ``JOBS=6`` the 8x8 build took 823 s (Verilator 370 s
-to convert and 436 s to compile the C++ model) on an 8-core machine while
-other builds ran, and Verilator itself peaked at 4.4 GB. Each of the six
-compile jobs then takes 1.4 to 2.0 GB. ``run.sh`` starts the compile with
-``make`` after Verilator has exited, so the two peaks no longer add up, and
-the peak with six jobs should stay near 12 GB (six jobs of at most 2.0 GB). The build time and peak of
-this two-step form have not been measured on a quiet machine. This is the
+The two latest 8x8 builds ran on a shared 8-core machine under a load
+average of 7 to 16 and did not meet the aim of 15 minutes within 12 GB:
+
+============ ====== ======== ============ =========== ===================
+Commit       Jobs   Build    Verilator    Verilator   C++ written
+                             conversion   peak
+============ ====== ======== ============ =========== ===================
+1714e1a      3      1,665 s  552 s        6.2 GB      772 MB, 1,488 files
+d8872f4      4      1,887 s  646 s        6.3 GB      812 MB, 1,523 files
+============ ====== ======== ============ =========== ===================
+
+Verilator converts on one thread for most of its time, and each compile job
+then takes up to about 4 GB for the largest files at ``-O1``. ``run.sh``
+starts the compile with ``make`` after Verilator has exited, so the two peaks
+do not add up, but four compile jobs of 4 GB already pass 12 GB. An earlier
+build of a smaller testbench took 823 s with six jobs, with a Verilator peak
+of 4.4 GB. This is the
 build of the top-level suite of ``make test-full``.
 
 Verilator hierarchical blocks were tried and are not used. Verilator 5.052
