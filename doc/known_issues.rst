@@ -441,8 +441,11 @@ Not built or not run
   heartbeat timeout, the error-counter leak, link failure inside the router
   and drain exclusion. The recovery bound after link damage is checked in
   simulation only.
-* The 8x8 top-level build takes about 14 minutes with ``LIGHT_OPT`` and six
-  jobs (see the testbench chapter), so ``make test-full`` stays outside CI.
+* The 8x8 top-level build does not meet the aim of 15 minutes within 12 GB.
+  The latest two builds took 1,665 s with three compile jobs and 1,887 s
+  with four on a loaded machine, with a Verilator peak of 6.3 GB and compile
+  jobs of up to about 4 GB (see the testbench chapter), so ``make
+  test-full`` stays outside CI.
   Verilator hierarchical blocks, which would cut it further, do not build
   with the timed tasks of the testbench package.
 * ``make coverage`` measures the unit testbenches and the 2x2 top level, not
