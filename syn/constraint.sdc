@@ -3,21 +3,38 @@ set clk_period 2083
 set io_fraction 0.3
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Neighbour clock
+# Every port is launched or captured by a flop of the neighbouring block,
+# which sits behind a clock tree of its own. The port delays are therefore
+# given against a virtual clock whose source latency is that tree's insertion
+# delay, so after clock tree synthesis the minimum delays leave only the real
+# hold margin. Before the tree exists clk carries the same figure as ideal
+# latency, which keeps the 30% budget of the maximum delays. The propagated
+# clock replaces that ideal latency, while the source latency of the virtual
+# clock stays.
+set clk_insertion 400
+if {[info exists ::env(YNK_CLK_INSERTION)]} {
+  set clk_insertion $::env(YNK_CLK_INSERTION)
+}
+create_clock -name clk_nbr -period $clk_period
+set_clock_latency -source $clk_insertion [get_clocks clk_nbr]
+set_clock_latency $clk_insertion [get_clocks clk]
+set_clock_uncertainty 50 [get_clocks {clk clk_nbr}]
 
 # Ports: maximum and minimum delays on every input and output
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max [expr {$clk_period * $io_fraction}] -clock clk $data_inputs
-set_input_delay -min 20 -clock clk $data_inputs
-set_output_delay -max [expr {$clk_period * $io_fraction}] -clock clk [all_outputs]
-set_output_delay -min 20 -clock clk [all_outputs]
+set_input_delay -max [expr {$clk_period * $io_fraction}] -clock clk_nbr $data_inputs
+set_input_delay -min 20 -clock clk_nbr $data_inputs
+set_output_delay -max [expr {$clk_period * $io_fraction}] -clock clk_nbr [all_outputs]
+set_output_delay -min 20 -clock clk_nbr [all_outputs]
 
 # The tile registers each NI reset once and drives the NI and its router port
 # from that flop, so these two inputs carry a clock-to-output delay instead of
 # the port budget.
 set ni_resets [get_ports -quiet {l_ni_reset mp_ni_reset}]
 if {[llength $ni_resets]} {
-  set_input_delay -max 90 -clock clk $ni_resets
+  set_input_delay -max 90 -clock clk_nbr $ni_resets
 }
 
 # The routing and link settings come from the configuration node's active
@@ -29,9 +46,9 @@ if {[llength $ni_resets]} {
 # The tile run times cfg_route and cfg_link as internal paths.
 set quasi_static [get_ports -quiet {link_present* coord_* cfg_route* cfg_link*}]
 if {[llength $quasi_static]} {
-  set_input_delay -max 90 -clock clk $quasi_static
+  set_input_delay -max 90 -clock clk_nbr $quasi_static
 }
 set neighbour_exports [get_ports -quiet {nbr_export*}]
 if {[llength $neighbour_exports]} {
-  set_input_delay -max 120 -clock clk $neighbour_exports
+  set_input_delay -max 120 -clock clk_nbr $neighbour_exports
 }
