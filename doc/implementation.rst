@@ -536,14 +536,13 @@ Clock tree, hold repair             4,272 endpoints with hold violations, worst
 Peak memory of one flow step        about 1.6 GB up to the clock tree
 =================================== ===========================================
 
-The hold violations come from the port constraints, not from the logic.
-``syn/constraint.sdc`` gives every data input a minimum delay of 20 ps
-against the ideal clock, while after clock tree synthesis the capturing
-flops see the propagated clock about 0.4 ns later. Between two routers of a
-mesh the launching flop sits behind the same kind of clock tree, so the
-minimum input and output delays of the next attempt must include the clock
-insertion delay of the neighbour, or the flow inserts about 0.4 ns of delay
-on every input path and misses setup there instead.
+The hold violations came from the port constraints of that run, not from
+the logic. Its SDC gave every data input a minimum delay of 20 ps against
+the ideal clock, while after clock tree synthesis the capturing flops saw
+the propagated clock about 0.4 ns later. Between two routers of a mesh the
+launching flop sits behind the same kind of clock tree, so that SDC hid
+about 0.4 ns of the real hold margin of every input path. The SDC now
+states that delay (see Port clock below).
 
 The ``input_e``, ``input_s``, ``input_w`` and ``input_m`` runs differ from
 these two only in their port parameters, and the hierarchical synthesis
@@ -583,3 +582,53 @@ of them 0 except bit 1 of the VC 4 count, which stays unknown. Synthesis
 mapped the VC 4 count as a flop with enable and folded its reset into the D
 logic, while the other four counts kept a reset flop type. Whether the
 unknown comes from that logic or from the cell models has not been found.
+
+Port clock
+~~~~~~~~~~
+
+``syn/constraint.sdc`` now gives every input and output delay against a
+virtual clock (``clk_nbr``) whose source latency is the clock insertion
+delay of the neighbouring block. Before the clock tree exists, ``clk``
+carries the same figure as ideal latency, so synthesis and placement see
+the 625 ps maximum budget and the 20 ps minimum delay exactly as before.
+After clock tree synthesis the flow propagates ``clk``, which replaces its
+ideal latency with the tree's own, while the source latency of ``clk_nbr``
+stays. The minimum delays then leave only the real hold margin, and the
+maximum budget still starts at the neighbour's flop.
+
+The default insertion delay is 400 ps, taken from the flat router run
+above. You set another figure in ps with ``YNK_CLK_INSERTION`` in the
+environment of a run. It must not exceed the smallest insertion delay of
+the block on the other side of the ports, because every picosecond above
+it makes the input hold checks optimistic and the output hold checks
+pessimistic by the same amount. The figure is read when the SDC is first
+sourced, and the flow carries it to later steps in the SDC that it writes.
+The input unit runs face the router logic rather than a neighbour, and
+their trees are smaller than the router's, so the 400 ps is an upper bound
+for them and should be lowered to the router's measured tree before their
+hold results are taken as final. No layout of the router or of an input
+unit has been run with this SDC.
+
+``syn/pnr/port_hold.sh <folder>`` checks the mechanism on the platform's
+``gcd``. It places ``gcd`` under ``syn/constraint.sdc`` in the given folder,
+builds the clock tree without timing repair, measures the smallest
+insertion delay at the slow (SS) and fast (FF) library corners, and times
+the worst input-to-register hold path in OpenSTA twice: with a neighbour
+that has no tree, as in the old SDC, and with a neighbour whose tree has
+the measured delay. It fails unless the slack moves by exactly that delay.
+Slack is in ps:
+
+======== ============== ================= =================== ===============
+Corner   Insertion      Hold, no tree     Hold, neighbour's   Hold endpoints
+                                          tree                below zero
+======== ============== ================= =================== ===============
+SS       70.0           -104.0            -34.1               19
+FF       35.3           -63.9             -28.6               27
+======== ============== ================= =================== ===============
+
+What remains at SS is the real margin of the path from ``reset`` through a
+buffer and one AOI gate, which arrives 57.5 ps after the neighbour's edge
+against 30.6 ps of library hold time, 50 ps of clock uncertainty and
+10.9 ps of skew to the capturing flop. ``gcd`` is much smaller than the
+router, whose tree is about six times as deep, so these figures show the
+constraint and not the router's margin.
