@@ -552,11 +552,11 @@ holds the tile wrappers, the configuration nodes and the configuration tree
 of the 2x2 mesh.
 
 The whole router at the layout parameters misses the clock before placement
-at the slow corner by 0.24 ns from ports (``make synth-pnr-router``). Its
-register paths meet it by +0.14 ns, and its paths to outputs by +1.13 ns
-from registers and +1.21 ns from ports. The worst paths end in the M
-input's VC counts, and the worst port path starts at an input with the
-625 ps port delay.
+at the slow corner by 0.29 ns from ports (``make synth-pnr-router``). Its
+register paths meet it by +0.15 ns, and its paths to outputs by +1.11 ns
+from registers and +1.21 ns from ports. The worst register path and the
+worst port path both end in the credit count of the E link receiver, and
+the worst port path starts at ``s_l_valid`` with the 625 ps port delay.
 
 ``make gate-pnr-router`` reads the netlist of ``make synth-pnr-router`` with
 the ASAP7 RVT cell models and ``empty.v`` in Icarus, with every flop unknown
@@ -570,18 +570,49 @@ valid and heartbeat, and the event code and data, are not checked. The
 testbench also fails if the outputs are known before the first edge, which
 would mean that the cell models did not start from X.
 
-The check passed on the router netlist at ``FLIT_WIDTH`` 8. On the netlist at
-192 (``make gate-pnr-router`` on the netlist of ``make synth-pnr-router``)
-it fails. ``mp_ni_rx_empty`` is unknown after the reset edge, and after
-reset the unknowns reach the idle bits, the M credit outputs, the valid bits
-of the four link flits and the event valid bit, and stay for all 200 cycles.
-In the RTL that flag depends only on the M input's count, open and closing
-registers, which reset clears. With four reset edges the result is the
-same, and a probe of those registers in the same simulation found every one
-of them 0 except bit 1 of the VC 4 count, which stays unknown. Synthesis
-mapped the VC 4 count as a flop with enable and folded its reset into the D
-logic, while the other four counts kept a reset flop type. Whether the
-unknown comes from that logic or from the cell models has not been found.
+The check passed on the router netlist at ``FLIT_WIDTH`` 8. At 192 it
+failed on the netlist of an earlier RTL, where ``mp_ni_rx_empty`` and, after
+reset, the idle bits, the M credits, the link valid bits and the event valid
+bit stayed unknown for all 200 cycles, because bit 1 of the M input's VC 4
+count never left X. On the current RTL, where the input buffer is a module
+of its own, the netlist of ``make synth-pnr-router`` (218,911 cells, 23,642
+flops) passes, and every control output is known in the reset cycle and in
+all 200 cycles after it.
+
+The unknown was simulation pessimism, not an unknown in the logic. The
+VC counts are declared as an array, which synthesis infers as a memory and
+maps back to flops. Words 0 to 3 come out as flops with a synchronous
+reset, but word 4 comes out in every input unit as a flop with enable whose
+reset is folded into its D logic. In the failing netlist that logic reduces,
+with ``rst_n`` low, to the flop's own output ANDed with its inverse:
+
+=============== ============================ ================================
+Cell            Inputs                       Output with ``rst_n`` low
+=============== ============================ ================================
+``AO32x1``      ``A1`` to ``A3`` low,        Q
+                ``B1`` high, ``B2`` = Q
+``AOI21x1``     ``A2`` low, ``B`` = AO32     not Q
+``OA221x2``     ``A1`` = Q, ``B1`` = AOI21,  Q and not Q, to D
+                ``A2`` and ``B2`` low,
+                ``C`` high
+=============== ============================ ================================
+
+A SAT proof in Yosys over the liberty functions of the cells shows that D
+is 0 with ``rst_n`` low for every value of the 601 flops and ports that it
+depends on, so the silicon resets. Every cell model of the cone is exact
+for its own inputs, and Icarus gives X only because one unknown reaches the
+AND through two paths. In the passing netlist the same flop has other D
+logic, which Icarus resolves to 0 with ``rst_n`` low even when every input
+of the cone is unknown. The same holds for ``out_reg`` and ``la_reg``,
+whose five words all come out as flops with enable and a folded reset.
+
+The result therefore depends on how the logic of those flops happens to be
+mapped, and any change to the input unit can bring the failure back. With
+the VC counts declared as one flat vector, synthesis gives all ten bits a
+synchronous reset (checked with the Yosys frontend on the M input unit
+alone, not through the whole flow), which takes them out of this hazard.
+``out_reg`` and ``la_reg`` would need the same change, which has not been
+tried.
 
 Port clock
 ~~~~~~~~~~
@@ -594,7 +625,10 @@ the 625 ps maximum budget and the 20 ps minimum delay exactly as before.
 After clock tree synthesis the flow propagates ``clk``, which replaces its
 ideal latency with the tree's own, while the source latency of ``clk_nbr``
 stays. The minimum delays then leave only the real hold margin, and the
-maximum budget still starts at the neighbour's flop.
+maximum budget still starts at the neighbour's flop. On the netlist of
+``make synth-pnr-router`` every slack of the timing report and the total
+negative slack (-101.68 ns) are the same under this SDC and the one before
+it.
 
 The default insertion delay is 400 ps, taken from the flat router run
 above. You set another figure in ps with ``YNK_CLK_INSERTION`` in the
