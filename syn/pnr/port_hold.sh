@@ -58,7 +58,7 @@ for corner in SS FF; do
   endpoints=$(figure "$work/sta_${corner}_${insertion}.log" 's/^hold_endpoints \([0-9]*\)/\1/p')
   printf '%-7s %10s %14s %14s %12s\n' "$corner" "$insertion" "$ideal" "$tree" "$endpoints"
 
-  # The neighbour's latency must move the worst input hold slack by itself
+  # Check that the neighbour's latency alone moves the worst input hold slack
   if ! awk -v a="$ideal" -v b="$tree" -v l="$insertion" 'BEGIN { d = b - a - l; exit !(d < 1 && d > -1) }'; then
     echo "port_hold: FAILED at $corner, the slack moved by $(awk -v a="$ideal" -v b="$tree" 'BEGIN { print b - a }') ps"
     status=1
