@@ -608,11 +608,13 @@ whose five words all come out as flops with enable and a folded reset.
 
 The result therefore depends on how the logic of those flops happens to be
 mapped, and any change to the input unit can bring the failure back. With
-the VC counts declared as one flat vector, synthesis gives all ten bits a
-synchronous reset (checked with the Yosys frontend on the M input unit
-alone, not through the whole flow), which takes them out of this hazard.
-``out_reg`` and ``la_reg`` would need the same change, which has not been
-tried.
+the VC counts declared as one flat vector, the flow's synthesis of the M
+input unit alone (``PNR_TOP=input_m``, on a copy of the RTL) gives all ten
+bits a synchronous reset, and the D input of each stays 0 in Icarus with
+``rst_n`` low and every input of its cone unknown. The synthesis still maps
+that reset into gates, so this removes the folded reset but is no proof
+against the pessimism in general. ``out_reg`` and ``la_reg`` would need
+the same change, which has not been tried.
 
 Port clock
 ~~~~~~~~~~
