@@ -623,7 +623,7 @@ Port clock
 virtual clock (``clk_nbr``) whose source latency is the clock insertion
 delay of the neighbouring block. Before the clock tree exists, ``clk``
 carries the same figure as ideal latency, so synthesis and placement see
-the 625 ps maximum budget and the 20 ps minimum delay exactly as before.
+the 625 ps maximum budget and the 20 ps minimum delay as before.
 After clock tree synthesis the flow propagates ``clk``, which replaces its
 ideal latency with the tree's own, while the source latency of ``clk_nbr``
 stays. The minimum delays then leave only the real hold margin, and the
@@ -639,10 +639,13 @@ the block on the other side of the ports, because every picosecond above
 it makes the input hold checks optimistic and the output hold checks
 pessimistic by the same amount. The figure is read when the SDC is first
 sourced, and the flow carries it to later steps in the SDC that it writes.
-The input unit runs face the router logic rather than a neighbour, and
-their trees are smaller than the router's, so the 400 ps is an upper bound
-for them and should be lowered to the router's measured tree before their
-hold results are taken as final. No layout of the router or of an input
+The input unit runs face the router logic rather than a neighbour. With a
+balanced tree in the router run, the router's flops are clocked about one
+input unit tree later than the macro's clock pin, so the figure of an input
+unit run is the insertion delay of its own tree. That tree serves about an
+eighth of the router's cells, so 400 ps is too high there and must be
+lowered to the measured figure before the hold results of those runs are
+taken as final. No layout of the router or of an input
 unit has been run with this SDC.
 
 ``syn/pnr/port_hold.sh <folder>`` checks the mechanism on the platform's
@@ -666,5 +669,5 @@ What remains at SS is the real margin of the path from ``reset`` through a
 buffer and one AOI gate, which arrives 57.5 ps after the neighbour's edge
 against 30.6 ps of library hold time, 50 ps of clock uncertainty and
 10.9 ps of skew to the capturing flop. ``gcd`` is much smaller than the
-router, whose tree is about six times as deep, so these figures show the
-constraint and not the router's margin.
+router, whose insertion delay is about six times larger, so these figures
+show the constraint and not the router's margin.
