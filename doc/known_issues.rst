@@ -290,11 +290,16 @@ Missed targets
        input unit runs can close and the router run still miss. Before
        placement the whole router misses the clock at the slow corner by
        0.24 ns from ports and meets it by +0.14 ns register to register.
-       ``make gate-pnr-router``, which passed at ``FLIT_WIDTH`` 8, fails on
-       the netlist at 192: ``mp_ni_rx_empty`` is unknown after the reset
-       edge, and unknowns reach the idle bits, the M credits and the link
-       valid bits after reset. Bit 1 of the M input's VC 4 count stays
-       unknown through four reset edges, cause not found. The
+       ``make gate-pnr-router`` failed on one netlist at 192, where bit 1 of
+       the M input's VC 4 count stayed unknown after reset in Icarus. Its D
+       logic, with the reset folded in, reduces to Q AND NOT Q under reset,
+       which a SAT proof over the cell functions shows to be 0, so the flop
+       resets in silicon and the unknown comes from one X reaching an AND by
+       two paths. The check passes on the current netlist only because
+       synthesis built that logic differently. Declaring the VC counts as
+       one vector instead of an array gave every bit a synchronous reset in
+       a synthesis of the M input unit, and that change has not been made
+       in the RTL. The
        mesh places the router with the M port at all four tiles, because the
        router without it has no macro of its own.
    * - Reconfiguration under load within 2,000 cycles
