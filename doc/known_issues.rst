@@ -21,9 +21,10 @@ Failing tests
      - The 8x8 runs on 1714e1a (``make test-full-top``) and on d8872f4
        (``dv/tb/run.sh`` at 8x8, with the reconfiguration watcher of the
        testbench) failed in the same way, with 291 and 540 errors. On
-       d8872f4 the sequence aborted, 19 snoops completed by the timeout with
-       all 63 copies delivered, and 10 completed at the abort before the
-       acks of tiles 6, 7 and 15 had been sent, which fits acks held behind
+       d8872f4 the sequence aborted. Of the 30 errors printed, 19 were snoops
+       completed by the timeout with all 63 copies delivered and 10 were
+       snoops completed at the abort before the acks of tiles 6, 7 or 15
+       had been sent, which fits acks held behind
        snoop heads at the L inputs (``snoop_fair`` below).
 
        In ``make test-full-top`` on d00c410 the test (12 snoops from every
