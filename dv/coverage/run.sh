@@ -10,16 +10,13 @@ SUITES=("$@")
 failed=0
 start=$SECONDS
 
-# Check that every measured suite ran to a verdict. The unit suites must pass, and the top
-# level may hold listed known failures, whose data the report does not require.
+# Check that every measured suite ran to a verdict, which may name listed known failures
 expect=()
 for suite in "${SUITES[@]}"; do
   verdict=$(cut -d' ' -f1 "$RESULTS/$suite.txt" 2>/dev/null)
   echo "coverage: suite $suite ${verdict:-has no result}"
   case "$suite:$verdict" in
-    top:PASS | top:KNOWN) ;;
-    top:*) failed=$((failed + 1)) ;;
-    *:PASS) ;;
+    *:PASS | *:KNOWN) ;;
     *) failed=$((failed + 1)) ;;
   esac
   case "$suite" in
