@@ -108,6 +108,20 @@ Failing tests
        and a tile whose GRANT round trip is longer loses every grant (see
        the miss levels below), which fits far tiles of a loaded 8x8 mesh.
        This has not been traced. The test passes on the 2x2 and 4x4 meshes.
+   * - ``top8`` ``mem_far``
+     - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
+       test-full-top`` runs it) counted 483 errors. With 61 tiles keeping 32
+       line requests open at controller 0 and 3 far tiles keeping 16, the
+       controller served 10,094 bursts in 25,559 cycles (0.39 per cycle) at
+       the reset quotas, so a request served in arrival order would wait
+       about 5,000 cycles, yet the longest waits were 25,424 cycles (tile 61)
+       and 25,507 cycles (tile 63), and requests got SLVERR from cycle
+       16,465 at the entry timeout. The phase with the quota of 16 gave
+       22,629 cycles. The log held 36 grant reclaims and 0 entry timeouts,
+       with 370 records overflowed. Service at a saturated controller is
+       therefore not fair at 8x8 for near or far tiles. Where the waiting
+       requests are held has not been traced. The test passes on the 2x2
+       and 4x4 meshes.
    * - ``top8`` ``mem_hot``
      - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
        test-full-top`` runs it), which has the 64 grant slots, miss levels
