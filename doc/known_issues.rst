@@ -53,7 +53,9 @@ Failing tests
        to 111 acks waiting at tile 13, against at most 8 waiting and 283
        refused cycles at tile 0. The test passes
        on the 2x2 mesh, where a 4,000-cycle run with a 256-cycle snoop
-       timeout had no timeout either. It has not run on the 8x8 mesh.
+       timeout had no timeout either. On the 8x8 mesh (d8872f4,
+       ``dv/tb/run.sh`` at 8x8) it counted 1,191 errors, with up to 764 acks
+       waiting at tile 63.
 
        A router change that reserved the output set of a snoop head waiting
        for it was tried against this test and withdrawn. With the 64-cycle
