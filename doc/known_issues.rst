@@ -108,8 +108,13 @@ Failing tests
        grant reclaims and 102 records overflowed. With a grant timeout of
        16 cycles a grant lives at most 256 cycles at the highest miss level,
        and a tile whose GRANT round trip is longer loses every grant (see
-       the miss levels below), which fits far tiles of a loaded 8x8 mesh.
-       This has not been traced. The test passes on the 2x2 and 4x4 meshes.
+       the miss levels below). The load also exceeds the test's limit:
+       642 bursts in 16,384 cycles is 0.0392 per cycle at a quota of 4, so
+       256 open requests wait about 6,531 cycles on average, above the
+       4,096-cycle limit, and on the 4x4 mesh with the same 256 requests
+       open (``+late_live=16``) the test failed at 6,284 cycles with fair
+       service. The limit of the test does not scale with the mesh, and has
+       not been changed. The test passes on the 2x2 and 4x4 meshes.
    * - ``top8`` ``mem_far``
      - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
        test-full-top`` runs it) counted 483 errors. With 61 tiles keeping 32
@@ -133,10 +138,21 @@ Failing tests
        load began, and the longest wait from address to response was 23,026
        cycles (tile 56), so requests issued at the start waited through the
        whole load. The log held 32 grant reclaims and 0 entry timeouts, and
-       288 records overflowed. Whether these requests waited for a GRANT at
-       the controller or never reached it through the M_REQ links near
-       controller 4, which every tile loads, has not been traced. The
-       figures below are from the earlier runs.
+       288 records overflowed. On the 4x4 mesh with a probe outside the
+       repository, the waiting was in the M_REQ links in front of the
+       controller: while reads and writes were mixed, nothing was refused,
+       and the time from injection to the controller's decision averaged
+       2,655 cycles for tile 12 against 37 for the tile on the controller's
+       router. Round robin at every hop sets each tile's share of the
+       controller port, and the 127 bursts of tile 12 matched its calculated
+       share of 1/96. By the same calculation at 8x8, tile 56 gets 1/124,416
+       of the port of controller 4 at (7,1) and tile 32 1/6,912, while by
+       Little's law 1,024 open requests served at 0.317 per cycle would wait
+       about 3,230 cycles in arrival order. The cause is therefore the
+       unfairness of per-hop round robin for memory requests, not the
+       controller's rate. A fix is arbitration of M_REQ weighted by the
+       tiles behind each input or by age carried in the head, and it has
+       not been built. The figures below are from the earlier runs.
 
        In ``make test-full-top`` on d00c410, before GRANTs were given the
        target NI's message queue ahead of refusals, every tile sending line
@@ -347,6 +363,15 @@ Missed targets
 Not built or not run
 --------------------
 
+* The log check of the top-level tests reads only the 32 records of the
+  fault log, and reports no entry timeout when records overflowed, so an
+  entry timeout among the overflowed records (288 in the 8x8 ``mem_hot``
+  run) goes unseen by it. Found by reading, not fixed.
+* The target NI chapter says that a tile whose GRANT round trip is under 16
+  times GRANT_TIMEOUT loses at most four grants between resets. On the 4x4
+  mesh tile 8 lost 11 grants with round trips of at most about 2,191
+  cycles, because several grants given at one level expire and raise the
+  level only once. Found with a probe, not fixed.
 * Both NIs at the reduced width (``DATA_WIDTH`` 64, ``FLIT_WIDTH`` 192) run
   in their unit testbenches only (``make test-xni_narrow``, ``make
   test-tni_narrow`` and ``make test-tni_axi_narrow``). The 2x2 top level has
