@@ -22,6 +22,7 @@ HEADER = """\
 # names the unit test that must catch it. Rows are only appended (draw.py --add N).
 # A row is removed only when its mutant does not build or its line is gone.
 # status: active rows run in CI, pending rows wait for their unit's tests to pass.
+# A top row can name the top-level test that kills it (top:NAME), which then runs first.
 """
 
 UNITS = ["cfg", "xni", "router", "link", "tni"]

@@ -156,10 +156,10 @@ def execute(command, folder, known=()):
     return "".join(lines), code
 
 
-def run(folder, test, mutant, log_name, cycles=0):
+def run(folder, test, mutant, log_name, cycles=0, first=""):
     """Run a built test and return (verdict, detail, cycles) from its own report."""
     if test == "top":
-        return run_top(folder, mutant, log_name, cycles or {})
+        return run_top(folder, mutant, log_name, cycles or {}, first)
     plusargs = TESTS[test][3] if test in TESTS else []
     plusargs = plusargs + ["+ynk_mutant=%d" % mutant]
     if cycles:
@@ -213,10 +213,13 @@ def known_failures(test):
     return names
 
 
-def run_top(folder, mutant, log_name, limits):
+def run_top(folder, mutant, log_name, limits, first=""):
     """Run the chosen top-level tests until one fails. Return cycles per test as a dict."""
     used = {}
-    for name, case in TOP_TESTS:
+
+    # Start with the test that the row names, because it is the one known to fail
+    order = sorted(TOP_TESTS, key=lambda test: test[0] != first)
+    for name, case in order:
         plusargs = TESTS["top"][3] + ["+test=%s" % name, "+ynk_mutant=%d" % mutant]
         if case:
             plusargs.append("+case=%s" % case)
@@ -415,7 +418,7 @@ def prepare(test, rows):
 def run_guarded(row):
     start = time.time()
     verdict, detail, _ = run(os.path.join(OUT, row["test"]), row["test"], number(row),
-                             "run_%s.log" % row["id"], LIMITS.get(row["test"], 0))
+                             "run_%s.log" % row["id"], LIMITS.get(row["test"], 0), row["first"])
     return verdict, detail, time.time() - start
 
 
@@ -428,7 +431,8 @@ def run_separate(row):
     failure = build(folder, row["test"])
     if failure:
         return "not built", failure, time.time() - start
-    verdict, detail, _ = run(folder, row["test"], 0, "run.log", LIMITS.get(row["test"], 0))
+    verdict, detail, _ = run(folder, row["test"], 0, "run.log", LIMITS.get(row["test"], 0),
+                             row["first"])
     return verdict, detail, time.time() - start
 
 
@@ -485,6 +489,10 @@ def main():
     args = parser.parse_args()
 
     table = draw.read_table()
+
+    # Split a test column such as top:grant_reclaim into the suite and the test it runs first
+    for row in table:
+        row["test"], _, row["first"] = row["test"].partition(":")
     if args.ids:
         rows = [row for row in table if row["id"] in args.ids]
     elif args.units:
@@ -501,6 +509,12 @@ def main():
     unknown = sorted({row["test"] for row in rows} - set(TESTS) - set(ICARUS))
     if unknown:
         print("error: no unit test named %s" % ", ".join(unknown))
+        return 1
+    named = {name for name, _ in TOP_TESTS}
+    unknown = sorted("%s:%s" % (row["test"], row["first"]) for row in rows
+                     if row["first"] and (row["test"] != "top" or row["first"] not in named))
+    if unknown:
+        print("error: no top-level mutant test named %s" % ", ".join(unknown))
         return 1
 
     # Build each test once with its mutants behind a run-time switch, and check it unmutated
