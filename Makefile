@@ -48,13 +48,19 @@ $(shell mkdir -p $(BUILD) $(COVER_DATA))
 
 all: lint test elab
 
+# Verilator 5 runs its whole pipeline under --lint-only, up to C++ that it then discards.
+# Turn off the optimizations that only shape that C++. DFG can only remove dependences,
+# so a combinational loop is still reported as UNOPTFLAT without it.
+LINT_FAST := -fno-dfg -fno-life -fno-life-post -fno-localize -fno-combine -fno-subst \
+             -fno-subst-const -fno-expand -fno-merge-cond -fno-reloop -fno-func-opt
+
 # Lint every shipped build with Verilator and slang, one target per build so they run side by side
 lint: $(addprefix lint-,$(SHIPPED))
 	@echo "lint: clean"
 
 $(addprefix lint-,$(SHIPPED)): lint-%:
 	@echo "lint: verilator $*"
-	@$(VERILATOR) --lint-only -Wall $(INC) -f rtl/$*.f --top-module $*
+	@$(VERILATOR) --lint-only -Wall $(LINT_FAST) $(INC) -f rtl/$*.f --top-module $*
 	@echo "lint: slang $*"
 	@slang --std 1364-2005 -q $(INC) -f rtl/$*.f --top $*
 
