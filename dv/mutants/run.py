@@ -64,9 +64,9 @@ ICARUS = {
     "bcast": (["dv/unit/bcast/tb_bcast.v", "rtl/tni/ynk_tni_bcast.v"], "tb_bcast"),
 }
 
-# C++ optimization of each build. The cfg and xni rows each simulate tens of thousands
-# of cycles, which -O1 runs about three times faster than -O0 for twice the compile.
-OPTIMIZE = {"cfg": "-O1", "xni": "-O1"}
+# C++ optimization of each build. The cfg, xni and router rows each simulate tens of
+# thousands of cycles, which -O1 runs about three times faster than -O0 for twice the compile.
+OPTIMIZE = {"cfg": "-O1", "xni": "-O1", "router": "-O1"}
 
 # Longest builds first, so that the two build slots end close together
 BUILD_ORDER = ["top", "router", "cfg", "tni", "xni", "tni_axi", "alloc", "link", "bcast"]
