@@ -359,6 +359,12 @@ Missed targets
        dv/tb/run.sh``, load capped at 0.264). If every class is saturated
        toward one tile at once, no drain order fits in 2,000 cycles, and the
        sequence aborts at its drain timeout.
+   * - CI within half an hour on two cores
+     - Not met by the estimate from the processor time of each target
+       (README and ``doc/testbench.rst``). The proofs, the testbenches of
+       the 2x2 top level and the 4x4 mesh, and the mutant copies take most
+       of it. The 2x2 mesh proof spends most of its time in Yosys preparing
+       its model (``doc/formal.rst``).
 
 Not built or not run
 --------------------
@@ -564,10 +570,10 @@ Not built or not run
   each changes only the reset value of a register that is loaded before it
   is read, and eqy cannot use reset values there (``doc/mutants.rst``).
 * ``make mutants`` does not fit its share of the two-core CI budget (about
-  10 to 12 minutes). Pinned to two cores of a loaded 8-core machine it took
-  22 min 46 s, with 35 min 4 s of user time, see ``doc/mutants.rst``. The
-  cuts named there (one killing test per cfg, router and xni row, and a
-  lower cycle watchdog) have not been made.
+  10 to 12 minutes), by the processor times in ``doc/testbench.rst``. The
+  unit testbenches (``cfg``, ``router``, ``xni``, ``tni``, ``tni_axi``)
+  cannot run one named test, so their rows run the suite up to the test
+  that fails, and the cycle watchdog stays at four times the baseline.
 * The ``bcast`` test runs in Icarus Verilog, because only a simulator with
   X values sees the adder tree of the member count read outside its array
   (mutant M39). Verilator folds such an index back into the array without

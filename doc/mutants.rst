@@ -167,8 +167,8 @@ rewrite of M12::
 The package ``dv/mutants/ynk_mutant_pkg.sv`` reads the number from the
 plusarg ``+ynk_mutant=N``. The copy is built with Verilator and one C++ job,
 at ``-O0``, because the compile costs more than the short runs gain. The
-``cfg`` and ``xni`` copies are the exception and are built at ``-O1``,
-because each of their rows simulates tens of thousands of cycles. Loops of
+``cfg``, ``xni`` and ``router`` copies are the exception and are built at
+``-O1``, because each of their rows simulates tens of thousands of cycles. Loops of
 more than 1,000 statements are kept as loops (``--unroll-stmts 1000``), as in
 ``make test``, which shortens the compile of the testbenches whose tasks are
 inlined into loops. The construction code is compiled at ``-O0`` in every
@@ -367,12 +367,19 @@ with the same options as the copies but without the mutant switches. The
 ``cfg`` suite ran in 8 s at ``-O1`` and 27 s at ``-O0``, for a compile of
 153 s and 75 s of processor time, so a ``cfg`` row that runs the suite up to
 a failure takes about a third of its former time. The router testbench
-compiled in 93 s instead of 158 s and ran in 9.5 s instead of 7.5 s. The
-whole ``make mutants`` has not been timed with these changes.
+compiled in 93 s instead of 158 s and ran in 9.5 s instead of 7.5 s.
 
-Two cuts remain. The ``cfg``, ``router``, ``xni``, ``tni`` and ``tni_axi``
-testbenches cannot yet run one named test, so a row cannot run only the test
-that kills it, and the cycle watchdog was left at four times the baseline.
+Two later changes aim at the longest rows. The router copy is compiled at
+``-O1`` as well, because its tree-routing rows (M31 to M35) run 26 router
+tests before the one that fails. The top rows M76, M78 and M86 name the
+test that kills them, which runs first, so M76 no longer runs five tests
+before ``grant_reclaim``. The times of the whole run and of these rows,
+before and after the two changes, are in the CI run time section of the
+testbench chapter.
+
+The ``cfg``, ``router``, ``xni``, ``tni`` and ``tni_axi`` testbenches cannot
+yet run one named test, so their rows cannot run only the test that kills
+them, and the cycle watchdog was left at four times the baseline.
 
 Tests for the former survivors
 ------------------------------

@@ -864,3 +864,170 @@ mesh (``make test-full-mesh`` on b1cca5a) ``random`` accepted 0.2801 and
 ``noise`` 0.2785 of the 0.3000 offered, so both fail and are listed in the
 known issues. Every flit was still delivered intact and in order, with a mean
 latency from injection of 45.3 and 48.9 cycles.
+
+CI run time
+-----------
+
+``.ci/run`` runs ``make -O -j "$(nproc)" formal lint elab test mutants
+coverage``. Make starts the goals in the order given. The 2x2 mesh proof,
+the longest single job, therefore starts at once with the other proofs
+beside it, and the 8x8 lint follows. The mutants come after the test
+suites, because their script keeps two builds or tests going and so fills
+both cores to the end. On a two-core machine the jobs share both cores for
+nearly the whole run, and the run takes about half of the processor time of
+all six targets. With the former order (``lint test elab coverage formal
+mutants``) the proofs could start only after every suite of ``make test``
+had started.
+
+Processor time per target
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each figure is the user and system time of one target run alone under
+``/usr/bin/time``, from a clean build folder, on the shared 8-core machine at
+a load average of 10 to 14. A loaded machine gives longer processor times
+than an idle one, so the figures are comparable with each other but not with
+a dedicated runner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 46
+
+   * - Target
+     - Before
+     - After
+     - Change
+   * - ``make lint``
+     - 916 s
+     - 502 s
+     - Verilator without the C++ optimizations (below)
+   * - ``make test``
+     - 2,527 s
+     - 2,527 s
+     - none
+   * - ``make elab``
+     - 215 s
+     - 215 s
+     - none
+   * - ``make coverage``
+     - 24 s
+     - 24 s
+     - none
+   * - ``make formal``
+     - 2,030 s
+     - 2,030 s
+     - none, the mesh task already started first
+   * - ``make mutants``
+     - 1,908 s
+     - 1,655 s
+     - named killing test first for three top rows, router copy at ``-O1``
+   * - all six
+     - 7,620 s
+     - 6,953 s
+     -
+
+``make test`` ran as ``make -O -j3 VJOBS=1 test`` in 1,497 s of elapsed time.
+922 tests passed and none failed, besides the listed failure of the two
+router suites (``ack_behind_blocked_snoop``). Its largest suites were
+``test-top`` (911 s), ``test-mesh`` (461 s), ``test-top_noise``
+(240 s), ``test-router_small`` (158 s), ``test-cfg`` (141 s),
+``test-config`` (116 s), ``test-router`` (113 s) and ``test-tni_axi``
+(110 s), and the other eleven took 274 s together. ``make formal`` passed
+7 of 7 in 1,441 s of elapsed time, set by the mesh task. ``make elab``
+found nothing. ``make coverage`` was not timed here, and its figure is the
+merge and report of the verification chapter. The same ``make test`` and
+``make formal`` figures stand in both columns, because neither target
+changed.
+
+The lint before the change is the sum of the Verilator runs of the
+two-processor ``.ci/run`` on 136164b (``ynk_noc_top`` 526 s, ``ynk_mesh``
+383 s, ``ynk_router`` 7 s), which ran beside other targets. After the
+change, ``make lint-ynk_noc_top`` took 291 s with a peak of 5.5 GB,
+``make lint-ynk_mesh`` 206 s with 3.8 GB and ``make lint-ynk_router`` 5 s,
+each with its slang run, and all three were clean. A run of both forms
+under the same load is the fairer comparison. Linted at 4x4 (``-GMESH_X=4
+-GMESH_Y=4``, where the top level gives 24 width and unused-bit warnings),
+the top level took 125 s as before and 88 s with the new options, and both
+printed the same 24 warnings.
+
+Lint
+~~~~
+
+Verilator 5.052 runs its whole pipeline under ``--lint-only``, through
+scheduling and C++ generation, and then writes no file. ``make lint``
+therefore turns off the optimizations that only shape that C++ (``-fno-dfg
+-fno-life -fno-life-post -fno-localize -fno-combine -fno-subst
+-fno-subst-const -fno-expand -fno-merge-cond -fno-reloop -fno-func-opt``).
+The width, unused, latch and blocking-assignment checks come before these
+stages, and a combinational loop is still found by the scheduler. DFG only
+removes dependences, so without it the scheduler can see more loops, never
+fewer. A small design with a latch, a blocking assignment in clocked logic
+and a loop through two instances gave the same warnings, by code and line,
+with and without the options, except that UNOPTFLAT named another signal of
+the same loop.
+
+Two other options were tried at 4x4, and both kept the 24 warnings.
+``-fno-inline`` saved 4% (120 s) and is not used. ``-fno-dfg`` alone saved
+17% (104 s).
+
+Builds and suites
+~~~~~~~~~~~~~~~~~
+
+The suites that ``make coverage`` measures are already built with coverage
+counters in ``make test`` itself, and ``make coverage`` only merges their
+data, so no testbench is built twice for the two targets. No two suites of
+``make test`` build the same RTL with the same parameters and defines. The
+unit suites already compile their C++ at ``-O0``, and ccache already serves
+the Verilator runtime to every build.
+
+Most of the C++ comes from the RTL. Verilator emits the logic of every
+instance as its own function even with ``-fno-inline``, so the 4x4 mesh
+testbench comes to 123 MB of C++ and the 2x2 top level to 62 MB. The largest
+parts after the top module are small modules with many instances
+(``ynk_tree_route``, ``ynk_lbdr`` and the link units). Rolled loops
+(``--unroll-stmts 1000``) cut the mesh C++ by 6% to 115 MB, and ``make
+test-mesh`` then took 485 s against 461 s, which is within the spread of
+the loaded machine, so the mesh build was left as it was. ``test-config`` spends most of its 116 s in the route search of the
+configurator, which was not changed.
+
+Mutants
+~~~~~~~
+
+``make mutants`` was timed as two runs side by side, each on its own copy
+of ``rtl/`` and ``dv/`` under ``build/`` with its own empty ccache folder.
+One had the script and table of 554c109 (before) and one the current ones
+(after). The load average was 23 to 28 during these runs, higher than for
+the other targets. Both ended with 77 killed, 6 proved equivalent and 2
+waived of 85 and ``83 passed, 0 failed``, with the same result on every
+row.
+
+The router copy at ``-O1`` took 1,028 s to build and pass its baseline,
+against 458 s at ``-O0``, and its twelve rows that are not proved
+equivalent then took 87 s together instead of 1,583 s (elapsed times of the
+script's jobs). The tree-routing rows M31 to M35 run 26 router tests before
+the one that fails, and M34 alone took 387 s at ``-O0`` and 24 s at
+``-O1``. The three top rows that name their killing test took 232 s instead
+of 323 s. M76 took 31 s instead of 144 s, because ``grant_reclaim`` now
+runs first. M78 is killed by the cycle watchdog in ``quota_two_part``
+either way and took longer in the second run (163 s against 124 s), which
+is the spread of that load.
+
+Two cores
+~~~~~~~~~
+
+Half of the processor time after the changes, 6,953 s, is about 58
+minutes, against about 64 minutes before. This is an estimate, because
+``.ci/run`` has not been run on two cores with these changes. It leaves out
+the idle time at the end of the run, when fewer jobs than cores remain, and
+it takes the times of a loaded machine, which are longer than those of a
+dedicated runner. The mutants figure was taken at a higher load than the
+others. The requirements' aim of half an hour is not met. The largest
+remaining shares lie outside the run scripts: the Yosys preparation of the
+2x2 mesh model, which takes most of the mesh task (``doc/formal.rst``), the
+C++ that Verilator writes for every instance of the 2x2 top level and the
+4x4 mesh, and the unit testbenches, which cannot run one named test for a
+mutant row.
+
+The mesh proof (4.2 GB at its peak) and the lint of the 8x8 top level
+(5.5 GB) now start together, so the first minutes of the run need about
+10 GB of memory. Under the former order the two 8x8 lints started together
+and needed 9.3 GB.

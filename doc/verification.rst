@@ -643,7 +643,7 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs what is missing, ccache among it, and runs ``make -O -j
-"$(nproc)" lint test elab coverage formal mutants``. The requirements aim at
+"$(nproc)" formal lint elab test mutants coverage``. The requirements aim at
 half an hour for these six targets. The figures here are for a machine with
 two cores, where ``make`` runs two targets at a time. A tool
 that is missing and has no Debian package (slang, sby, eqy) stops the run at
@@ -672,7 +672,7 @@ follows from its compile and run times.
    * - 2x2 top level of ``make test``
      - ``-Os``
      - Its 50 tests run for minutes.
-   * - Mutant copies of ``cfg`` and ``xni``
+   * - Mutant copies of ``cfg``, ``xni`` and ``router``
      - ``-O1``
      - Each of their rows simulates tens of thousands of cycles.
    * - Other mutant copies
@@ -687,8 +687,8 @@ router testbench came to 48 MB of C++ at the default limit of 30,000
 statements and comes to 32 MB with this one. When ccache is installed, the
 Makefile passes it to every build with its cache in ``build/make/ccache``,
 so the Verilator runtime that each build links is compiled once per set of
-flags. ``make`` starts the longest lint targets and suites first, so that
-the run does not end on one of them alone.
+flags. ``.ci/run`` names ``formal`` first and ``make`` lists the longest lint
+targets and suites first, so that the run does not end on one of them alone.
 
 Measured time
 ~~~~~~~~~~~~~
@@ -767,15 +767,10 @@ branches (99.8%), the figures of the six-core run. ``make elab`` took 240 s
 and found nothing.
 
 ``test-config``, ``lint``, ``formal`` and ``mutants`` were not timed after
-the change. Counted at the six-core figure for ``test-config``
-(113 s), ``make test`` comes to about 2,300 s of processor time, against
-3,568 s before. With ``lint`` at 915 s (its Verilator runs on the
-two-processor ``.ci/run`` of 136164b, where ``ynk_noc_top`` took 526 s,
-``ynk_mesh`` 383 s and ``ynk_router`` 7 s, and slang takes about a second
-for each build), ``formal`` at 1,937 s and ``mutants`` at its earlier
-2,104 s of user time, the run needs about 7,520 s of processor time, or 63
-minutes on two cores. The aim of half an hour is not met by
-this estimate, which does not count the cuts to ``mutants`` and ``formal``.
+that change. Counted at the six-core figure for ``test-config``
+(113 s), ``make test`` came to about 2,300 s of processor time, against
+3,568 s before. The later figures of all six targets, and the estimate for
+two cores, are in the CI run time section of the testbench chapter.
 
 Known issues
 ------------
