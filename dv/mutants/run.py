@@ -65,7 +65,8 @@ ICARUS = {
 }
 
 # C++ optimization of each build. The cfg, xni and router rows each simulate tens of
-# thousands of cycles, which -O1 runs about three times faster than -O0 for twice the compile.
+# thousands of cycles, which -O1 runs several times faster than -O0 for about twice the
+# compile.
 OPTIMIZE = {"cfg": "-O1", "xni": "-O1", "router": "-O1"}
 
 # Longest builds first, so that the two build slots end close together
