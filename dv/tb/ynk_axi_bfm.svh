@@ -240,6 +240,9 @@ class axi_memory;
   int latency_min = 0;
   int latency_max = 0;
 
+  // Response order, latency and gaps come from the simulator's generator while this is 0
+  longint unsigned own_state = 0;
+
   bit [7:0] store[longint unsigned];
   bit hold_line[longint unsigned];
 
@@ -303,8 +306,17 @@ class axi_memory;
     b_index = -1;
   endfunction
 
+  // Draw below a range from the controller's own stream, once a test has seeded it
+  function int below(int range);
+    if (own_state == 0) return $urandom_range(range - 1);
+    own_state ^= own_state << 13;
+    own_state ^= own_state >> 7;
+    own_state ^= own_state << 17;
+    return int'(own_state % longint'(range));
+  endfunction
+
   function bit gap(int percent);
-    return percent > 0 && $urandom_range(99) < percent;
+    return percent > 0 && below(100) < percent;
   endfunction
 
   function byte_t read_byte(longint unsigned addr);
@@ -342,7 +354,7 @@ class axi_memory;
 
   function longint draw_ready(longint start);
     return start + latency_min +
-        ((latency_max > latency_min) ? $urandom_range(latency_max - latency_min) : 0);
+        ((latency_max > latency_min) ? below(latency_max - latency_min + 1) : 0);
   endfunction
 
   function bit held(access_t req);
@@ -360,7 +372,7 @@ class axi_memory;
         choices.push_back(index);
     end
     if (choices.size() == 0) return -1;
-    return choices[$urandom_range(choices.size()-1)];
+    return choices[below(choices.size())];
   endfunction
 
   task step(bit in_reset);

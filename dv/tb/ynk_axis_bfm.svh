@@ -140,9 +140,11 @@ endclass
 class apb_master;
   virtual ynk_apb_if vif;
   int wait_limit = 4000;
+  semaphore lock;
 
   function new(virtual ynk_apb_if vif_in);
     vif = vif_in;
+    lock = new(1);
     vif.psel = 1'b0;
     vif.penable = 1'b0;
   endfunction
@@ -150,6 +152,9 @@ class apb_master;
   task access (bit write, bit [19:0] addr, bit [31:0] wdata, bit [3:0] strb,
                output bit [31:0] rdata, output bit slverr, output bit timed_out);
     int waited = 0;
+
+    // Take the bus, which a background log reader can share with the test
+    lock.get();
     vif.psel <= 1'b1;
     vif.penable <= 1'b0;
     vif.pwrite <= write;
@@ -168,5 +173,6 @@ class apb_master;
     slverr = vif.pslverr;
     vif.psel <= 1'b0;
     vif.penable <= 1'b0;
+    lock.put();
   endtask
 endclass

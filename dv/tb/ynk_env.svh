@@ -18,6 +18,10 @@ class env;
   int next_tid;
   bit tile_reset_seen[64];
 
+  // Data of a tile's bursts and messages comes from the simulator's generator while its
+  // stream is 0
+  longint unsigned data_state[64];
+
   function new(int mesh_x_in, int mesh_y_in);
     mesh_x = mesh_x_in;
     mesh_y = mesh_y_in;
@@ -112,6 +116,33 @@ class env;
     end
   endfunction
 
+  // Give every tile and controller its own stream, so that what one source draws does not
+  // move what another draws
+  function void own_streams(int seed);
+    longint unsigned base = 64'h6a09_e667_f3bc_c909 ^ (longint'(seed) * 64'h9e37_79b9_7f4a_7c15);
+    for (int tile = 0; tile < 64; tile++) begin
+      data_state[tile] = base ^ ((longint'(tile) + 1) * 64'hbf58_476d_1ce4_e5b9);
+      if (data_state[tile] == 0) data_state[tile] = 1;
+    end
+    for (int ctrl = 0; ctrl < ctrls; ctrl++) begin
+      memory[ctrl].own_state = base ^ ((longint'(ctrl) + 65) * 64'hbf58_476d_1ce4_e5b9);
+      if (memory[ctrl].own_state == 0) memory[ctrl].own_state = 1;
+    end
+  endfunction
+
+  function bit [31:0] data_word(int tile);
+    if (data_state[tile] == 0) return $urandom();
+    data_state[tile] ^= data_state[tile] << 13;
+    data_state[tile] ^= data_state[tile] >> 7;
+    data_state[tile] ^= data_state[tile] << 17;
+    return data_state[tile][31:0];
+  endfunction
+
+  function int data_below(int tile, int range);
+    if (data_state[tile] == 0) return $urandom_range(range - 1);
+    return int'({32'd0, data_word(tile)} % longint'(range));
+  endfunction
+
   // Build an AXI burst with random data
   function axi_burst burst(int tile, bit write, longint unsigned addr, int len, int size,
                            bit [1:0] kind, int id = 0);
@@ -123,17 +154,17 @@ class env;
     req.size = size;
     req.burst = kind;
     req.id = `YNK_AXI_ID_WIDTH'(id);
-    req.prot = 3'($urandom_range(7));
-    req.qos = 4'($urandom_range(15));
+    req.prot = 3'(data_below(tile, 8));
+    req.qos = 4'(data_below(tile, 16));
     if (write) begin
       for (int beat = 0; beat <= len; beat++) begin
         beat_t data;
         keep_t strb = '0;
         int low;
         int high;
-        for (int word = 0; word < DataBytes / 4; word++) data[32*word+:32] = $urandom();
+        for (int word = 0; word < DataBytes / 4; word++) data[32*word+:32] = data_word(tile);
         req.beat_lanes(beat, low, high);
-        for (int lane = low; lane <= high; lane++) strb[lane] = ($urandom_range(7) != 0);
+        for (int lane = low; lane <= high; lane++) strb[lane] = (data_below(tile, 8) != 0);
         req.wdata.push_back(data);
         req.wstrb.push_back(strb);
       end
@@ -183,12 +214,12 @@ class env;
     msg.cls   = cls;
     msg.tdest = 6'(tdest);
     msg.tid   = 16'(next_tid++);
-    msg.tuser = 16'($urandom()) & 16'h3fff;
+    msg.tuser = 16'(data_word(src)) & 16'h3fff;
     for (int beat = 0; beat < beats; beat++) begin
       beat_t data;
       keep_t keep;
-      for (int word = 0; word < DataBytes / 4; word++) data[32*word+:32] = $urandom();
-      keep = header_only ? '0 : (($urandom_range(3) == 0) ? keep_t'({$urandom()}) : '1);
+      for (int word = 0; word < DataBytes / 4; word++) data[32*word+:32] = data_word(src);
+      keep = header_only ? '0 : ((data_below(src, 4) == 0) ? keep_t'({data_word(src)}) : '1);
       if (!header_only && keep == '0) keep = '1;
       msg.data.push_back(data);
       msg.keep.push_back(keep);

@@ -5,6 +5,7 @@ package ynk_tb_pkg;
   import ynk_model_pkg::*;
 
   longint ynk_tb_cycle;
+  longint ynk_tb_limit = 400000;
   longint ynk_tb_ar0_cycle;
   longint ynk_tb_head_cycle[8];
 

@@ -443,7 +443,6 @@ module ynk_tb_top #(
   initial begin
     string name;
     int seed;
-    longint limit;
     env environment;
     tests suite;
     ctl.rst_n = 1'b0;
@@ -452,7 +451,7 @@ module ynk_tb_top #(
     ctl.fuse_disable = '0;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
+    void'($value$plusargs("max_cycles=%d", ynk_tb_limit));
     void'($urandom(seed));
     #1;
     environment = new(MESH_X, MESH_Y);
@@ -460,8 +459,9 @@ module ynk_tb_top #(
     fork
       environment.clock_loop();
       begin
-        wait (ynk_tb_cycle >= limit);
-        environment.sb.error($sformatf("test ran past %0d cycles", limit));
+        // Tests with long measured windows raise the limit as they start
+        while (ynk_tb_cycle < ynk_tb_limit) @(posedge ctl.clk);
+        environment.sb.error($sformatf("test ran past %0d cycles", ynk_tb_limit));
         $display("FAIL: %s (%0d errors)", name, environment.sb.errors);
         $finish;
       end

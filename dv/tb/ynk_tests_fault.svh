@@ -111,16 +111,23 @@
     if (ynk_fault_pkg::irq_level) e.sb.error("irq still high with the log empty and bits 1 and 2 cleared");
   endtask
 
-  // Pop every entry of the log
+  // Pop every entry of the log. Each entry is read and popped under a lock, because the
+  // background log reader can pop at the same time.
+  semaphore log_lock = new(1);
+
   task pop_log(output log_entry_t entries[$], input int limit = 64);
     log_entry_t entry;
     bit slverr;
     entries.delete();
     for (int count = 0; count < limit; count++) begin
+      log_lock.get();
       e.reg_read(`YNK_G_LOG_INFO, entry.info, slverr);
+      if (entry.info[31]) begin
+        e.reg_read(`YNK_G_LOG_DATA, entry.data, slverr);
+        e.reg_write(`YNK_G_LOG_POP, 1);
+      end
+      log_lock.put();
       if (!entry.info[31]) break;
-      e.reg_read(`YNK_G_LOG_DATA, entry.data, slverr);
-      e.reg_write(`YNK_G_LOG_POP, 1);
       entries.push_back(entry);
     end
   endtask

@@ -96,21 +96,19 @@
                  "configuration epoch %0d, expected %0d", status[7:4], e.model.config_epoch));
   endtask
 
-  // Pop the whole log, and find the abort record of node 127, whose step is checked when given
+  // Pop the whole log, and find the abort record of node 127, whose step is checked when given.
+  // Records that a background reader has already taken are searched too.
   task check_abort_logged(int step = 0);
-    bit [31:0] count;
-    bit [31:0] data;
-    bit [31:0] info;
-    bit slverr;
+    log_entry_t entries[$];
     bit found = 0;
-    e.reg_read(`YNK_G_LOG_COUNT, count, slverr);
-    for (int entry = 0; entry < count && entry < `YNK_LOG_DEPTH; entry++) begin
-      e.reg_read(`YNK_G_LOG_DATA, data, slverr);
-      e.reg_read(`YNK_G_LOG_INFO, info, slverr);
-      e.reg_write(`YNK_G_LOG_POP, 1);
+    pop_log(entries);
+    for (int index = log_seen.size() - 1; index >= 0; index--) entries.push_front(log_seen[index]);
+    foreach (entries[index]) begin
+      bit [31:0] data = entries[index].data;
+      bit [31:0] info = entries[index].info;
       if (data[27:24] == `YNK_EVT_SINK) sink_logged = 1;
       if (data[27:24] != `YNK_EVT_RECONF_ABORT) begin
-        $display("[%0d] log entry %0d: event %0d from node %0d, data %06h", ynk_tb_cycle, entry,
+        $display("[%0d] log entry %0d: event %0d from node %0d, data %06h", ynk_tb_cycle, index,
                  data[27:24], info[30:24], data[23:0]);
         continue;
       end
@@ -383,13 +381,12 @@
     return source_round[tile].pop_front();
   endfunction
 
-  // Keep every quiet tile saturated, and the hot partition too when asked. A hot source
-  // counts as saturated when its stream holds a message and asserts TVALID in every cycle
-  // of the window.
+  // Keep every quiet tile saturated, and the hot partition too when asked. A source counts as
+  // saturated when its stream holds a message and asserts TVALID in every cycle of the window.
+  // A sizing phase ends its window once the standard error of its figure falls to iso_error.
   task saturate(int quiet[$], int hot[$], int hot_spot, bit memory, bit load_hot, int offset,
-                output real rate, output real batches[$]);
+                bit size_window, inout int window, output real rate, output real batches[$]);
     int warmup = 500;
-    int window = (e.tiles > 16) ? 20000 : (e.tiles > 4) ? 32000 : 16000;
     int line_index[64];
     bit write_first[64];
     longint start_flits;
@@ -398,20 +395,24 @@
     longint offers = 0;
     longint idle = 0;
     int idle_tile = -1;
+    longint quiet_offers = 0;
+    longint quiet_idle = 0;
+    int quiet_idle_tile = -1;
     int spot[$] = '{hot_spot};
     real hot_rate;
     int batch = 1000;
     longint batch_flits;
     string traffic = memory ? "coherence and memory traffic" : "coherence traffic";
     string neighbour = load_hot ? "hot" : "idle";
-    void'($value$plusargs("iso_window=%d", window));
     void'($value$plusargs("iso_warmup=%d", warmup));
     void'($value$plusargs("iso_batch=%d", batch));
     if (batch < 1) batch = 1;
     batches.delete();
     reseed_sources(memory, offset);
-    $display("[%0d] partition 0 saturated with %s, partition 1 %s, window %0d cycles, seed %0d",
-             ynk_tb_cycle, traffic, neighbour, window, run_seed() + offset);
+    e.own_streams(run_seed() + offset);
+    $display("[%0d] partition 0 saturated with %s, partition 1 %s, window %s%0d cycles, seed %0d",
+             ynk_tb_cycle, traffic, neighbour, size_window ? "up to " : "", window,
+             run_seed() + offset);
     for (int cycle = 0; cycle < warmup + window; cycle++) begin
       if (cycle == warmup) begin
         start_flits = flits_of(quiet);
@@ -426,12 +427,34 @@
         batch_flits = now;
         $display("[%0d] batch %0d: %.5f flits per tile per cycle", ynk_tb_cycle, batches.size(),
                  batches[$]);
+
+        // End the sizing phase once its figure is known closely enough
+        if (size_window && batches.size() >= 16) begin
+          real deviation;
+          real correlation;
+          real error = window_error(batches, deviation, correlation);
+          if (error <= iso_error) begin
+            window = cycle - warmup;
+            $display("[%0d] window set to %0d cycles at a standard error of %.3f%%", ynk_tb_cycle,
+                     window, 100.0 * error);
+            break;
+          end
+        end
       end
 
-      // Quiet sources, line requests in pairs of one read and one write
+      // Quiet sources, checked for an empty queue before the top-up, with line requests in
+      // pairs of one read and one write
       foreach (quiet[index]) begin
         int tile = quiet[index];
-        if (e.stream_tx[tile][`YNK_CLS_C_REQ].queue.size() < 4)
+        axis_master stream = e.stream_tx[tile][`YNK_CLS_C_REQ];
+        if (cycle >= warmup) begin
+          quiet_offers++;
+          if (stream.queue.size() == 0 || !stream.vif.tvalid) begin
+            quiet_idle++;
+            quiet_idle_tile = tile;
+          end
+        end
+        if (stream.queue.size() < 4)
           e.send(e.message(tile, `YNK_CLS_C_REQ, next_partner(tile, quiet), 2));
         if (memory && e.master[tile].pending.size() < 2 && e.master[tile].live.size() < 16) begin
           if (line_index[tile] % 2 == 0) write_first[tile] = source_draw(tile, 2);
@@ -462,7 +485,7 @@
       end
       e.cycles(1);
     end
-    if (window % batch == 0) begin
+    if (window % batch == 0 && batches.size() < window / batch) begin
       batches.push_back(real'(flits_of(quiet) - batch_flits) / (batch * quiet.size()));
       $display("[%0d] batch %0d: %.5f flits per tile per cycle", ynk_tb_cycle, batches.size(),
                batches[$]);
@@ -470,7 +493,12 @@
     rate = real'(flits_of(quiet) - start_flits) / (window * quiet.size());
     hot_rate = real'(flits_of(spot) - start_hot) / window;
     $display("[%0d] partition 0 throughput %.5f flits per tile per cycle", ynk_tb_cycle, rate);
-    batch_error(batches, batch, rate);
+    $display("[%0d] partition 0 sources backlogged: %0d stream cycles of %0d without a message offered",
+             ynk_tb_cycle, quiet_idle, quiet_offers);
+    if (quiet_idle != 0)
+      e.sb.error($sformatf("a C_REQ stream of tile %0d in partition 0 ran empty in the window",
+                           quiet_idle_tile));
+    batch_error(batches, batch);
     if (load_hot) begin
       $display("[%0d] hot spot takes %.3f C_REQ flits per cycle, hot streams wait on TREADY %.1f%%",
                ynk_tb_cycle, hot_rate, offers ? 100.0 * stalls / offers : 0.0);
@@ -482,18 +510,18 @@
     e.drain(80000);
   endtask
 
-  // Standard error of a window figure from its batches, with the lag-1 correlation of the
-  // batches standing in for the correlation time of the closed loop. The window printed
-  // beside it would bring the error to 0.15%, at which three seeds spread by about 0.25%.
-  function void batch_error(real batches[$], int batch, real rate);
+  // Relative standard error of a window figure from its batches, with the lag-1 correlation of
+  // the batches standing in for the correlation time of the closed loop
+  function real window_error(real batches[$], output real deviation, output real correlation);
     real mean = 0.0;
     real variance = 0.0;
     real covariance = 0.0;
-    real correlation;
-    real error;
     int count = batches.size();
-    if (count < 4 || rate <= 0.0) return;
+    deviation = 0.0;
+    correlation = 0.0;
+    if (count < 4) return 1.0;
     foreach (batches[index]) mean += batches[index] / count;
+    if (mean <= 0.0) return 1.0;
     foreach (batches[index]) begin
       variance += (batches[index] - mean) * (batches[index] - mean) / (count - 1);
       if (index > 0) covariance += (batches[index] - mean) * (batches[index-1] - mean) / (count - 1);
@@ -501,11 +529,17 @@
     correlation = variance > 0.0 ? covariance / variance : 0.0;
     if (correlation < 0.0) correlation = 0.0;
     if (correlation > 0.95) correlation = 0.95;
-    error = $sqrt(variance / count * (1.0 + correlation) / (1.0 - correlation)) / rate;
+    deviation = $sqrt(variance) / mean;
+    return $sqrt(variance / count * (1.0 + correlation) / (1.0 - correlation)) / mean;
+  endfunction
+
+  function void batch_error(real batches[$], int batch);
+    real deviation;
+    real correlation;
+    real error = window_error(batches, deviation, correlation);
+    if (batches.size() < 4) return;
     $display("[%0d] %0d batches of %0d cycles: deviation %.2f%% per batch, lag-1 correlation %.2f, standard error of the window figure %.2f%%",
-             ynk_tb_cycle, count, batch, 100.0 * $sqrt(variance) / rate, correlation, 100.0 * error);
-    $display("[%0d] a standard error of 0.15%% needs a window of about %0d cycles", ynk_tb_cycle,
-             longint'(count * batch * (error / 0.0015) * (error / 0.0015)));
+             ynk_tb_cycle, batches.size(), batch, 100.0 * deviation, correlation, 100.0 * error);
   endfunction
 
   // Standard error of the change from the batches of the idle and hot phases of one seed
@@ -531,6 +565,22 @@
     e.knobs(0, 0, 0, 0);
   endtask
 
+  // Standard error at which the first idle phase of an isolation load ends its window. Three
+  // seeds then spread by 1.7 times that on average, and by more than 0.5% about once in ten.
+  real iso_error = 0.0018;
+
+  // Longest window of an isolation phase. The 2x2 mesh has a fixed window, because its
+  // partition 0 has two tiles that can only send to each other.
+  function int isolation_window();
+    int window = (e.tiles > 4) ? 600000 : 16000;
+    void'($value$plusargs("iso_window=%d", window));
+    return window;
+  endfunction
+
+  function void raise_limit(longint cycles);
+    if (ynk_tb_cycle + cycles > ynk_tb_limit) ynk_tb_limit = ynk_tb_cycle + cycles;
+  endfunction
+
   // Partition 0 at saturation, its neighbour idle and then hot. The idle phase runs again with
   // the next seeds, so that the change is reported beside its spread over stimulus seeds.
   task isolation();
@@ -545,19 +595,30 @@
     real idle_batches[$];
     real hot_batches[$];
     real change;
+    real change_se;
     real low;
     real high;
     real mean;
     real spread;
     string what;
+    string figures;
+    string summary[$];
+    int error_ppm;
     if (!need_case()) return;
     void'($value$plusargs("iso_seeds=%d", seeds));
     void'($value$plusargs("iso_traffic=%s", traffic));
-    if (seeds < 1) seeds = 1;
+    if (seeds < 3) begin
+      e.sb.error($sformatf("+iso_seeds=%0d, the spread of the idle figure needs three seeds or more",
+                           seeds));
+      return;
+    end
     if (!(traffic inside {"both", "coherence", "memory"})) begin
       e.sb.error($sformatf("+iso_traffic=%s, expected both, coherence or memory", traffic));
       return;
     end
+
+    if ($value$plusargs("iso_error=%d", error_ppm)) iso_error = error_ppm / 1.0e6;
+
     restart(1, 1);
     tiles_of(0, 64, quiet);
     tiles_of(1, 64, hot);
@@ -565,25 +626,30 @@
       e.sb.error("the case does not give two partitions with the hot spot in partition 1");
       return;
     end
-    $display("[%0d] %0d quiet tiles, %0d hot tiles sending to tile %0d, %0d seeds alone",
+    $display("[%0d] %0d tiles in partition 0, %0d tiles of partition 1 sending to tile %0d, %0d seeds alone",
              ynk_tb_cycle, quiet.size(), hot.size() - 1, hot_spot, seeds);
     for (int memory = 0; memory < 2; memory++) begin
+      int window = isolation_window();
       if (traffic == (memory ? "coherence" : "memory")) continue;
       what = memory ? "coherence and memory" : "coherence only";
 
-      // Run the run's own seed alone and hot, then the next seeds alone
+      // Run the run's own seed alone, which sets the window, then hot, then the next seeds alone.
+      // The cycle limit is raised before each phase by its window and 30,000 cycles of reload,
+      // warm-up and drain.
       alone.delete();
       for (int offset = 0; offset < seeds; offset++) begin
         real rate;
         real batches[$];
         if (!first) restart(1, 1);
         first = 0;
-        saturate(quiet, hot, hot_spot, memory, 0, offset, rate, batches);
+        raise_limit(window + 30000);
+        saturate(quiet, hot, hot_spot, memory, 0, offset, offset == 0, window, rate, batches);
         alone.push_back(rate);
         if (offset == 0) begin
           idle_batches = batches;
           restart(1, 1);
-          saturate(quiet, hot, hot_spot, memory, 1, 0, loaded, hot_batches);
+          raise_limit(window + 30000);
+          saturate(quiet, hot, hot_spot, memory, 1, 0, 0, window, loaded, hot_batches);
         end
       end
 
@@ -591,19 +657,27 @@
       low  = alone[0];
       high = alone[0];
       mean = 0.0;
+      figures = "";
       foreach (alone[index]) begin
         if (alone[index] < low) low = alone[index];
         if (alone[index] > high) high = alone[index];
         mean += alone[index] / seeds;
+        figures = {figures, $sformatf(" %.5f", alone[index])};
       end
       spread = (high - low) / mean;
       change = (loaded - alone[0]) / alone[0];
+      change_se = change_error(idle_batches, hot_batches, alone[0]);
       $display("[%0d] %s: alone %.5f, neighbour hot %.5f, change %.2f%%, limit 3%%", ynk_tb_cycle,
                what, alone[0], loaded, 100.0 * change);
       $display("[%0d] %s: standard error of the change %.2f%% from the batches of both phases",
-               ynk_tb_cycle, what, 100.0 * change_error(idle_batches, hot_batches, alone[0]));
+               ynk_tb_cycle, what, 100.0 * change_se);
       $display("[%0d] %s: alone from %.5f to %.5f, mean %.5f, spread %.2f%% over %0d seeds",
                ynk_tb_cycle, what, low, high, mean, 100.0 * spread, seeds);
+      summary.push_back($sformatf(
+                        "%s, %0d-cycle windows: alone %.5f, hot %.5f flits per tile per cycle, change %s%.2f%% (standard error %.2f%%), idle spread %.2f%% over seeds %0d to %0d (%s )",
+                        what, window, alone[0], loaded, change < 0.0 ? "" : "+", 100.0 * change,
+                        100.0 * change_se,
+                        100.0 * spread, run_seed(), run_seed() + seeds - 1, figures));
       if (change > 0.03 || change < -0.03)
         e.sb.error($sformatf(
                    "partition 0 throughput changed by %.2f%% with its neighbour hot", 100.0 * change));
@@ -611,7 +685,11 @@
         e.sb.error($sformatf("spread %.2f%% over %0d seeds with partition 1 idle, limit 0.5%%",
                              100.0 * spread, seeds));
     end
+
+    // Repeat the figures of both loads together
+    foreach (summary[index]) $display("[%0d] isolation, %s", ynk_tb_cycle, summary[index]);
   endtask
+
   // Coherence rate of the reconfiguration load. Line requests make a sixteenth of its flits, and
   // the whole is capped by the busiest channel of the new configuration's routes, because the
   // partitions of the case cannot carry 0.3 flits per member everywhere.
@@ -965,6 +1043,29 @@
     end
   endtask
 
+  // Wait limit of a controller that refuses every first send. Each entry is busy for a GRANT
+  // round trip, the mean latency and two beats per request, so by Little's law the open
+  // requests wait one pass of open x busy / entries on average. The limit is five passes, one
+  // and another for each of the four grants that a tile can lose to the miss levels. A crossing
+  // takes 3 cycles per hop and 8 in the NIs, as in the 50-cycle latency target at 14 hops.
+  function int late_limit(int ctrl, int open, int entries, int latency_min, int latency_max);
+    real trip_mean = 0.0;
+    real trip_max = 0.0;
+    real cycle;
+    real pass;
+    for (int tile = 0; tile < e.tiles; tile++) begin
+      real trip = 2.0 * (3.0 * e.model.hops(tile, ctrl) + 8.0);
+      trip_mean += trip / e.tiles;
+      if (trip > trip_max) trip_max = trip;
+    end
+    cycle = trip_mean + (latency_min + latency_max) / 2.0 + 2.0;
+    pass = open * cycle / entries + trip_max;
+    $display("[%0d] %0d requests open, %0d entries each busy %.1f cycles a request (round trip %.1f, farthest %.0f), so a pass over them takes %.0f cycles",
+             ynk_tb_cycle, open, entries, cycle, trip_mean, trip_max, pass);
+    $display("[%0d] wait limit %0d cycles, five passes", ynk_tb_cycle, int'(5.0 * pass));
+    return int'(5.0 * pass);
+  endfunction
+
   // A tile reset between two writes of one line with different IDs. The first write's response
   // is held at the controller, so the second must wait at the target NI behind it.
   task same_line_reset();
@@ -1036,16 +1137,14 @@
   // Every tile keeps 4 line requests open at one controller that admits 4, with a grant
   // timeout of 16 cycles, shorter than any GRANT round trip, and a controller latency of 20 to
   // 40 cycles, so the target NI refuses most first sends and its first grants expire before
-  // their resends arrive. The load stays below
-  // what the mesh carries to one controller, so a wait comes from the NIs and not from the
-  // mesh. Every request must end with OKAY, no entry timeout may be logged, and no request may
-  // wait a quarter of the 16,384-cycle entry timeout.
+  // their resends arrive. Every request must end with OKAY, no entry timeout may be logged, and
+  // no request may wait longer than the limit that late_limit gives for this load.
   task grant_late();
     int ctrl = e.ctrls / 2;
     int node = `YNK_NODE_XNI_BASE + ctrl;
     int window = 20000;
     int live_limit = 4;
-    int wait_limit = 4096;
+    int wait_limit;
     int line_index[64];
     int done_before = e.sb.bursts_checked;
     longint start = ynk_tb_cycle;
@@ -1059,8 +1158,10 @@
     e.reconfigure();
     e.reg_write(e.node_reg(node, `YNK_X_GRANT_TIMEOUT), 32'd16);
     e.knobs(0, 0, 20, 40);
+    start_log_reader();
     $display("[%0d] every tile keeps %0d line requests open at controller %0d, quota 4, grant timeout 16, for %0d cycles",
              ynk_tb_cycle, live_limit, ctrl, window);
+    wait_limit = late_limit(ctrl, e.tiles * live_limit, 4, 20, 40);
 
     // Keep every tile at its limit
     for (int cycle = 0; cycle < window; cycle++) begin

@@ -199,6 +199,7 @@
     void'($value$plusargs("hot_window=%d", window));
     reseed(11);
     e.knobs(0, 0, 0, 4);
+    start_log_reader();
     $display("[%0d] every tile sends line requests to controller %0d for %0d cycles", ynk_tb_cycle, ctrl,
              window);
     for (int cycle = 0; cycle < window; cycle++) begin
@@ -221,18 +222,102 @@
     check_clean_log();
   endtask
 
+  // Records taken from the log by the background reader
+  log_entry_t log_seen[$];
+  bit log_reading;
+  bit log_reader_running;
+  bit [31:0] log_overflow_base;
+
+  // Read the log every 16 cycles while a load runs. The log keeps 32 records and only counts
+  // what arrives while it is full, so a record left there until the end could be lost unseen.
+  task start_log_reader();
+    bit [31:0] lost;
+    bit [31:0] lost_tiles;
+    bit slverr;
+    pop_log(log_seen);
+    e.reg_read(`YNK_G_LOG_OVERFLOW, log_overflow_base, slverr);
+    events_lost(lost, lost_tiles);
+    log_reading = 1;
+    fork
+      read_log_loop();
+    join_none
+  endtask
+
+  task read_log_loop();
+    log_entry_t entries[$];
+    log_reader_running = 1;
+    while (log_reading) begin
+      pop_log(entries, 8);
+      foreach (entries[index]) log_seen.push_back(entries[index]);
+      if (entries.size() == 0) e.cycles(16);
+    end
+    log_reader_running = 0;
+  endtask
+
+  // Stop the reader and take what is left in the log and in the nodes' records. A record that
+  // overflowed the log cannot be read back, so any overflow fails. Events that meet a full node
+  // record are only counted in EVENT_LOST and never become records, so they are reported. An
+  // entry timeout among them still fails the test, because its burst ends with SLVERR.
+  task stop_log_reader(string what, output log_entry_t entries[$]);
+    log_entry_t rest[$];
+    bit [31:0] overflow;
+    bit [31:0] lost;
+    bit [31:0] lost_tiles;
+    bit slverr;
+    log_reading = 0;
+    while (log_reader_running) e.cycles(1);
+    e.cycles(64);
+    pop_log(rest);
+    entries = log_seen;
+    foreach (rest[index]) entries.push_back(rest[index]);
+    log_seen.delete();
+    pending_records(entries);
+    e.reg_read(`YNK_G_LOG_OVERFLOW, overflow, slverr);
+    events_lost(lost, lost_tiles);
+    $display("[%0d] %s: %0d log records read, %0d overflowed, %0d events lost at tile nodes and %0d at target NI nodes",
+             ynk_tb_cycle, what, entries.size(), overflow - log_overflow_base, lost_tiles,
+             lost - lost_tiles);
+    if (overflow != log_overflow_base)
+      e.sb.error($sformatf("%s: %0d log records overflowed unread, so an entry timeout could go unseen",
+                           what, overflow - log_overflow_base));
+  endtask
+
+  // Sum and clear EVENT_LOST of every tile node and target NI node
+  task events_lost(output bit [31:0] total, output bit [31:0] tiles);
+    bit [31:0] value;
+    bit slverr;
+    total = 0;
+    for (int node = 0; node < e.tiles; node++) begin
+      e.reg_read(e.node_reg(node, `YNK_R_EVENT_LOST), value, slverr);
+      total += value[15:0];
+    end
+    tiles = total;
+    for (int ctrl = 0; ctrl < e.ctrls; ctrl++) begin
+      e.reg_read(e.node_reg(`YNK_NODE_XNI_BASE + ctrl, `YNK_X_EVENT_LOST), value, slverr);
+      total += value[15:0];
+    end
+  endtask
+
+  // Records still held in the nodes, read as log entries without a timestamp
+  task pending_records(ref log_entry_t entries[$]);
+    bit [31:0] value;
+    bit slverr;
+    for (int node = 0; node < e.tiles + e.ctrls; node++) begin
+      int number = node < e.tiles ? node : `YNK_NODE_XNI_BASE + node - e.tiles;
+      e.reg_read(e.node_reg(number, node < e.tiles ? `YNK_R_EVENT : `YNK_X_EVENT), value, slverr);
+      if (value[0]) entries.push_back('{info: {1'b1, 7'(number), 24'd0}, data: {4'd0, value[4:1], value[28:5]}});
+    end
+  endtask
+
   // A network without faults logs no timeout, drop or link event, only grant reclaims
   task check_clean_log();
     log_entry_t entries[$];
     int codes[16];
-    bit [31:0] overflow;
-    bit slverr;
-    pop_log(entries);
-    e.reg_read(`YNK_G_LOG_OVERFLOW, overflow, slverr);
+    stop_log_reader("log", entries);
     foreach (entries[index]) codes[entries[index].data[27:24]]++;
-    $display("[%0d] log: %0d grant reclaims, %0d entry timeouts, %0d other records, %0d overflowed",
-             ynk_tb_cycle, codes[`YNK_EVT_GRANT_RECLAIM], codes[`YNK_EVT_TNI_TIMEOUT],
-             entries.size() - codes[`YNK_EVT_GRANT_RECLAIM] - codes[`YNK_EVT_TNI_TIMEOUT], overflow);
+    $display("[%0d] log: %0d grant reclaims, %0d entry timeouts, %0d other records", ynk_tb_cycle,
+             codes[`YNK_EVT_GRANT_RECLAIM], codes[`YNK_EVT_TNI_TIMEOUT],
+             entries.size() - codes[`YNK_EVT_GRANT_RECLAIM] - codes[`YNK_EVT_TNI_TIMEOUT]);
     foreach (entries[index]) begin
       if (entries[index].data[27:24] != `YNK_EVT_GRANT_RECLAIM)
         e.sb.error($sformatf("fault-free run logged %s", show_entry(entries[index])));
@@ -269,6 +354,7 @@
     void'($value$plusargs("busy_live=%d", live_limit));
     reseed(12);
     e.knobs(0, 0, 0, 4);
+    start_log_reader();
     $display("[%0d] every tile sends C_REQ at saturation and line requests, half of them to controller %0d, for %0d cycles",
              ynk_tb_cycle, hot, window);
     for (int cycle = 0; cycle < window; cycle++) begin

@@ -464,19 +464,16 @@
   // grant reclaims
   task check_round_log(string what);
     log_entry_t entries[$];
-    bit [31:0] overflow;
-    bit slverr;
     int rejects = 0;
-    pop_log(entries);
-    e.reg_read(`YNK_G_LOG_OVERFLOW, overflow, slverr);
+    stop_log_reader(what, entries);
     foreach (entries[index]) begin
       int code = entries[index].data[27:24];
       if (code == `YNK_EVT_MSG_REJECT) rejects++;
       else if (code != `YNK_EVT_GRANT_RECLAIM)
         e.sb.error($sformatf("%s logged %s", what, show_entry(entries[index])));
     end
-    $display("[%0d] %s: log held %0d records, %0d of them rejected requests, %0d overflowed in all",
-             ynk_tb_cycle, what, entries.size(), rejects, overflow);
+    $display("[%0d] %s: log held %0d records, %0d of them rejected requests", ynk_tb_cycle, what,
+             entries.size(), rejects);
   endtask
 
   // Repartitions back and forth between the two cases, each commanded while every tile keeps
@@ -507,6 +504,7 @@
       string what = $sformatf("round %0d", round);
 
       // Load the next partitioning into the shadow copies
+      start_log_reader();
       e.load_case(cases[round%2], 0);
       allow_either();
       for (int tile = 0; tile < e.tiles; tile++)
@@ -631,10 +629,9 @@
     int completed_before[64];
     longint start = ynk_tb_cycle;
     log_entry_t entries[$];
-    bit [31:0] overflow;
-    bit slverr;
     int reclaims = 0;
     int timeouts = 0;
+    start_log_reader();
     $display("[%0d] %s: near tiles keep %0d requests open, far tiles %0d, for %0d cycles",
              ynk_tb_cycle, what, near_live, far_live, window);
     for (int tile = 0; tile < e.tiles; tile++) begin
@@ -692,8 +689,7 @@
     if (far_done == 0) e.sb.error($sformatf("%s: no far tile completed a burst", what));
 
     // A network without faults logs nothing but grant reclaims
-    pop_log(entries);
-    e.reg_read(`YNK_G_LOG_OVERFLOW, overflow, slverr);
+    stop_log_reader(what, entries);
     foreach (entries[index]) begin
       int code = entries[index].data[27:24];
       if (code == `YNK_EVT_GRANT_RECLAIM) reclaims++;
@@ -702,6 +698,6 @@
         e.sb.error($sformatf("%s: fault-free run logged %s", what, show_entry(entries[index])));
       end
     end
-    $display("[%0d] %s: log held %0d grant reclaims (a resend later than GRANT_TIMEOUT) and %0d entry timeouts, %0d records overflowed in all",
-             ynk_tb_cycle, what, reclaims, timeouts, overflow);
+    $display("[%0d] %s: log held %0d grant reclaims (a resend later than GRANT_TIMEOUT) and %0d entry timeouts",
+             ynk_tb_cycle, what, reclaims, timeouts);
   endtask
