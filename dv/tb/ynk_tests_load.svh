@@ -404,6 +404,7 @@
     longint batch_flits;
     string traffic = memory ? "coherence and memory traffic" : "coherence traffic";
     string neighbour = load_hot ? "hot" : "idle";
+    string bound = size_window ? "up to " : "";
     void'($value$plusargs("iso_warmup=%d", warmup));
     void'($value$plusargs("iso_batch=%d", batch));
     if (batch < 1) batch = 1;
@@ -411,7 +412,7 @@
     reseed_sources(memory, offset);
     e.own_streams(run_seed() + offset);
     $display("[%0d] partition 0 saturated with %s, partition 1 %s, window %s%0d cycles, seed %0d",
-             ynk_tb_cycle, traffic, neighbour, size_window ? "up to " : "", window,
+             ynk_tb_cycle, traffic, neighbour, bound, window,
              run_seed() + offset);
     for (int cycle = 0; cycle < warmup + window; cycle++) begin
       if (cycle == warmup) begin
@@ -566,7 +567,7 @@
   endtask
 
   // Standard error at which the first idle phase of an isolation load ends its window. Three
-  // seeds then spread by 1.7 times that on average, and by more than 0.5% about once in ten.
+  // seeds then spread by 1.7 times that on average, and by 0.5% or more in one run in eight.
   real iso_error = 0.0018;
 
   // Longest window of an isolation phase. The 2x2 mesh has a fixed window, because its
@@ -602,6 +603,7 @@
     real spread;
     string what;
     string figures;
+    string sign;
     string summary[$];
     int error_ppm;
     if (!need_case()) return;
@@ -667,6 +669,7 @@
       spread = (high - low) / mean;
       change = (loaded - alone[0]) / alone[0];
       change_se = change_error(idle_batches, hot_batches, alone[0]);
+      sign = change < 0.0 ? "" : "+";
       $display("[%0d] %s: alone %.5f, neighbour hot %.5f, change %.2f%%, limit 3%%", ynk_tb_cycle,
                what, alone[0], loaded, 100.0 * change);
       $display("[%0d] %s: standard error of the change %.2f%% from the batches of both phases",
@@ -675,7 +678,7 @@
                ynk_tb_cycle, what, low, high, mean, 100.0 * spread, seeds);
       summary.push_back($sformatf(
                         "%s, %0d-cycle windows: alone %.5f, hot %.5f flits per tile per cycle, change %s%.2f%% (standard error %.2f%%), idle spread %.2f%% over seeds %0d to %0d (%s )",
-                        what, window, alone[0], loaded, change < 0.0 ? "" : "+", 100.0 * change,
+                        what, window, alone[0], loaded, sign, 100.0 * change,
                         100.0 * change_se,
                         100.0 * spread, run_seed(), run_seed() + seeds - 1, figures));
       if (change > 0.03 || change < -0.03)
