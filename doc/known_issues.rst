@@ -108,13 +108,14 @@ Failing tests
        grant reclaims and 102 records overflowed. With a grant timeout of
        16 cycles a grant lives at most 256 cycles at the highest miss level,
        and a tile whose GRANT round trip is longer loses every grant (see
-       the miss levels below). The load also exceeds the test's limit:
-       642 bursts in 16,384 cycles is 0.0392 per cycle at a quota of 4, so
-       256 open requests wait about 6,531 cycles on average, above the
-       4,096-cycle limit, and on the 4x4 mesh with the same 256 requests
-       open (``+late_live=16``) the test failed at 6,284 cycles with fair
-       service. The limit of the test does not scale with the mesh, and has
-       not been changed. The test passes on the 2x2 and 4x4 meshes.
+       the miss levels below). The load also exceeded that limit: 642
+       bursts in 16,384 cycles is 0.0392 per cycle at a quota of 4, so 256
+       open requests wait about 6,531 cycles on average. The limit now
+       comes from the load (see the wait limit of ``grant_late`` in the
+       testbench chapter) and is 27,830 cycles at 8x8, above the
+       16,384-cycle entry timeout, so there a request fails by its SLVERR
+       first. The log was read only at the end in that run. This form of
+       the test has not run on the 8x8 mesh.
    * - ``top8`` ``mem_far``
      - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
        test-full-top`` runs it) counted 483 errors. With 61 tiles keeping 32
@@ -194,22 +195,17 @@ Failing tests
        were not counted.
    * - ``top8`` ``isolation``
      - The spread of the idle figure cannot be brought well below 1% within
-       an hour of 8x8 simulation with this load. The figure varies like a
-       count of delivered messages (3.48% per 1,000-cycle batch on the 4x4
-       mesh, independent from batch to batch), and on the 8x8 mesh a spread
-       of 0.5% over three seeds needs windows of about 120,000 cycles per
-       phase, where an hour allows 19,000 to 32,000 (see the isolation window
-       in the testbench chapter). On 8x8 with coherence only and
-       20,000-cycle windows, the change was 0.00% and the idle figure spread
-       1.65% over seeds 1 to 3 (0.08284 to 0.08422 flits per tile per
-       cycle), above the test's limit of 0.5%. The 4x4 mesh is no better
-       placed: with coherence only and 64,000-cycle windows the change was
-       0.00% and the idle figure spread 0.90% (0.28310 to 0.28567), where
-       the batches predicted 0.74%, so the 4x4 run fails the limit too. Its
-       earlier spread of 0.17% at 32,000 cycles was a favourable draw. With
-       memory traffic at 32,000 cycles the 4x4 change was +0.13%, with a
-       standard error of 0.41% from the paired batches, and the spread 0.69%. The
-       test passes on the 2x2 mesh, whose partition 0 has two tiles.
+       the two hours that ``make test-full-top`` gives a test on the 8x8
+       mesh. The figure varies like a count of delivered messages, and the
+       first idle phase of each load now runs until its standard error is
+       0.18% (see the isolation window in the testbench chapter). With the
+       batch deviation of about 3.2% expected on 8x8 with coherence only,
+       that is about 320,000 cycles per phase, and the four phases of that
+       load alone take 9 to 14 hours at 25 to 40 cycles per second. The earlier
+       form, with 20,000-cycle windows, gave a change of 0.00% with
+       coherence only and an idle spread of 1.65% over seeds 1 to 3
+       (0.08284 to 0.08422 flits per tile per cycle). The new form has not
+       run on the 8x8 mesh.
        The 8x8 runs of b1cca5a and of d00c410 (``make test-full-top``)
        with seed 1 gave the same coherence figures and answered requests
        with SLVERR from cycle 109,130 (reads and writes of tiles 6, 7, 13,
@@ -245,8 +241,10 @@ Failing tests
        which includes the wait for earlier bursts of the same AXI ID. That
        leaves less margin to the 16,384-cycle timeout than the bound in the
        interface chapter suggests, and it has not been traced. ``mem_busy``
-       has not been run before the fix, and ``isolation`` has not been run
-       on the 4x4 mesh after it.
+       has not been run before the fix. On the 4x4 mesh after it, the
+       memory phases of ``isolation`` answered every burst without an error
+       over 72,000 to 85,000 cycles each (see the isolation window in the
+       testbench chapter).
    * - ``mesh8`` ``random``, ``noise``
      - In ``make test-full-mesh`` on d00c410 the open-loop random test of
        the 8x8 mesh testbench (72 endpoints, tiles and controllers, 0.3
@@ -363,10 +361,6 @@ Missed targets
 Not built or not run
 --------------------
 
-* The log check of the top-level tests reads only the 32 records of the
-  fault log, and reports no entry timeout when records overflowed, so an
-  entry timeout among the overflowed records (288 in the 8x8 ``mem_hot``
-  run) goes unseen by it. Found by reading, not fixed.
 * The target NI chapter says that a tile whose GRANT round trip is under 16
   times GRANT_TIMEOUT loses at most four grants between resets. On the 4x4
   mesh tile 8 lost 11 grants with round trips of at most about 2,191
@@ -441,13 +435,6 @@ Not built or not run
   ``fuse_one``, ``fuse_two``, ``fuse_commit`` and ``fuse_part`` passed on the
   8x8 top level in ``make test-full-top`` on d00c410, and ``fault_log``
   passed when run from the same build.
-* The controller models of the testbench pick among the responses that are
-  ready with ``$urandom``, and the hot phase of ``isolation`` draws the data
-  of its messages with ``$urandom`` too. Where the simulator keeps one
-  generator for both, the idle and hot phases of one seed with memory traffic
-  differ in the controllers' response order as well as in the hot neighbour,
-  which adds to the noise of the change. This was found by reading the
-  testbench, has not been checked in a run and is not fixed.
 * The link pair's flit path (exactly once, in order, window and credits) is
   proved for every depth only with the CRC model of ``doc/formal.rst``
   (task ``kind``). With the real CRC the induction step was not decided

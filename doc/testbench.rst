@@ -313,8 +313,8 @@ Tests
        whose quota is set to 4, its grant timeout to 16 cycles (below every
        GRANT round trip) and its latency to 20 to 40 cycles, for 20,000
        cycles. Every burst must end OKAY with its data, the fault log must
-       hold nothing but grant reclaims, and no request may wait more than
-       4,096 cycles from its address handshake to its response.
+       hold nothing but grant reclaims, and no request may wait longer from
+       its address handshake to its response than the limit below.
      - 2x2, 4x4 (manual)
    * - ``reconf_snoop_cross``
      - Commands six repartitions in turn between a split case and the
@@ -435,37 +435,31 @@ Tests
        member, with coherence requests alone and then with line reads and
        writes added. Each member keeps four two-beat C_REQ messages queued
        and sends to the other members in rounds, each member once per round
-       in an order shuffled afresh. Every tile draws from its own stream,
-       seeded from the run's seed and its number, so the seed changes the
-       order of destinations but not the mix of paths, and a tile makes the
-       same choices in every phase of one seed. With memory traffic each
-       member also keeps two line requests waiting (16 outstanding at most),
-       a read and a write in each pair in drawn order. Each load is measured
-       over a window of 20,000 cycles on 8x8, 32,000 on 4x4 and 16,000 on
-       2x2, after 500 cycles of warm-up (``+iso_window`` changes it), once with
-       partition 1 idle and once with every other member of partition 1
-       keeping four C_REQ and four C_RSP messages queued to one hot spot,
-       (7,5) on 8x8 and the top-right tile on smaller meshes. Partition 1 is
-       saturated when every one of its streams holds a message and asserts
-       TVALID in every cycle of the window, and the test fails if one runs
-       empty. Each phase prints its figure for every batch of 1,000 cycles
-       (``+iso_batch``), the standard error of its window figure and the
-       window that would bring that error to 0.15%, and the test prints the
-       standard error of the change from the batches of the idle and hot
-       phases of one seed (see the isolation window below).
-       ``+iso_warmup`` changes the warm-up. Every phase starts from
-       ``rst_n`` with the case loaded again.
-       The idle phase is run again with the next two seeds (``+iso_seeds``
-       sets the number of seeds), and the test reports the spread of the
-       idle figure, the largest less the smallest over their mean. The
-       delivered flits of partition 0 with the run's own seed must not
-       change by more than 3%, and the spread must be below 0.5%.
+       in an order shuffled afresh. With memory traffic each member also
+       keeps two line requests waiting (16 outstanding at most), a read and
+       a write in each pair in drawn order. Partition 1 is first idle and
+       then hot, with every other member keeping four C_REQ and four C_RSP
+       messages queued to one hot spot, (7,5) on 8x8 and the top-right tile
+       on smaller meshes. A partition is saturated when every one of its
+       streams holds a message and asserts TVALID in every cycle of the
+       window, and the test fails if one runs empty. The figure is the flits
+       that partition 0 delivers per tile and cycle. Every phase starts from
+       ``rst_n`` with the case loaded again, and the idle phase runs again
+       with the next two seeds. Each tile and each controller model draws
+       from its own stream, seeded from the seed of the phase, so the idle
+       and hot phases of one seed differ only in the load of partition 1.
+       The first idle phase of each load sets the window (see the isolation
+       window below). The test prints, for each load, the figure alone and
+       with the neighbour hot, the change and its standard error, the three
+       idle figures and their spread (the largest less the smallest over
+       their mean), and the rate and backlog of the hot sources. The change
+       must stay within 3% and the spread below 0.5%.
        ``+iso_traffic=coherence`` or ``+iso_traffic=memory`` runs one of the
-       two loads alone, so that both can run side by side on 8x8. The reload
-       after ``rst_n`` leaves out the writes of values that the register
-       model shows the registers already hold, which on 8x8 are 1,638 of the
-       case's 1,921 writes. A full load of the case takes 17,400 cycles on
-       8x8.
+       two loads alone, so that both can run side by side on 8x8, and
+       ``+iso_seeds`` sets the number of seeds (3 or more). The reload after
+       ``rst_n`` leaves out the writes of values that the register model
+       shows the registers already hold, which on 8x8 are 1,638 of the
+       case's 1,921 writes.
      - 2x2, 4x4, 8x8
    * - ``reconf_load``
      - Writes the shadow copies of the two-partition case and commits them
@@ -661,42 +655,71 @@ Isolation window
 ----------------
 
 The partition 0 figure of ``isolation`` varies from window to window like a
-count of independent arrivals. On the 4x4 mesh, 64 batches of 1,000 cycles of
-the idle phase with coherence only (seed 1, ``+iso_window=64000``) gave 0.28500
-flits per tile per cycle with a deviation of 3.48% per batch and a lag-1
-correlation of 0.02. Batches of 2, 4 and 8 thousand cycles deviated by 2.29%,
-1.89% and 1.19%, close to 3.48% over the square root of their length, so the
-standard error of a window of W cycles is 3.48% × √(1,000 / W), 0.44% at
-64,000 cycles. The largest less the smallest of three seeds is about 1.7
-standard errors, so a spread of 0.5% needs a standard error of 0.3% and a
-window of about 140,000 cycles on the 4x4 mesh, and a spread of 0.25% about
-550,000. Seeds 1 to 3 at 64,000 cycles gave 0.28500, 0.28310 and 0.28567, a
-spread of 0.90% against the 0.74% expected. With memory traffic added and
-32,000-cycle windows (``+iso_traffic=memory``), the 4x4 batches deviated by
-1.3% to 1.7%, the three seeds spread by 0.69% (0.49989, 0.49742 and 0.50089),
-and the change with partition 1 hot was +0.13% with a standard error of 0.41%
-from the paired batches, so the change itself resolves 3% there.
+count of independent arrivals. On the 4x4 mesh, 1,000-cycle batches of the
+idle phase deviated by 3.1% to 3.5% with coherence only and by 1.3% to 1.7%
+with memory traffic, with a lag-1 correlation near zero. The standard error
+of a window of W cycles is then the batch deviation times √(1,000 / W), and
+three seeds spread by 1.7 standard errors on average.
 
-The error comes from the number of messages delivered in the window, so it
-falls with the square root of the message rate. Partition 0 of the 8x8 mesh
-delivered 0.0835 flits per tile per cycle, which with 48 tiles and three-flit
-messages is 1.34 messages per cycle against 1.14 on the 4x4 mesh, so its
-batches should deviate by about 3.2%. The expected spread of three seeds at
-20,000 cycles is then 1.2%, in line with the 1.65% measured there (the spread
-of three samples itself varies by about half its value). On the 8x8 mesh a
-spread of 0.5% needs about 120,000 cycles per phase and a spread of 0.25%
-about 460,000.
+The first idle phase of each load therefore sets its window. It counts
+batches of 1,000 cycles (``+iso_batch``) and ends once 16 or more batches
+give a standard error of 0.18% or less, with the lag-1 correlation of the
+batches taken into account. The hot phase and the other seeds of that load
+use the same window. Three seeds then spread by about 0.3% on average, and by
+0.5% or more in about one run in eight. ``+iso_error`` sets the standard error
+in millionths of the figure, ``+iso_window`` the longest window (600,000
+cycles) and ``+iso_warmup`` the warm-up (500 cycles). The 2x2 mesh has a
+fixed window of 16,000 cycles, because the two tiles of its partition 0 can
+only send to each other. The test raises its cycle limit before each phase by
+the window and 30,000 cycles. A 4x4 run of both loads takes about 1.7
+million cycles, so give ``run.sh`` a ``TEST_TIMEOUT`` to match (about two
+hours at 250 cycles per second).
 
-One load takes four phases (three seeds idle and one hot), each with about
-3,500 cycles of reload, warm-up and drain. At 25 to 40 cycles per second, one
-8x8 run of one load within an hour allows windows of 19,000 to 32,000 cycles,
-for an expected spread of 1.2% to 1.0%. Run the two loads side by side with
-``+iso_traffic``, because together they take eight phases, about 190,000
-cycles at the default window of 20,000. Within an hour the 8x8 spread cannot
-be brought well below 1% with this load (see the known issues). The change
-with coherence traffic alone does not depend on the window, because partition
-0 then shares no router or link with partition 1. The idle and hot phases of
-one seed delivered the same flits in every batch on the 2x2 and 4x4 meshes.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 30 10 24
+
+   * - Mesh and load
+     - Window (cycles)
+     - Alone, seeds 1, 2 and 3
+     - Spread
+     - Neighbour hot, change
+   * - 2x2, coherence only
+     - 16,000
+     - 0.99994, 0.99994, 0.99994
+     - 0.00%
+     - 0.99994, +0.00% (seed 1)
+   * - 2x2, with memory
+     - 16,000
+     - 1.33187, 1.33066, 1.33356
+     - 0.22%
+     - 1.33278, +0.07% (seed 1, standard error 0.18%)
+   * - 4x4, coherence only
+     - 350,000
+     - 0.28333, 0.28367, 0.28447
+     - 0.40%
+     - not run
+   * - 4x4, with memory
+     - 72,000 (seed 1), 85,000 (seeds 2 and 3)
+     - 0.49949, 0.49926, 0.49946
+     - 0.05%
+     - 0.50033, +0.17% (seed 1, standard error 0.27%), 0.49941, +0.03%
+       (seed 2), 0.49984, +0.08% (seed 3)
+
+Figures are flits per tile per cycle. The 2x2 figures come from the test as
+``make test-top`` runs it. The whole 4x4 test takes several hours on a
+shared machine, so its phases ran as separate runs of one build, one per
+seed (``+seed``), each from ``rst_n`` as the test starts every phase. Seed 1
+with memory traffic sized its window at 72,000 cycles (standard error 0.179%,
+batch deviation 1.6%). Seeds 2 and 3 ran before that was known, with the
+window fixed at 85,000 cycles (``+iso_window=85000 +iso_error=1``), and each
+also ran its own hot phase. The coherence phases ran with the window fixed at
+350,000 cycles, which the sizing rule would have given for their batch
+deviations of 3.1% to 3.3%. They ran on the testbench before the generators
+were separated, whose batches matched the current testbench over the first
+42,000 cycles of seed 2. The hot phase with coherence only was not run on the
+4x4 mesh. Partition 0 then shares no router or link with partition 1, and its
+batches were the same in both phases on the 2x2 mesh and in earlier 4x4 runs.
 
 Reconfiguration checks
 ----------------------
@@ -741,6 +764,73 @@ the few cycles between the STATUS read that shows a commit and the test's
 update of the register model can reach its old members without an error,
 because the watcher then cannot tell it from one accepted before the
 command.
+
+Fault log checks
+----------------
+
+The fault log keeps 32 records, and an event that arrives while it is full
+is only counted in LOG_OVERFLOW. ``mem_hot``, ``mem_busy``, ``grant_late``,
+each phase of ``mem_far`` and each round of ``reconf_snoop_cross`` must find
+no entry timeout in the log, so they read it while their load runs. A
+background reader pops every record through LOG_INFO, LOG_DATA and LOG_POP,
+and looks again 16 cycles after it finds the log empty. The APB model lets
+the reader and the test take turns, one access at a time. At the end the
+test takes what is left in the log and in the EVENT registers of the nodes,
+and it fails if LOG_OVERFLOW rose while the log was read, because an
+overflowed record cannot be read back.
+
+A node that is still waiting for its record to be read counts its next event
+in EVENT_LOST, so events raised at one node less than about 35 cycles apart
+never become records. The test prints their count for the tile nodes and the
+target NI nodes and does not fail on it. An entry timeout among them still
+fails the test, because its burst ends with SLVERR, which the scoreboard does
+not expect.
+
+Wait limit of grant_late
+------------------------
+
+``grant_late`` refuses nearly every first send, so each request holds an
+entry of the target NI for a GRANT round trip, the controller's latency and
+its two data beats. A crossing takes 3 cycles per hop and 8 cycles in the
+NIs, as in the latency target of the requirements (50 cycles at 14 hops).
+With N requests open, Q entries and a mean busy time B per request, the
+entries serve every open request once in N × B / Q cycles, which by Little's
+law is the mean wait. A request can wait one such pass plus the round trip to
+the farthest tile, and one more for each of the four grants that its tile can
+lose to the miss levels of the target NI, so the limit is five passes. The
+test prints the figures. On the 8x8 mesh the limit lies above the entry
+timeout of 16,384 cycles, so a request that waits that long fails by its
+SLVERR first. The 8x8 run on d8872f4 served 0.0392 requests per cycle, a
+mean wait of 6,531 cycles against the 5,472 of one pass less the round trip.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 20 16 16 18
+
+   * - Mesh
+     - Open requests
+     - Busy per request (mean round trip)
+     - One pass
+     - Limit
+     - Longest wait seen
+   * - 2x2
+     - 16
+     - 54.0 (22.0)
+     - 244
+     - 1,220
+     - 416
+   * - 4x4
+     - 64
+     - 63.0 (31.0)
+     - 1,054
+     - 5,270
+     - 2,962
+   * - 8x8
+     - 256
+     - 85.5 (53.5)
+     - 5,566
+     - 27,830
+     - 13,392 (d8872f4, not run since)
 
 Measured results
 ----------------
@@ -790,7 +880,7 @@ second, so only some tests were run on it.
      - 0.00%, +0.07% (seed 1), idle spreads 0.00% and 0.22% over three
        seeds
      - 0.00% with coherence only at 20,000 cycles, idle spread 1.65% over
-       three seeds (see the isolation window), memory traffic not reported
+       three seeds (earlier form of the test), memory traffic not reported
    * - reconfiguration under load, RECONF_CYCLES (uniform load, then hot
        spot)
      - 2,000
