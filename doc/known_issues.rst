@@ -205,7 +205,10 @@ Failing tests
        form, with 20,000-cycle windows, gave a change of 0.00% with
        coherence only and an idle spread of 1.65% over seeds 1 to 3
        (0.08284 to 0.08422 flits per tile per cycle). The new form has not
-       run on the 8x8 mesh.
+       run on the 8x8 mesh. On the 4x4 mesh its phases gave an idle spread
+       of 0.40% with coherence only at 350,000 cycles and of 0.05% with
+       memory traffic, and changes of +0.03% to +0.17% with memory traffic
+       (see the isolation window in the testbench chapter).
        The 8x8 runs of b1cca5a and of d00c410 (``make test-full-top``)
        with seed 1 gave the same coherence figures and answered requests
        with SLVERR from cycle 109,130 (reads and writes of tiles 6, 7, 13,
