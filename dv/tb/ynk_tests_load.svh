@@ -494,7 +494,7 @@
     rate = real'(flits_of(quiet) - start_flits) / (window * quiet.size());
     hot_rate = real'(flits_of(spot) - start_hot) / window;
     $display("[%0d] partition 0 throughput %.5f flits per tile per cycle", ynk_tb_cycle, rate);
-    $display("[%0d] partition 0 sources backlogged: %0d stream cycles of %0d without a message offered",
+    $display("[%0d] partition 0 streams without a message offered in %0d of %0d stream cycles",
              ynk_tb_cycle, quiet_idle, quiet_offers);
     if (quiet_idle != 0)
       e.sb.error($sformatf("a C_REQ stream of tile %0d in partition 0 ran empty in the window",
@@ -503,7 +503,7 @@
     if (load_hot) begin
       $display("[%0d] hot spot takes %.3f C_REQ flits per cycle, hot streams wait on TREADY %.1f%%",
                ynk_tb_cycle, hot_rate, offers ? 100.0 * stalls / offers : 0.0);
-      $display("[%0d] hot sources backlogged: %0d stream cycles of %0d without a message offered",
+      $display("[%0d] partition 1 streams without a message offered in %0d of %0d stream cycles",
                ynk_tb_cycle, idle, offers);
       if (idle != 0)
         e.sb.error($sformatf("a hot stream of tile %0d ran empty in the window", idle_tile));
