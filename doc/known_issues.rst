@@ -205,10 +205,10 @@ Failing tests
        form, with 20,000-cycle windows, gave a change of 0.00% with
        coherence only and an idle spread of 1.65% over seeds 1 to 3
        (0.08284 to 0.08422 flits per tile per cycle). The new form has not
-       run on the 8x8 mesh. On the 4x4 mesh its phases gave an idle spread
-       of 0.40% with coherence only at 350,000 cycles and of 0.05% with
-       memory traffic, and changes of +0.03% to +0.17% with memory traffic
-       (see the isolation window in the testbench chapter).
+       run on the 8x8 mesh. On the 4x4 mesh it gave an idle spread of 0.40%
+       with coherence only at 350,000 cycles, and with memory traffic a
+       change of +0.17% and a spread of 0.11% at 72,000 cycles (see the
+       isolation window in the testbench chapter).
        The 8x8 runs of b1cca5a and of d00c410 (``make test-full-top``)
        with seed 1 gave the same coherence figures and answered requests
        with SLVERR from cycle 109,130 (reads and writes of tiles 6, 7, 13,
@@ -246,8 +246,8 @@ Failing tests
        interface chapter suggests, and it has not been traced. ``mem_busy``
        has not been run before the fix. On the 4x4 mesh after it, the
        memory phases of ``isolation`` answered every burst without an error
-       over 72,000 to 85,000 cycles each (see the isolation window in the
-       testbench chapter).
+       (72,000 cycles each, see the isolation window in the testbench
+       chapter).
    * - ``mesh8`` ``random``, ``noise``
      - In ``make test-full-mesh`` on d00c410 the open-loop random test of
        the 8x8 mesh testbench (72 endpoints, tiles and controllers, 0.3

@@ -700,25 +700,23 @@ hours at 250 cycles per second).
      - 0.40%
      - not run
    * - 4x4, with memory
-     - 72,000 (seed 1), 85,000 (seeds 2 and 3)
-     - 0.49949, 0.49926, 0.49946
-     - 0.05%
-     - 0.50033, +0.17% (seed 1, standard error 0.27%), 0.49941, +0.03%
-       (seed 2), 0.49984, +0.08% (seed 3)
+     - 72,000
+     - 0.49949, 0.49929, 0.49983
+     - 0.11%
+     - 0.50033, +0.17% (seed 1, standard error 0.26%)
 
 Figures are flits per tile per cycle. The 2x2 figures come from the test as
-``make test-top`` runs it. The whole 4x4 test takes several hours on a
-shared machine, so its phases ran as separate runs of one build, one per
-seed (``+seed``), each from ``rst_n`` as the test starts every phase. Seed 1
-with memory traffic sized its window at 72,000 cycles (standard error 0.179%,
-batch deviation 1.6%). Seeds 2 and 3 ran before that was known, with the
-window fixed at 85,000 cycles (``+iso_window=85000 +iso_error=1``), and each
-also ran its own hot phase. The coherence phases ran with the window fixed at
-350,000 cycles, which the sizing rule would have given for their batch
-deviations of 3.1% to 3.3%. They ran on the testbench before the generators
-were separated, whose batches matched the current testbench over the first
-42,000 cycles of seed 2. The hot phase with coherence only was not run on the
-4x4 mesh. Partition 0 then shares no router or link with partition 1, and its
+``make test-top`` runs it, and the 4x4 figures with memory traffic from
+``isolation`` with ``+iso_traffic=memory`` (seed 1), which passed. Its first
+phase set the window at 72,000 cycles (standard error 0.179%, batch deviation
+1.5%). Separate runs of seeds 2 and 3 with 85,000-cycle windows gave 0.49926
+and 0.49946 alone and changes of +0.03% and +0.08% with their own hot
+phases. The coherence phases on the 4x4 mesh ran as separate runs, one per
+seed, with the window fixed at 350,000 cycles, which the sizing rule would
+have given for their batch deviations of 3.1% to 3.3%. They ran on the
+testbench before the generators were separated, whose batches matched the
+current testbench over the first 42,000 cycles of seed 2. Their hot phase was
+not run. Partition 0 then shares no router or link with partition 1, and its
 batches were the same in both phases on the 2x2 mesh and in earlier 4x4 runs.
 
 Reconfiguration checks
