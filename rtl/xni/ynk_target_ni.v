@@ -125,6 +125,15 @@ module ynk_target_ni #(
   localparam integer MESH_X_I = MESH_X;
   localparam [`YNK_TILE_W-1:0] MESH_X_TILE = MESH_X_I[`YNK_TILE_W-1:0];
 
+  // Tile number {y, x} of a position
+  function [`YNK_TILE_W-1:0] tile_number;
+    input [`YNK_COORD_W-1:0] x;
+    input [`YNK_COORD_W-1:0] y;
+    begin
+      tile_number = y * MESH_X_TILE + {{(`YNK_TILE_W - `YNK_COORD_W) {1'b0}}, x};
+    end
+  endfunction
+
   // Intake states
   localparam [1:0] IN_IDLE = 2'd0;
   localparam [1:0] IN_HDR = 2'd1;
@@ -333,12 +342,10 @@ module ynk_target_ni #(
   wire hdr_load = (in_state_reg == IN_IDLE) && ej_valid && ej_head;
   wire [`YNK_COORD_W-1:0] ej_src_x = ej_flit[`YNK_RF_SRC_X];
   wire [`YNK_COORD_W-1:0] ej_src_y = ej_flit[`YNK_RF_SRC_Y];
-  wire [`YNK_TILE_W-1:0] ej_tile = ej_src_y * MESH_X_TILE +
-      {{(`YNK_TILE_W - `YNK_COORD_W) {1'b0}}, ej_src_x};
+  wire [`YNK_TILE_W-1:0] ej_tile = tile_number(ej_src_x, ej_src_y);
 
   // Decision on the registered header
-  wire [`YNK_TILE_W-1:0] hdr_tile = hdr_src_y_reg * MESH_X_TILE +
-      {{(`YNK_TILE_W - `YNK_COORD_W) {1'b0}}, hdr_src_x_reg};
+  wire [`YNK_TILE_W-1:0] hdr_tile = tile_number(hdr_src_x_reg, hdr_src_y_reg);
   wire use_hit;
   wire [3:0] use_part;
   wire retry_space;
@@ -732,8 +739,7 @@ module ynk_target_ni #(
   wire trunc_hdr = accept && hdr_tail_reg && hdr_err_reg;
   wire trunc_body = (recv_valid && body_flit && ej_err) || cut_end;
   wire trunc_evt = trunc_hdr || trunc_body;
-  wire [`YNK_TILE_W-1:0] own_tile = coord_y * MESH_X_TILE +
-      {{(`YNK_TILE_W - `YNK_COORD_W) {1'b0}}, coord_x};
+  wire [`YNK_TILE_W-1:0] own_tile = tile_number(coord_x, coord_y);
 
   // Header registers still hold the source tile while the body arrives
   wire [`YNK_EVT_DATA_W-1:0] trunc_data = {6'd0, own_tile, hdr_tile, PORT_M, CLASS_M_REQ};
