@@ -80,12 +80,18 @@ module ynk_xni_grant #(
   reg [3:0] slot_part_reg[0:GRANT_SLOTS-1];
   reg [TIMER_WIDTH-1:0] slot_timer_reg[0:GRANT_SLOTS-1];
 
-  // Each grant a tile lets expire doubles the life of its later ones, up to 16 times the
-  // timeout, until the next reset. A far tile whose resends cannot arrive within the timeout
-  // would otherwise lose every grant it gets. A longer life costs capacity only when a tile
-  // ignores its GRANT.
+  // Grants of one tile in order of age. Each slot points to the next older grant of its
+  // tile, and only the oldest, marked first, is used by a resend or reclaimed.
+  reg [GRANT_SLOTS-1:0] slot_first_reg;
+  reg [GRANT_SLOTS-1:0] slot_newest_reg;
+  reg [GRANT_SLOTS-1:0] slot_older_valid_reg;
+  reg [SLOT_WIDTH-1:0] slot_older_reg[0:GRANT_SLOTS-1];
+
+  // Every grant a tile lets expire doubles the life of its live and later grants, up to 16
+  // times the timeout, until the next reset. A far tile whose resends cannot arrive within
+  // the timeout would otherwise lose every grant it gets. A longer life costs capacity only
+  // when a tile ignores its GRANT.
   reg [LEVEL_WIDTH-1:0] miss_level_reg[0:TILES-1];
-  reg [LEVEL_WIDTH-1:0] slot_level_reg[0:GRANT_SLOTS-1];
 
   // Partition pick, round robin, on registered eligibility
   reg [3:0] part_last_reg;
@@ -126,8 +132,12 @@ module ynk_xni_grant #(
     end
   end
 
-  // Tile pick inside the partition, round robin
+  // Tile pick inside the partition, round robin. The pick sees its last winner a cycle
+  // late, so the tile granted in the cycle before is left out here. It would otherwise be
+  // picked again and get a second GRANT ahead of the other waiting tiles.
   reg [`YNK_TILE_W-1:0] tile_last_reg[0:NUM_PARTS-1];
+  reg granted_last_reg;
+  reg [`YNK_TILE_W-1:0] granted_tile_reg;
   wire [`YNK_TILE_W-1:0] tile_pick;
   wire tile_found;
   reg [TILES-1:0] tile_candidates;
@@ -135,7 +145,8 @@ module ynk_xni_grant #(
   always @(*) begin
     for (j = 0; j < TILES; j = j + 1) begin
       tile_candidates[j] = (wait_count_reg[j] != {COUNT_WIDTH{1'b0}}) &&
-          (wait_part_reg[j] == part_pick_reg);
+          (wait_part_reg[j] == part_pick_reg) &&
+          !(granted_last_reg && (granted_tile_reg == j[`YNK_TILE_W-1:0]));
     end
   end
 
@@ -231,8 +242,23 @@ module ynk_xni_grant #(
     end
   end
 
-  // Grant lookup for a resend
-  wire [GRANT_SLOTS-1:0] use_candidates = slot_valid_reg & slot_match_reg;
+  // Promote the next grant of a tile whose first grant was released in the cycle before
+  reg used_last_reg;
+  reg [SLOT_WIDTH-1:0] used_slot_reg;
+  reg [SLOT_WIDTH-1:0] reclaim_slot_reg;
+  reg [GRANT_SLOTS-1:0] promote;
+  integer older_slot;
+  always @(*) begin
+    for (older_slot = 0; older_slot < GRANT_SLOTS; older_slot = older_slot + 1) begin
+      promote[older_slot] = slot_valid_reg[older_slot] && slot_older_valid_reg[older_slot] &&
+          ((used_last_reg && (slot_older_reg[older_slot] == used_slot_reg)) ||
+           (reclaim_valid && (slot_older_reg[older_slot] == reclaim_slot_reg)));
+    end
+  end
+  wire [GRANT_SLOTS-1:0] slot_first = slot_first_reg | promote;
+
+  // Grant lookup for a resend, oldest grant of its tile
+  wire [GRANT_SLOTS-1:0] use_candidates = slot_valid_reg & slot_match_reg & slot_first;
   reg [SLOT_WIDTH-1:0] use_slot;
   reg use_found;
   integer m;
@@ -252,7 +278,8 @@ module ynk_xni_grant #(
 
   // Expired slot, picked without regard to the resend. A resend that takes the picked slot
   // holds the reclaim back, and the next expired slot goes a cycle later, to keep the resend
-  // lookup out of the pick.
+  // lookup out of the pick. A promoted grant can expire only from the cycle after its
+  // promotion, once the level raise of the reclaim before it has extended its life.
   reg [SLOT_WIDTH-1:0] expired_slot;
   reg expired_any;
   integer n;
@@ -260,7 +287,8 @@ module ynk_xni_grant #(
     expired_slot = {SLOT_WIDTH{1'b0}};
     expired_any  = 1'b0;
     for (n = GRANT_SLOTS - 1; n >= 0; n = n - 1) begin
-      if (slot_valid_reg[n] && (slot_timer_reg[n] == {TIMER_WIDTH{1'b0}})) begin
+      if (slot_valid_reg[n] && slot_first_reg[n] &&
+          (slot_timer_reg[n] == {TIMER_WIDTH{1'b0}})) begin
         expired_slot = n[SLOT_WIDTH-1:0];
         expired_any  = 1'b1;
       end
@@ -293,14 +321,13 @@ module ynk_xni_grant #(
     end
   end
 
-  // Miss levels. Only a grant given at the current level of its tile raises it, so a burst of
-  // grants that expire together raises it by one step, not by one per grant. The raise is
-  // made from the registered reclaim, a cycle after the expiry, and a grant offered to that
-  // tile in the same cycle takes the raised level, so grant lives are as if raised at once.
-  reg [LEVEL_WIDTH-1:0] reclaim_level_reg;
+  // Miss levels. Every reclaim raises the level of its tile and extends each live grant of
+  // that tile by its old life, so every live grant has the life of the new level. The raise
+  // is made from the registered reclaim, a cycle after the expiry, and a grant offered to
+  // that tile in the same cycle takes the raised level.
   wire [LEVEL_WIDTH-1:0] reclaim_tile_level = miss_level_reg[reclaim_tile];
-  wire level_raise = reclaim_valid && (reclaim_level_reg == reclaim_tile_level) &&
-      (reclaim_tile_level != LEVEL_MAX);
+  wire level_raise = reclaim_valid && (reclaim_tile_level != LEVEL_MAX);
+  wire [TIMER_WIDTH-1:0] level_extend = {4'd0, cfg_grant_timeout} << reclaim_tile_level;
 
   integer level_tile;
   always @(posedge clk) begin
@@ -322,6 +349,22 @@ module ynk_xni_grant #(
   wire [LEVEL_WIDTH-1:0] offer_level = miss_level_reg[offer_tile_reg] + {2'd0, offer_raise};
   wire [TIMER_WIDTH-1:0] grant_life = {4'd0, cfg_grant_timeout} << offer_level;
 
+  // Newest live grant of the offered tile, which a new grant follows
+  reg [GRANT_SLOTS-1:0] offer_newest;
+  reg [SLOT_WIDTH-1:0] offer_newest_slot;
+  integer newest_slot;
+  always @(*) begin
+    offer_newest_slot = {SLOT_WIDTH{1'b0}};
+    for (newest_slot = 0; newest_slot < GRANT_SLOTS; newest_slot = newest_slot + 1) begin
+      offer_newest[newest_slot] = slot_valid_reg[newest_slot] && slot_newest_reg[newest_slot] &&
+          (slot_tile_reg[newest_slot] == offer_tile_reg);
+      if (offer_newest[newest_slot]) begin
+        offer_newest_slot = offer_newest_slot | newest_slot[SLOT_WIDTH-1:0];
+      end
+    end
+  end
+  wire offer_has_grant = |offer_newest;
+
   // Pointers, slots and messages
   integer q;
   always @(posedge clk) begin
@@ -331,41 +374,63 @@ module ynk_xni_grant #(
         tile_last_reg[q] <= {`YNK_TILE_W{1'b1}};
       end
       slot_valid_reg <= {GRANT_SLOTS{1'b0}};
+      slot_first_reg <= {GRANT_SLOTS{1'b0}};
+      slot_newest_reg <= {GRANT_SLOTS{1'b0}};
+      slot_older_valid_reg <= {GRANT_SLOTS{1'b0}};
       msg_valid <= 1'b0;
       msg_route <= 10'd0;
       reclaim_valid <= 1'b0;
       reclaim_part <= 4'd0;
       reclaim_tile <= {`YNK_TILE_W{1'b0}};
-      reclaim_level_reg <= {LEVEL_WIDTH{1'b0}};
+      reclaim_slot_reg <= {SLOT_WIDTH{1'b0}};
+      used_last_reg <= 1'b0;
+      used_slot_reg <= {SLOT_WIDTH{1'b0}};
+      granted_last_reg <= 1'b0;
+      granted_tile_reg <= {`YNK_TILE_W{1'b0}};
     end else begin
       if (msg_ready) msg_valid <= 1'b0;
 
-      // Count down live grants
+      // Count down live grants, and extend those of a tile whose level rises
       for (q = 0; q < GRANT_SLOTS; q = q + 1) begin
-        if (slot_valid_reg[q] && slot_timer_reg[q] != {TIMER_WIDTH{1'b0}}) begin
+        if (level_raise && slot_valid_reg[q] && (slot_tile_reg[q] == reclaim_tile)) begin
+          slot_timer_reg[q] <= slot_timer_reg[q] + level_extend -
+              {{(TIMER_WIDTH - 1) {1'b0}}, slot_timer_reg[q] != {TIMER_WIDTH{1'b0}}};
+        end else if (slot_valid_reg[q] && slot_timer_reg[q] != {TIMER_WIDTH{1'b0}}) begin
           slot_timer_reg[q] <= slot_timer_reg[q] - 1'b1;
         end
       end
 
+      // Take promotions
+      slot_first_reg <= slot_first;
+      slot_older_valid_reg <= slot_older_valid_reg & ~promote;
+
       // Release a used or expired grant
+      used_last_reg <= use_fire;
+      used_slot_reg <= use_slot;
       if (use_fire) slot_valid_reg[use_slot] <= 1'b0;
       reclaim_valid <= expired_found;
       if (expired_found) begin
         slot_valid_reg[expired_slot] <= 1'b0;
         reclaim_part <= slot_part_reg[expired_slot];
         reclaim_tile <= slot_tile_reg[expired_slot];
-        reclaim_level_reg <= slot_level_reg[expired_slot];
+        reclaim_slot_reg <= expired_slot;
       end
 
-      // Issue a grant
+      // Issue a grant behind the newest one of its tile
+      granted_last_reg <= grant_fire;
       if (grant_fire) begin
+        granted_tile_reg <= offer_tile_reg;
         part_last_reg <= offer_part_reg;
         tile_last_reg[offer_part_reg] <= offer_tile_reg;
         slot_valid_reg[free_slot] <= 1'b1;
         slot_tile_reg[free_slot] <= offer_tile_reg;
         slot_part_reg[free_slot] <= offer_part_reg;
-        slot_level_reg[free_slot] <= offer_level;
         slot_timer_reg[free_slot] <= grant_life;
+        slot_first_reg[free_slot] <= !offer_has_grant;
+        slot_newest_reg[free_slot] <= 1'b1;
+        slot_older_valid_reg[free_slot] <= offer_has_grant;
+        slot_older_reg[free_slot] <= offer_newest_slot;
+        if (offer_has_grant) slot_newest_reg[offer_newest_slot] <= 1'b0;
         msg_valid <= 1'b1;
         msg_route <= {offer_part_reg, offer_y_reg, offer_x_reg};
       end

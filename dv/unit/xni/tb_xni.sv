@@ -159,25 +159,41 @@ module tb_xni #(
     end
   endfunction
 
-  // Check the registered slot match against a full search of the grant slots. The match is
-  // taken when the header is registered and patched when a grant fills a slot, so a missed
-  // patch shows here as a resend that finds no grant or the wrong one.
+  // Cycle in which each grant slot was last filled
+  int slot_filled[XNI_ENTRIES];
+  bit slot_was_valid[XNI_ENTRIES];
+  always @(posedge clk) begin
+    for (int slot = 0; slot < XNI_ENTRIES; slot++) begin
+      if (dut.u_grant.slot_valid_reg[slot] && !slot_was_valid[slot]) slot_filled[slot] = cycle;
+      slot_was_valid[slot] = dut.u_grant.slot_valid_reg[slot];
+    end
+  end
+
+  // Check the grant lookup against a full search of the grant slots for the oldest live grant
+  // of the header's tile. The match is taken when the header is registered and patched when a
+  // grant fills a slot, so a missed patch shows here as a resend that finds no grant or the
+  // wrong one.
   always @(posedge clk) begin
     if (rst_n && dut.rst_int_n && dut.decide) begin
       automatic int header_tile = int'(dut.hdr_src_y_reg) * MESH_X + int'(dut.hdr_src_x_reg);
       automatic bit expect_hit = 0;
-      automatic int expect_part = 0;
-      for (int slot = XNI_ENTRIES - 1; slot >= 0; slot--) begin
-        if (dut.u_grant.slot_valid_reg[slot] && int'(dut.u_grant.slot_tile_reg[slot]) == header_tile) begin
+      automatic int expect_slot = 0;
+      for (int slot = 0; slot < XNI_ENTRIES; slot++) begin
+        if (dut.u_grant.slot_valid_reg[slot] && int'(dut.u_grant.slot_tile_reg[slot]) == header_tile &&
+            (!expect_hit || slot_filled[slot] < slot_filled[expect_slot])) begin
           expect_hit = 1;
-          expect_part = int'(dut.u_grant.slot_part_reg[slot]);
+          expect_slot = slot;
         end
       end
       check(dut.use_hit == expect_hit, $sformatf("grant lookup of tile %0d gave hit %0d, slots give %0d",
                                                  header_tile, dut.use_hit, expect_hit));
       if (expect_hit) begin
-        check(int'(dut.use_part) == expect_part, $sformatf("grant lookup of tile %0d gave partition %0d, slots give %0d",
-                                                           header_tile, dut.use_part, expect_part));
+        check(int'(dut.u_grant.use_slot) == expect_slot, $sformatf(
+              "grant lookup of tile %0d gave slot %0d, its oldest grant is in slot %0d", header_tile,
+              dut.u_grant.use_slot, expect_slot));
+        check(int'(dut.use_part) == int'(dut.u_grant.slot_part_reg[expect_slot]), $sformatf(
+              "grant lookup of tile %0d gave partition %0d, slots give %0d", header_tile,
+              dut.use_part, dut.u_grant.slot_part_reg[expect_slot]));
       end
     end
   end
@@ -268,6 +284,7 @@ module tb_xni #(
   int retry_seen = 0;
   int grant_seen = 0;
   int grant_seen_part[int];
+  int grant_order[$];
   int reclaim_events = 0;
   int reclaim_tiles[$];
 
@@ -453,6 +470,7 @@ module tb_xni #(
       check(rx_packet.size() == 1, "GRANT is header only");
       grant_seen_part[int'(head[`YNK_RF_PART])]++;
       grant_rx_tile[tile]++;
+      grant_order.push_back(tile);
       if (!ignore_grants && held.exists(tile) && held[tile].size() > 0) begin
         int id = held[tile].pop_front();
         if (resend_delay.exists(tile)) begin
@@ -1714,6 +1732,106 @@ module tb_xni #(
     finish_test("req_exclude");
   endtask
 
+  // Refuse reads of the given tiles in turn while one read of the holder keeps a quota of one,
+  // then raise the quota so that the refused reads get GRANTs
+  task automatic refuse_reads(int part, int holder, int tiles[$], int count, longint base);
+    cfg_quota = {16{16'h0040}};
+    set_quota(part, 1, 0);
+    tile_part[holder] = part;
+    foreach (tiles[n]) tile_part[tiles[n]] = part;
+    retry_seen = 0;
+    grant_seen = 0;
+    grant_order.delete();
+    slave_hold = 1;
+    void'(new_request(holder, 1'b0, base, MAX_SIZE, 0));
+    send_request(next_req_id - 1, 1'b0);
+    wait_cycles(100);
+    for (int n = 0; n < count; n++) begin
+      void'(new_request(tiles[n%tiles.size()], 1'b0, base + (n + 1) * LINE, MAX_SIZE, 0));
+      send_request(next_req_id - 1, 1'b0);
+    end
+    wait_cycles(300);
+    check(retry_seen == count, $sformatf("%0d RETRY for %0d refused", retry_seen, count));
+  endtask
+
+  // Two tiles wait with three refused reads each, and six GRANTs leave as fast as the NI
+  // gives them. Round robin over the waiting tiles must alternate.
+  task automatic test_grant_order();
+    int tiles[$] = '{48, 49};
+    $display("test grant_order: GRANTs alternate between two waiting tiles");
+    cfg_grant_timeout = 16'd2000;
+    fast_credits = 1;
+    resend_delay[48] = 200;
+    resend_delay[49] = 200;
+    refuse_reads(5, 47, tiles, 6, 64'h7800_0000);
+    set_quota(5, 7, 0);
+    wait_cycles(100);
+    $display("  GRANTs to tiles %p", grant_order);
+    check(grant_order.size() == 6, $sformatf("%0d GRANTs for 6 refused", grant_order.size()));
+    for (int n = 1; n < grant_order.size(); n++) begin
+      check(grant_order[n] != grant_order[n-1], $sformatf(
+            "GRANTs %0d and %0d both to tile %0d while the other tile waited", n, n + 1,
+            grant_order[n]));
+    end
+    slave_hold = 0;
+    wait_drain(20000, "grant_order");
+    resend_delay.delete();
+    fast_credits = 0;
+    cfg_grant_timeout = 16'd256;
+    finish_test("grant_order");
+  endtask
+
+  // A tile holds an older grant in a higher slot than its younger one, and resends 200 cycles
+  // after each GRANT with a 256-cycle grant timeout. Each resend must take the oldest grant,
+  // or the older one expires before the second resend arrives.
+  task automatic test_grant_oldest();
+    int tiles[$] = '{52, 51};
+    int start_reclaim = reclaim_events;
+    $display("test grant_oldest: a resend takes the oldest live grant of its tile");
+    cfg_grant_timeout = 16'd256;
+    fast_credits = 1;
+    resend_delay[52] = 200;
+    refuse_reads(6, 50, tiles, 3, 64'h7900_0000);
+
+    // Tile 51 takes the first grant slot and frees it at once, tile 52 its first grant
+    set_quota(6, 3, 0);
+    while (grant_seen < 2) @(negedge clk);
+    check(grant_order[0] == 51 && grant_order[1] == 52, $sformatf("GRANTs to tiles %p", grant_order));
+
+    // Free an entry 120 cycles later, whose grant reuses the lower slot
+    wait_cycles(120);
+    slave_release = 1;
+    while (grant_seen < 3) @(negedge clk);
+    slave_hold = 0;
+    wait_drain(20000, "grant_oldest");
+    check(!grant_reclaimed_tile.exists(52) || grant_reclaimed_tile[52] == 0, $sformatf(
+          "%0d grants of tile 52 reclaimed", grant_reclaimed_tile[52]));
+    check(reclaim_events == start_reclaim, $sformatf("%0d grants reclaimed",
+                                                     reclaim_events - start_reclaim));
+    resend_delay.delete();
+    fast_credits = 0;
+    finish_test("grant_oldest");
+  endtask
+
+  // Six GRANTs to one tile leave together at the lowest level, and the tile resends 3,000
+  // cycles after each, below 16 times the 256-cycle grant timeout. It may lose at most four.
+  task automatic test_grant_losses();
+    int tiles[$] = '{53};
+    int start_reclaim = reclaim_events;
+    $display("test grant_losses: at most four grants lost with a round trip below 16 grant timeouts");
+    cfg_grant_timeout = 16'd256;
+    resend_delay[53] = 3000;
+    refuse_reads(7, 54, tiles, 6, 64'h7a00_0000);
+    set_quota(7, 7, 0);
+    slave_hold = 0;
+    wait_drain(40000, "grant_losses");
+    $display("  %0d GRANTs, %0d reclaimed", grant_seen, reclaim_events - start_reclaim);
+    check(reclaim_events - start_reclaim <= 4, $sformatf("%0d grants of tile 53 reclaimed, limit 4",
+                                                        reclaim_events - start_reclaim));
+    resend_delay.delete();
+    finish_test("grant_losses");
+  endtask
+
   initial begin
     void'($urandom(32'h5eed_0001));
     $display("target NI with %0d entries, %0d-flit buffers and %0d-byte lines", XNI_ENTRIES,
@@ -1742,6 +1860,9 @@ module tb_xni #(
     test_drain_cut();
     test_rsp_exclude();
     test_req_exclude();
+    test_grant_order();
+    test_grant_oldest();
+    test_grant_losses();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
