@@ -550,9 +550,9 @@ resend arrives within the life of its grant.
 
 A resend that arrives after its grant was reclaimed is admitted if the quota
 rule allows, and is otherwise refused again. Its tile then waits for another
-GRANT, whose life is twice as long (see Quotas and grants). A tile whose round
-trip stays below 16 x GRANT_TIMEOUT loses at most four grants between two
-resets of the target NI. Each loss costs at most one more wait of the bound
+GRANT, whose life is twice as long (see Quotas and grants). A tile that
+resends on every GRANT, in order, and whose round trip stays below 16 x
+GRANT_TIMEOUT loses at most four grants between two resets of the target NI. Each loss costs at most one more wait of the bound
 above, so no request waits five times that bound. The bound assumes that the
 controller answers every request and that the controllers together serve
 requests faster than the tiles send them.
@@ -680,14 +680,17 @@ waiting tile, round robin over partitions, then round robin over that
 partition's waiting tiles. It reserves an entry for that tile, decrements the
 tile's waiting count and sends it a GRANT. The next request from that tile with
 GRANTED = 1 takes the reserved entry. Up to XNI_ENTRIES reservations can be
-held at once.
+held at once. A tile is not picked twice in a row while another tile of its
+partition waits.
 
 A reservation not used within its life is freed and logged as
 ``YNK_EVT_GRANT_RECLAIM``. The life is GRANT_TIMEOUT x 2^L cycles, where L is
 the miss level of the tile (0 to 4). L is 0 after a reset of the target NI, and
-the reclaim of a reservation that was made at the current L of its tile raises
-L by one. A request with GRANTED = 1 that finds no reservation for its tile
-(its reservation was reclaimed, or ``ctrl_rst_n`` cleared it) is accepted
+every reclaim raises the L of its tile by one, up to 4. The raise also extends
+each reservation that the tile still holds to the life of the new L, counted
+from the GRANT that made it. A request with GRANTED = 1 takes the oldest
+reservation of its tile. One that finds no reservation for its tile (its
+reservation was reclaimed, or ``ctrl_rst_n`` cleared it) is accepted
 under the first three conditions above, without the fourth, and is otherwise
 refused.
 

@@ -367,11 +367,6 @@ Not built or not run
   fault log, and reports no entry timeout when records overflowed, so an
   entry timeout among the overflowed records (288 in the 8x8 ``mem_hot``
   run) goes unseen by it. Found by reading, not fixed.
-* The target NI chapter says that a tile whose GRANT round trip is under 16
-  times GRANT_TIMEOUT loses at most four grants between resets. On the 4x4
-  mesh tile 8 lost 11 grants with round trips of at most about 2,191
-  cycles, because several grants given at one level expire and raise the
-  level only once. Found with a probe, not fixed.
 * Both NIs at the reduced width (``DATA_WIDTH`` 64, ``FLIT_WIDTH`` 192) run
   in their unit testbenches only (``make test-xni_narrow``, ``make
   test-tni_narrow`` and ``make test-tni_axi_narrow``). The 2x2 top level has
@@ -525,13 +520,26 @@ Not built or not run
 * A tile whose GRANT round trip stays above 16 x GRANT_TIMEOUT (4,096 cycles
   at reset) still loses every grant, because the grant life stops doubling
   there. Its late resends are admitted only when the quota rule allows.
-* A resend takes any live grant of its tile, not the oldest. A late resend
-  can therefore use the grant of a later GRANT, whose own resend then finds
-  none and is handled as late. This was seen in the ``late_grant`` trace and
-  costs one more refusal each time.
-* The tile pick of the target NI reads its last winner a cycle late, so a
-  tile that is still waiting can get two grants in a row. This was found by
-  reading the grant module and is not fixed.
+* Since every reclaim raises the miss level, a far tile soon holds its grants
+  for its whole round trip instead of losing them, and each held grant counts
+  against the quota of its partition. In the xni test ``late_grant`` (``make
+  test-xni``) the four near tiles completed 515 requests in the window and the
+  slowest far tile 83, with 8 grants reclaimed and a longest wait of 1,590
+  cycles. The RTL that raised the level once per burst of reclaims gave 929,
+  117, 30 and 1,652 cycles. Its far tiles lost grants more often, and their
+  late resends were admitted past the waiting tiles, which freed quota
+  sooner. Both stay within the wait bound of the interface chapter, and the
+  8x8 tests ``grant_late``, ``mem_far`` and ``mem_hot`` have not been run on
+  this RTL.
+* The partition pick of the target NI also reads its last winner a cycle
+  late, and the partition of an offer is chosen two cycles before its GRANT,
+  so while two partitions wait the GRANTs go to them in pairs. A probe run of
+  the xni testbench (8 entries, two partitions with three refused reads each,
+  not in the suite) gave GRANTs to partitions 8, 8, 9, 9, 8, 9. The long-run
+  shares stay equal. Leaving the granted partition out as the tile pick does
+  would drop the next offer and move the partition, which spaces GRANTs four
+  cycles apart while partitions alternate, against two now. That change has
+  not been made.
 * The target NI row of the implementation chapter (93,076 cells, +0.58 ns)
   is from the RTL with 8 grant slots. The figures of the current RTL, with 64
   slots, are in the timing section of the target NI chapter

@@ -258,7 +258,10 @@ against the current counts and waiting list when it is taken. The partition
 pick holds its choice while no partition is eligible, and no offer is made in
 the cycle after it moves, because the tile pick then still follows the
 pointer of the previous partition. Without these two rules every offer made
-as an entry frees would go to the lowest-numbered waiting tile. A GRANT enters
+as an entry frees would go to the lowest-numbered waiting tile. For the same
+reason the tile that was granted in the cycle before is left out of the tile
+pick, so a tile that is still waiting does not get a second GRANT ahead of the
+other waiting tiles of its partition. A GRANT enters
 the same queue as the RETRY messages, behind the RETRY of the refusal that it
 answers. If it could overtake that RETRY, the tile would find nothing held,
 ignore the GRANT, and wait for another that never comes. A GRANT takes the
@@ -266,22 +269,42 @@ next free place in the queue ahead of a new refusal, which waits in the header
 register meanwhile. While refused requests arrive back to back and the
 responses leave more slowly, each place that frees would otherwise go to the
 next refusal, and no GRANT would leave until the requests stopped. A
-resend with GRANTED = 1 from a tile that holds a grant uses it without a quota
-check. A grant that is not used within its life is released and logged as
-``YNK_EVT_GRANT_RECLAIM`` with the tile as destination.
+resend with GRANTED = 1 from a tile that holds a grant uses the oldest grant of
+that tile without a quota check. A grant that is not used within its life is
+released and logged as ``YNK_EVT_GRANT_RECLAIM`` with the tile as destination.
+
+The grants of one tile are kept in order of age. Each slot points to the next
+older grant of its tile and is marked when it holds the newest one, and the
+oldest grant of each tile is marked first. A new grant points to the newest
+grant of its tile, or is first if the tile holds none. Only a first grant is
+used by a resend or reclaimed. When it is released, the grant that points to it
+becomes first in the next cycle, and a resend in that cycle already finds it.
+If a resend took any grant of its tile, a late resend could take the grant of
+a later GRANT, which would then expire before the resend that answers it.
 
 The life of a grant is ``cfg_grant_timeout`` shifted left by the miss level of
-its tile. Each tile has a level from 0 to 4, which is 0 after a reset. The
-reclaim of a grant that was given at the current level of its tile raises that
-level by one, and nothing lowers it until the next reset. Grants given together
-at one level and reclaimed together therefore raise it by one step only. A far
-tile in a loaded mesh whose resends take longer than ``cfg_grant_timeout`` to
-arrive loses a few grants and is then served at a level where its resends
-arrive in time. It would otherwise lose every grant it gets while other tiles
-keep the waiting list full. A tile whose round trip stays below 16 ×
-``cfg_grant_timeout`` loses at most four grants over the time between resets.
-A higher level costs capacity only when a tile ignores its GRANT, and then the
-entry is held for at most 16 × ``cfg_grant_timeout`` cycles.
+its tile. Each tile has a level from 0 to 4, which is 0 after a reset. Every
+reclaim of a grant raises the level of its tile by one, and nothing lowers it
+until the next reset. The raise also extends every live grant of that tile by
+its old life, so all of them then have the life of the new level, as if they
+had been given at it. A far tile in a loaded mesh whose resends take longer
+than ``cfg_grant_timeout`` to arrive loses a few grants and is then served at a
+level where its resends arrive in time. It would otherwise lose every grant it
+gets while other tiles keep the waiting list full. A higher level costs
+capacity only when a tile ignores its GRANT, and then the entry is held for at
+most 16 × ``cfg_grant_timeout`` cycles.
+
+A tile that resends on every GRANT, in the order of its GRANTs and within 16 ×
+``cfg_grant_timeout`` cycles of each, loses at most four grants between resets
+of the target NI, with ``cfg_grant_timeout`` held constant. The tile's grants
+expire oldest first, because they share one life and were given in different
+cycles. A grant that becomes first can expire no earlier than the cycle after
+its promotion, and the raise of the reclaim before it has then extended its
+life. Each lost grant therefore raises the level by one, so at most four are
+lost below level 4. At level 4 every grant lives 16 × ``cfg_grant_timeout``
+cycles, and by the time its own resend arrives it has been used, because each
+resend takes the oldest grant and there are at least as many resends as grants
+that were not lost.
 
 A resend with GRANTED = 1 whose grant has already been reclaimed is admitted
 under the quota rule without the waiting-tile condition, because it has had its
@@ -292,13 +315,15 @@ The grant slots are compared with the source tile of a request as its header
 is registered, a cycle before the decision, and the result is kept per slot.
 When a GRANT fills a slot in that time, the slot's result is set from the
 granted tile. The decision then only combines these results with the live
-slots. A reclaim raises the miss level a cycle after the grant expires, from
-the registered reclaim, and a GRANT given to that tile in the same cycle
-takes the raised level, so grant lives are the same as with an immediate
-raise. When a resend uses the expired grant that the reclaim would take in the
-same cycle, the resend keeps it and no grant is reclaimed in that cycle. Any
-other expired grant is reclaimed in a later cycle, because its timer stays at
-zero.
+first grants. The promotion of the next grant is made from the registered
+release, by comparing each slot's pointer with the released slot, so the
+resend lookup does not wait on the release logic. A reclaim raises the miss
+level and extends the tile's grants a cycle after the grant expires, from the
+registered reclaim, and a GRANT given to that tile in the same cycle takes the
+raised level, so grant lives are the same as with an immediate raise. When a
+resend uses the expired grant that the reclaim would take in the same cycle,
+the resend keeps it and no grant is reclaimed in that cycle. Any other expired
+grant is reclaimed in a later cycle, because its timer stays at zero.
 
 The NI admits at most one request or grant every other cycle, so the counts,
 sums and free-entry pick that the decision reads are registered and still
@@ -421,8 +446,9 @@ no response flit sent and no credit returned during one, AXI stability, bursts
 inside a line, that the partition counts equal the held entries plus the live
 grants, and that the packer never reads a half in the cycle it is written. Every RDATA flit is checked byte by byte, including the
 zero bytes that no beat touched. In every decision cycle the testbench
-also compares the grant lookup (hit and partition) with a search of all live
-grant slots for the header's tile.
+also compares the grant lookup (hit, slot and partition) with the oldest live
+grant slot of the header's tile, which it finds from the cycle in which each
+slot was filled.
 
 You run the full-size testbench with ``make test-xni``.
 
@@ -486,6 +512,23 @@ You run the full-size testbench with ``make test-xni``.
        request may wait longer from its first send to its response than the
        bound of the interface chapter with a 700-cycle round trip (3,452
        cycles at full size, 9,100 in the reduced configuration).
+     - pass
+   * - grant_order
+     - two tiles wait with three refused reads each, and the quota is raised
+       so that six GRANTs leave as fast as the NI gives them. No two
+       consecutive GRANTs may go to the same tile.
+     - pass
+   * - grant_oldest
+     - a tile holds two grants, the older one in the higher slot, and resends
+       200 cycles after each GRANT with a 256-cycle grant timeout. The
+       second GRANT follows the first by about 140 cycles, so the older grant
+       expires before the second resend unless the first resend took it. No
+       grant may be reclaimed.
+     - pass
+   * - grant_losses
+     - six GRANTs to one tile leave together at level 0, and the tile resends
+       3,000 cycles after each, with a 256-cycle grant timeout. At most four
+       grants may be reclaimed, and every request must complete.
      - pass
    * - stop
      - no response packet starts while the M_RSP stop is set, and the held

@@ -226,7 +226,10 @@ reclaims the entry it reserved.
 The injection pick serves entries in PEND that were granted ahead of those
 waiting for their first injection. The reservation at the target NI lapses if
 the resend arrives too late, so a resend must not queue behind the tile's own
-backlog of new requests, which are likely to be refused anyway.
+backlog of new requests, which are likely to be refused anyway. Granted entries
+are picked round robin, not in the order of their GRANTs. The target NI matches
+each resend with the oldest reservation of the tile, whichever entry it
+carries, so the order does not change which reservation is used.
 
 The window and the controller enable are checked again whenever a packet is
 about to be injected, first time or resend. A packet that now fails completes
