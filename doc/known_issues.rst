@@ -301,8 +301,8 @@ Missed targets
        register and misses it by 0.40 ns from ``s_mp_valid``, the target
        NI's input with the 625 ps port delay, on the current RTL. The tile NI (``make
        synth-tile-ni``: +0.53 ns register to register, +0.25 ns from
-       ports), the target NI (``make synth-target-ni``: +0.47 ns and
-       +0.19 ns) and the configuration fabric (``make synth-cfg-fabric``:
+       ports), the target NI (``make synth-target-ni``: +0.17 ns and
+       +0.10 ns) and the configuration fabric (``make synth-cfg-fabric``:
        +1.11 ns and +0.40 ns) meet the clock.
    * - ``make pnr``
      - Not run to the end. No run has reached routing, so there is no

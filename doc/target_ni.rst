@@ -404,8 +404,9 @@ Timing
 
 The grant module holds one slot per entry, so a lookup across all 64 slots
 must not sit in series with the reclaim and the miss-level update. The slot
-match is therefore registered with the header, and the miss level is raised
-from the registered reclaim, as described above. You time the unit with
+match is therefore registered with the header, the next grant of a tile is
+promoted from the registered release, and the miss level is raised from the
+registered reclaim, as described above. You time the unit with
 ``make synth-target-ni`` (full size, CTRL_INDEX 0, slow corner, before
 placement). On the current RTL it gives the following figures.
 
@@ -416,17 +417,18 @@ placement). On the current RTL it gives the following figures.
    * - Figure
      - Value
    * - Cells
-     - 107,947
+     - 129,930
    * - Flops
-     - 14,269
-   * - Worst register path (``u_grant/slot_valid_reg`` to ``count_reg``)
-     - 1.54 ns, slack +0.47 ns
+     - 14,664
+   * - Worst register path (``u_grant/used_slot_reg`` to ``count_reg``)
+     - 1.85 ns, slack +0.17 ns
    * - Worst port path (``cfg_quota`` to ``u_grant/wait_count_reg``)
-     - slack +0.19 ns
-   * - Worst path from ``hdr_src_x_reg`` or ``hdr_src_y_reg``
-     - 0.65 ns
-   * - Worst path into ``u_grant/miss_level_reg``
-     - 0.93 ns
+     - slack +0.10 ns
+
+The worst register path runs through the promotion of the next grant into
+the resend lookup and the partition counts. The paths from ``hdr_src_x_reg``
+and ``hdr_src_y_reg`` and into ``u_grant/miss_level_reg`` have not been
+reported separately on this RTL.
 
 The port path includes the 625 ps input delay of ``cfg_quota``.
 
