@@ -459,8 +459,6 @@ module ynk_formal_router #(
         assert (held_reg[OUT_L][vc] <= COUNT_W'(VC_DEPTH));
       end
 
-      // Packet, tracked-flit and C-bit checks stay bounded
-`ifndef INDUCTION
       for (out = 0; out < NUM_OUT; out = out + 1) begin
         if (out_valid[out]) begin
           // Whole packets, one at a time in each output VC
@@ -470,8 +468,17 @@ module ynk_formal_router #(
           if (out_flit[out][`YNK_RF_ERR]) begin
             assert (out_flit[out][`YNK_RF_TAIL]);
           end
+        end
+      end
 
-          // Tracked flits leave once, at their own port, in order
+      // No head through a port whose connectivity bit is clear
+      if (e_sa_accept && e_sa_flit[`YNK_RF_HEAD]) begin
+        assert (e_conn);
+      end
+
+      // Tracked flits leave once, at their own port, in order
+      for (out = 0; out < NUM_OUT; out = out + 1) begin
+        if (out_valid[out]) begin
           if (out_flit[out][CTRL_W+:FLIT_WIDTH] == TAG_FIRST) begin
             assert (first_sent_reg && !first_seen_reg[out]);
             assert (first_bcast || (first_port == out_port[out]));
@@ -482,12 +489,6 @@ module ynk_formal_router #(
           end
         end
       end
-
-      // No head through a port whose connectivity bit is clear
-      if (e_sa_accept && e_sa_flit[`YNK_RF_HEAD]) begin
-        assert (e_conn);
-      end
-`endif
 
       // Nothing handed to an NI in reset
       if (l_ni_reset && l_reset_d1_reg) begin
@@ -507,6 +508,7 @@ module ynk_formal_router #(
   localparam [1:0] MODE_IDLE = 2'd0;
   localparam [1:0] MODE_UNI = 2'd1;
   localparam [1:0] MODE_BCAST = 2'd2;
+  localparam [1:0] MODE_DROP = 2'd3;
 
   wire [RC_W-1:0] in_count[NP][NUM_VC];
   wire [1:0] in_mode[NP][NUM_VC];
@@ -547,6 +549,35 @@ module ynk_formal_router #(
   endgenerate
 
   wire [NUM_VC-1:0] l_credit_pending = u_router.l_credit_reg;
+
+  // VC buffer slots, ST selects and arrivals of every input
+  wire [CTRL_W-1:0] slot_ctrl[NP][NUM_VC][VC_DEPTH];
+  wire [CLS_W-1:0] st_vc[NP];
+  wire [PTR_W-1:0] st_slot[NP];
+  wire [NP-1:0] st_synth;
+  wire [CTRL_W-1:0] st_synth_ctrl[NP];
+  wire [NP-1:0] st_sel[NP];
+  wire [NP-1:0] sa_valid;
+  genvar depth_index;
+  generate
+    for (port_index = 0; port_index < NP; port_index = port_index + 1) begin : g_buffer
+      assign st_vc[port_index] = u_router.g_in[port_index].u_input.u_buffer.st_vc_reg;
+      assign st_slot[port_index] = u_router.g_in[port_index].u_input.u_buffer.st_slot_reg;
+      assign st_synth[port_index] = u_router.g_in[port_index].u_input.u_buffer.st_synth_reg;
+      assign st_synth_ctrl[port_index] = u_router.g_in[port_index].u_input.u_buffer.st_ctrl_reg;
+      assign st_sel[port_index] = u_router.g_out[port_index].u_output.st_sel;
+      for (vc_index = 0; vc_index < NUM_VC; vc_index = vc_index + 1) begin : g_vc
+        for (depth_index = 0; depth_index < VC_DEPTH; depth_index = depth_index + 1) begin : g_slot
+          assign slot_ctrl[port_index][vc_index][depth_index] =
+              u_router.g_in[port_index].u_input.u_buffer.buf_mem[vc_index][depth_index][CTRL_W-1:0];
+        end
+      end
+    end
+    for (port_index = 0; port_index < NUM_MESH; port_index = port_index + 1) begin : g_arrival
+      assign sa_valid[port_index] = u_router.g_link[port_index].sa_valid_reg;
+    end
+    assign sa_valid[PORT_L] = 1'b0;
+  endgenerate
 
   // Reset seen in the last cycle
   logic after_reset_reg;
@@ -638,6 +669,7 @@ module ynk_formal_router #(
   integer lane;
   integer port;
   integer owner;
+  integer offset;
   always @(posedge clk) begin
     if (rst_n && started_reg) begin
       for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
@@ -710,6 +742,15 @@ module ynk_formal_router #(
           end
         end
 
+        // Live buffer slots hold flits of their own class
+        for (port = 0; port < NP; port = port + 1) begin
+          for (offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+            if (offset < in_count[port][lane]) begin
+              assert (slot_ctrl[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))][`YNK_RF_CLS] == lane);
+            end
+          end
+        end
+
         // The NI and the L input agree on the open packet
         // A packet cut by an NI reset stays open at the input until its
         // error tail leaves, and the NI waits for that before it sends again.
@@ -725,6 +766,492 @@ module ynk_formal_router #(
           if (port != PORT_L) begin
             assert (!in_closing[port][lane]);
           end
+        end
+      end
+    end
+  end
+
+  // Absent ports stay quiet, and the ST flit is the one its output counted
+  always @(posedge clk) begin
+    if (rst_n && started_reg) begin
+      for (int port = 0; port < NP; port = port + 1) begin
+        if ((port != PORT_L) && (port != PORT_E)) begin
+          assert (!sa_valid[port]);
+          assert (!st_valid[port]);
+          assert (out_owned[port] == '0);
+        end
+        assert (!st_sink[port]);
+        for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+          if (in_mode[port][lane] == MODE_UNI) begin
+            assert ((in_out[port][lane] == PORT_E) || (in_out[port][lane] == PORT_L));
+          end
+        end
+        if (st_valid[port]) begin
+          assert (st_cls[port] < NUM_VC);
+          assert ((st_sel[port] == NP'(1) << PORT_E) || (st_sel[port] == NP'(1) << PORT_L));
+          for (int source = 0; source < NP; source = source + 1) begin
+            if (st_sel[port][source]) begin
+              assert (st_vc[source] == st_cls[port]);
+              assert (st_synth[source] ||
+                  (slot_ctrl[source][st_vc[source]][st_slot[source]][`YNK_RF_CLS] == st_cls[port]));
+            end
+          end
+        end
+      end
+      if (m_l_valid) begin
+        assert (l_out_cls < NUM_VC);
+      end
+`ifndef NI_RESET
+      assert (!l_wait_reg);
+`endif
+    end
+  end
+
+  // Packet order in the VC buffers
+  // The first flit of a VC is a head exactly when no packet of the VC is
+  // being popped, each later flit is a head when the one before it is a tail,
+  // and the last one leaves the VC open unless it is a tail. An acquired snoop
+  // head stays first in its VC until its last copy leaves.
+  logic [CTRL_W-1:0] entry_ctrl;
+  logic [CTRL_W-1:0] last_ctrl;
+  always @(*) begin
+    for (int port = 0; port < NP; port = port + 1) begin
+      for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+        last_ctrl = '0;
+        for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+          entry_ctrl = slot_ctrl[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))];
+          if (rst_n && started_reg && (offset < in_count[port][lane])) begin
+            assert (!entry_ctrl[`YNK_RF_ERR]);
+            if (offset == 0) begin
+              if (in_mode[port][lane] == MODE_IDLE) begin
+                assert (entry_ctrl[`YNK_RF_HEAD]);
+              end
+              if ((in_mode[port][lane] == MODE_UNI) || (in_mode[port][lane] == MODE_DROP)) begin
+                assert (!entry_ctrl[`YNK_RF_HEAD]);
+              end
+            end else begin
+              assert (entry_ctrl[`YNK_RF_HEAD] == last_ctrl[`YNK_RF_TAIL]);
+            end
+          end
+          if (offset < in_count[port][lane]) begin
+            last_ctrl = entry_ctrl;
+          end
+        end
+        if (rst_n && started_reg && !in_closing[port][lane]) begin
+          if (in_count[port][lane] == '0) begin
+            assert (in_open[port][lane] == (in_mode[port][lane] != MODE_IDLE));
+          end else begin
+            assert (in_open[port][lane] == !last_ctrl[`YNK_RF_TAIL]);
+          end
+        end
+      end
+    end
+  end
+
+  // Connectivity bit of the east port for a class
+  function automatic logic east_conn(input logic [CLS_W-1:0] cls);
+    logic [`YNK_NR_W-1:0] net;
+    net = (cls == `YNK_CLS_M_RSP) ? cfg_route[`YNK_RX_MRSP] :
+        (cls == `YNK_CLS_M_REQ) ? cfg_route[`YNK_RX_MEM] : cfg_route[`YNK_RX_DOM];
+    east_conn = net[DIR_E];
+  endfunction
+
+  // Packet order across the link into the router
+  localparam int SEQ_W = `YNK_SEQ_W;
+  localparam int INDEX_W = $clog2(RETRY_DEPTH);
+  localparam int FLIT_LSB = SEQ_W + 16;
+  wire [SEQ_W-1:0] in_expected = u_router.g_link[DIR_E].u_rx.expected_reg;
+  wire [SEQ_W-1:0] in_tail = u_east_tx.tail_reg;
+  wire [SEQ_W-1:0] out_expected = u_east_rx.expected_reg;
+  wire [SEQ_W-1:0] out_tail = u_router.g_link[DIR_E].u_tx.tail_reg;
+
+  logic [CLS_SLOTS-1:0] in_walk;
+  logic [CTRL_W-1:0] in_walk_ctrl;
+  logic [INDEX_W-1:0] in_walk_slot;
+  always @(*) begin
+    in_walk = CLS_SLOTS'(in_open[PORT_E]);
+    for (int step = 0; step < RETRY_DEPTH; step = step + 1) begin
+      in_walk_slot = INDEX_W'(in_expected) + INDEX_W'(step);
+      in_walk_ctrl = in_entries[in_walk_slot*ENTRY_W+FLIT_LSB+:CTRL_W];
+      if (SEQ_W'(step) < SEQ_W'(in_tail - in_expected)) begin
+        if (rst_n && started_reg) begin
+          assert (in_walk_ctrl[`YNK_RF_HEAD] == !in_walk[in_walk_ctrl[`YNK_RF_CLS]]);
+          assert (!in_walk_ctrl[`YNK_RF_ERR]);
+        end
+        in_walk[in_walk_ctrl[`YNK_RF_CLS]] = !in_walk_ctrl[`YNK_RF_TAIL];
+      end
+    end
+    if (rst_n && started_reg) begin
+      assert (in_walk[NUM_VC-1:0] == e_open_reg[NUM_VC-1:0]);
+    end
+  end
+
+  // Flits in switch traversal
+  logic [CTRL_W-1:0] st_ctrl[NP];
+  always @(*) begin
+    for (int port = 0; port < NP; port = port + 1) begin
+      st_ctrl[port] = '0;
+      for (int source = 0; source < NP; source = source + 1) begin
+        if (st_sel[port][source]) begin
+          st_ctrl[port] = st_synth[source] ? st_synth_ctrl[source] :
+              slot_ctrl[source][st_vc[source]][st_slot[source]];
+        end
+      end
+    end
+  end
+
+  // Packet order from each output to the flits delivered there
+  // Walking back from the receiver, the flits still on their way must
+  // continue each delivered packet, and the output VC is owned exactly while
+  // a packet is open after the flit in ST. A snoop VC is also owned from its
+  // acquisition until the head copy is granted.
+  logic [CLS_SLOTS-1:0] out_walk[NUM_OUT];
+  logic [CTRL_W-1:0] out_walk_ctrl;
+  logic [INDEX_W-1:0] out_walk_slot;
+  always @(*) begin
+    out_walk[OUT_E] = out_open_reg[OUT_E];
+    for (int step = 0; step < RETRY_DEPTH; step = step + 1) begin
+      out_walk_slot = INDEX_W'(out_expected) + INDEX_W'(step);
+      out_walk_ctrl = out_entries[out_walk_slot*ENTRY_W+FLIT_LSB+:CTRL_W];
+      if (SEQ_W'(step) < SEQ_W'(out_tail - out_expected)) begin
+        if (rst_n && started_reg) begin
+          assert (out_walk_ctrl[`YNK_RF_HEAD] == !out_walk[OUT_E][out_walk_ctrl[`YNK_RF_CLS]]);
+          assert (!out_walk_ctrl[`YNK_RF_ERR]);
+          if (out_walk_ctrl[`YNK_RF_HEAD]) begin
+            assert (east_conn(out_walk_ctrl[`YNK_RF_CLS]));
+          end
+        end
+        out_walk[OUT_E][out_walk_ctrl[`YNK_RF_CLS]] = !out_walk_ctrl[`YNK_RF_TAIL];
+      end
+    end
+
+    out_walk[OUT_L] = out_open_reg[OUT_L];
+    if (m_l_valid) begin
+      if (rst_n && started_reg) begin
+        assert (m_l_flit[`YNK_RF_HEAD] == !out_walk[OUT_L][l_out_cls]);
+        assert (!m_l_flit[`YNK_RF_ERR]);
+      end
+      out_walk[OUT_L][l_out_cls] = !m_l_flit[`YNK_RF_TAIL];
+    end
+
+    for (int out = 0; out < NUM_OUT; out = out + 1) begin
+      int port;
+      port = (out == OUT_E) ? PORT_E : PORT_L;
+      if (st_valid[port]) begin
+        if (rst_n && started_reg) begin
+          assert (st_ctrl[port][`YNK_RF_HEAD] == !out_walk[out][st_cls[port]]);
+          assert (!st_ctrl[port][`YNK_RF_ERR]);
+          if ((out == OUT_E) && st_ctrl[port][`YNK_RF_HEAD]) begin
+            assert (east_conn(st_cls[port]));
+          end
+        end
+        out_walk[out][st_cls[port]] = !st_ctrl[port][`YNK_RF_TAIL];
+      end
+      if (rst_n && started_reg) begin
+        for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+          if (lane != `YNK_CLS_C_SNP) begin
+            assert (out_walk[out][lane] == out_owned[port][lane]);
+          end else if (out_walk[out][lane]) begin
+            assert (out_owned[port][lane]);
+          end
+        end
+      end
+    end
+  end
+
+  // Broadcast state of the snoop VC
+  // A snoop packet holds the snoop VC of every port in its set. A port whose
+  // copy of the current flit is still owed keeps its VC, and so does a port
+  // that has the copy when the flit is not a tail. A port that has the tail
+  // copy is free and can already carry another input's packet.
+  localparam int SNOOP = `YNK_CLS_C_SNP;
+  wire [NP-1:0] snoop_set[NP];
+  wire [NP-1:0] snoop_pend[NP];
+  generate
+    for (port_index = 0; port_index < NP; port_index = port_index + 1) begin : g_snoop
+      assign snoop_set[port_index] = u_router.g_in[port_index].u_input.set_reg;
+      assign snoop_pend[port_index] = u_router.g_in[port_index].u_input.pend_reg;
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      for (int port = 0; port < NP; port = port + 1) begin
+        logic [CTRL_W-1:0] first;
+        logic held;
+        first = slot_ctrl[port][SNOOP][in_rd[port][SNOOP]];
+        held = in_count[port][SNOOP] != '0;
+        assert (in_mode[port][SNOOP] != MODE_UNI);
+        if (in_mode[port][SNOOP] == MODE_BCAST) begin
+          assert (snoop_set[port] != '0);
+          assert ((snoop_set[port] & ~(NP'(1) << PORT_E | NP'(1) << PORT_L)) == '0);
+          assert ((snoop_pend[port] & ~snoop_set[port]) == '0);
+          if (snoop_set[port][PORT_E]) begin
+            assert (east_conn(SNOOP));
+          end
+          if (!held) begin
+            assert (snoop_pend[port] == snoop_set[port]);
+          end
+          for (int out = 0; out < NUM_OUT; out = out + 1) begin
+            int target;
+            target = (out == OUT_E) ? PORT_E : PORT_L;
+            if (snoop_pend[port][target]) begin
+              assert (out_owned[target][SNOOP] && (out_owner[target][SNOOP] == port));
+              assert (out_walk[out][SNOOP] == !(held && first[`YNK_RF_HEAD]));
+            end else if (snoop_set[port][target]) begin
+              assert (held);
+              if (first[`YNK_RF_TAIL]) begin
+                assert (!(out_owned[target][SNOOP] && (out_owner[target][SNOOP] == port)));
+              end else begin
+                assert (out_walk[out][SNOOP]);
+                assert (out_owned[target][SNOOP] && (out_owner[target][SNOOP] == port));
+              end
+            end
+          end
+        end
+      end
+      for (int out = 0; out < NUM_OUT; out = out + 1) begin
+        int target;
+        target = (out == OUT_E) ? PORT_E : PORT_L;
+        if (out_owned[target][SNOOP]) begin
+          assert ((out_owner[target][SNOOP] == PORT_E) || (out_owner[target][SNOOP] == PORT_L));
+          for (int port = 0; port < NP; port = port + 1) begin
+            if (out_owner[target][SNOOP] == port) begin
+              assert ((in_mode[port][SNOOP] == MODE_BCAST) && snoop_set[port][target]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Route of the tracked flits
+  // Both tracked flits carry the route fields of the first, so one route
+  // compute gives the ports that either can leave through.
+  wire first_route_bcast;
+  wire first_route_drop;
+  wire [NP-1:0] first_route_set;
+  ynk_route_compute #(
+      .NUM_PORTS(NP),
+      .IN_PORT  (PORT_L),
+      .HAS_M    (0),
+      .LA_FIXED (-1)
+  ) u_first_route (
+      .coord_x        (3'd0),
+      .coord_y        (3'd0),
+      .own_export     (u_router.g_in[PORT_L].u_input.u_route.own_export),
+      .nbr_export     (nbr_export),
+      .head_ctrl      (first_ctrl_reg),
+      .out_port       (),
+      .la_next        (),
+      .drop           (first_route_drop),
+      .drop_code      (),
+      .drop_reason    (),
+      .bcast          (first_route_bcast),
+      .bcast_set      (first_route_set),
+      .bcast_trim     (),
+      .bcast_trim_code()
+  );
+  wire [NP-1:0] first_dest = first_route_bcast ? first_route_set :
+      first_route_drop ? '0 : (NP'(1) << first_port);
+  wire [CLS_W-1:0] first_cls = first_ctrl_reg[`YNK_RF_CLS];
+
+  function automatic logic first_route(input logic [CTRL_W-1:0] ctrl);
+    first_route = (ctrl[CTRL_W-1:SAME_LSB] == first_ctrl_reg[CTRL_W-1:SAME_LSB]) &&
+        (ctrl[`YNK_RF_CLS] == first_cls);
+  endfunction
+
+  // Payload of every buffer slot
+  wire [FLIT_WIDTH-1:0] slot_tag[NP][NUM_VC][VC_DEPTH];
+  generate
+    for (port_index = 0; port_index < NP; port_index = port_index + 1) begin : g_tag
+      for (vc_index = 0; vc_index < NUM_VC; vc_index = vc_index + 1) begin : g_vc
+        for (depth_index = 0; depth_index < VC_DEPTH; depth_index = depth_index + 1) begin : g_slot
+          assign slot_tag[port_index][vc_index][depth_index] =
+              u_router.g_in[port_index].u_input.u_buffer.buf_mem[vc_index][depth_index][CTRL_W+:FLIT_WIDTH];
+        end
+      end
+    end
+  endgenerate
+
+  // Route fields along each packet at L
+  // A body carries the route fields of the flit before it, the first body
+  // of a VC those of the packet being popped, and the last flit those of
+  // the packet that the NI has open.
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+        logic [CTRL_W-1:0] previous;
+        logic [CTRL_W-1:0] current;
+        logic [CTRL_W-1:0] packet;
+        previous = '0;
+        for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+          current = slot_ctrl[PORT_L][lane][PTR_W'(in_rd[PORT_L][lane] + PTR_W'(offset))];
+          if (offset < in_count[PORT_L][lane]) begin
+            if ((offset > 0) && !current[`YNK_RF_HEAD]) begin
+              assert (current[CTRL_W-1:SAME_LSB] == previous[CTRL_W-1:SAME_LSB]);
+            end
+            previous = current;
+          end
+        end
+        if (l_open_reg[lane] && (in_count[PORT_L][lane] != '0)) begin
+          assert (previous[CTRL_W-1:SAME_LSB] == l_route_reg[lane][CTRL_W-1:SAME_LSB]);
+        end
+
+        // Route of the packet being popped
+        current = slot_ctrl[PORT_L][lane][in_rd[PORT_L][lane]];
+        packet = ((in_count[PORT_L][lane] != '0) && (!current[`YNK_RF_HEAD] ||
+            (in_mode[PORT_L][lane] == MODE_BCAST))) ? current : l_route_reg[lane];
+        packet[`YNK_RF_CLS] = lane;
+        if ((in_count[PORT_L][lane] != '0) || l_open_reg[lane]) begin
+          if (in_mode[PORT_L][lane] == MODE_UNI) begin
+            assert (packet[`YNK_RF_LA_PORT] == in_out[PORT_L][lane]);
+          end
+          if (first_sent_reg && first_route(packet)) begin
+            if (in_mode[PORT_L][lane] == MODE_BCAST) begin
+              assert (snoop_set[PORT_L] == first_dest);
+            end
+            if (in_mode[PORT_L][lane] == MODE_DROP) begin
+              assert (first_dest == '0);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Where each tracked flit can be
+  // A copy is placed by its distance from each output: delivered, in the
+  // L output register or the east retry buffer, in ST, then in the L input
+  // VC. Each output sees at most one copy, only if it is a destination, and
+  // the second never ahead of the first.
+  localparam int POS_W = 4;
+  localparam [POS_W-1:0] POS_NONE = '1;
+  logic [POS_W-1:0] tag_pos[2][NUM_OUT];
+  always @(*) begin
+    for (int index = 0; index < 2; index = index + 1) begin
+      logic [FLIT_WIDTH-1:0] tag;
+      logic sent;
+      logic [NUM_OUT-1:0] seen;
+      int held;
+      tag = (index == 0) ? TAG_FIRST : TAG_SECOND;
+      sent = (index == 0) ? first_sent_reg : second_sent_reg;
+      seen = (index == 0) ? first_seen_reg : second_seen_reg;
+
+      // Count live copies in the VC buffers
+      held = 0;
+      for (int port = 0; port < NP; port = port + 1) begin
+        for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+          for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+            if ((offset < in_count[port][lane]) &&
+                (slot_tag[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))] == tag)) begin
+              held = held + 1;
+              if (rst_n && started_reg) begin
+                assert ((port == PORT_L) && (lane == first_cls));
+              end
+            end
+          end
+        end
+      end
+      if (rst_n && started_reg) begin
+        assert (held <= 1);
+        if (!sent) begin
+          assert (held == 0);
+        end
+      end
+
+      for (int out = 0; out < NUM_OUT; out = out + 1) begin
+        int port;
+        int copies;
+        logic [POS_W-1:0] pos;
+        port = (out == OUT_E) ? PORT_E : PORT_L;
+        copies = 0;
+        pos = POS_NONE;
+        if (seen[out]) begin
+          copies = copies + 1;
+          pos = 0;
+        end
+
+        // Delivery path
+        if (out == OUT_L) begin
+          if (m_l_valid && (m_l_flit[CTRL_W+:FLIT_WIDTH] == tag)) begin
+            copies = copies + 1;
+            if (pos == POS_NONE) pos = 1;
+          end
+        end else begin
+          for (int step = RETRY_DEPTH - 1; step >= 0; step = step - 1) begin
+            logic [INDEX_W-1:0] entry_slot;
+            entry_slot = INDEX_W'(out_expected) + INDEX_W'(step);
+            if ((SEQ_W'(step) < SEQ_W'(out_tail - out_expected)) &&
+                (out_entries[entry_slot*ENTRY_W+FLIT_LSB+CTRL_W+:FLIT_WIDTH] == tag)) begin
+              copies = copies + 1;
+              if ((pos == POS_NONE) || (pos > POS_W'(1 + step))) pos = POS_W'(1 + step);
+            end
+          end
+        end
+        if (st_valid[port] && st_sel[port][PORT_L] && !st_synth[PORT_L] &&
+            (slot_tag[PORT_L][st_vc[PORT_L]][st_slot[PORT_L]] == tag)) begin
+          copies = copies + 1;
+          if (pos == POS_NONE) pos = POS_W'(1 + RETRY_DEPTH);
+        end
+        if (rst_n && started_reg && (copies != 0)) begin
+          assert (sent && first_dest[port]);
+        end
+
+        // Copies still owed by the L input
+        for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+          for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+            if ((offset < in_count[PORT_L][lane]) &&
+                (slot_tag[PORT_L][lane][PTR_W'(in_rd[PORT_L][lane] + PTR_W'(offset))] == tag) &&
+                (((offset == 0) && (in_mode[PORT_L][lane] == MODE_BCAST)) ?
+                 snoop_pend[PORT_L][port] : first_dest[port])) begin
+              copies = copies + 1;
+              if (pos == POS_NONE) pos = POS_W'(2 + RETRY_DEPTH + offset);
+            end
+          end
+        end
+        if (rst_n && started_reg) begin
+          assert (copies <= 1);
+        end
+        tag_pos[index][out] = pos;
+      end
+    end
+
+    // Keep the second behind the first at every output
+    if (rst_n && started_reg) begin
+      for (int out = 0; out < NUM_OUT; out = out + 1) begin
+        if (tag_pos[1][out] != POS_NONE) begin
+          assert (tag_pos[0][out] < tag_pos[1][out]);
+        end
+      end
+`ifndef NI_RESET
+      assert (!first_reset_reg);
+`endif
+    end
+  end
+
+  // Flits from the east carry no tag
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+        for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+          if (offset < in_count[PORT_E][lane]) begin
+            assert (slot_tag[PORT_E][lane][PTR_W'(in_rd[PORT_E][lane] + PTR_W'(offset))] == TAG_NONE);
+          end
+        end
+      end
+      if (!st_synth[PORT_E]) begin
+        for (int port = 0; port < NP; port = port + 1) begin
+          if (st_valid[port] && st_sel[port][PORT_E]) begin
+            assert (slot_tag[PORT_E][st_vc[PORT_E]][st_slot[PORT_E]] == TAG_NONE);
+          end
+        end
+      end
+      for (int step = 0; step < RETRY_DEPTH; step = step + 1) begin
+        logic [INDEX_W-1:0] entry_slot;
+        entry_slot = INDEX_W'(in_expected) + INDEX_W'(step);
+        if (SEQ_W'(step) < SEQ_W'(in_tail - in_expected)) begin
+          assert (in_entries[entry_slot*ENTRY_W+FLIT_LSB+CTRL_W+:FLIT_WIDTH] == TAG_NONE);
         end
       end
     end
