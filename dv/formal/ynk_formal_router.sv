@@ -1074,16 +1074,59 @@ module ynk_formal_router #(
     end
   endgenerate
 
+  // Route of the packet that each L VC sends or drops
+  // It is the route of the first body, or of the NI's open packet when the
+  // VC is empty, and it gives the mode: unicast to its port, broadcast to
+  // its set, or dropped.
+  logic [CTRL_W-1:0] packet_ctrl[NUM_VC];
+  always @(*) begin
+    for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+      logic [CTRL_W-1:0] first;
+      first = slot_ctrl[PORT_L][lane][in_rd[PORT_L][lane]];
+      packet_ctrl[lane] = ((in_count[PORT_L][lane] != '0) && (!first[`YNK_RF_HEAD] ||
+          (in_mode[PORT_L][lane] == MODE_BCAST))) ? first : l_route_reg[lane];
+      packet_ctrl[lane][`YNK_RF_CLS] = CLS_W'(lane);
+    end
+  end
+
+  wire [NUM_VC-1:0] packet_drop;
+  wire [NUM_VC-1:0] packet_bcast;
+  wire [NP-1:0] packet_set[NUM_VC];
+  wire [`YNK_PORT_WIDTH-1:0] packet_port[NUM_VC];
+  generate
+    for (vc_index = 0; vc_index < NUM_VC; vc_index = vc_index + 1) begin : g_packet
+      ynk_route_compute #(
+          .NUM_PORTS(NP),
+          .IN_PORT  (PORT_L),
+          .HAS_M    (0),
+          .LA_FIXED (-1)
+      ) u_packet_route (
+          .coord_x        (3'd0),
+          .coord_y        (3'd0),
+          .own_export     (u_router.g_in[PORT_L].u_input.u_route.own_export),
+          .nbr_export     (nbr_export),
+          .head_ctrl      (packet_ctrl[vc_index]),
+          .out_port       (packet_port[vc_index]),
+          .la_next        (),
+          .drop           (packet_drop[vc_index]),
+          .drop_code      (),
+          .drop_reason    (),
+          .bcast          (packet_bcast[vc_index]),
+          .bcast_set      (packet_set[vc_index]),
+          .bcast_trim     (),
+          .bcast_trim_code()
+      );
+    end
+  endgenerate
+
   // Route fields along each packet at L
-  // A body carries the route fields of the flit before it, the first body
-  // of a VC those of the packet being popped, and the last flit those of
-  // the packet that the NI has open.
+  // A body carries the route fields of the flit before it, and the last flit
+  // those of the packet that the NI has open.
   always @(*) begin
     if (rst_n && started_reg) begin
       for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
         logic [CTRL_W-1:0] previous;
         logic [CTRL_W-1:0] current;
-        logic [CTRL_W-1:0] packet;
         previous = '0;
         for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
           current = slot_ctrl[PORT_L][lane][PTR_W'(in_rd[PORT_L][lane] + PTR_W'(offset))];
@@ -1098,16 +1141,22 @@ module ynk_formal_router #(
           assert (previous[CTRL_W-1:SAME_LSB] == l_route_reg[lane][CTRL_W-1:SAME_LSB]);
         end
 
-        // Route of the packet being popped
-        current = slot_ctrl[PORT_L][lane][in_rd[PORT_L][lane]];
-        packet = ((in_count[PORT_L][lane] != '0) && (!current[`YNK_RF_HEAD] ||
-            (in_mode[PORT_L][lane] == MODE_BCAST))) ? current : l_route_reg[lane];
-        packet[`YNK_RF_CLS] = lane;
+        // Mode of the packet being popped
         if ((in_count[PORT_L][lane] != '0) || l_open_reg[lane]) begin
           if (in_mode[PORT_L][lane] == MODE_UNI) begin
-            assert (packet[`YNK_RF_LA_PORT] == in_out[PORT_L][lane]);
+            assert (!packet_drop[lane] && !packet_bcast[lane]);
+            assert (packet_port[lane] == in_out[PORT_L][lane]);
           end
-          if (first_sent_reg && first_route(packet)) begin
+          if (in_mode[PORT_L][lane] == MODE_BCAST) begin
+            assert (packet_bcast[lane] && (snoop_set[PORT_L] == packet_set[lane]));
+          end
+          if (in_mode[PORT_L][lane] == MODE_DROP) begin
+            assert (packet_bcast[lane] ? (packet_set[lane] == '0) : packet_drop[lane]);
+          end
+          if (first_sent_reg && first_route(packet_ctrl[lane])) begin
+            if (in_mode[PORT_L][lane] == MODE_UNI) begin
+              assert (first_dest == (NP'(1) << in_out[PORT_L][lane]));
+            end
             if (in_mode[PORT_L][lane] == MODE_BCAST) begin
               assert (snoop_set[PORT_L] == first_dest);
             end
