@@ -298,20 +298,20 @@ Router induction
 ~~~~~~~~~~~~~~~~
 
 The task ``kind`` runs the router harness with k-induction (``smtbmc`` with
-yices, induction length 4) and adds these invariants as assertions. The
-east link invariants come from ``ynk_formal_link_inv``, which states the
-link pair invariants for a fault-free channel and is placed once per
-direction.
+yices, induction length 4). It checks every property of the router table,
+with ``l_ni_reset`` held low, so the check that nothing is handed to an NI
+in reset holds only to the depth of ``ni_reset``. The task adds these
+invariants as assertions. The east link invariants come from
+``ynk_formal_link_inv``, which states the link pair invariants for a
+fault-free channel and is placed once per direction.
 
 ================================================= ======================================
 Invariant                                         Statement
 ================================================= ======================================
 credits at the L input                            NI credits plus flits written and not
                                                   yet returned equal ``VC_DEPTH`` per VC,
-                                                  except that the NI holds no credit
-                                                  while it waits after a reset, and the
-                                                  flits not yet returned are the L
-                                                  input's occupancy plus the credit in
+                                                  and the flits not yet returned are the
+                                                  L input's occupancy plus the credit in
                                                   the router's return register
 credits at the L output                           router credits, the flit in ST, the
                                                   flit in the L output register and the
@@ -324,50 +324,136 @@ credits across the east link                      in each direction, sender cred
                                                   ``VC_DEPTH`` per VC
 buffer pointers                                   every VC's write pointer is its read
                                                   pointer plus its occupancy
+buffer classes                                    every flit held in a VC buffer has the
+                                                  class of its VC
+flit in ST                                        it comes from the L or the east input,
+                                                  whose ST select names a slot that
+                                                  holds a flit of the class its output
+                                                  counted
 output VC owner                                   a unicast packet open at an input owns
-                                                  the VC of its output port, and an owned
-                                                  output VC names an input port whose
-                                                  packet is open toward it. Only the
-                                                  snoop VC takes the broadcast mode
+                                                  the VC of its output port, which is L
+                                                  or E, and an owned output VC names an
+                                                  input port whose packet is open toward
+                                                  it. Only the snoop VC takes the
+                                                  broadcast mode
+snoop VC                                          an input in broadcast mode owns the
+                                                  snoop VC of every port of its set
+                                                  whose copy is still owed, and of every
+                                                  port that has a copy of a flit that is
+                                                  not a tail. The head copy is owed
+                                                  exactly while no snoop packet is open
+                                                  at that port. An owned snoop VC names
+                                                  an input in broadcast mode whose set
+                                                  holds the port
+packet order in a VC                              the first flit is a head when the VC is
+                                                  idle and a body when it sends or drops
+                                                  a packet, a later flit is a head
+                                                  exactly when the one before is a tail,
+                                                  the last flit leaves the VC open unless
+                                                  it is a tail, and no flit has ``ERR``
+packet order into the router                      the flits in the east retry buffer not
+                                                  yet accepted continue, per class, the
+                                                  packets open at the router's east input
+                                                  and end in the sender's packet state
+packet order at an output                         per class, the flits delivered at an
+                                                  output, the one in the L output
+                                                  register or the east retry buffer and
+                                                  the one in ST form whole packets in
+                                                  order, and a unicast output VC is
+                                                  owned exactly while a packet is open
+                                                  after the flit in ST
+east C bit                                        every head in ST at E or in the east
+                                                  retry buffer, and every snoop set that
+                                                  holds E, has the east C bit of its
+                                                  network set
+route fields at L                                 each body at the L input carries the
+                                                  route fields of the flit before it,
+                                                  and the packet that a VC sends or
+                                                  drops (its first body, or the NI's
+                                                  open packet when the VC is empty) has
+                                                  a route that gives that mode: its
+                                                  port for a unicast, its set for a
+                                                  broadcast, and a drop or an empty set
+                                                  for a dropped packet
+tracked flits                                     both carry the route of the first,
+                                                  which gives the ports they can leave
+                                                  through: one, none for a dropped
+                                                  packet, or the snoop set. At each of
+                                                  them at most one copy of each exists
+                                                  among the delivered flits, the L output
+                                                  register or the east retry buffer, ST
+                                                  and the copies the L input still owes,
+                                                  and the second is never nearer the port
+                                                  than the first. Flits from the east
+                                                  carry payload 0
 NI packet state                                   the NI and the L input agree on which
-                                                  VCs hold an open packet, except for a
-                                                  packet cut by an NI reset, which stays
-                                                  open at the input until its error
-                                                  tail leaves while the NI waits
+                                                  VCs hold an open packet
 absent links                                      the N, S and W inputs stay empty and
-                                                  idle
-no sink                                           no output holds a VC in its sink,
-                                                  because no link fails and the task
-                                                  has no NI reset
+                                                  idle with nothing in their receive
+                                                  stage, and the N, S and W outputs have
+                                                  no owner and no flit in ST
+no sink                                           no output holds a VC in its sink or
+                                                  sinks a flit in ST, and the NI never
+                                                  waits, because no link fails and the
+                                                  task has no NI reset
 east link                                         the link pair invariants above, and
                                                   no link end fails
 ================================================= ======================================
 
-The task does not close, and ``make formal`` does not run it. Its base case
-holds for 4 steps. Its last run took 194 s, and its induction step failed on
-the owner invariant: the L output's VC of one class was owned by the L
-input while that input's VC of the class was in drop mode. The credit sums
-and every other invariant held in that step. The runs before it failed on
-states that the invariants above now exclude: output credits above
-``VC_DEPTH`` on the east port before the link invariants were added, a
-broadcast mode on a unicast VC, a closing VC without an NI reset, an output
-VC held in its sink without a failed link, and retry slots that the link
-invariants took for empty because their offset was not taken modulo the
-depth.
+The task does not close yet, and ``make formal`` does not run it. In its
+last run the base case held for 4 steps, and the induction step failed on
+one tracked-flit invariant, with no other assertion broken in its
+counterexample. A copy of
+the first tracked flit, a body of an M_RSP packet, was in ST at E, while its
+route fields gave a drop at L and so no port it may leave through. The step
+started from an L VC that sent that packet to E as a unicast while the
+route of the NI's open packet of the class was one that L drops, which no
+run from reset gives. The invariant that ties the mode of each L VC to the
+route of its packet (the second half of the route fields row) was written
+for this state and has not been run yet.
+
+The base case and the step run in parallel, and the run took 471 s of wall
+time and 406 s of processor time, outside ``make formal`` and not pinned.
+The run with the invariants of this section as they stood before it took
+152 s, and the one that added the packet-order and snoop invariants 240 s.
 
 The task ``inv`` checks the same harness and invariants as a bounded run
-from reset (``abc bmc3`` after ``dc2``, ``scorr``, ``dc2``, depth 8). It
-passed in 324 s, so no invariant fails in frames 0 to 7. The state that
-ends the last induction run is therefore taken as a gap in the invariants
-and not as a reachable state of the router, but it was not analysed
-further. Neither task is part of ``make formal``.
+from reset (``abc bmc3`` after ``dc2``, ``scorr``, ``dc2``, depth 8). With
+the credit, pointer, owner, NI packet, absent-input, sink and link
+invariants alone it passed in 324 s. It has not been run with the
+invariants added since.
 
-The packet, tracked-flit and C-bit checks are left out of both tasks,
-because their invariants are not written: the HEAD and TAIL order of the
-flits in every VC buffer, retry buffer and output register against the
-packet state at both ends, and where each tracked flit can be. Those
-properties therefore hold only to the depths of ``bmc`` and ``ni_reset``,
-which the section on the router depth justifies.
+Drop mode and VC ownership
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An earlier induction run, on the router before its input unit was split
+into buffer, route and VC-state modules, and with only the credit, pointer,
+owner, NI packet, absent-input, sink and link invariants, ended in a state
+in which the L output's VC of one class was owned by the L input while that
+input's VC of the class was in drop mode. Reading the logic finds no way
+into that state from reset. A VC enters drop mode only at a pop that is not a grant and leaves a
+packet unfinished: a dropped head, a body in an idle VC (a stray flit) or a
+snoop head with an empty set. A dropped head and a stray flit cancel their
+own grant, a VC in drop mode requests no output, and the input pick is
+one-hot from the second cycle on. An output VC gets an owner only from a
+counted grant of a head or from a snoop acquisition, and loses it with the
+grant of a tail. The logic that does this is the same in both versions of
+the input unit. Read this way, no step from a state that meets the owner
+invariant leads into that state, yet the induction step found one. Its
+trace was not kept and the step did not recur on this RTL, so how it got
+there is not known, and no design fault was found. The owner invariant is
+part of the task, so the state is proved unreachable only when the task
+closes.
+
+On the RTL of these runs the first step failures were different, and each
+was a state that one of the added invariants excludes:
+
+* The credits at the L output did not sum to ``VC_DEPTH``. The W input
+  had a flit in its receive stage, which an absent link never fills, and
+  the flit in ST read a slot that held a flit of another class.
+* The flit in ST at E was a synthesized error tail of an L VC that was
+  closing while the NI waited after a reset, which cannot happen without
+  an NI reset.
 
 Link CRC model
 ~~~~~~~~~~~~~~
@@ -645,11 +731,15 @@ link kind       ``smtbmc``     length 2 SMT model       33 s    pass, base case 
                 yices                                           induction step
 mesh bmc        ``abc bmc3``   7        25,048 /        skipped not run, see below
                                         1,089,110
-router kind     ``smtbmc``     length 4 SMT model       194 s   not in ``make formal``,
-                yices                                           induction step fails
+router kind     ``smtbmc``     length 4 SMT model       471 s   not in ``make formal``,
+                yices                                           base case holds, induction
+                                                                step fails on a tracked-flit
+                                                                invariant
 router inv      as router bmc  8        not recorded    324 s   not in ``make formal``,
                                                                 no invariant fails in
-                                                                frames 0 to 7
+                                                                frames 0 to 7, run before
+                                                                the invariants of this
+                                                                change
 =============== ============== ======== =============== ======= ============================
 
 Without the mesh task a ``make formal`` run pinned to two cores took 592 s
@@ -658,7 +748,7 @@ input unit and not pinned (load average 13 to 16), ``make formal`` passed 7
 of 7 in 1,299 s of wall time and 1,980 s of processor time, the mesh task
 setting the wall time. The mesh time in the table is from that run, the
 other times are from the pinned run. The router ``kind`` time is from its
-own run outside ``make formal``.
+own run outside ``make formal``, not pinned, under a load of about 25.
 
 The run before the mesh was left out, with the same pinning, took 1,537 s
 of wall time and 2,073 s of processor time, 7 passed and 0 failed. The mesh

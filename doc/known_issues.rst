@@ -464,13 +464,18 @@ Not built or not run
   output VCs, and the credit loops of the L input and the east output
   turning, with no replay because the router harness has no damage. The
   router task ``kind`` (k-induction at length 4, outside ``make formal``)
-  holds the credit, ownership and east link invariants, and a bounded run
-  of them from reset (task ``inv``) passes to depth 8. Its induction step
-  still fails on the owner invariant, in a state where the L output's VC of
-  one class is owned by the L input whose VC of that class is in drop mode.
-  That state is taken as a gap in the invariants and has not been analysed
-  further. The task leaves out the packet, tracked-flit and C-bit checks,
-  whose invariants are not written.
+  holds the credit, ownership, packet-order, snoop, C-bit, tracked-flit and
+  east link invariants of ``doc/formal.rst``. Its base case holds, and in
+  its last run the induction step failed only on a tracked-flit invariant,
+  in a state where an L VC sent a unicast packet whose route the L input
+  drops. The invariant that ties the mode of each L VC to the route of its
+  packet was written for that state and has not been run. The bounded task
+  ``inv`` has not been run with the invariants added for this. The state in
+  which the L output's VC of one class is owned by the L input whose VC of
+  that class is in drop mode did not recur on the current RTL, and
+  ``doc/formal.rst`` explains why the drop and ownership logic gives no way
+  into it. Until ``kind`` closes, the packet, tracked-flit and C-bit checks
+  hold only to the depths of ``bmc`` and ``ni_reset``.
 * The 2x2 mesh proof is bounded at depth 7, six cycles after reset. Frame 6
   alone took 311 s in the pinned ``make formal`` run of ``doc/formal.rst``,
   and frame 7 was stopped undecided after 19 minutes in an earlier run, so
