@@ -808,10 +808,7 @@ module ynk_formal_router #(
   end
 
   // Packet order in the VC buffers
-  // The first flit of a VC is a head exactly when no packet of the VC is
-  // being popped, each later flit is a head when the one before it is a tail,
-  // and the last one leaves the VC open unless it is a tail. An acquired snoop
-  // head stays first in its VC until its last copy leaves.
+  // An acquired snoop head stays first in its VC until its last copy leaves.
   logic [CTRL_W-1:0] entry_ctrl;
   logic [CTRL_W-1:0] last_ctrl;
   always @(*) begin
@@ -901,10 +898,8 @@ module ynk_formal_router #(
   end
 
   // Packet order from each output to the flits delivered there
-  // Walking back from the receiver, the flits still on their way must
-  // continue each delivered packet, and the output VC is owned exactly while
-  // a packet is open after the flit in ST. A snoop VC is also owned from its
-  // acquisition until the head copy is granted.
+  // A snoop VC is also owned from its acquisition until the head copy is
+  // granted, so only one direction holds for it.
   logic [CLS_SLOTS-1:0] out_walk[NUM_OUT];
   logic [CTRL_W-1:0] out_walk_ctrl;
   logic [INDEX_W-1:0] out_walk_slot;
@@ -960,10 +955,8 @@ module ynk_formal_router #(
   end
 
   // Broadcast state of the snoop VC
-  // A snoop packet holds the snoop VC of every port in its set. A port whose
-  // copy of the current flit is still owed keeps its VC, and so does a port
-  // that has the copy when the flit is not a tail. A port that has the tail
-  // copy is free and can already carry another input's packet.
+  // A port that has the tail copy is free at once and can carry another
+  // input's packet while this input still owes copies elsewhere.
   localparam int SNOOP = `YNK_CLS_C_SNP;
   wire [NP-1:0] snoop_set[NP];
   wire [NP-1:0] snoop_pend[NP];
@@ -1075,9 +1068,6 @@ module ynk_formal_router #(
   endgenerate
 
   // Route of the packet that each L VC sends or drops
-  // It is the route of the first body, or of the NI's open packet when the
-  // VC is empty, and it gives the mode: unicast to its port, broadcast to
-  // its set, or dropped.
   logic [CTRL_W-1:0] packet_ctrl[NUM_VC];
   always @(*) begin
     for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
@@ -1120,8 +1110,6 @@ module ynk_formal_router #(
   endgenerate
 
   // Route fields along each packet at L
-  // A body carries the route fields of the flit before it, and the last flit
-  // those of the packet that the NI has open.
   always @(*) begin
     if (rst_n && started_reg) begin
       for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
@@ -1170,10 +1158,9 @@ module ynk_formal_router #(
   end
 
   // Where each tracked flit can be
-  // A copy is placed by its distance from each output: delivered, in the
-  // L output register or the east retry buffer, in ST, then in the L input
-  // VC. Each output sees at most one copy, only if it is a destination, and
-  // the second never ahead of the first.
+  // A copy is ranked by its distance from each output, so that the order
+  // check compares ranks: delivered, L output register or east retry
+  // buffer, ST, then the L input VC.
   localparam int POS_W = 4;
   localparam [POS_W-1:0] POS_NONE = '1;
   logic [POS_W-1:0] tag_pos[2][NUM_OUT];
