@@ -1247,7 +1247,7 @@ module ynk_formal_router #(
           end
         end
         if (rst_n && started_reg) begin
-          assert (copies <= 1);
+          assert (copies == ((sent && first_dest[port]) ? 1 : 0));
         end
         tag_pos[index][out] = pos;
       end
