@@ -400,22 +400,31 @@ east link                                         the link pair invariants above
                                                   no link end fails
 ================================================= ======================================
 
-The task does not close yet, and ``make formal`` does not run it. In its
-last run the base case held for 4 steps, and the induction step failed on
-one tracked-flit invariant, with no other assertion broken in its
-counterexample. A copy of
-the first tracked flit, a body of an M_RSP packet, was in ST at E, while its
-route fields gave a drop at L and so no port it may leave through. The step
-started from an L VC that sent that packet to E as a unicast while the
-route of the NI's open packet of the class was one that L drops, which no
-run from reset gives. The invariant that ties the mode of each L VC to the
-route of its packet (the second half of the route fields row) was written
-for this state and has not been run yet.
+The task does not close yet, and ``make formal`` does not run it. Its last
+two runs ended as follows. In both the base case held for 4 steps.
 
-The base case and the step run in parallel, and the run took 471 s of wall
-time and 406 s of processor time, outside ``make formal`` and not pinned.
-The run with the invariants of this section as they stood before it took
-152 s, and the one that added the packet-order and snoop invariants 240 s.
+* In the first, the induction step failed on one tracked-flit invariant,
+  with no other assertion broken in its counterexample. A copy of the first
+  tracked flit, a body of an M_RSP packet, was in ST at E, while its route
+  fields gave a drop at L and so no port it may leave through. The step
+  started from an L VC that sent that packet to E as a unicast while the
+  route of the NI's open packet of the class was one that L drops, which no
+  run from reset gives. The invariant that ties the mode of each L VC to
+  the route of its packet (the second half of the route fields row) was
+  added for it.
+* In the second, with that invariant, the step failed on the order of the
+  tracked flits. The second tracked flit was in ST at L, while the first,
+  sent earlier and routed to L, was nowhere: not delivered, not on its way
+  and not in the L input. The invariant then allowed at most one copy per
+  port. It now requires exactly one copy at every port that the route
+  gives once the flit is sent, which is the check that no flit is lost.
+  That version has not been run yet.
+
+The base case and the step run in parallel. The two runs took 471 s and
+320 s of wall time (406 s and 361 s of processor time), outside ``make
+formal`` and not pinned. The run with the invariants of this section as
+they stood before took 152 s, and the one that added the packet-order and
+snoop invariants 240 s.
 
 The task ``inv`` checks the same harness and invariants as a bounded run
 from reset (``abc bmc3`` after ``dc2``, ``scorr``, ``dc2``, depth 8). With
@@ -731,7 +740,7 @@ link kind       ``smtbmc``     length 2 SMT model       33 s    pass, base case 
                 yices                                           induction step
 mesh bmc        ``abc bmc3``   7        25,048 /        skipped not run, see below
                                         1,089,110
-router kind     ``smtbmc``     length 4 SMT model       471 s   not in ``make formal``,
+router kind     ``smtbmc``     length 4 SMT model       320 s   not in ``make formal``,
                 yices                                           base case holds, induction
                                                                 step fails on a tracked-flit
                                                                 invariant
