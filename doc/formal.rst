@@ -401,7 +401,7 @@ east link                                         the link pair invariants above
 ================================================= ======================================
 
 The task does not close yet, and ``make formal`` does not run it. Its last
-two runs ended as follows. In both the base case held for 4 steps.
+three runs ended as follows. In all of them the base case held for 4 steps.
 
 * In the first, the induction step failed on one tracked-flit invariant,
   with no other assertion broken in its counterexample. A copy of the first
@@ -418,11 +418,16 @@ two runs ended as follows. In both the base case held for 4 steps.
   and not in the L input. The invariant then allowed at most one copy per
   port. It now requires exactly one copy at every port that the route
   gives once the flit is sent, which is the check that no flit is lost.
-  That version has not been run yet.
+* In the third, the step failed on that check. The second tracked flit, an
+  M_REQ head first in its L VC and routed to L by the route compute of the
+  harness, was dropped by the L input, whose registered drop decision for
+  that VC was set. Why the registered decision differs from the route of
+  the flit has not been analysed, so it is not known whether the state is
+  reachable.
 
-The base case and the step run in parallel. The two runs took 471 s and
-320 s of wall time (406 s and 361 s of processor time), outside ``make
-formal`` and not pinned. The run with the invariants of this section as
+The base case and the step run in parallel. The three runs took 471 s,
+320 s and 342 s of wall time (406 s, 361 s and 422 s of processor time),
+outside ``make formal`` and not pinned. The run with the invariants of this section as
 they stood before took 152 s, and the one that added the packet-order and
 snoop invariants 240 s.
 
@@ -740,7 +745,7 @@ link kind       ``smtbmc``     length 2 SMT model       33 s    pass, base case 
                 yices                                           induction step
 mesh bmc        ``abc bmc3``   7        25,048 /        skipped not run, see below
                                         1,089,110
-router kind     ``smtbmc``     length 4 SMT model       320 s   not in ``make formal``,
+router kind     ``smtbmc``     length 4 SMT model       342 s   not in ``make formal``,
                 yices                                           base case holds, induction
                                                                 step fails on a tracked-flit
                                                                 invariant

@@ -466,11 +466,12 @@ Not built or not run
   router task ``kind`` (k-induction at length 4, outside ``make formal``)
   holds the credit, ownership, packet-order, snoop, C-bit, tracked-flit and
   east link invariants of ``doc/formal.rst``. Its base case holds, and in
-  its last run the induction step failed on the order of the tracked flits,
-  from a state in which the first tracked flit had been sent and was
-  nowhere in the router. The invariant that requires exactly one copy of a
-  sent tracked flit for each port of its route was written for that state
-  and has not been run. The bounded task
+  its last run the induction step failed on the check that a sent tracked
+  flit has exactly one copy for each port of its route. The second tracked
+  flit, an M_REQ head first in its L VC, was dropped by the L input on a
+  registered drop decision that the route of the flit does not give. That
+  state has not been analysed, so it is not known whether it is reachable.
+  The bounded task
   ``inv`` has not been run with the invariants added for this. The state in
   which the L output's VC of one class is owned by the L input whose VC of
   that class is in drop mode did not recur on the current RTL, and
