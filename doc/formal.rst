@@ -427,9 +427,10 @@ three runs ended as follows. In all of them the base case held for 4 steps.
 
 The base case and the step run in parallel. The three runs took 471 s,
 320 s and 342 s of wall time (406 s, 361 s and 422 s of processor time),
-outside ``make formal`` and not pinned. The run with the invariants of this section as
-they stood before took 152 s, and the one that added the packet-order and
-snoop invariants 240 s.
+outside ``make formal`` and not pinned. A run with only the credit,
+pointer, owner, NI packet, absent-input, sink and link invariants took
+152 s, and one that added the class, ST, packet-order and snoop invariants
+took 240 s.
 
 The task ``inv`` checks the same harness and invariants as a bounded run
 from reset (``abc bmc3`` after ``dc2``, ``scorr``, ``dc2``, depth 8). With
