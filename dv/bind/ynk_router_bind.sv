@@ -50,7 +50,7 @@ bind ynk_input_unit ynk_router_input_chk #(
     .req_out         (req_out),
     .cancel          (cancel),
     .credit_valid    (credit_valid),
-    .counts          ({count_reg[4], count_reg[3], count_reg[2], count_reg[1], count_reg[0]})
+    .counts          (vc_count_reg)
 );
 
 bind ynk_output_unit ynk_router_output_chk #(

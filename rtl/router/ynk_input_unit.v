@@ -95,7 +95,10 @@ module ynk_input_unit #(
   localparam [2:0] REASON_STRAY = 3'd7;
 
   // Per-VC state
-  reg [COUNT_W-1:0] count_reg[0:NUM_VC-1];
+  // Keep the VC counts in one vector. As an array they are inferred as a memory,
+  // and one word comes back as flops whose reset is folded into the D logic,
+  // which gate-level simulation cannot clear from X.
+  reg [NUM_VC*COUNT_W-1:0] vc_count_reg;
   reg [PTR_W-1:0] rd_ptr_reg[0:NUM_VC-1];
   reg [PTR_W-1:0] wr_ptr_reg[0:NUM_VC-1];
   reg [1:0] mode_reg[0:NUM_VC-1];
@@ -122,11 +125,11 @@ module ynk_input_unit #(
     integer vc;
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
       arrive[vc] = arrive_any && arr_cls[vc];
-      has_fifo[vc] = count_reg[vc] != {COUNT_W{1'b0}};
+      has_fifo[vc] = vc_count_reg[vc*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}};
       synth[vc] = !has_fifo[vc] && open_reg[vc] && closing_reg[vc];
       from_arrival[vc] = !has_fifo[vc] && !synth[vc] && arrive[vc];
       has_flit[vc] = has_fifo[vc] || synth[vc] || arrive[vc];
-      deep[vc] = count_reg[vc] > 1;
+      deep[vc] = vc_count_reg[vc*COUNT_W+:COUNT_W] > 1;
     end
   end
 
@@ -456,13 +459,13 @@ module ynk_input_unit #(
     integer lane;
     if (!rst_n) begin
       for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
-        count_reg[lane] <= {COUNT_W{1'b0}};
         rd_ptr_reg[lane] <= {PTR_W{1'b0}};
         wr_ptr_reg[lane] <= {PTR_W{1'b0}};
         mode_reg[lane] <= MODE_IDLE;
         out_reg[lane] <= `YNK_PORT_NONE;
         la_reg[lane] <= `YNK_PORT_NONE;
       end
+      vc_count_reg <= {NUM_VC * COUNT_W{1'b0}};
       open_reg <= {NUM_VC{1'b0}};
       closing_reg <= {NUM_VC{1'b0}};
       set_reg <= {NP{1'b0}};
@@ -505,9 +508,9 @@ module ynk_input_unit #(
 
         // Track occupancy
         if (write[lane] && !(pop && pick[lane] && !sel_synth)) begin
-          count_reg[lane] <= count_reg[lane] + 1'b1;
+          vc_count_reg[lane*COUNT_W+:COUNT_W] <= vc_count_reg[lane*COUNT_W+:COUNT_W] + 1'b1;
         end else if (!write[lane] && pop && pick[lane] && !sel_synth) begin
-          count_reg[lane] <= count_reg[lane] - 1'b1;
+          vc_count_reg[lane*COUNT_W+:COUNT_W] <= vc_count_reg[lane*COUNT_W+:COUNT_W] - 1'b1;
         end
       end
 
