@@ -8,7 +8,9 @@ import sys
 from pathlib import Path
 
 CORNER_LINE = re.compile(
-    r"^(\w+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+) power (\S+)$")
+    r"^(\w+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+) power (\S+)"
+    r" insertion (\S+) (\S+)$")
+NEIGHBOUR_LATENCY = re.compile(r"^set_clock_latency -source (\S+) \[get_clocks \{clk_nbr\}\]$")
 DRC_ENTRY = re.compile(r"^\s*violation type:")
 
 
@@ -55,6 +57,16 @@ def read_corners(path):
     return corners
 
 
+def read_neighbour(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    figures = [match.group(1) for match in map(NEIGHBOUR_LATENCY.match, path.read_text().splitlines())
+               if match]
+    if len(figures) != 1:
+        fail(f"{path} gives {len(figures)} source latencies of clk_nbr, not one")
+    return number(figures[0], f"{path.name} clk_nbr latency")
+
+
 def count_drc(path):
     # The router writes an empty file when it leaves no violation
     if not path.is_file():
@@ -64,6 +76,7 @@ def count_drc(path):
 
 def report(work, nickname):
     logs = work / "logs" / "asap7" / nickname / "base"
+    results = work / "results" / "asap7" / nickname / "base"
     reports = work / "reports" / "asap7" / nickname / "base"
 
     # Read the finished design, the corners and the router's checks
@@ -73,8 +86,9 @@ def report(work, nickname):
     drc, antenna = read_metrics(logs / "5_2_route.json", [
         "detailedroute__route__drc_errors", "detailedroute__antenna__violating__nets"])
     corners = read_corners(reports / "6_corners.rpt")
-    wc_setup_ws, wc_setup_tns, wc_hold_ws, _, wc_power = corners["WC"]
-    bc_setup_ws, _, bc_hold_ws, bc_hold_tns, _ = corners["BC"]
+    wc_setup_ws, wc_setup_tns, wc_hold_ws, _, wc_power, wc_tree_min, wc_tree_max = corners["WC"]
+    bc_setup_ws, _, bc_hold_ws, bc_hold_tns, _, bc_tree_min, bc_tree_max = corners["BC"]
+    neighbour = read_neighbour(results / "6_final.sdc")
 
     # Check the metric against the router's own report
     drc_listed = count_drc(reports / "5_route_drc.rpt")
@@ -92,8 +106,19 @@ def report(work, nickname):
     print(f"  WC hold worst {wc_hold_ws / 1000:+.3f} ns, BC setup worst {bc_setup_ws / 1000:+.3f} ns")
     print(f"  power at WC {wc_power * 1000:.2f} mW")
     print(f"  detailed route: {drc:.0f} DRC violations, {antenna:.0f} antenna nets")
+    print(f"  clock insertion {wc_tree_min:.1f} to {wc_tree_max:.1f} ps at WC, "
+          f"{bc_tree_min:.1f} to {bc_tree_max:.1f} ps at BC, neighbour latency {neighbour:.1f} ps")
     slacks = (wc_setup_ws, wc_hold_ws, bc_setup_ws, bc_hold_ws)
-    return min(slacks) >= 0 and drc == 0 and antenna == 0
+    closed = min(slacks) >= 0 and drc == 0 and antenna == 0
+
+    # An input unit faces router flops that are clocked one own tree later
+    # than its clock pin, so a larger neighbour latency makes its input hold
+    # checks optimistic.
+    if nickname.startswith("pnr_input_") and neighbour > bc_tree_min:
+        print(f"  neighbour latency exceeds the smallest insertion at BC by "
+              f"{neighbour - bc_tree_min:.1f} ps, so input hold is optimistic")
+        closed = False
+    return closed
 
 
 def main():

@@ -47,6 +47,11 @@ export VERILOG_DEFINES    = -DYNK_PNR_INPUT=$(DESIGN_NAME)
 export VERILOG_TOP_PARAMS = FLIT_WIDTH $(PNR_FLIT_WIDTH) VC_DEPTH $(PNR_VC_DEPTH) NUM_PORTS 6 \
                             IN_PORT $(PNR_PORT) HAS_M 1 LT_PICK $(if $(filter 0 1 2 3,$(PNR_PORT)),1,0)
 export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+
+# Time the ports against router flops one input unit tree later than the
+# clock pin. The figure is kept below the tree expected at BC, because a
+# larger one would make the input hold checks optimistic.
+export YNK_CLK_INSERTION ?= 80
 endif
 
 # Router with the M port from the six input unit macros, also the router
