@@ -348,10 +348,12 @@ slack and total negative slack at WC, the worst hold slack and total
 negative slack at BC, the other two worst slacks (hold at WC, setup at BC),
 the power at WC, and the DRC and antenna counts after detailed routing. A
 run closes when all four worst slacks are zero or positive and both counts
-are zero. The script fails when a report or a figure is missing, a figure
-is not a number, a line of the corner report cannot be parsed, or the
+are zero, and an input unit run also needs the clock check given under Port
+clock. The script fails when a report or a figure is missing, a figure
+is not a number, a line of the corner report cannot be parsed, the
 violations listed in ``5_route_drc.rpt`` differ in number from the
-detailed-route metric. The per-corner figures come from
+detailed-route metric, or the final SDC does not give the latency of
+``clk_nbr`` exactly once. The per-corner figures come from
 ``syn/pnr/corners.tcl``, which the flow runs after its final report and
 which writes ``6_corners.rpt``, because the flow's own reports give the
 worst slack over both corners only.
@@ -395,6 +397,11 @@ platform's grid does for a block. ``syn/pnr/pdn_mesh.tcl`` adds M7 straps
 and a ring on M6 and M7, and connects the router macro from M6 to M7 and
 the NI macros from M5 to M6. The grids of the router and the mesh have not
 been run.
+
+Note that the input unit of the N port routes a few nets on M6 and M7
+(global route demand of 210 and 131 against 108,674 on each), while the
+router grid puts straps on M6 over the input units. No router run has yet
+shown whether its grid and the input unit abstracts agree there.
 
 Reduced configuration
 ~~~~~~~~~~~~~~~~~~~~~
@@ -487,20 +494,54 @@ product's control logic with a 192-bit payload. They do not show:
 Results
 ~~~~~~~
 
-No layout run has reached routing, so there is no figure of setup, hold or
-DRC after routing. The runs below are the first steps of ``make
-pnr`` on the current RTL, one at a time: ``syn/synth_unit.sh pnr <run>
-PNR_TOP=<run>`` with ``FLOW_TARGET`` set to ``floorplan``, or to
-``synth-report`` for a run that reads abstracts. The flow makes those
-abstracts prerequisites of its synthesized database, so the router and mesh
-runs wrote their netlist and then stopped. Cells and flops are those of the
-synthesized netlist, where a black box counts as one cell.
+The input unit of the N port was laid out with ``make pnr PNR_TOP=input_n
+NUM_CORES=4`` on the RTL and config of fc08a7d, with 80 ps of neighbour
+latency. Slack is the worst over both corners where no corner is named, and
+the flow reports it in ps:
+
+=================================== ===========================================
+Step                                Result
+=================================== ===========================================
+Synthesis                           26,760 cells, 2,640 flops, 3,170 um2
+Floorplan                           die of 77.1 um by 77.1 um, 26,162
+                                    instances at 55.3% utilization
+Placement and repair                worst setup slack +55.5 ps
+Clock tree                          2,640 sinks, 164 buffers, 3 or 4 buffers
+                                    from the root to a flop
+Hold repair after the clock tree    2,496 endpoints below zero, worst -141.6 ps,
+                                    all fixed with 1,554 buffers (+3.6% area),
+                                    worst setup slack +15.5 ps after it
+Global route                        no overflow, 152,217 um of wire, worst
+                                    setup slack +11.5 ps, worst hold slack
+                                    +2.3 ps, 27,776 instances at 57.9%
+Detailed route                      not finished by the time of writing, 1,573
+                                    violations open at 30% of the first
+                                    iteration, 5.3 GB of memory
+=================================== ===========================================
+
+The run had not finished detailed routing when these figures were taken, so
+there is no figure of setup, hold or DRC after routing and no result from
+``syn/pnr_report.py``. Up to global routing no flow step took more than
+1.0 GB of memory, and global routing took 18.5 minutes, most of it in pin
+access on a loaded machine.
+
+The endpoints named in the hold repair log are mostly the VC buffers
+(``buf_mem``) and the LT request register (``arr_req``), which take their
+data straight from input ports. That is expected from a neighbour latency
+below the tree's own insertion delay (see Port clock). The widest clock skew pair after the tree sees 192 ps and 225 ps of
+insertion delay at WC.
+
+The other runs below are the first steps of ``make pnr`` on an earlier RTL,
+one at a time: ``syn/synth_unit.sh pnr <run> PNR_TOP=<run>`` with
+``FLOW_TARGET`` set to ``floorplan``, or to ``synth-report`` for a run that
+reads abstracts. The flow makes those abstracts prerequisites of its
+synthesized database, so the router and mesh runs wrote their netlist and
+then stopped. Cells and flops are those of the synthesized netlist, where a
+black box counts as one cell.
 
 =================== ============== ======= ============================================
 Run                 Cells          Flops   Flow result
 =================== ============== ======= ============================================
-``input_n``         27,735         2,640   floorplan with the block grid, 25,959
-                                           instances at 55.1% utilization
 ``input_l``         27,515         2,621   floorplan with the block grid, 25,737
                                            instances at 55.2% utilization
 ``router``          52,068         7,817   synthesis with the six input unit macros as
@@ -580,7 +621,7 @@ flops) passes, and every control output is known in the reset cycle and in
 all 200 cycles after it.
 
 The unknown was simulation pessimism, not an unknown in the logic. The
-VC counts are declared as an array, which synthesis infers as a memory and
+VC counts were then declared as an array, which synthesis infers as a memory and
 maps back to flops. Words 0 to 3 come out as flops with a synchronous
 reset, but word 4 comes out in every input unit as a flop with enable whose
 reset is folded into its D logic. In the failing netlist that logic reduces,
@@ -606,15 +647,19 @@ logic, which Icarus resolves to 0 with ``rst_n`` low even when every input
 of the cone is unknown. The same holds for ``out_reg`` and ``la_reg``,
 whose five words all come out as flops with enable and a folded reset.
 
-The result therefore depends on how the logic of those flops happens to be
-mapped, and any change to the input unit can bring the failure back. With
-the VC counts declared as one flat vector, the flow's synthesis of the M
-input unit alone (``PNR_TOP=input_m``, on a copy of the RTL) gives all ten
-bits a synchronous reset, and the D input of each stays 0 in Icarus with
-``rst_n`` low and every input of its cone unknown. The synthesis still maps
-that reset into gates, so this removes the folded reset but is no proof
-against the pessimism in general. ``out_reg`` and ``la_reg`` would need
-the same change, which has not been tried.
+The result depended on how the logic of those flops happened to be mapped,
+so any change to the input unit could bring the failure back. The VC counts
+(``vc_count_reg``) are therefore one flat vector now. The flow's synthesis
+of the M input unit alone (``PNR_TOP=input_m``, on a copy of the RTL) gave
+all ten bits a synchronous reset with that declaration, and the D input of
+each stayed 0 in Icarus with ``rst_n`` low and every input of its cone
+unknown. In the synthesis of ``make pnr PNR_TOP=input_n`` on the current
+RTL all ten bits again come out as flops with a synchronous reset and an
+enable. The synthesis still maps that reset into gates, so the change
+removes the folded reset but is no proof against the pessimism in general.
+``out_reg`` and ``la_reg`` are still arrays, and in the same netlist they
+still come out as flops with enable and a folded reset. ``make
+gate-pnr-router`` has not been run on the RTL with the flat vector.
 
 Port clock
 ~~~~~~~~~~
@@ -643,10 +688,19 @@ The input unit runs face the router logic rather than a neighbour. With a
 balanced tree in the router run, the router's flops are clocked about one
 input unit tree later than the macro's clock pin, so the figure of an input
 unit run is the insertion delay of its own tree. That tree serves about an
-eighth of the router's cells, so 400 ps is too high there and must be
-lowered to the measured figure before the hold results of those runs are
-taken as final. No layout of the router or of an input
-unit has been run with this SDC.
+eighth of the router's cells, so ``syn/pnr/config.mk`` sets 80 ps for the
+input unit runs instead of 400 ps. The figure is a single number for both
+corners, while the tree is faster at BC, so it is chosen below the tree
+expected at BC. At WC the input hold checks are then pessimistic, which can
+only add hold buffers on short input paths. For the same reason the setup
+checks at WC are optimistic at the inputs and pessimistic at the outputs,
+by the difference between the tree at WC and 80 ps. Only the router run
+times these paths against the router's own flops.
+
+After every run ``syn/pnr_report.py`` prints the smallest and largest
+insertion delay of the tree at each corner beside the neighbour latency
+read from the run's final SDC. An input unit run does not close when that
+latency exceeds the smallest insertion delay at BC.
 
 ``syn/pnr/port_hold.sh <folder>`` checks the mechanism on the platform's
 ``gcd``. It places ``gcd`` under ``syn/constraint.sdc`` in the given folder,

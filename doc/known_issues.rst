@@ -305,44 +305,48 @@ Missed targets
        +0.19 ns) and the configuration fabric (``make synth-cfg-fabric``:
        +1.11 ns and +0.40 ns) meet the clock.
    * - ``make pnr``
-     - Not run to the end. No run has reached routing, so there is no
-       layout figure of setup, hold or DRC. A flat router at ``FLIT_WIDTH``
-       8 (``make pnr PNR_TOP=router PNR_FLIT_WIDTH=8 PNR_INPUT_MACROS=0`` on
-       1714e1a) was placed at 55% utilization with a worst setup slack of
-       -227 ps at WC, and was stopped in hold repair after the clock tree,
-       where 4,272 input paths missed hold by up to 439 ps because the port
-       minimum delays leave out the neighbour's clock insertion delay (see
-       the Layout section of the implementation chapter). Every run now takes
-       ``FLIT_WIDTH`` 192, the narrowest width that holds the memory header,
-       and ``DATA_WIDTH`` 64. At that width the whole router synthesizes to
-       225,625 cells (``make synth-pnr-router``), so each of its six input
-       units (about 28,000 cells each) is hardened as a macro of its own,
-       and the router run around them synthesizes to 52,068 cells (the first
-       step of ``make pnr``, see the implementation chapter). The tile
-       NI (48,391 cells, ``make synth-tile-ni-small``) and the target NI
-       (32,720, ``make synth-target-ni-small``) are under the 60,000-cell
-       guide as they are, and the mesh glue synthesizes to 40,363 cells with
-       the blocks as black boxes. The ``input_n``, ``input_l``, ``tile_ni``
-       and ``target_ni`` runs reached the end of the floorplan. The router and mesh runs can go past
-       synthesis only when the abstracts they read exist, and their power
-       grids (``syn/pnr/pdn_mesh.tcl`` at the mesh) have not been run.
-       Each input unit run meets the generic 30% port budget, while the
-       allocation path crosses the input unit macro twice in a cycle, so the
-       input unit runs can close and the router run still miss. Before
+     - Not run to the end. Of the ten runs only the input unit of the N
+       port has been laid out (``make pnr PNR_TOP=input_n`` on fc08a7d).
+       It was placed, its clock tree built with hold repaired and its nets
+       globally routed without overflow (worst setup slack +11.5 ps and
+       worst hold slack +2.3 ps over both corners), but detailed routing
+       had not finished, so there is no layout figure of setup, hold or DRC
+       after routing.
+       The other five input units, the router, both NIs and the mesh have
+       not been laid out. Every run takes ``FLIT_WIDTH`` 192, the narrowest
+       width that holds the memory header, and ``DATA_WIDTH`` 64. At that
+       width the whole router synthesizes to 225,625 cells (``make
+       synth-pnr-router``), so each of its six input units (about 27,000
+       cells each) is hardened as a macro of its own, and the router run
+       around them synthesizes to 52,068 cells. The tile NI (48,391 cells,
+       ``make synth-tile-ni-small``) and the target NI (32,720, ``make
+       synth-target-ni-small``) are under the 60,000-cell guide as they are,
+       and the mesh glue synthesizes to 40,363 cells with the blocks as
+       black boxes. The ``input_l``, ``tile_ni`` and ``target_ni`` runs
+       reached the end of the floorplan on an earlier RTL. The router and
+       mesh runs can go past synthesis only when the abstracts they read
+       exist, and their power grids (``syn/pnr/pdn_mesh.tcl`` at the mesh)
+       have not been run. Each input unit run meets the generic 30% port
+       budget against one neighbour latency for both corners (80 ps), while
+       the allocation path crosses the input unit macro twice in a cycle, so
+       the input unit runs can close and the router run still miss. Before
        placement the whole router misses the clock at the slow corner by
-       0.24 ns from ports and meets it by +0.14 ns register to register.
-       ``make gate-pnr-router`` failed on one netlist at 192, where bit 1 of
-       the M input's VC 4 count stayed unknown after reset in Icarus. Its D
-       logic, with the reset folded in, reduces to Q AND NOT Q under reset,
-       which a SAT proof over the cell functions shows to be 0, so the flop
-       resets in silicon and the unknown comes from one X reaching an AND by
-       two paths. The check passes on the current netlist only because
-       synthesis built that logic differently. Declaring the VC counts as
-       one vector instead of an array gave every bit a synchronous reset in
-       a synthesis of the M input unit, and that change has not been made
-       in the RTL. The
-       mesh places the router with the M port at all four tiles, because the
-       router without it has no macro of its own.
+       0.24 ns from ports and meets it by +0.14 ns register to register. An
+       earlier flat router at ``FLIT_WIDTH`` 8 was stopped in hold repair
+       because its port minimum delays left out the neighbour's clock
+       insertion delay, which the SDC now states (see the Layout section of
+       the implementation chapter). ``make gate-pnr-router`` failed on one
+       netlist at 192, where bit 1 of the M input's VC 4 count stayed
+       unknown after reset in Icarus. Its D logic, with the reset folded in,
+       reduces to Q AND NOT Q under reset, which a SAT proof over the cell
+       functions shows to be 0, so the flop resets in silicon and the
+       unknown comes from one X reaching an AND by two paths. The VC counts
+       are now one vector, and every bit of them comes out with a
+       synchronous reset in the synthesis of ``input_n``. ``out_reg`` and
+       ``la_reg`` are still arrays and keep a folded reset, and ``make
+       gate-pnr-router`` has not been run on this RTL. The mesh places the
+       router with the M port at all four tiles, because the router without
+       it has no macro of its own.
    * - Reconfiguration under load within 2,000 cycles
      - Met on the 8x8 top level at the load the case's routes can carry.
        In ``make test-full-top`` on 1714e1a, ``reconf_load`` committed 476
