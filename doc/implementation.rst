@@ -528,8 +528,10 @@ access on a loaded machine.
 The endpoints named in the hold repair log are mostly the VC buffers
 (``buf_mem``) and the LT request register (``arr_req``), which take their
 data straight from input ports. That is expected from a neighbour latency
-below the tree's own insertion delay (see Port clock). The widest clock skew pair after the tree sees 192 ps and 225 ps of
-insertion delay at WC.
+below the tree's own insertion delay (see Port clock). Timed in OpenROAD on the run's clock tree database
+(``4_cts.odb``) with placement parasitics, the tree has an insertion delay
+of 190 to 227 ps at WC and 120 to 148 ps at BC, so the 80 ps figure is
+40 ps below the smallest at BC.
 
 The other runs below are the first steps of ``make pnr`` on an earlier RTL,
 one at a time: ``syn/synth_unit.sh pnr <run> PNR_TOP=<run>`` with
