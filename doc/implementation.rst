@@ -514,16 +514,17 @@ Hold repair after the clock tree    2,496 endpoints below zero, worst -141.6 ps,
 Global route                        no overflow, 152,217 um of wire, worst
                                     setup slack +11.5 ps, worst hold slack
                                     +2.3 ps, 27,776 instances at 57.9%
-Detailed route                      not finished by the time of writing, 1,573
-                                    violations open at 30% of the first
-                                    iteration, 5.3 GB of memory
+Detailed route                      7,043 violations after the first
+                                    iteration (3,375 of them end-of-line
+                                    keep-out on M2), 114,208 um of wire,
+                                    37 minutes and 7.2 GB, not finished
 =================================== ===========================================
 
-The run had not finished detailed routing when these figures were taken, so
-there is no figure of setup, hold or DRC after routing and no result from
-``syn/pnr_report.py``. Up to global routing no flow step took more than
-1.0 GB of memory, and global routing took 18.5 minutes, most of it in pin
-access on a loaded machine.
+The run was in the second iteration of detailed routing when these figures
+were taken, so there is no figure of setup, hold or DRC after routing and
+no result from ``syn/pnr_report.py``. Up to global routing no flow step
+took more than 1.0 GB of memory, and global routing took 18.5 minutes, most
+of it in pin access on a loaded machine.
 
 The endpoints named in the hold repair log are mostly the VC buffers
 (``buf_mem``) and the LT request register (``arr_req``), which take their
@@ -660,8 +661,11 @@ RTL all ten bits again come out as flops with a synchronous reset and an
 enable. The synthesis still maps that reset into gates, so the change
 removes the folded reset but is no proof against the pessimism in general.
 ``out_reg`` and ``la_reg`` are still arrays, and in the same netlist they
-still come out as flops with enable and a folded reset. ``make
-gate-pnr-router`` has not been run on the RTL with the flat vector.
+still come out as flops with enable and a folded reset. With the flat
+vector ``make test-router``, ``make test-router_small`` and ``make
+test-alloc`` pass every test but the listed ``ack_behind_blocked_snoop``,
+which fails with the same counts as before (24 and 22 of 60 acks left).
+``make gate-pnr-router`` has not been run on the RTL with the flat vector.
 
 Port clock
 ~~~~~~~~~~

@@ -310,8 +310,8 @@ Missed targets
        It was placed, its clock tree built with hold repaired and its nets
        globally routed without overflow (worst setup slack +11.5 ps and
        worst hold slack +2.3 ps over both corners), but detailed routing
-       had not finished, so there is no layout figure of setup, hold or DRC
-       after routing.
+       had not finished (7,043 violations after its first iteration), so
+       there is no layout figure of setup, hold or DRC after routing.
        The other five input units, the router, both NIs and the mesh have
        not been laid out. Every run takes ``FLIT_WIDTH`` 192, the narrowest
        width that holds the memory header, and ``DATA_WIDTH`` 64. At that
