@@ -188,6 +188,7 @@
 `define YNK_HM_QOS          50:47
 `define YNK_HM_LOCK         51
 `define YNK_HM_REGION       55:52
+`define YNK_HM_STAMP        63:56
 `define YNK_HM_ADDR         127:64
 `define YNK_HM_STRB         191:128
 `define YNK_HM_W            192
@@ -197,6 +198,13 @@
 `define YNK_OP_WACK         4'd3
 `define YNK_OP_RETRY        4'd4
 `define YNK_OP_GRANT        4'd5
+
+// Injection stamp of M_REQ heads, in ticks of 128 network cycles
+`define YNK_STAMP_W         8
+`define YNK_STAMP_LSB       56
+`define YNK_TICK_SHIFT      7
+`define YNK_NET_TIME_W      15
+`define YNK_AGE_W           3
 
 // Header payload of coherence packets
 `define YNK_HC_OP           3:0

@@ -24,6 +24,7 @@ module ynk_input_buffer #(
     output reg  [              `YNK_RF_CTRL_W-1:0] behind_ctrl,
     output reg                                     behind_fifo,
     output reg                                     behind_snoop,
+    output wire [              `YNK_STAMP_W-1:0] mreq_stamp,
 
     // Switch traversal select, loaded in every cycle
     input  wire [          `YNK_CLS_WIDTH-1:0] st_vc_next,
@@ -78,6 +79,18 @@ module ynk_input_buffer #(
       head_ctrls[vc*CTRL_W+:CTRL_W] = head;
     end
   end
+
+  // Read the injection stamp of the M_REQ head
+  localparam integer STAMP_AT = CTRL_W + `YNK_STAMP_LSB;
+  generate
+    if (FLIT_WIDTH >= `YNK_STAMP_LSB + `YNK_STAMP_W) begin : g_stamp
+      assign mreq_stamp = has_fifo[`YNK_CLS_M_REQ] ?
+          buf_mem[`YNK_CLS_M_REQ][rd_ptrs[`YNK_CLS_M_REQ*PTR_W+:PTR_W]][STAMP_AT+:`YNK_STAMP_W] :
+          s_flit[STAMP_AT+:`YNK_STAMP_W];
+    end else begin : g_no_stamp
+      assign mreq_stamp = {`YNK_STAMP_W{1'b0}};
+    end
+  endgenerate
 
   // Select the flit behind the picked head
   // One select feeds both the registered description and the drop check.

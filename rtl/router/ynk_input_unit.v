@@ -21,6 +21,7 @@ module ynk_input_unit #(
     input wire [          `YNK_NUM_MESH_PORTS-1:0] link_present,
     input wire [          `YNK_NUM_MESH_PORTS-1:0] link_failed,
     input wire                                     tile_ni_reset,
+    input wire [                 `YNK_STAMP_W-1:0] net_tick,
 
     // Link traversal view of the next flit
     /* verilator lint_off UNUSEDSIGNAL */  // read only when LT_PICK is set
@@ -49,6 +50,7 @@ module ynk_input_unit #(
     output reg  [     NUM_PORTS-1:0] req_out,
     output wire [`YNK_CLS_WIDTH-1:0] req_cls,
     output wire                      req_spec,
+    output wire [    `YNK_AGE_W-1:0] req_age,
     output wire                      req_acq,
     output wire [     NUM_PORTS-1:0] acq_set,
     output wire                      req_head,
@@ -261,6 +263,7 @@ module ynk_input_unit #(
   wire [CTRL_W-1:0] behind_ctrl;
   wire behind_fifo;
   wire behind_snoop;
+  wire [`YNK_STAMP_W-1:0] mreq_stamp;
 
   ynk_input_buffer #(
       .FLIT_WIDTH(FLIT_WIDTH),
@@ -281,6 +284,7 @@ module ynk_input_unit #(
       .behind_ctrl  (behind_ctrl),
       .behind_fifo  (behind_fifo),
       .behind_snoop (behind_snoop),
+      .mreq_stamp   (mreq_stamp),
       .st_vc_next   (pick_cls),
       .st_slot_next (sel_slot),
       .st_synth_next(sel_synth),
@@ -365,6 +369,43 @@ module ynk_input_unit #(
       .snoop_set_ok      (snoop_set_ok),
       .snoop_set_now     (snoop_set_now)
   );
+
+  // Grade the age of the M_REQ head
+  // The grade is registered from the head of the cycle before, so after a
+  // pop or an arrival into an empty VC it is one cycle late. It only orders
+  // heads in the output arbiters and never decides a credit or an owner.
+  generate
+    if (FLIT_WIDTH >= `YNK_STAMP_LSB + `YNK_STAMP_W) begin : g_age
+      wire mreq_head = (has_fifo[`YNK_CLS_M_REQ] || from_arrival[`YNK_CLS_M_REQ]) &&
+          head_ctrl[`YNK_CLS_M_REQ][`YNK_RF_HEAD];
+      wire [`YNK_STAMP_W-1:0] age_ticks = net_tick - mreq_stamp;
+      reg [`YNK_AGE_W-1:0] grade;
+      reg [`YNK_AGE_W-1:0] age_reg;
+
+      // Take one grade for each doubling of the age
+      always @(*) begin
+        if (age_ticks[7:6] != 2'b00) grade = 3'd7;
+        else if (age_ticks[5]) grade = 3'd6;
+        else if (age_ticks[4]) grade = 3'd5;
+        else if (age_ticks[3]) grade = 3'd4;
+        else if (age_ticks[2]) grade = 3'd3;
+        else if (age_ticks[1]) grade = 3'd2;
+        else if (age_ticks[0]) grade = 3'd1;
+        else grade = 3'd0;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          age_reg <= {`YNK_AGE_W{1'b0}};
+        end else begin
+          age_reg <= mreq_head ? grade : {`YNK_AGE_W{1'b0}};
+        end
+      end
+      assign req_age = age_reg;
+    end else begin : g_no_age
+      assign req_age = {`YNK_AGE_W{1'b0}};
+    end
+  endgenerate
 
   // Classify the picked flit
   wire sel_idle = sel_mode == MODE_IDLE;

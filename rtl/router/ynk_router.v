@@ -96,6 +96,19 @@ module ynk_router #(
     end
   end
 
+  // Count network time for the age of M_REQ heads
+  // Every router and tile NI counts from the same rst_n edge, so the stamps
+  // written by the NIs and the ticks read here agree without a shared wire.
+  reg [`YNK_NET_TIME_W-1:0] net_time_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      net_time_reg <= {`YNK_NET_TIME_W{1'b0}};
+    end else begin
+      net_time_reg <= net_time_reg + 1'b1;
+    end
+  end
+  wire [`YNK_STAMP_W-1:0] net_tick = net_time_reg[`YNK_NET_TIME_W-1:`YNK_TICK_SHIFT];
+
   // Mask the C bits of failed or absent links
   wire [NUM_MESH-1:0] link_up = link_present & ~link_failed;
   wire [NR_W-1:0] mem_route = cfg_route[`YNK_RX_MEM];
@@ -132,6 +145,7 @@ module ynk_router #(
   wire [NP*NP-1:0] req_out;
   wire [NP*CLS_W-1:0] req_cls;
   wire [NP-1:0] req_spec;
+  wire [NP*`YNK_AGE_W-1:0] req_age;
   wire [NP-1:0] req_acq;
   wire [NP*NP-1:0] acq_set;
   wire [NP-1:0] req_head;
@@ -365,6 +379,7 @@ module ynk_router #(
           .link_present  (link_present),
           .link_failed   (link_failed),
           .tile_ni_reset (l_ni_reset),
+          .net_tick      (net_tick),
           .lt_valid      (in_lt_valid[port]),
           .lt_ctrl       (in_lt_ctrl[port*CTRL_W+:CTRL_W]),
           .s_valid       (in_valid[port]),
@@ -381,6 +396,7 @@ module ynk_router #(
           .req_out       (req_out[port*NP+:NP]),
           .req_cls       (req_cls[port*CLS_W+:CLS_W]),
           .req_spec      (req_spec[port]),
+          .req_age       (req_age[port*`YNK_AGE_W+:`YNK_AGE_W]),
           .req_acq       (req_acq[port]),
           .acq_set       (acq_set[port*NP+:NP]),
           .req_head      (req_head[port]),
@@ -413,6 +429,7 @@ module ynk_router #(
       .req_out         (req_out),
       .req_cls         (req_cls),
       .req_spec        (req_spec),
+      .req_age         (req_age),
       .req_acq         (req_acq),
       .cancel          (cancel),
       .vc_busy         (vc_busy),

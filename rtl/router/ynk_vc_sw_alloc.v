@@ -16,6 +16,7 @@ module ynk_vc_sw_alloc #(
     input wire [     NUM_PORTS*NUM_PORTS-1:0] req_out,
     input wire [NUM_PORTS*`YNK_CLS_WIDTH-1:0] req_cls,
     input wire [               NUM_PORTS-1:0] req_spec,
+    input wire [    NUM_PORTS*`YNK_AGE_W-1:0] req_age,
     input wire [               NUM_PORTS-1:0] req_acq,
     input wire [               NUM_PORTS-1:0] cancel,
     input wire [   NUM_PORTS*`YNK_NUM_VC-1:0] vc_busy,
@@ -34,7 +35,8 @@ module ynk_vc_sw_alloc #(
   localparam NP = NUM_PORTS;
   localparam NUM_VC = `YNK_NUM_VC;
   localparam CLS_W = `YNK_CLS_WIDTH;
-  localparam KEY_W = 5;
+  localparam AGE_W = `YNK_AGE_W;
+  localparam KEY_W = 5 + AGE_W;
   localparam WAIT_W = 8;
 
   // Decode the class of each request
@@ -49,12 +51,16 @@ module ynk_vc_sw_alloc #(
     end
   end
 
-  // Rank by drain, starving domain, memory network, non-speculative and age
+  // Rank by drain, starving domain, memory network, non-speculative, M_REQ
+  // grade and wait
+  // The grade sits below the non-speculative bit. A head that outranked the
+  // body of the packet owning its VC would win without counting, for ever.
   reg [NP*KEY_W-1:0] key;
   reg drain_bit;
   reg starve_bit;
   reg aged_bit;
   reg memory_bit;
+  reg [AGE_W-1:0] grade;
   always @(*) begin : rank_requests
     integer input_port;
     for (input_port = 0; input_port < NP; input_port = input_port + 1) begin
@@ -62,8 +68,9 @@ module ynk_vc_sw_alloc #(
       starve_bit = |(cls_hot[input_port] & vc_starve[input_port*NUM_VC+:NUM_VC]);
       aged_bit = |(cls_hot[input_port] & vc_aged[input_port*NUM_VC+:NUM_VC]);
       memory_bit = cls_hot[input_port][`YNK_CLS_M_REQ] || cls_hot[input_port][`YNK_CLS_M_RSP];
+      grade = req_age[input_port*AGE_W+:AGE_W] & {AGE_W{cls_hot[input_port][`YNK_CLS_M_REQ]}};
       key[input_port*KEY_W+:KEY_W] = {
-        drain_bit, starve_bit && !memory_bit, memory_bit, !req_spec[input_port], aged_bit
+        drain_bit, starve_bit && !memory_bit, memory_bit, !req_spec[input_port], grade, aged_bit
       };
     end
   end

@@ -23,18 +23,19 @@ module ynk_tni_axi #(
 
     // Active configuration
     /* verilator lint_off UNUSEDSIGNAL */  // domain and tree fields serve the stream side
-    input wire [ `YNK_RX_W-1:0] cfg_route,
+    input wire [   `YNK_RX_W-1:0] cfg_route,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [           3:0] cfg_part,
-    input wire [ADDR_WIDTH-1:0] cfg_win_base,
-    input wire [ADDR_WIDTH-1:0] cfg_win_limit,
-    input wire [  NUM_CTRL-1:0] cfg_ctrl_en,
-    input wire [          31:0] cfg_token,
+    input wire [             3:0] cfg_part,
+    input wire [  ADDR_WIDTH-1:0] cfg_win_base,
+    input wire [  ADDR_WIDTH-1:0] cfg_win_limit,
+    input wire [    NUM_CTRL-1:0] cfg_ctrl_en,
+    input wire [            31:0] cfg_token,
     /* verilator lint_off UNUSEDSIGNAL */  // upper half is the snoop timeout
-    input wire [          31:0] cfg_timeouts,
+    input wire [            31:0] cfg_timeouts,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [           3:0] cfg_epoch,
-    input wire                  cfg_stop_mreq,
+    input wire [             3:0] cfg_epoch,
+    input wire                    cfg_stop_mreq,
+    input wire [`YNK_STAMP_W-1:0] net_tick,
 
     // AXI4 write address
     input  wire                    s_axi_awvalid,
@@ -548,6 +549,7 @@ module ynk_tni_axi #(
       .cfg_token    (cfg_token),
       .cfg_epoch    (cfg_epoch),
       .cfg_stop_mreq(cfg_stop_mreq),
+      .net_tick     (net_tick),
       .alloc_valid  (alloc_valid),
       .alloc_send   (alloc_send),
       .alloc_entry  (alloc_entry),

@@ -28,6 +28,7 @@ module ynk_tni_axi_inject #(
     input wire [            31:0] cfg_token,
     input wire [             3:0] cfg_epoch,
     input wire                    cfg_stop_mreq,
+    input wire [`YNK_STAMP_W-1:0] net_tick,
 
     // New entry, written to the descriptor RAM
     input wire                  alloc_valid,
@@ -316,6 +317,11 @@ module ynk_tni_axi_inject #(
       .port_valid(la_valid)
   );
 
+  // Stamp a resend under a GRANT half a stamp period back
+  // Routers then rank it with the oldest requests, because its entry reserved
+  // at the target NI lapses after GRANT_TIMEOUT.
+  wire [`YNK_STAMP_W-1:0] resend_stamp = {~net_tick[`YNK_STAMP_W-1], net_tick[`YNK_STAMP_W-2:0]};
+
   // Header and route fields
   reg [`YNK_HM_W-1:0] header;
   reg [5:0] tag;
@@ -343,6 +349,7 @@ module ynk_tni_axi_inject #(
     header[`YNK_HM_QOS] = sel_qos;
     header[`YNK_HM_LOCK] = sel_lock;
     header[`YNK_HM_REGION] = sel_region;
+    header[`YNK_HM_STAMP] = sel_granted ? resend_stamp : net_tick;
     header[`YNK_HM_ADDR] = {{(HM_ADDR_W - ADDR_WIDTH) {1'b0}}, sel_addr};
     if (sel_write) begin
       header[`YNK_HM_STRB] = {

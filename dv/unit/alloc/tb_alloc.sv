@@ -6,6 +6,7 @@ module tb_alloc;
   localparam int NP = 6;
   localparam int NV = `YNK_NUM_VC;
   localparam int CW = `YNK_CLS_WIDTH;
+  localparam int AW = `YNK_AGE_W;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -18,6 +19,7 @@ module tb_alloc;
   logic [NP*NP-1:0] req_out = '0;
   logic [NP*CW-1:0] req_cls = '0;
   logic [NP-1:0] req_spec = '0;
+  logic [NP*AW-1:0] req_age = '0;
   logic [NP-1:0] req_acq = '0;
   logic [NP-1:0] cancel = '0;
   logic [NP*NV-1:0] vc_busy = '0;
@@ -40,6 +42,7 @@ module tb_alloc;
       .req_out         (req_out),
       .req_cls         (req_cls),
       .req_spec        (req_spec),
+      .req_age         (req_age),
       .req_acq         (req_acq),
       .cancel          (cancel),
       .vc_busy         (vc_busy),
@@ -68,14 +71,16 @@ module tb_alloc;
     return c == `YNK_CLS_M_REQ || c == `YNK_CLS_M_RSP;
   endfunction
 
-  // Rank of a request, larger wins: drain, starving domain, memory, non-speculative, age
+  // Rank of a request, larger wins: drain, starving domain, memory, non-speculative,
+  // grade of an M_REQ request, wait
   function automatic int rank(int p);
     int c = cls_of(p);
     bit starving = wait_cycles[p][c] >= starve_limit_seen && !memory_class(c);
     bit aged = wait_cycles[p][c] >= age_limit_seen;
-    return (drain_prio[c] << 4) | (starving << 3) | (memory_class(
+    int grade = (c == `YNK_CLS_M_REQ) ? int'(req_age[p*AW+:AW]) : 0;
+    return (drain_prio[c] << (4 + AW)) | (starving << (3 + AW)) | (memory_class(
         c
-    ) << 2) | (!req_spec[p] << 1) | aged;
+    ) << (2 + AW)) | (!req_spec[p] << (1 + AW)) | (grade << 1) | aged;
   endfunction
 
   // Limits in force when the wait state was registered
@@ -201,6 +206,7 @@ module tb_alloc;
     req_out = '0;
     req_cls = '0;
     req_spec = '0;
+    req_age = '0;
     req_acq = '0;
     cancel = '0;
     vc_busy = '0;

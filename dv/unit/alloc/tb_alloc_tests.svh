@@ -40,6 +40,77 @@
     end_test("age_escalation");
   endtask
 
+  // An older M_REQ head wins over younger heads, and never over a body
+  task automatic test_mreq_grade();
+    int turns[NP];
+    start_test();
+    turns[0] = 0;
+    turns[4] = 0;
+    for (int k = 0; k < 60; k++) begin
+      clear_inputs();
+      set_req(0, 1, `YNK_CLS_M_REQ, 1'b1);
+      set_req(2, 1, `YNK_CLS_M_REQ, 1'b1);
+      set_req(4, 1, `YNK_CLS_M_REQ, 1'b1);
+      req_age[0*AW+:AW] = AW'(2);
+      req_age[2*AW+:AW] = (k < 20) ? AW'(5) : AW'(1);
+      req_age[4*AW+:AW] = AW'(2);
+
+      // Give a response head the top grade, which it must not use
+      set_req(5, 1, `YNK_CLS_M_RSP, 1'b1);
+      req_age[5*AW+:AW] = AW'(7);
+
+      // Put the body of an M_REQ packet of grade 0 in the way for a while
+      if (k >= 40 && k < 45) set_req(3, 1, `YNK_CLS_M_REQ, 1'b0);
+      step();
+      if (k < 20 && !m_gnt[1][2]) begin
+        $display("ERROR %0d: the head of grade 5 lost to grade 2", k);
+        errors++;
+      end
+      if (k >= 20 && k < 40) begin
+        if (!(m_gnt[1][0] || m_gnt[1][4])) begin
+          $display("ERROR %0d: a head of grade 2 lost to a younger head", k);
+          errors++;
+        end
+        turns[0] += m_gnt[1][0];
+        turns[4] += m_gnt[1][4];
+      end
+      if (k >= 40 && k < 45 && !m_gnt[1][3]) begin
+        $display("ERROR %0d: an older head went ahead of a body", k);
+        errors++;
+      end
+      if (m_gnt[1][5]) begin
+        $display("ERROR %0d: a response head used a grade", k);
+        errors++;
+      end
+    end
+    if (turns[0] != 10 || turns[4] != 10) begin
+      $display("ERROR: heads of grade 2 won %0d and %0d of 20 cycles, expected 10 each", turns[0],
+               turns[4]);
+      errors++;
+    end
+    end_test("mreq_older_head_wins");
+  endtask
+
+  // Heads of one grade share the output in turn, whatever the grade
+  task automatic test_grade_round_robin();
+    start_test();
+    for (int k = 0; k < 600; k++) begin
+      clear_inputs();
+      set_req(1, 4, `YNK_CLS_M_REQ, 1'b1);
+      set_req(3, 4, `YNK_CLS_M_REQ, 1'b1);
+      set_req(5, 4, `YNK_CLS_M_REQ, 1'b1);
+      for (int p = 1; p < NP; p += 2) req_age[p*AW+:AW] = (k < 300) ? AW'(3) : AW'(7);
+      step();
+    end
+    for (int p = 1; p < NP; p += 2) begin
+      if (grant_count[4][p] != 200) begin
+        $display("ERROR: input %0d got %0d of 600 grants", p, grant_count[4][p]);
+        errors++;
+      end
+    end
+    end_test("mreq_equal_grades_round_robin");
+  endtask
+
   // A speculative head counts only when its output VC is free
   task automatic test_speculation();
     start_test();
@@ -166,6 +237,7 @@
             req_spec[p] = 1'($urandom_range(0, 1));
             req_out[p*NP+:NP] = NP'(1) << $urandom_range(0, NP - 1);
           end
+          req_age[p*AW+:AW] = AW'($urandom_range(0, (1 << AW) - 1));
           cancel[p] = $urandom_range(0, 15) == 0;
         end
       end
@@ -182,6 +254,8 @@
     #1;
     test_fairness();
     test_age();
+    test_mreq_grade();
+    test_grade_round_robin();
     test_speculation();
     test_network_priority();
     test_drain_priority();

@@ -27,6 +27,10 @@ module tb_router;
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Cycles since reset, for the stamps of M_REQ heads
+  int net_cycles = 0;
+  always @(posedge clk) net_cycles <= rst_n ? net_cycles + 1 : 0;
+
   // Configuration
   logic [RX_W-1:0] cfg_route;
   logic [`YNK_LC_W-1:0] cfg_link;
@@ -308,6 +312,7 @@ module tb_router;
   int got_events[16];
   int errors = 0;
   int packet_id = 0;
+  int head_log[NP][$];
   int owner_src[NP][NV];
   bit check_on = 1'b1;
 
@@ -338,7 +343,7 @@ module tb_router;
       input int src, input int cls, input int len, input logic [2:0] dx, input logic [2:0] dy,
       input logic dm, input logic [3:0] part, input logic bcast, input logic [2:0] la_in,
       input logic [2:0] sx = OWN_X, input logic [2:0] sy = OWN_Y, input bit expect_out = 1'b1,
-      input logic [5:0] dnum = 6'd0);
+      input logic [5:0] dnum = 6'd0, input int stamp = -1);
     flit_t f;
     logic [3:0] next;
     logic [RX_W-1:0] own;
@@ -397,6 +402,7 @@ module tb_router;
     for (int i = 0; i < len; i++) begin
       f = make_flit(src, cls, i == 0, i == len - 1, dx, dy, dm, sx, sy, part, bcast, la_in, i);
       f[`YNK_RF_DST_NUM] = dnum;
+      if (i == 0 && stamp >= 0) f[`YNK_RF_CTRL_W+`YNK_STAMP_LSB+:`YNK_STAMP_W] = `YNK_STAMP_W'(stamp);
       src_q[src].push_back(f);
       if (!expect_out) continue;
       for (int o = 0; o < NP; o++) begin
@@ -535,6 +541,7 @@ module tb_router;
 
     // No interleaving within one output VC
     if (f[`YNK_RF_HEAD]) begin
+      head_log[o].push_back(src);
       if (owner_src[o][cls] >= 0) begin
         $display("ERROR %0d: head at port %0d class %0d inside a packet", cycle, o, cls);
         errors++;
@@ -671,6 +678,7 @@ module tb_router;
     drain_hold = '0;
     check_on = 1'b1;
     for (int s = 0; s < NP; s++) src_q[s].delete();
+    for (int o = 0; o < NP; o++) head_log[o].delete();
     for (int o = 0; o < NP; o++)
       for (int v = 0; v < NV; v++) begin
         owner_src[o][v] = -1;

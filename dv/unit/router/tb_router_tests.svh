@@ -862,6 +862,82 @@
     cfg_link[`YNK_LC_ERR_THRESH] = 8'd8;
   endtask
 
+  // Stamp of an M_REQ head injected the given number of ticks ago
+  function automatic int stamp_aged(input int ticks);
+    return ((net_cycles >> `YNK_TICK_SHIFT) - ticks) & ((1 << `YNK_STAMP_W) - 1);
+  endfunction
+
+  // M_REQ heads from N, L and W meet at E after its credits are used up. Heads
+  // of different grades must leave oldest first, and heads of one grade in turn.
+  task automatic test_mreq_age(input bit equal);
+    localparam int PER_SOURCE = (VC_DEPTH < 3) ? VC_DEPTH : 3;
+    int sources[3] = '{0, PL, 3};
+    int ages[3];
+    int order[$];
+    int waited;
+    string name;
+    name = equal ? "mreq_equal_grades_in_turn" : "mreq_older_heads_first";
+    reset_all();
+    cfg_link[`YNK_LC_AGE_LIMIT] = 8'd255;
+    drain_hold[`YNK_PORT_E] = 1'b1;
+
+    // Use up the credits of E with packets from M
+    for (int k = 0; k < VC_DEPTH; k++) begin
+      send_packet(PM, `YNK_CLS_M_REQ, 1, 3'd7, 3'd3, 1'b1, 4'd0, 1'b0, `YNK_PORT_E, OWN_X, OWN_Y,
+                  1'b1, 6'd0, stamp_aged(0));
+    end
+    repeat (30) @(posedge clk);
+    head_log[`YNK_PORT_E].delete();
+
+    // Queue heads 40, 4 and 0 ticks old, or all 40 ticks old
+    ages = equal ? '{40, 40, 40} : '{40, 4, 0};
+    for (int k = 0; k < PER_SOURCE; k++) begin
+      for (int s = 0; s < 3; s++) begin
+        send_packet(sources[s], `YNK_CLS_M_REQ, 1, 3'd7, 3'd3, 1'b1, 4'd0, 1'b0, `YNK_PORT_E,
+                    OWN_X, OWN_Y, 1'b1, 6'd0, stamp_aged(ages[s]));
+      end
+    end
+    repeat (40) @(posedge clk);
+    if (head_log[`YNK_PORT_E].size() != 0) begin
+      $display("ERROR %0d: %0d heads left E without a credit", cycle, head_log[`YNK_PORT_E].size());
+      errors++;
+    end
+
+    // Release E and read the order of the heads
+    drain_hold = '0;
+    waited = 0;
+    while (pending_flits() > 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    order = head_log[`YNK_PORT_E];
+    $display("  heads on E by input: %p", order);
+    if (order.size() != 3 * PER_SOURCE) begin
+      $display("ERROR: %0d heads seen on E, %0d expected", order.size(), 3 * PER_SOURCE);
+      errors++;
+    end else if (!equal) begin
+      for (int i = 0; i < 3 * PER_SOURCE; i++) begin
+        if (order[i] != sources[i/PER_SOURCE]) begin
+          $display("ERROR: head %0d on E came from input %0d, input %0d expected", i, order[i],
+                   sources[i/PER_SOURCE]);
+          errors++;
+        end
+      end
+    end else begin
+      for (int round = 0; round < PER_SOURCE; round++) begin
+        int seen[int];
+        for (int i = 0; i < 3; i++) seen[order[3*round+i]] = 1;
+        if (seen.size() != 3) begin
+          $display("ERROR: round %0d on E served inputs %0d, %0d and %0d, not each of N, L and W once",
+                   round, order[3*round], order[3*round+1], order[3*round+2]);
+          errors++;
+        end
+      end
+    end
+    cfg_link[`YNK_LC_AGE_LIMIT] = 8'd64;
+    finish_test(name);
+  endtask
+
   initial begin
     for (int o = 0; o < NP; o++) last_rx_cycle[o] = 0;
     configure_default();
@@ -890,6 +966,8 @@
     test_broadcast_stalled_copies();
     test_ack_behind_snoop();
     test_nack_episode_load();
+    test_mreq_age(1'b0);
+    test_mreq_age(1'b1);
     test_tree_routes();
     test_tree_dest();
     test_tree_corners();

@@ -43,6 +43,8 @@ module tb_tni_axi;
   logic init_done = 1'b0;
   longint unsigned edge_count = 0;
   always @(posedge clk) edge_count <= edge_count + 1;
+  logic [`YNK_NET_TIME_W-1:0] net_time = '0;
+  always @(posedge clk) net_time <= net_time + 1'b1;
 
   // Configuration
   logic [`YNK_RX_W-1:0] cfg_route;
@@ -113,6 +115,7 @@ module tb_tni_axi;
       .cfg_timeouts  (cfg_timeouts),
       .cfg_epoch     (cfg_epoch),
       .cfg_stop_mreq (cfg_stop_mreq),
+      .net_tick      (net_time[`YNK_NET_TIME_W-1:`YNK_TICK_SHIFT]),
       .s_axi_awvalid (awvalid),
       .s_axi_awready (awready),
       .s_axi_awid    (awid),
