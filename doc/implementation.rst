@@ -123,12 +123,12 @@ cell. Slack is in ns.
      - +1.25
      - ``synth-router-m0``
    * - ynk_router, HAS_M 1
-     - 440,621
-     - 60,445
+     - 428,513
+     - 60,478
      - 0
-     - +0.07
-     - -0.36
-     - +0.99
+     - +0.01
+     - -0.42
+     - +1.12
      - +1.25
      - ``synth-router-m1``
    * - ynk_tile_ni
@@ -200,6 +200,7 @@ Target                       RTL          Reg to reg In to reg  Reg to out In to
 ============================ ============ ========== ========== ========== ==========
 ``synth-router-m1``          first        -0.62      -0.54      +0.35      +0.43
 ``synth-router-m1``          second       +0.07      -0.36      +0.99      +1.25
+``synth-router-m1``          age grades   +0.01      -0.42      +1.12      +1.25
 ``synth-router-m0``          first        -0.48      -0.61      +0.51      +0.59
 ``synth-router-m0``          second       +0.10      -0.36      +1.10      +1.25     
 ============================ ============ ========== ========== ========== ==========
@@ -207,6 +208,15 @@ Target                       RTL          Reg to reg In to reg  Reg to out In to
 Total negative slack of ``synth-router-m1`` went from -485 ns to -156 ns,
 and every path with negative slack in the second run starts at an input
 port with the 625 ps port delay.
+
+The age grades of M_REQ heads (see the router chapter) were timed once
+more with ``synth-router-m1``. The rank key of the output arbiters grows
+from 5 to 8 bits. The worst register path ends at the sideband register
+and credit count of a link receiver, which the grant loads, with 6 ps of
+slack where the second run had 70 ps. The worst input path ends there too.
+Total negative slack came to -220 ns.
+``synth-router-m0`` has not been run on that RTL, and its row above is from
+the second run.
 
 Critical paths
 ~~~~~~~~~~~~~~
@@ -423,8 +433,8 @@ Both NIs take the reduced data width with the same logic as at full size
 (see the NI chapters). At 8 entries every line RAM is under 4,096 bits, so
 both NIs stay in flops without macros.
 
-The routers never read the payload and would be far smaller with a narrow
-flit. A router alone at ``FLIT_WIDTH`` 8 came to 72,433 cells on the RTL
+The routers read only the stamp of M_REQ heads from the payload and would be
+far smaller with a narrow flit. A router alone at ``FLIT_WIDTH`` 8 came to 72,433 cells on the RTL
 before the per-VC head route computes were added. In a mesh the router must
 carry the NI's flit, and at 192 bits the whole router is 225,625 cells. The
 table splits it by unit:

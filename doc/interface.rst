@@ -765,7 +765,7 @@ No link field reaches an NI.
 Header payload of memory packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Bits are payload bits, so header bit b is router flit bit 27 + b. Unlisted
+Bits are payload bits, so header bit b is router flit bit 33 + b. Unlisted
 bits are zero and receivers ignore them.
 
 .. list-table::
@@ -814,6 +814,12 @@ bits are zero and receivers ignore them.
    * - CACHE, PROT, QOS, LOCK, REGION
      - 43:40, 46:44, 50:47, 51, 55:52
      - AXI attributes of the burst.
+   * - STAMP
+     - 63:56
+     - Network time when the tile NI loaded the request for injection, in
+       ticks of 128 cycles counted from the end of ``rst_n`` and taken
+       modulo 256. Routers rank M_REQ heads by it (see the router chapter).
+       Zero in M_RSP headers.
    * - ADDR
      - 127:64
      - Address of the first beat of this packet, zero-extended.
@@ -836,7 +842,7 @@ bits are zero and receivers ignore them.
      - M_REQ
      - 0
      - tile to M
-     - OP to REGION and ADDR, GRANTED
+     - OP to REGION, STAMP, ADDR, GRANTED
      - tile NI
    * - WR
      - M_REQ

@@ -126,9 +126,15 @@ Failing tests
        16,465 at the entry timeout. The phase with the quota of 16 gave
        22,629 cycles. The log held 36 grant reclaims and 0 entry timeouts,
        with 370 records overflowed. Service at a saturated controller is
-       therefore not fair at 8x8 for near or far tiles. Where the waiting
-       requests are held has not been traced. The test passes on the 2x2
-       and 4x4 meshes.
+       therefore not fair at 8x8 for near or far tiles. The cause found
+       for ``mem_hot`` below fits this test too, and the age grades of
+       M_REQ heads are the fix that was built for it. On the 4x4 mesh
+       (seed 1) the longest wait at the reset quotas fell from 4,377 to
+       2,365 cycles and the four far tiles completed 1,783 bursts instead
+       of 619. With the quota of 16 it went from 4,798 to 4,682 cycles,
+       because the target NI's refusals and GRANTs then set the order. The
+       RTL with the age grades has not run on the 8x8 mesh. The test
+       passes on the 2x2 and 4x4 meshes.
    * - ``top8`` ``mem_hot``
      - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
        test-full-top`` runs it), which has the 64 grant slots, miss levels
@@ -150,9 +156,18 @@ Failing tests
        Little's law 1,024 open requests served at 0.317 per cycle would wait
        about 3,230 cycles in arrival order. The cause is therefore the
        unfairness of per-hop round robin for memory requests, not the
-       controller's rate. A fix is arbitration of M_REQ weighted by the
-       tiles behind each input or by age carried in the head, and it has
-       not been built. The figures below are from the earlier runs.
+       controller's rate.
+
+       The routers now rank M_REQ heads by an age grade taken from a stamp
+       that the tile NI writes into the header (see the router chapter).
+       On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh mem_hot mem_far
+       grant_late``, seed 1) the longest wait of ``mem_hot`` fell from
+       8,829 to 2,427 cycles, and the tile with the fewest completed
+       bursts went from 127 to 485 of 11,043, where an equal share is
+       690. The per-tile figures are in the router chapter. That RTL has
+       not run on the 8x8 mesh, so this row stays until ``make
+       test-full-top`` has run it. The figures below are from the earlier
+       runs.
 
        In ``make test-full-top`` on d00c410, before GRANTs were given the
        target NI's message queue ahead of refusals, every tile sending line
@@ -283,15 +298,17 @@ Missed targets
        open-loop random test of the 8x8 mesh testbench, whose 72 endpoints
        include the eight controllers (see ``mesh8`` above).
    * - 480 MHz at the slow corner
-     - On the router that builds every SA request from registers, ``make
-       synth-router-m1`` meets the clock on register-to-register paths by
-       +0.07 ns, short of the 0.15 ns wanted before placement, and misses
-       it by 0.36 ns from ports. Its worst register path starts at an M
-       input's VC count and runs through that input's request, an output
-       arbiter and the N input's credit return into the credit count of the
-       N link receiver. The worst port path is the same path started at
-       ``s_mp_valid`` with the 625 ps port delay. These are the figures of
-       the second attempt at this RTL (see the implementation chapter). The
+     - With the age grades of M_REQ heads, ``make synth-router-m1`` meets
+       the clock on register-to-register paths by +0.01 ns, short of the
+       0.15 ns wanted before placement, and misses it by 0.42 ns from
+       ports. Its worst register path starts at the L input's VC count and
+       runs through that input's request, an output arbiter and the N
+       input's credit return into the credit count of the N link receiver.
+       The worst port path is the same path started at ``s_l_valid`` with
+       the 625 ps port delay. Before the grades the same target gave
+       +0.07 ns and -0.36 ns, with the worst register path starting at an
+       M input's VC count. Those were the figures of the second attempt at
+       this RTL (see the implementation chapter). The
        first attempt gave -0.62 ns and -0.54 ns (``make synth-router-m1``)
        and -0.48 ns and -0.61 ns (``make synth-router-m0``), both on the
        single gate that masked the own C bits for every input's route
@@ -537,14 +554,29 @@ Not built or not run
   slots, are in the timing section of the target NI chapter
   (``make synth-target-ni``).
 * A controller that refuses nothing admits requests in their order of
-  arrival, which the round-robin arbiters of the mesh tilt toward the tiles
-  near it. In ``mem_hot`` on the 4x4 mesh before the GRANT fix, the tile on
-  the controller's router at (3,1) completed 2,333 bursts and tiles 12 and
-  13 at the far side 291 and 254. GRANTs go round robin over tiles, not
+  arrival at its port. Before the age grades of M_REQ heads, the
+  round-robin arbiters of the mesh tilted that order toward the tiles near
+  it. In ``mem_hot`` on the 4x4 mesh before the GRANT fix, the tile on the
+  controller's router at (3,1) completed 2,333 bursts and tiles 12 and 13
+  at the far side 291 and 254. With the age grades the tiles completed 485
+  to 894 bursts each (seed 1). GRANTs still go round robin over tiles, not
   over requests. With every tile of the 4x4 mesh keeping 16 line requests
   open at controller 4 (an earlier form of ``grant_late``), no request was
   refused and one of tile 13 waited 6,743 cycles, with the same figures
-  before and after the target NI changes, so that wait comes from the mesh.
+  before and after the target NI changes, so that wait came from the mesh.
+  That load has not been run with the age grades.
+* An M_REQ head of grade 1 or more goes ahead of an M_RSP head at the same
+  output, so a steady stream of old requests through one output can hold a
+  response back. No bound on that wait has been shown. The 4x4 runs of
+  ``mem_hot``, ``mem_far`` and ``grant_late`` passed with the grades, and
+  in them requests and responses of one controller do not share an output.
+  Found by reasoning, not tested.
+* A stamp wraps after 32,768 cycles, so an M_REQ head that has been in the
+  network longer reads as young and falls to grade 0. Its tile NI entry has
+  timed out by then. Found by reasoning, not tested.
+* With the age grades, ``mem_hot`` on the 4x4 mesh (seed 1) completed 9.5%
+  fewer bursts than without them (11,043 against 12,200, see the router
+  chapter). The cause has not been traced.
 * ``make equiv`` has not completed a run, so the split of ``ynk_input_unit``
   into three modules is shown only by ``make test-router``,
   ``test-router_small``, ``test-alloc``, ``test-link``, ``test-mesh`` and

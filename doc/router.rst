@@ -6,7 +6,8 @@ W), the tile NI port (L) and, at routers that host a memory or I/O
 controller, the target NI port (M). Each input port has one virtual channel
 (VC) per message class, so a router has five VCs per port. A flit takes three
 cycles per hop at zero load: link traversal (LT), allocation (SA) and switch
-traversal (ST). The router never reads the flit payload.
+traversal (ST). The only payload field that the router reads is the
+injection stamp of an M_REQ head.
 
 Parameters
 ----------
@@ -194,12 +195,14 @@ always wins. Among requests of the best rank, the first one after the last
 winner wins (round robin).
 
 ================================ =======================================================
-Rank bit, highest first          Set when
+Rank field, highest first        Value
 ================================ =======================================================
 drain                            the class is set in ``cfg_drain_prio``
 starving domain                  a domain-network VC has waited for the starvation bound
 memory                           the class is M_REQ or M_RSP
 non-speculative                  the flit is not a head (output arbiters only)
+grade (3 bits)                   age grade of an M_REQ request (output arbiters only),
+                                 0 for every other class
 aged                             the VC has waited for the age limit
 ================================ =======================================================
 
@@ -207,6 +210,122 @@ A VC waits while it holds a flit that has not been granted. Its wait counter
 is cleared by a grant, so a starving domain request wins once and then falls
 back below memory traffic. The age limit and the starvation bound come from
 ARB_CFG through ``cfg_link``.
+
+Age of memory requests
+~~~~~~~~~~~~~~~~~~~~~~
+
+Round robin at every hop is not fair to memory requests that merge on their
+way to one controller. Each merge halves the share of the traffic that
+arrives from farther away, so with XY routes the share of a tile falls
+with its distance from the controller. On the 8x8 mesh tile 56 would get
+1/124,416 of the M port of controller 4 at (7,1), and its requests would
+wait past the tile NI's entry timeout while the controller serves others.
+The router therefore ranks M_REQ heads by the time they have spent in the
+network, so that an old request goes ahead of younger ones at every hop.
+
+The tile NI writes the network time into the STAMP field (bits 63:56) of
+every M_REQ header when it loads the request for injection. A tick is 128
+cycles, and the stamp is the tick count modulo 256, so it wraps after
+32,768 cycles, twice the tile NI's entry timeout. Every router and every
+tile NI counts cycles from the end of ``rst_n``, and the NI's counter does
+not follow its own reset, so all stamps and all routers agree without a
+shared wire. A resend under a GRANT is stamped 128 ticks back, which gives
+it the top grade, because the entry that the target NI reserved for it
+lapses after GRANT_TIMEOUT.
+
+Each input registers, in every cycle, the grade of the head of its M_REQ
+VC (or of the M_REQ flit arriving into the empty VC). The age is the
+current tick minus the stamp, modulo 256, and the grade rises by one for
+each doubling of it:
+
+===== ===================== ==========================
+Grade Age in ticks          Age in cycles (about)
+===== ===================== ==========================
+0     0                     under 128
+1     1                     128 to 255
+2     2 to 3                256 to 511
+3     4 to 7                512 to 1,023
+4     8 to 15               1,024 to 2,047
+5     16 to 31              2,048 to 4,095
+6     32 to 63              4,096 to 8,191
+7     64 to 255             8,192 and over
+===== ===================== ==========================
+
+A request therefore goes ahead of every request less than about half its
+age, and requests of one grade take turns. The doubling grades need no
+setting, and with three bits they order waits from a few hundred cycles up
+to the entry timeout on every mesh size. The output arbiters use the grade
+only for an M_REQ request, and M_RSP and domain requests rank as grade 0, so
+an M_REQ head older than 128 cycles also goes ahead of an M_RSP head at the
+same output. The drain and non-speculative bits stay above the grade. A head
+that outranked the body of the packet owning its output VC would win its
+arbiter in every cycle without the grant counting, and the body would never
+leave.
+
+The grade is registered from the head of the cycle before, so it is one
+cycle late after a pop or after an arrival into an empty VC. It only
+orders heads and never decides a credit, an owner or a retry entry, so a
+late grade costs at most one cycle of order. In the same way a body flit
+of M_REQ can carry the grade of its head for one cycle and go ahead of an
+M_RSP body at the same output. The allocator ANDs the grade with the M_REQ
+class, at the same depth as the memory bit, and the rank key grows from 5
+to 8 bits.
+
+The stamp is in the payload and not in the router's control fields. A
+control field of 8 bits would widen every link flit, VC buffer slot,
+retry-buffer entry and output register, about 1,300 flops per router, and
+would change the CRC-16 matrix. Reading it from the payload costs one
+8-bit read of the M_REQ VC head, a subtraction and the grade encoder per
+input. A build whose ``FLIT_WIDTH`` is below 64 has no stamp (the router
+proofs run at 4), and every grade there is 0.
+
+The table gives the bursts that each tile of the 4x4 mesh completed in
+``mem_hot`` (controller 2 at (3,1)) and ``mem_far`` (controller 0 at
+(0,1), both phases) on the RTL before the age grades and with them, from
+one run of ``MESH_X=4 MESH_Y=4 dv/tb/run.sh mem_hot mem_far grant_late``
+with seed 1 each. The counts were taken by a probe on the tile NIs' AXI ports that is
+not part of the repository.
+
+======== ========== ========== ========== ==========
+Tile     mem_hot    mem_hot    mem_far    mem_far
+         before     after      before     after
+======== ========== ========== ========== ==========
+0 (0,0)  330        788        1,192      781
+1 (1,0)  328        666        704        764
+2 (2,0)  693        744        482        736
+3 (3,0)  1,467      852        423        771
+4 (0,1)  636        871        2,433      786
+5 (1,1)  660        720        1,153      801
+6 (2,1)  1,443      843        683        772
+7 (3,1)  3,437      894        644        1,002
+8 (0,2)  257        644        993        706
+9 (1,2)  266        543        589        694
+10 (2,2) 528        615        437        672
+11 (3,2) 1,106      693        397        723
+12 (0,3) 127        559        620        695
+13 (1,3) 138        485        447        637
+14 (2,3) 262        538        319        525
+15 (3,3) 522        588        315        592
+======== ========== ========== ========== ==========
+All      12,200     11,043     11,831     11,657
+======== ========== ========== ========== ==========
+
+================================ ================= =================
+Longest wait, cycles (tile)      Before            After
+================================ ================= =================
+``mem_hot``                      8,829 (13)        2,427 (13)
+``mem_far``, reset quotas        4,377 (15)        2,365 (13)
+``mem_far``, quota of 16         4,798 (13)        4,682 (7)
+``grant_late``                   2,962 (10)        2,112 (8)
+================================ ================= =================
+
+In ``mem_hot`` the tiles completed between 0.70 and 1.30 times the mean
+with the grades, against 0.17 to 4.51 times without. The total fell by 9.5%
+(11,043 bursts in 41,098 cycles against 12,200 in 40,795), and writes made
+33% of the bursts against 29%. The cause of the lower total has not been
+traced. With the quota of 16 the target NI refuses without a break, and its
+GRANTs set the order, so the grades change little there. The 8x8 mesh has
+not been run with the grades.
 
 Request registers
 ~~~~~~~~~~~~~~~~~
@@ -427,8 +546,9 @@ concurrent assertions that:
 
 ``dv/unit/alloc`` drives the allocator alone and compares every grant, every
 acquisition and every wait bit with a model in the testbench, with directed
-tests for fairness, age escalation, speculative cancel, network priority and
-its starvation bound, drain priority and all-or-none acquisition.
+tests for fairness, age escalation, M_REQ grades, speculative cancel, network
+priority and its starvation bound, drain priority and all-or-none
+acquisition.
 
 ``dv/unit/router`` drives every port of an HAS_M router at (3, 3). Real link
 transmitters and receivers stand in for the neighbours' ends of the links.
@@ -473,10 +593,14 @@ partition_drop_then_head            a three-flit packet dropped at the partition
 crc_error_lone_flit                 a lone flit into an empty VC fails its CRC-16 and is replayed
 broadcast_stalled_copies            crossing snoops while copies wait for ports drained at 8 percent
 nack_episode_sustained_load         sustained load on E while every ninth cycle damages a flit on it
+mreq_older_heads_first              M_REQ heads from N, L and W, 40, 4 and 0 ticks old, meet at E
+                                    and leave oldest first
+mreq_equal_grades_in_turn           the same with every head 40 ticks old, each round serves N, L
+                                    and W once
 random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit errors on all links
 =================================== ==================================================================
 
-The suite has 44 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
+The suite has 46 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
 and at the product size (``make test-router``). Every test passes at both
 sizes except ``ack_behind_blocked_snoop``, which is a listed known failure.
 The link failure test checks the end state (credits, idle, assertions) and

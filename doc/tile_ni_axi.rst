@@ -228,6 +228,18 @@ waiting for their first injection. The reservation at the target NI lapses if
 the resend arrives too late, so a resend must not queue behind the tile's own
 backlog of new requests, which are likely to be refused anyway.
 
+Injection stamp
+---------------
+
+Every M_REQ header carries in STAMP the network time at which the packet was
+loaded into the output register, in ticks of 128 cycles modulo 256. The
+routers rank M_REQ heads by the age that the stamp gives (see the router
+chapter). The NI counts the cycles from the end of ``rst_n`` and not from its
+own reset, so its count equals the count in every router, and a tile reset
+does not make its requests look older or younger. A resend with GRANTED = 1
+is stamped 128 ticks before the current tick, which puts it in the top grade
+at every router, for the reason given above.
+
 The window and the controller enable are checked again whenever a packet is
 about to be injected, first time or resend. A packet that now fails completes
 with DECERR without being sent.
