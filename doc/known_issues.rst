@@ -163,8 +163,8 @@ Failing tests
        On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh mem_hot mem_far
        grant_late``, seed 1) the longest wait of ``mem_hot`` fell from
        8,829 to 2,427 cycles, and the tile with the fewest completed
-       bursts went from 127 to 485 of 11,043, where an equal share is
-       690. The per-tile figures are in the router chapter. That RTL has
+       bursts went from 127 of 12,200 to 485 of 11,043, where equal shares
+       are 763 and 690. The per-tile figures are in the router chapter. That RTL has
        not run on the 8x8 mesh, so this row stays until ``make
        test-full-top`` has run it. The figures below are from the earlier
        runs.
@@ -576,7 +576,10 @@ Not built or not run
   timed out by then. Found by reasoning, not tested.
 * With the age grades, ``mem_hot`` on the 4x4 mesh (seed 1) completed 9.5%
   fewer bursts than without them (11,043 against 12,200, see the router
-  chapter). The cause has not been traced.
+  chapter). The cause has not been traced. One possible cause, found by
+  reasoning and not checked, is that far tiles now take a larger share of
+  the GRANTs, and an entry that the target NI reserves for a GRANT stays
+  idle for the longer round trip of its resend.
 * ``make equiv`` has not completed a run, so the split of ``ynk_input_unit``
   into three modules is shown only by ``make test-router``,
   ``test-router_small``, ``test-alloc``, ``test-link``, ``test-mesh`` and
