@@ -355,8 +355,10 @@ master model and answers it with a flit-level controller model. Expected data
 comes from the master's own memory model and expected responses from its own
 burst rules, and the controller model keeps a separate memory that only the
 M_REQ packets change. The controller model checks every packet (format,
-route, lookahead port, epoch, window, strobes) and fails a second request to a
-line that is still in flight. The bound checker ``ynk_tni_axi_chk`` asserts
+route, lookahead port, epoch, window, strobes, stamp) and fails a second
+request to a line that is still in flight. The stamp of a first send must be
+at most 8 ticks old when the packet arrives, and the stamp of a resend under a
+GRANT 128 to 136 ticks. The bound checker ``ynk_tni_axi_chk`` asserts
 the AXI and flit handshakes, contiguous M_REQ packets, closed ports in reset
 and before start-up, the intake order and the table occupancy.
 

@@ -446,6 +446,16 @@ module tb_tni_axi;
     return ((first < HALF) ? 1 : 2) | ((last >= HALF) ? 2 : 1);
   endfunction
 
+  // A first send carries the tick at which it was loaded, at most 8 ticks ago
+  // here, and a resend under a GRANT the tick half a stamp period back
+  task automatic check_stamp(logic [`YNK_STAMP_W-1:0] stamp, bit granted);
+    logic [`YNK_STAMP_W-1:0] age = net_time[`YNK_NET_TIME_W-1:`YNK_TICK_SHIFT] - stamp;
+    int low = granted ? (1 << (`YNK_STAMP_W - 1)) : 0;
+    if (int'(age) < low || int'(age) > low + 8)
+      error($sformatf("stamp %0d is %0d ticks old, expected %0d to %0d (granted %0d)", stamp, age,
+                      low, low + 8, granted));
+  endtask
+
   // Check one M_REQ packet and decide the controller's answer
   task automatic take_packet();
     flit_t h = rx_flits[0];
@@ -475,6 +485,7 @@ module tb_tni_axi;
     if (rx_flits.size() != nflits) error($sformatf("packet of %0d flits, expected %0d", rx_flits.size(), nflits));
     if (p[`YNK_HM_OP] != (r.write ? `YNK_OP_WR : `YNK_OP_RD)) error("opcode does not match WRITE");
     if (r.epoch != cfg_epoch) error("request epoch differs from the NI epoch");
+    check_stamp(p[`YNK_HM_STAMP], r.granted);
     if (r.addr < addr_t'(cfg_win_base) || r.addr > addr_t'(cfg_win_limit)) error("request outside the window");
     if (int'(h[`YNK_RF_DST_X]) != ctrl_x(r.ctrl) || int'(h[`YNK_RF_DST_Y]) != ctrl_y(r.ctrl) || !h[`YNK_RF_DST_M])
       error($sformatf("request for controller %0d routed to (%0d,%0d)", r.ctrl, h[`YNK_RF_DST_X], h[`YNK_RF_DST_Y]));
