@@ -310,6 +310,32 @@ Tile     mem_hot    mem_hot    mem_far    mem_far
 All      12,200     11,043     11,831     11,657
 ======== ========== ========== ========== ==========
 
+The next table gives the mean and the longest wait of each tile in
+``mem_hot``, in cycles from the address handshake to the last R beat or the
+B response, from the same probe and runs.
+
+======== ========== ========== ========== ==========
+Tile     Mean wait  Mean wait  Longest    Longest
+         before     after      before     after
+======== ========== ========== ========== ==========
+0 (0,0)  1,961      822        3,545      2,024
+1 (1,0)  1,974      974        3,079      2,002
+2 (2,0)  931        874        1,763      1,894
+3 (3,0)  436        761        846        2,003
+4 (0,1)  1,015      744        1,677      1,840
+5 (1,1)  976        902        1,859      1,736
+6 (2,1)  443        770        1,027      1,897
+7 (3,1)  184        724        370        1,797
+8 (0,2)  2,522      1,001      5,121      2,244
+9 (1,2)  2,439      1,195      4,445      2,400
+10 (2,2) 1,220      1,049      2,368      2,152
+11 (3,2) 580        935        1,277      2,056
+12 (0,3) 5,122      1,159      7,981      2,356
+13 (1,3) 4,718      1,334      8,829      2,427
+14 (2,3) 2,475      1,199      4,631      2,211
+15 (3,3) 1,240      1,100      2,409      2,352
+======== ========== ========== ========== ==========
+
 ================================ ================= =================
 Longest wait, cycles (tile)      Before            After
 ================================ ================= =================
