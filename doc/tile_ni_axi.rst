@@ -231,6 +231,18 @@ are picked round robin, not in the order of their GRANTs. The target NI matches
 each resend with the oldest reservation of the tile, whichever entry it
 carries, so the order does not change which reservation is used.
 
+Injection stamp
+---------------
+
+Every M_REQ header carries in STAMP the network time at which the packet was
+loaded into the output register, in ticks of 128 cycles modulo 256. The
+routers rank M_REQ heads by the age that the stamp gives (see the router
+chapter). The NI counts the cycles from the end of ``rst_n`` and not from its
+own reset, so its count equals the count in every router, and a tile reset
+does not make its requests look older or younger. A resend with GRANTED = 1
+is stamped 128 ticks before the current tick, which puts it in the top grade
+at every router, for the reason given above.
+
 The window and the controller enable are checked again whenever a packet is
 about to be injected, first time or resend. A packet that now fails completes
 with DECERR without being sent.
@@ -346,8 +358,10 @@ master model and answers it with a flit-level controller model. Expected data
 comes from the master's own memory model and expected responses from its own
 burst rules, and the controller model keeps a separate memory that only the
 M_REQ packets change. The controller model checks every packet (format,
-route, lookahead port, epoch, window, strobes) and fails a second request to a
-line that is still in flight. The bound checker ``ynk_tni_axi_chk`` asserts
+route, lookahead port, epoch, window, strobes, stamp) and fails a second
+request to a line that is still in flight. The stamp of a first send must be
+at most 8 ticks old when the packet arrives, and the stamp of a resend under a
+GRANT 128 to 136 ticks. The bound checker ``ynk_tni_axi_chk`` asserts
 the AXI and flit handshakes, contiguous M_REQ packets, closed ports in reset
 and before start-up, the intake order and the table occupancy.
 
