@@ -23,6 +23,7 @@ module `YNK_PNR_INPUT #(
     input wire [          `YNK_NUM_MESH_PORTS-1:0] link_present,
     input wire [          `YNK_NUM_MESH_PORTS-1:0] link_failed,
     input wire                                     tile_ni_reset,
+    input wire [                 `YNK_STAMP_W-1:0] net_tick,
 
     // Link traversal
     input wire                      lt_valid,
@@ -53,6 +54,7 @@ module `YNK_PNR_INPUT #(
     output wire                      req_tail,
     output wire                      cancel,
     output wire [   `YNK_NUM_VC-1:0] vc_busy,
+    output wire [    `YNK_AGE_W-1:0] req_age,
 
     // Allocator grant
     input wire [NUM_PORTS-1:0] gnt_out,
@@ -89,6 +91,7 @@ module `YNK_PNR_INPUT #(
       .link_present  (link_present),
       .link_failed   (link_failed),
       .tile_ni_reset (tile_ni_reset),
+      .net_tick      (net_tick),
       .lt_valid      (lt_valid),
       .lt_ctrl       (lt_ctrl),
       .s_valid       (s_valid),
@@ -111,6 +114,7 @@ module `YNK_PNR_INPUT #(
       .req_tail      (req_tail),
       .cancel        (cancel),
       .vc_busy       (vc_busy),
+      .req_age       (req_age),
       .gnt_out       (gnt_out),
       .acq_win       (acq_win),
       .st_flit       (st_flit),
