@@ -6,8 +6,9 @@ it. They worked concrete cases through it and reported only faults they could
 show. Findings 1 to 16 come from the review of the plan and 17 to 22 from the
 review of its fixes. Finding 23 was found by the target NI testbench,
 findings 24 and 25 come from the review of the tree-routing change,
-finding 27 was found by the top-level fault tests, and findings 28 to 32 come
-from the review of the change that builds every SA request from registers. Every fix is in the specification, and each row names the
+finding 27 was found by the top-level fault tests, findings 28 to 32 come
+from the review of the change that builds every SA request from registers,
+and finding 33 was found by the 8x8 top-level memory tests. Every fix is in the specification, and each row names the
 test or run that shows it works. A test marked "not yet run" has not landed.
 
 .. list-table::
@@ -290,4 +291,18 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        port and the head, tail and broadcast bits with their output flit.
      - router ``latency_l_to_output``, router checker ``a_l_bundle``,
        ``a_mp_bundle``, tile NI testbench bundle check, top ``lat_hop``,
-       ``lat_corner`` (not yet run)
+       ``lat_corner`` (49 of 50 cycles at 8x8 in ``make test-full-top``)
+   * - 33
+     - Every tile keeps line requests open at one controller. Round robin at
+       each hop halves the share of the controller port at every merge, so
+       a far tile of the 8x8 mesh gets about 1/124,000 of it, and its
+       requests reach the entry timeout and end with SLVERR.
+     - serious
+     - The tile NI stamps every M_REQ head with a coarse injection time,
+       every input grades the age of its M_REQ head from the router's own
+       copy of the time, and the output arbiters serve the older grade
+       first, in round robin within a grade.
+     - allocator ``mreq_older_head_wins``,
+       ``mreq_equal_grades_round_robin``, router
+       ``mreq_older_heads_first``, ``mreq_equal_grades_in_turn``, top
+       ``mem_hot``, ``mem_far`` (4x4 run, not yet run at 8x8)

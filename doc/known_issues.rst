@@ -92,6 +92,25 @@ Failing tests
        holder waits for. An acquisition that does not depend on the input's
        pick could bound the wait of a broadcast without holding the acks,
        and it has not been built.
+
+       Three more forms of that idea were built and run on the 4x4 mesh
+       (``MESH_X=4 MESH_Y=4 dv/tb/run.sh snoop_fair``, seed 1) and are not
+       in the RTL. A snoop head whose whole packet was in its VC took the
+       ports of its set that had room, the packet stayed in the VC until
+       its last group of ports had sent it, and a stored snoop head entered
+       the input's pick only when it could take a port. Every port was still
+       taken with whole-packet credits. With ports taken one by one the test
+       counted 178 errors, through the router's acquisition round robin 164
+       (85 snoops completed by the timeout), and with the set split only
+       after the 64-cycle age limit 182. Each form passed
+       ``ack_behind_blocked_snoop`` at both sizes, ``make test-top`` and the
+       4x4 ``reconf_snoop``, ``reconf_snoop_cross``, ``bcast_opposing``,
+       ``bcast_cross`` and ``reconf_bcast``, but with a 4,096-cycle snoop
+       timeout 15 snoops issued near cycle 303 still had 0 to 3 of 15
+       copies delivered 4,100 cycles later, where the RTL on main passes.
+       Once acks flow freely the snoops wait instead, and the cause of that
+       wait has not been traced. A mesh test with snoops only and no acks
+       delivered every copy within 722 cycles with the same change.
    * - ``router`` and ``router_small`` ``ack_behind_blocked_snoop``
      - 60 single-flit acks from L to E wait behind a snoop head from L whose
        port N has fewer credits than a packet. At the product size 24 of the
