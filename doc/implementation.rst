@@ -526,15 +526,33 @@ Global route                        no overflow, 152,217 um of wire, worst
                                     +2.3 ps, 27,776 instances at 57.9%
 Detailed route                      7,043 violations after the first
                                     iteration (3,375 of them end-of-line
-                                    keep-out on M2), 114,208 um of wire,
-                                    37 minutes and 7.2 GB, not finished
+                                    keep-out on M2), 0 at the end, 0
+                                    antenna violations, 1 hour 57 minutes
+                                    and 7.7 GB peak on a loaded machine
 =================================== ===========================================
 
-The run was in the second iteration of detailed routing when these figures
-were taken, so there is no figure of setup, hold or DRC after routing and
-no result from ``syn/pnr_report.py``. Up to global routing no flow step
-took more than 1.0 GB of memory, and global routing took 18.5 minutes, most
-of it in pin access on a loaded machine.
+``syn/pnr_report.py`` gives these figures of the finished run, so the run
+closes at 2.083 ns:
+
+=================================== ===========================================
+Figure                              Result
+=================================== ===========================================
+Cells, area, utilization            27,776 cells, 3,247.2 um2, 57.9%
+Worst setup slack at WC             +44 ps, total negative slack 0
+Worst hold slack at BC              +1 ps, total negative slack 0
+Worst hold slack at WC              +43 ps
+Worst setup slack at BC             +442 ps
+Power at WC                         3.40 mW
+DRC and antenna after routing       0 and 0
+Clock insertion                     155.7 to 185.0 ps at WC, 89.2 to
+                                    107.2 ps at BC
+=================================== ===========================================
+
+Up to global routing no flow step took more than 1.0 GB of memory, and
+global routing took 18.5 minutes, most of it in pin access on a loaded
+machine. The RTL laid out is that of fc08a7d. The input unit on main has
+since gained the M_REQ age grade (a 3-bit output and an 8-bit time input
+beside a small grade register), which this run does not show.
 
 The endpoints named in the hold repair log are mostly the VC buffers
 (``buf_mem``) and the LT request register (``arr_req``), which take their

@@ -343,12 +343,12 @@ Missed targets
        +1.11 ns and +0.40 ns) meet the clock.
    * - ``make pnr``
      - Not run to the end. Of the ten runs only the input unit of the N
-       port has been laid out (``make pnr PNR_TOP=input_n`` on fc08a7d).
-       It was placed, its clock tree built with hold repaired and its nets
-       globally routed without overflow (worst setup slack +11.5 ps and
-       worst hold slack +2.3 ps over both corners), but detailed routing
-       had not finished (7,043 violations after its first iteration), so
-       there is no layout figure of setup, hold or DRC after routing.
+       port has been laid out (``make pnr PNR_TOP=input_n`` on fc08a7d),
+       and it closes: worst setup slack +44 ps at WC, worst hold slack
+       +1 ps at BC, no DRC or antenna violation after detailed routing,
+       27,776 cells at 57.9% utilization (see the implementation chapter).
+       Its detailed routing alone took 1 hour 57 minutes on a loaded
+       machine, so the ten runs do not fit one working day here.
        The other five input units, the router, both NIs and the mesh have
        not been laid out. Every run takes ``FLIT_WIDTH`` 192, the narrowest
        width that holds the memory header, and ``DATA_WIDTH`` 64. At that
