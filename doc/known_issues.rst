@@ -400,9 +400,14 @@ Missed targets
        dv/tb/run.sh``, load capped at 0.264). If every class is saturated
        toward one tile at once, no drain order fits in 2,000 cycles, and the
        sequence aborts at its drain timeout.
-   * - CI within half an hour on two cores
-     - Not met by the estimate from the processor time of each target
-       (README and ``doc/testbench.rst``). The proofs, the testbenches of
+   * - CI within half an hour on two cores, and within the 60 minutes
+       that CI may take
+     - Not met. ``.ci/run`` on a clean clone of 8a38e8f, pinned to two
+       cores of a machine whose other six cores ran a layout and six 8x8
+       simulations, passed in 3,948 s (66 minutes). The estimate from the
+       processor time of each target is about 58 minutes on an idle
+       machine (README and ``doc/testbench.rst``), and no idle two-core run
+       has been made. The proofs, the testbenches of
        the 2x2 top level and the 4x4 mesh, and the mutant copies take most
        of it. The 2x2 mesh proof spends most of its time in Yosys preparing
        its model (``doc/formal.rst``).

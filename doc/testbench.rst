@@ -1103,8 +1103,10 @@ Two cores
 ~~~~~~~~~
 
 Half of the processor time after the changes, 6,953 s, is about 58
-minutes, against about 64 minutes before. This is an estimate, because
-``.ci/run`` has not been run on two cores with these changes. It leaves out
+minutes, against about 64 minutes before. This is an estimate. The one
+``.ci/run`` on two cores with these changes (8a38e8f, pinned with ``taskset
+-c 0,1`` while a layout and six 8x8 simulations ran on the other six cores)
+took 3,948 s, with ``formal`` at 1,594 s and the mutant stage at 1,006 s. It leaves out
 the idle time at the end of the run, when fewer jobs than cores remain, and
 it takes the times of a loaded machine, which are longer than those of a
 dedicated runner. The mutants figure was taken at a higher load than the
