@@ -111,6 +111,23 @@ Failing tests
        Once acks flow freely the snoops wait instead, and the cause of that
        wait has not been traced. A mesh test with snoops only and no acks
        delivered every copy within 722 cycles with the same change.
+
+       A probe bound to every input unit of the 4x4 top level traced that
+       wait to the acquisition round robin, whose one pointer serves every
+       output of a router. Tiles 3, 7, 11 and 15 reach the rest of the
+       spanning tree only through the W port of router (3,0). Between cycles
+       2,271 and 3,900 the W input of (3,0) won 274 acquisitions, the L
+       input 11 and the N input none, because in the rare cycles in which
+       the W port had room the pointer favoured L. The full N buffer took
+       the snoop credits of (3,1), and the L input of tile 15 had no snoop
+       credit toward (3,2) for 8,653 cycles. Serving aged snoop heads first
+       in a round robin of their own cut the longest wait of a snoop VC to
+       2,282 cycles and the errors at a 4,096-cycle timeout from 32 to 12,
+       but raised them at the 1,024-cycle timeout from 164 to 197, and the
+       router then met the clock by +0.02 ns register to register and
+       missed it by 0.38 ns from ports (``make synth-router-m1``). That
+       change is not in the RTL either. A pointer per output port, or
+       priority for a head that asked and lost, has not been tried.
    * - ``router`` and ``router_small`` ``ack_behind_blocked_snoop``
      - 60 single-flit acks from L to E wait behind a snoop head from L whose
        port N has fewer credits than a packet. At the product size 24 of the
