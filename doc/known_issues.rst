@@ -172,6 +172,15 @@ Failing tests
        because the target NI's refusals and GRANTs then set the order. The
        RTL with the age grades has not run on the 8x8 mesh. The test
        passes on the 2x2 and 4x4 meshes.
+   * - ``top8`` ``mem_busy``
+     - ``make test-full-top`` on 554c109, the RTL before the M_REQ age
+       grades, counted 275 errors. From cycle 16,465, 16,384 cycles after
+       the load began, requests of far tiles (40 to 60 among them) ended
+       with SLVERR at the target NI's entry timeout, the longest wait from
+       address to response was 23,870 cycles (tile 56), and the log held 32
+       entry timeouts with 177 records overflowed. This is the unfair
+       service of ``mem_hot`` below. The test has not run at 8x8 on the
+       RTL with the age grades.
    * - ``top8`` ``mem_hot``
      - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
        test-full-top`` runs it), which has the 64 grant slots, miss levels
