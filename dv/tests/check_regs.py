@@ -182,6 +182,11 @@ def main():
         spec_fields[name] = (high, low)
     checked = set()
 
+    # Check that the memory header stamp field sits where the stamp constants say
+    stamp = (numbers.get("YNK_STAMP_LSB", -1) + numbers.get("YNK_STAMP_W", 0) - 1, numbers.get("YNK_STAMP_LSB", -1))
+    tally.check("YNK_HM_STAMP matches YNK_STAMP_LSB and YNK_STAMP_W", fields.get("YNK_HM_STAMP") == stamp,
+                f"field {fields.get('YNK_HM_STAMP')}, constants {stamp}")
+
     # Compare numbers that both files define
     print("check_regs: constants")
     for name, value in sorted(literals.items()):

@@ -188,7 +188,7 @@
 `define YNK_HM_QOS          50:47
 `define YNK_HM_LOCK         51
 `define YNK_HM_REGION       55:52
-`define YNK_HM_STAMP        (`YNK_STAMP_LSB + `YNK_STAMP_W - 1):`YNK_STAMP_LSB
+`define YNK_HM_STAMP        63:56
 `define YNK_HM_ADDR         127:64
 `define YNK_HM_STRB         191:128
 `define YNK_HM_W            192
