@@ -255,13 +255,15 @@ GRANTs are in flight, and the admission rate is not tied to the round trip of a
 GRANT and its resend. The
 partition and tile picks are registered stages, and an offer is checked
 against the current counts and waiting list when it is taken. The partition
-pick holds its choice while no partition is eligible, and no offer is made in
-the cycle after it moves, because the tile pick then still follows the
-pointer of the previous partition. Without these two rules every offer made
-as an entry frees would go to the lowest-numbered waiting tile. For the same
-reason the tile that was granted in the cycle before is left out of the tile
-pick, so a tile that is still waiting does not get a second GRANT ahead of the
-other waiting tiles of its partition. A GRANT enters
+pick holds its choice while no partition is eligible. The tile pick registers
+its rotation a cycle ahead, from the pointer of the partition that it will
+serve in the next cycle, with the grant and the partition move of the current
+cycle already applied. The pointer that it reads is therefore never stale, a
+tile that is still waiting after a GRANT does not get a second one ahead of
+the other waiting tiles of its partition, and an offer made as an entry frees
+does not fall to the lowest-numbered waiting tile. No offer is made in the
+cycle after a GRANT, because the pick made in the cycle of the GRANT saw the
+waiting list as it was before it. A GRANT enters
 the same queue as the RETRY messages, behind the RETRY of the refusal that it
 answers. If it could overtake that RETRY, the tile would find nothing held,
 ignore the GRANT, and wait for another that never comes. A GRANT takes the
@@ -446,7 +448,9 @@ bound checker ``ynk_xni_chk`` asserts credit use, packet framing as the
 router takes it, no request flit from the second cycle of a drain exclusion,
 no response flit sent and no credit returned during one, AXI stability, bursts
 inside a line, that the partition counts equal the held entries plus the live
-grants, and that the packer never reads a half in the cycle it is written. Every RDATA flit is checked byte by byte, including the
+grants, that a tile gets two GRANTs in a row within one partition only when
+its pick found no other waiting tile there, and that the packer never reads a
+half in the cycle it is written. Every RDATA flit is checked byte by byte, including the
 zero bytes that no beat touched. In every decision cycle the testbench
 also compares the grant lookup (hit, slot and partition) with the oldest live
 grant slot of the header's tile, which it finds from the cycle in which each

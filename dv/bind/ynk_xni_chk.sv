@@ -49,6 +49,12 @@ module ynk_xni_chk #(
     input logic                   refuse,
     input logic                   cooldown_reg,
 
+    // Grant pick
+    input logic                   grant_fire,
+    input logic [`YNK_TILE_W-1:0] grant_tile,
+    input logic [            3:0] grant_part,
+    input logic                   others_waiting,
+
     // Read data store
     input logic                           pack_rd_en,
     input logic [$clog2(XNI_ENTRIES)-1:0] pack_rd_index,
@@ -136,6 +142,27 @@ module ynk_xni_chk #(
   a_cooldown :
   assert property (@(posedge clk) disable iff (!rst_int_n) cooldown_reg |-> !accept);
 
+  // Track the tile and partition of the last GRANT
+  logic granted_any_reg;
+  logic [`YNK_TILE_W-1:0] granted_tile_reg;
+  logic [3:0] granted_part_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_int_n) begin
+      granted_any_reg  <= 1'b0;
+      granted_tile_reg <= '0;
+      granted_part_reg <= '0;
+    end else if (grant_fire) begin
+      granted_any_reg  <= 1'b1;
+      granted_tile_reg <= grant_tile;
+      granted_part_reg <= grant_part;
+    end
+  end
+
+  // Two GRANTs in a row to one tile only when the pick found no other waiting tile
+  a_grant_turns :
+  assert property (@(posedge clk) disable iff (!rst_int_n)
+      grant_fire && granted_any_reg && grant_tile == granted_tile_reg &&
+      grant_part == granted_part_reg |-> !$past(others_waiting));
 
   // The packer reads an entry only after its last beat is merged
   a_read_after_merge :

@@ -114,30 +114,30 @@ module ynk_xni_grant #(
       .index(part_pick)
   );
 
-  // Hold the partition while none is eligible, and mark a cycle in which it moves. The tile
-  // pick reads its last winner a cycle late, so its first pick after a move follows the old
-  // partition's pointer. Taken at once, that pick would always favour the lowest waiting tile.
-  reg part_moved_reg;
+  // Hold the partition while none is eligible
   always @(posedge clk) begin
     if (!rst_n) begin
       eligible_reg   <= {NUM_PARTS{1'b0}};
       part_pick_reg  <= 4'd0;
       part_found_reg <= 1'b0;
-      part_moved_reg <= 1'b0;
     end else begin
       eligible_reg   <= eligible;
       part_found_reg <= part_found;
-      part_moved_reg <= part_found && (part_pick != part_pick_reg);
       if (part_found) part_pick_reg <= part_pick;
     end
   end
+  wire [3:0] part_pick_next = part_found ? part_pick : part_pick_reg;
 
-  // Tile pick inside the partition, round robin. The pick sees its last winner a cycle
-  // late, so the tile granted in the cycle before is left out here. It would otherwise be
-  // picked again and get a second GRANT ahead of the other waiting tiles.
+  // Offer and its grant
+  reg offer_valid_reg;
+  reg [3:0] offer_part_reg;
+  reg [`YNK_TILE_W-1:0] offer_tile_reg;
+  reg [`YNK_COORD_W-1:0] offer_x_reg;
+  reg [`YNK_COORD_W-1:0] offer_y_reg;
+  wire grant_fire;
+
+  // Tile pick inside the partition, round robin
   reg [`YNK_TILE_W-1:0] tile_last_reg[0:NUM_PARTS-1];
-  reg granted_last_reg;
-  reg [`YNK_TILE_W-1:0] granted_tile_reg;
   wire [`YNK_TILE_W-1:0] tile_pick;
   wire tile_found;
   reg [TILES-1:0] tile_candidates;
@@ -145,10 +145,16 @@ module ynk_xni_grant #(
   always @(*) begin
     for (j = 0; j < TILES; j = j + 1) begin
       tile_candidates[j] = (wait_count_reg[j] != {COUNT_WIDTH{1'b0}}) &&
-          (wait_part_reg[j] == part_pick_reg) &&
-          !(granted_last_reg && (granted_tile_reg == j[`YNK_TILE_W-1:0]));
+          (wait_part_reg[j] == part_pick_reg);
     end
   end
+
+  // Give the pick next cycle's pointer, with this cycle's grant and partition move applied,
+  // because it registers its rotation a cycle ahead. A granted tile is then never picked
+  // again ahead of the other waiting tiles of its partition.
+  wire grant_moves_last = grant_fire && (offer_part_reg == part_pick_next);
+  wire [`YNK_TILE_W-1:0] tile_last_next =
+      grant_moves_last ? offer_tile_reg : tile_last_reg[part_pick_next];
 
   ynk_rr_pick #(
       .WIDTH(TILES),
@@ -157,7 +163,7 @@ module ynk_xni_grant #(
       .clk  (clk),
       .rst_n(rst_n),
       .req  (tile_candidates),
-      .last (tile_last_reg[part_pick_reg]),
+      .last (tile_last_next),
       .found(tile_found),
       .index(tile_pick)
   );
@@ -184,12 +190,6 @@ module ynk_xni_grant #(
   end
 
   // Register the offer, and drop it for a cycle once taken since the pick saw old state
-  reg offer_valid_reg;
-  reg [3:0] offer_part_reg;
-  reg [`YNK_TILE_W-1:0] offer_tile_reg;
-  reg [`YNK_COORD_W-1:0] offer_x_reg;
-  reg [`YNK_COORD_W-1:0] offer_y_reg;
-  wire grant_fire;
   always @(posedge clk) begin
     if (!rst_n) begin
       offer_valid_reg <= 1'b0;
@@ -198,7 +198,7 @@ module ynk_xni_grant #(
       offer_x_reg <= {`YNK_COORD_W{1'b0}};
       offer_y_reg <= {`YNK_COORD_W{1'b0}};
     end else begin
-      offer_valid_reg <= part_found_reg && tile_found && !grant_fire && !part_moved_reg;
+      offer_valid_reg <= part_found_reg && tile_found && !grant_fire;
       offer_part_reg <= part_pick_reg;
       offer_tile_reg <= tile_pick;
       offer_x_reg <= tile_pick_x;
@@ -385,8 +385,6 @@ module ynk_xni_grant #(
       reclaim_slot_reg <= {SLOT_WIDTH{1'b0}};
       used_last_reg <= 1'b0;
       used_slot_reg <= {SLOT_WIDTH{1'b0}};
-      granted_last_reg <= 1'b0;
-      granted_tile_reg <= {`YNK_TILE_W{1'b0}};
     end else begin
       if (msg_ready) msg_valid <= 1'b0;
 
@@ -417,9 +415,7 @@ module ynk_xni_grant #(
       end
 
       // Issue a grant behind the newest one of its tile
-      granted_last_reg <= grant_fire;
       if (grant_fire) begin
-        granted_tile_reg <= offer_tile_reg;
         part_last_reg <= offer_part_reg;
         tile_last_reg[offer_part_reg] <= offer_tile_reg;
         slot_valid_reg[free_slot] <= 1'b1;
