@@ -53,6 +53,7 @@ m_l_valid, m_l_flit   out   1, RF_W              flit to the tile NI, from the o
 s_l_credit            in    5                    one pulse per freed NI eject slot, per VC
 l_ni_reset            in    1                    the tile NI is in reset or fused
 l_ni_rx_empty         out   1                    no flit from the tile NI is held in the L input
+net_tick              out   YNK_STAMP_W          network time in ticks, for the tile NI stamp
 ``*_mp_*``            ..    ..                   the same set for the M port
 idle                  out   5                    no flit of the class in the router or unacknowledged
 evt_valid             out   1                    one event record per cycle
@@ -226,10 +227,11 @@ network, so that an old request goes ahead of younger ones at every hop.
 The tile NI writes the network time into the STAMP field (bits 63:56) of
 every M_REQ header when it loads the request for injection. A tick is 128
 cycles, and the stamp is the tick count modulo 256, so it wraps after
-32,768 cycles, twice the tile NI's entry timeout. Every router and every
-tile NI counts cycles from the end of ``rst_n``, and the NI's counter does
-not follow its own reset, so all stamps and all routers agree without a
-shared wire. A resend under a GRANT is stamped 128 ticks back, which gives
+32,768 cycles, twice the tile NI's entry timeout. Every router counts
+cycles from the end of ``rst_n`` and passes the tick to its tile NI on
+``net_tick``. The NI has no counter of its own, and a reset of the NI alone
+does not touch the count, so all stamps and all routers agree without a wire
+across the mesh. A resend under a GRANT is stamped 128 ticks back, which gives
 it the top grade, because the entry that the target NI reserved for it
 lapses after GRANT_TIMEOUT.
 

@@ -86,6 +86,11 @@ Every stream port set ``s_<c>_*`` and ``m_<c>_*`` exists for ``c`` in
      - 1
      - Drain exclude bit of the own router's node, seen in the same cycle as
        the router
+   * - ``net_tick``
+     - in
+     - 8
+     - Network time of the own router in ticks of 128 cycles, written into
+       the STAMP field of every M_REQ head
    * - ``cfg_route``
      - in
      - 112
@@ -524,7 +529,8 @@ The unit testbench in ``dv/unit/tni`` drives a whole ``ynk_tile_ni`` with the
 real AXI side. A flit-level router model on the L port holds the NI's
 injected flits in VC_DEPTH-deep VCs, returns credits as it drains them and
 reports ``rtr_rx_empty``, and it sends packets to the NI against its own
-credit counters. Bus-functional models drive the three slave streams and take
+credit counters. It drives ``net_tick`` from a counter of its own that, like
+the router's, starts at the end of ``rst_n``. Bus-functional models drive the three slave streams and take
 the three master streams with random back-pressure. Expected flits, beats and
 local messages come from reference functions in the testbench that follow the
 field layouts and the LBDR equations, not from the RTL. The bound checker

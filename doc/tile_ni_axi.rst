@@ -237,9 +237,9 @@ Injection stamp
 Every M_REQ header carries in STAMP the network time at which the packet was
 loaded into the output register, in ticks of 128 cycles modulo 256. The
 routers rank M_REQ heads by the age that the stamp gives (see the router
-chapter). The NI counts the cycles from the end of ``rst_n`` and not from its
-own reset, so its count equals the count in every router, and a tile reset
-does not make its requests look older or younger. A resend with GRANTED = 1
+chapter). The tick is the ``net_tick`` input of the tile NI, which its router
+counts from the end of ``rst_n``. It equals the tick in every other router, and
+a tile reset does not make the requests look older or younger. A resend with GRANTED = 1
 is stamped 128 ticks before the current tick, which puts it in the top grade
 at every router, for the reason given above.
 

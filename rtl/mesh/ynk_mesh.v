@@ -28,6 +28,7 @@ module ynk_mesh #(
     input  wire [          MESH_X*MESH_Y*`YNK_NUM_VC-1:0] s_l_credit,
     input  wire [                      MESH_X*MESH_Y-1:0] l_ni_reset,
     output wire [                      MESH_X*MESH_Y-1:0] l_ni_rx_empty,
+    output wire [         MESH_X*MESH_Y*`YNK_STAMP_W-1:0] net_tick,
 
     // Target NI ports, controller k at [k*W +: W]
     input  wire [                      MESH_Y-1:0] s_mp_valid,
@@ -182,6 +183,7 @@ module ynk_mesh #(
             .s_l_credit       (s_l_credit[TILE*NUM_VC+:NUM_VC]),
             .l_ni_reset       (l_ni_reset[TILE]),
             .l_ni_rx_empty    (l_ni_rx_empty[TILE]),
+            .net_tick         (net_tick[TILE*`YNK_STAMP_W+:`YNK_STAMP_W]),
             .s_mp_valid       (mp_valid_in),
             .s_mp_flit        (mp_flit_in),
             .s_mp_req         (mp_req_in),

@@ -37,6 +37,7 @@ module ynk_router #(
     input  wire [          `YNK_NUM_VC-1:0] s_l_credit,
     input  wire                             l_ni_reset,
     output wire                             l_ni_rx_empty,
+    output wire [         `YNK_STAMP_W-1:0] net_tick,
 
     // Target NI port
     /* verilator lint_off UNUSEDSIGNAL */  // inputs are left open when HAS_M is 0
@@ -97,8 +98,9 @@ module ynk_router #(
   end
 
   // Count network time for the age of M_REQ heads
-  // Every router and tile NI counts from the same rst_n edge, so the stamps
-  // written by the NIs and the ticks read here agree without a shared wire.
+  // Every router counts from the same rst_n edge, and the tile NI stamps its
+  // heads with the tick of its own router, so stamps and ticks agree across
+  // the mesh without a shared wire.
   reg [`YNK_NET_TIME_W-1:0] net_time_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -107,7 +109,7 @@ module ynk_router #(
       net_time_reg <= net_time_reg + 1'b1;
     end
   end
-  wire [`YNK_STAMP_W-1:0] net_tick = net_time_reg[`YNK_NET_TIME_W-1:`YNK_TICK_SHIFT];
+  assign net_tick = net_time_reg[`YNK_NET_TIME_W-1:`YNK_TICK_SHIFT];
 
   // Mask the C bits of failed or absent links
   wire [NUM_MESH-1:0] link_up = link_present & ~link_failed;

@@ -21,6 +21,7 @@ module ynk_tile_ni #(
     input wire [`YNK_COORD_W-1:0] coord_y,
     input wire                    init_done,
     input wire                    drain_exclude,
+    input wire [`YNK_STAMP_W-1:0] net_tick,
 
     // Active configuration
     input wire [    `YNK_RX_W-1:0] cfg_route,
@@ -187,18 +188,6 @@ module ynk_tile_ni #(
   assign ni_reset  = !ni_rst_n;
   assign accept_en = ni_rst_n && init_done;
 
-  // Count network time for the M_REQ stamp
-  // The count runs on rst_n alone, not on the NI reset, so that it stays
-  // equal to the count of every router.
-  reg [`YNK_NET_TIME_W-1:0] net_time_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      net_time_reg <= {`YNK_NET_TIME_W{1'b0}};
-    end else begin
-      net_time_reg <= net_time_reg + 1'b1;
-    end
-  end
-
   // Form the own tile number
   wire [TILE_IDX_W-1:0] own_tile;
   wire [`YNK_TILE_W+TILE_IDX_W-1:0] own_tile_wide;
@@ -293,7 +282,7 @@ module ynk_tile_ni #(
       .cfg_timeouts  (cfg_timeouts),
       .cfg_epoch     (cfg_epoch),
       .cfg_stop_mreq (cfg_stop[`YNK_CLS_M_REQ]),
-      .net_tick      (net_time_reg[`YNK_NET_TIME_W-1:`YNK_TICK_SHIFT]),
+      .net_tick      (net_tick),
       .s_axi_awvalid (s_axi_awvalid),
       .s_axi_awready (s_axi_awready),
       .s_axi_awid    (s_axi_awid),

@@ -189,6 +189,7 @@ module ynk_tile #(
   wire [    `YNK_EVT_DATA_W-1:0] rt_evt_data;
   wire                           rt_evt_lost;
   wire [`YNK_NUM_MESH_PORTS-1:0] rt_link_failed;
+  wire [       `YNK_STAMP_W-1:0] rt_net_tick;
 
   // Tile NI configuration and status
   wire [                    3:0] tni_part;
@@ -303,6 +304,7 @@ module ynk_tile #(
       .s_l_credit       (l_out_credit),
       .l_ni_reset       (ni_reset_reg),
       .l_ni_rx_empty    (l_ni_rx_empty),
+      .net_tick         (rt_net_tick),
       .s_mp_valid       (s_mp_valid),
       .s_mp_flit        (s_mp_flit),
       .s_mp_req         (s_mp_req),
@@ -341,6 +343,7 @@ module ynk_tile #(
       .coord_y       (coord_y),
       .init_done     (init_done),
       .drain_exclude (cfg_drain_exclude),
+      .net_tick      (rt_net_tick),
       .cfg_route     (rt_export),
       .cfg_part      (tni_part),
       .cfg_win_base  (tni_win_base),

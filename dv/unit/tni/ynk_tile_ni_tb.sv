@@ -58,6 +58,13 @@ module ynk_tile_ni_tb;
 
   always #1 clk = ~clk;
 
+  // Count network time from rst_n, as the router does
+  logic [`YNK_NET_TIME_W-1:0] net_time;
+  always @(posedge clk) begin
+    if (!rst_n) net_time <= '0;
+    else net_time <= net_time + 1'b1;
+  end
+
   // Tile streams, index 0 C_REQ, 1 C_SNP, 2 C_RSP
   logic [2:0] s_tvalid;
   logic [2:0] s_tready;
@@ -106,6 +113,7 @@ module ynk_tile_ni_tb;
       .coord_y       (3'(OWN_Y)),
       .init_done     (init_done),
       .drain_exclude (drain_exclude),
+      .net_tick      (net_time[`YNK_NET_TIME_W-1:`YNK_TICK_SHIFT]),
       .cfg_route     (cfg_route),
       .tree_req_tile (tree_req_tile),
       .tree_req_num  (dut_num[tree_req_tile]),
