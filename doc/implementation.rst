@@ -141,11 +141,11 @@ cell. Slack is in ns.
      - +0.25
      - ``synth-tile-ni``
    * - ynk_target_ni, CTRL_INDEX 0
-     - 107,947
-     - 14,269
+     - 129,196
+     - 14,658
      - 22
-     - +0.47
-     - +0.19
+     - +0.15
+     - +0.10
      - +1.15
      - none
      - ``synth-target-ni``
@@ -173,9 +173,9 @@ the worst register path (+0.03 ns) starts at the VC count of the router's L
 input and forms its request, and every negative
 port path starts at ``s_mp_valid``, which comes from the target NI outside
 the tile with the 625 ps port delay, and ends in the credit count and the
-sideband register of a link receiver (-0.40 ns). The tile NI,
-target NI and fabric rows were run before the fuse strap was taken to the
-tile NI through the tile's NI reset register. That change is in the tile
+sideband register of a link receiver (-0.40 ns). The target NI row is from
+the current RTL. The tile NI and fabric rows were run before the fuse strap
+was taken to the tile NI through the tile's NI reset register. That change is in the tile
 wrapper only, so the RTL of those units is the same. Their runs also gave
 ``coord_x`` and ``coord_y`` the 625 ps port delay, which ``syn/constraint.sdc``
 now replaces with the quasi-static 90 ps. The target NI has no path from an
@@ -217,6 +217,26 @@ slack where the second run had 70 ps. The worst input path ends there too.
 Total negative slack came to -220 ns.
 ``synth-router-m0`` has not been run on that RTL, and its row above is from
 the second run.
+
+The target NI was timed again with ``synth-target-ni`` once its tile pick
+read the current grant pointer and no longer left out the tile granted in
+the cycle before. The first row is the RTL before that change. Slack is in
+ns.
+
+=================== ====================== ======== ======= ========== =========
+Target              RTL                    Cells    Flops   Reg to reg In to reg
+=================== ====================== ======== ======= ========== =========
+``synth-target-ni`` last tile left out     129,930  14,664  +0.17      +0.10
+``synth-target-ni`` current grant pointer  129,196  14,658  +0.15      +0.10
+=================== ====================== ======== ======= ========== =========
+
+In both runs the worst register path ends at ``count_reg`` after the
+promotion of the next grant and the resend lookup. In the second it starts
+at ``u_grant/reclaim_slot_reg`` with 154 ps of slack, which is still above
+the 0.15 ns required before placement. The path from the grant through the
+current pointer into the tile pick has +0.35 ns from a register and +0.17 ns
+from ``cfg_quota``. The worst input path runs from ``cfg_quota`` to
+``u_grant/wait_count_reg`` in both runs.
 
 Critical paths
 ~~~~~~~~~~~~~~

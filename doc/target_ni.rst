@@ -419,11 +419,11 @@ placement). On the current RTL it gives the following figures.
    * - Figure
      - Value
    * - Cells
-     - 129,930
+     - 129,196
    * - Flops
-     - 14,664
-   * - Worst register path (``u_grant/used_slot_reg`` to ``count_reg``)
-     - 1.85 ns, slack +0.17 ns
+     - 14,658
+   * - Worst register path (``u_grant/reclaim_slot_reg`` to ``count_reg``)
+     - 1.86 ns, slack +0.15 ns
    * - Worst port path (``cfg_quota`` to ``u_grant/wait_count_reg``)
      - slack +0.10 ns
 
