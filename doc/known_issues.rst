@@ -610,10 +610,13 @@ Not built or not run
   so while two partitions wait the GRANTs go to them in pairs. A probe run of
   the xni testbench (8 entries, two partitions with three refused reads each,
   not in the suite) gave GRANTs to partitions 8, 8, 9, 9, 8, 9. The long-run
-  shares stay equal. Leaving the granted partition out as the tile pick does
+  shares stay equal. Leaving the granted partition out of the next pick
   would drop the next offer and move the partition, which spaces GRANTs four
-  cycles apart while partitions alternate, against two now. That change has
-  not been made.
+  cycles apart while partitions alternate, against two without it. Giving
+  the partition pick the pointer of the next cycle, as the tile pick is
+  given, would not be enough alone, because the partition of the first offer
+  after a GRANT is picked in the cycle of that GRANT. Neither change has been
+  made.
 * The target NI row of the implementation chapter (93,076 cells, +0.58 ns)
   is from the RTL with 8 grant slots. The figures of the current RTL, with 64
   slots, are in the timing section of the target NI chapter
