@@ -54,13 +54,18 @@ all: lint test elab
 LINT_FAST := -fno-dfg -fno-life -fno-life-post -fno-localize -fno-combine -fno-subst \
              -fno-subst-const -fno-expand -fno-merge-cond -fno-reloop -fno-func-opt
 
+# Verilator lints the mesh build at 2x2. Its routers take only HAS_M from their position,
+# so the 2x2 mesh holds every router variant of the 8x8 mesh, and ynk_mesh.v reaches every
+# generate branch there. slang still elaborates the mesh at 8x8.
+LINT_PARAMS_ynk_mesh := -GMESH_X=2 -GMESH_Y=2
+
 # Lint every shipped build with Verilator and slang, one target per build so they run side by side
 lint: $(addprefix lint-,$(SHIPPED))
 	@echo "lint: clean"
 
 $(addprefix lint-,$(SHIPPED)): lint-%:
-	@echo "lint: verilator $*"
-	@$(VERILATOR) --lint-only -Wall $(LINT_FAST) $(INC) -f rtl/$*.f --top-module $*
+	@echo "lint: verilator $*$(if $(LINT_PARAMS_$*), at $(LINT_PARAMS_$*))"
+	@$(VERILATOR) --lint-only -Wall $(LINT_FAST) $(INC) -f rtl/$*.f --top-module $* $(LINT_PARAMS_$*)
 	@echo "lint: slang $*"
 	@slang --std 1364-2005 -q $(INC) -f rtl/$*.f --top $*
 
