@@ -488,6 +488,15 @@ Six mutants cannot be told apart from the product at the block's ports, and
 each has an eqy script that ``run.py`` runs on every run. eqy runs temporal
 induction of depth 1 on each partition.
 
+The three scripts of the output unit (M81, M83 and M84) merge every
+partition of the unit into one (``merge *`` in a ``[partition *]``
+section), so eqy starts one solver run instead of one Yosys process for each
+of 250 partitions. M81 then took 2 s of processor time instead of
+26 s. The merged M81 script, applied to copies with M11, M82 and M85, which
+change the same file and are not equivalent, failed on all three as it
+must. The same section makes the partition step of eqy crash on M26, M50
+and M79, so those three scripts keep their partitions.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 92

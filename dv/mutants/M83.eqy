@@ -7,6 +7,9 @@ prep -top ynk_output_unit
 read_verilog -Ibuild/mutants/M83/rtl/include build/mutants/M83/rtl/router/ynk_output_unit.v
 prep -top ynk_output_unit
 
+[partition *]
+merge *
+
 [strategy sat]
 use sat
 depth 1

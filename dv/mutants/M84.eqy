@@ -15,6 +15,9 @@ gold-nomatch st_cls
 [collect *]
 group st_valid cls_busy
 
+[partition *]
+merge *
+
 [strategy sat]
 use sat
 depth 1
