@@ -431,9 +431,9 @@ Missed targets
      - Not met. ``.ci/run`` on a clean clone of 8a38e8f, pinned to two
        cores of a machine whose other six cores ran a layout and six 8x8
        simulations, passed in 3,948 s (66 minutes). The estimate from the
-       processor time of each target is about 58 minutes on an idle
-       machine (README and ``doc/testbench.rst``), and no idle two-core run
-       has been made. The proofs, the testbenches of
+       processor time of each target is about 53 minutes, or 56 minutes
+       with 300 s more of proofs (README and ``doc/testbench.rst``), and no
+       idle two-core run has been made. The proofs, the testbenches of
        the 2x2 top level and the 4x4 mesh, and the mutant copies take most
        of it. The 2x2 mesh proof spends most of its time in Yosys preparing
        its model (``doc/formal.rst``).

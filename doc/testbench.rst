@@ -963,99 +963,135 @@ beside it, and the 8x8 lint follows. The mutants come after the test
 suites, because their script keeps two builds or tests going and so fills
 both cores to the end. On a two-core machine the jobs share both cores for
 nearly the whole run, and the run takes about half of the processor time of
-all six targets. With the former order (``lint test elab coverage formal
-mutants``) the proofs could start only after every suite of ``make test``
-had started.
+all six targets.
 
 Processor time per target
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each figure is the user and system time of one target run alone under
-``/usr/bin/time``, from a clean build folder, on the shared 8-core machine at
-a load average of 10 to 14. A loaded machine gives longer processor times
-than an idle one, so the figures are comparable with each other but not with
-a dedicated runner.
+``/usr/bin/time``, from a clean build folder, on the shared 8-core machine
+while other jobs held its other cores (load average 8 to 12). A loaded
+machine gives longer processor times than an idle one, so the figures can
+be compared with each other but not with a dedicated runner. The before
+column is 8133ab8 and the after column the two changes below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 16 46
+   :widths: 22 14 14 50
 
    * - Target
      - Before
      - After
      - Change
    * - ``make lint``
-     - 916 s
      - 502 s
-     - Verilator without the C++ optimizations (below)
+     - 276 s
+     - Verilator lints the mesh build at 2x2
    * - ``make test``
-     - 2,527 s
-     - 2,527 s
+     - 2,606 s
+     - 2,606 s
      - none
    * - ``make elab``
-     - 215 s
-     - 215 s
+     - 197 s
+     - 197 s
      - none
    * - ``make coverage``
-     - 24 s
-     - 24 s
+     - 26 s
+     - 26 s
      - none
    * - ``make formal``
-     - 2,030 s
-     - 2,030 s
-     - none, the mesh task already started first
+     - 1,980 s
+     - 1,980 s
+     - none, not run here
    * - ``make mutants``
-     - 1,908 s
-     - 1,655 s
-     - named killing test first for three top rows, router copy at ``-O1``
+     - about 1,380 s
+     - 1,312 s
+     - the three output-unit proofs in one eqy partition each
    * - all six
-     - 7,620 s
-     - 6,953 s
+     - about 6,690 s
+     - 6,397 s
      -
 
-``make test`` ran as ``make -O -j3 VJOBS=1 test`` in 1,497 s of elapsed time.
-922 tests passed and none failed, besides the listed failure of the two
-router suites (``ack_behind_blocked_snoop``). Its largest suites were
-``test-top`` (911 s), ``test-mesh`` (461 s), ``test-top_noise``
-(240 s), ``test-router_small`` (158 s), ``test-cfg`` (141 s),
-``test-config`` (116 s), ``test-router`` (113 s) and ``test-tni_axi``
-(110 s), and the other eleven took 274 s together. ``make formal`` passed
-7 of 7 in 1,441 s of elapsed time, set by the mesh task. ``make elab``
-found nothing. ``make coverage`` was not timed here, and its figure is the
-merge and report of the verification chapter. The same ``make test`` and
-``make formal`` figures stand in both columns, because neither target
-changed.
+``make test`` ran once, as ``make -O -j3 VJOBS=1 test``, in 1,228 s of
+elapsed time, with 938 passed and 0 failed and the listed failure of the
+two router suites (``ack_behind_blocked_snoop``). ``make elab`` found
+nothing, and ``make coverage`` (the merge and report only, over the data
+of that run) passed with 2933/2940 lines and 1366/1369 branches.
+``make formal`` belongs to the proofs and was not run for this change. Its
+figure is the last whole run in ``doc/formal.rst``, and a proof added
+there later may add up to about 300 s.
 
-The lint before the change is the sum of the Verilator runs of the
-two-processor ``.ci/run`` on 136164b (``ynk_noc_top`` 526 s, ``ynk_mesh``
-383 s, ``ynk_router`` 7 s), which ran beside other targets. After the
-change, ``make lint-ynk_noc_top`` took 291 s with a peak of 5.5 GB,
-``make lint-ynk_mesh`` 206 s with 3.8 GB and ``make lint-ynk_router`` 5 s,
-each with its slang run, and all three were clean. A run of both forms
-under the same load is the fairer comparison. Linted at 4x4 (``-GMESH_X=4
--GMESH_Y=4``, where the top level gives 24 width and unused-bit warnings),
-the top level took 125 s as before and 88 s with the new options, and both
-printed the same 24 warnings.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Suite of ``make test``
+     - Processor time
+     - Contents
+   * - ``top``
+     - 922 s
+     - 2x2 top level at ``-Os`` with coverage, built in 605 s of
+       elapsed time, then 54 tests in 621 s (``isolation`` 219 s)
+   * - ``mesh``
+     - 440 s
+     - 4x4 mesh at ``-O0``, two runs of 13 s together
+   * - ``top_noise``
+     - 277 s
+     - 2x2 noisy-channel build at ``-O0``, two tests
+   * - ``router_small``
+     - 161 s
+     -
+   * - ``router``
+     - 135 s
+     -
+   * - ``config``
+     - 128 s
+     - Python, the route search of the configurator
+   * - ``tni_axi``
+     - 113 s
+     - three builds
+   * - ``cfg``
+     - 106 s
+     -
+   * - the other eleven
+     - 320 s
+     - ``xni`` 53 s, ``tni`` 48 s, ``tni_narrow`` 47 s, ``xni_small``
+       46 s, ``xni_narrow`` 38 s, ``link`` 32 s, ``tni_axi_narrow``
+       30 s, ``alloc`` 24 s, ``cases`` 2 s, ``regs`` and ``bcast``
+       under 1 s
 
 Lint
 ~~~~
 
-Verilator 5.052 runs its whole pipeline under ``--lint-only``, through
-scheduling and C++ generation, and then writes no file. ``make lint``
-therefore turns off the optimizations that only shape that C++ (``-fno-dfg
--fno-life -fno-life-post -fno-localize -fno-combine -fno-subst
--fno-subst-const -fno-expand -fno-merge-cond -fno-reloop -fno-func-opt``).
-The width, unused, latch and blocking-assignment checks come before these
-stages, and a combinational loop is still found by the scheduler. DFG only
-removes dependences, so without it the scheduler can see more loops, never
-fewer. A small design with a latch, a blocking assignment in clocked logic
-and a loop through two instances gave the same warnings, by code and line,
-with and without the options, except that UNOPTFLAT named another signal of
-the same loop.
+``make lint`` took 276 s of processor time and 5.6 GB at its peak, and all
+three builds were clean. Verilator took 258 s on ``ynk_noc_top`` at 8x8,
+13 s on ``ynk_mesh`` at 2x2 and 4 s on ``ynk_router``, and each slang run
+took under 1 s. The before figure adds the earlier runs of the same
+options (``ynk_noc_top`` 291 s, ``ynk_mesh`` at 8x8 206 s, ``ynk_router``
+5 s).
 
-Two other options were tried at 4x4, and both kept the 24 warnings.
-``-fno-inline`` saved 4% (120 s) and is not used. ``-fno-dfg`` alone saved
-17% (104 s).
+Verilator lints the mesh build at 2x2 (``LINT_PARAMS_ynk_mesh`` in the
+Makefile), and slang still elaborates it at 8x8. The routers of the mesh
+take only ``HAS_M`` from their position, and their coordinates are ports,
+so the 2x2 mesh holds both router variants of the 8x8 mesh with the same
+parameters. ``ynk_mesh.v`` reaches each of its generate branches there
+(``g_link`` and ``g_edge`` on every side, ``g_ctrl`` and
+``g_no_ctrl``). At 3x3 the mesh gives five warnings, so odd sizes are not
+used for lint. The top level is linted at 8x8, because its tiles take the
+mesh size as a parameter and gave 24 width and unused-bit warnings at 4x4.
+
+Verilator 5.052 runs its whole pipeline under ``--lint-only``, through
+scheduling and C++ generation, and then writes no file (826 MB of C++ for
+the 8x8 top level). ``make lint`` therefore turns off the optimizations that
+only shape that C++ (``-fno-dfg -fno-life -fno-life-post -fno-localize
+-fno-combine -fno-subst -fno-subst-const -fno-expand -fno-merge-cond
+-fno-reloop -fno-func-opt``). The width, unused, latch and
+blocking-assignment checks come before these stages, and a combinational
+loop is still found by the scheduler. DFG only removes dependences, so
+without it the scheduler can see more loops, never fewer. A small design
+with a latch, a blocking assignment in clocked logic and a loop through two
+instances gave the same warnings, by code and line, with and without the
+options, except that UNOPTFLAT named another signal of the same loop.
 
 Builds and suites
 ~~~~~~~~~~~~~~~~~
@@ -1063,61 +1099,60 @@ Builds and suites
 The suites that ``make coverage`` measures are already built with coverage
 counters in ``make test`` itself, and ``make coverage`` only merges their
 data, so no testbench is built twice for the two targets. No two suites of
-``make test`` build the same RTL with the same parameters and defines. The
-unit suites already compile their C++ at ``-O0``, and ccache already serves
-the Verilator runtime to every build.
+``make test`` build the same RTL with the same parameters and defines
+(``router`` and ``router_small``, ``xni``, ``xni_small`` and
+``xni_narrow``, and ``tni`` and ``tni_narrow`` differ in their parameters).
+The unit suites compile their C++ at ``-O0``, and ccache serves the
+Verilator runtime to every build.
 
-Most of the C++ comes from the RTL. Verilator emits the logic of every
-instance as its own function even with ``-fno-inline``, so the 4x4 mesh
-testbench comes to 123 MB of C++ and the 2x2 top level to 62 MB. The largest
-parts after the top module are small modules with many instances
-(``ynk_tree_route``, ``ynk_lbdr`` and the link units). Rolled loops
-(``--unroll-stmts 1000``) cut the mesh C++ by 6% to 115 MB, and ``make
-test-mesh`` then took 485 s against 461 s, which is within the spread of
-the loaded machine, so the mesh build was left as it was. ``test-config`` spends most of its 116 s in the route search of the
-configurator, which was not changed.
+Verilator already joins the C++ of a build into as many files as its
+``-j`` value (``--output-groups``), so the mesh testbench compiles as one
+file of generated classes. Compiled one by one, 60 of its files (40 MB)
+took 89 s against 54 s as one file, so a finer split would cost time.
 
 Mutants
 ~~~~~~~
 
-``make mutants`` was timed as two runs side by side, each on its own copy
-of ``rtl/`` and ``dv/`` under ``build/`` with its own empty ccache folder.
-One had the script and table of 554c109 (before) and one the current ones
-(after). The load average was 23 to 28 during these runs, higher than for
-the other targets. Both ended with 77 killed, 6 proved equivalent and 2
-waived of 85 and ``83 passed, 0 failed``, with the same result on every
-row.
-
-The router copy at ``-O1`` took 1,028 s to build and pass its baseline,
-against 458 s at ``-O0``, and its twelve rows that are not proved
-equivalent then took 87 s together instead of 1,583 s (elapsed times of the
-script's jobs). The tree-routing rows M31 to M35 run 26 router tests before
-the one that fails, and M34 alone took 387 s at ``-O0`` and 24 s at
-``-O1``. The three top rows that name their killing test took 232 s instead
-of 323 s. M76 took 31 s instead of 144 s, because ``grant_reclaim`` now
-runs first. M78 is killed by the cycle watchdog in ``quota_two_part``
-either way and took longer in the second run (163 s against 124 s), which
-is the spread of that load.
+``make mutants`` ended with 77 killed, 6 proved equivalent and 2 waived of
+85, and ``83 passed, 0 failed``, in 802 s of elapsed time. Its builds and
+baselines took 203 s (``top``), 267 s (``router``), 118 s (``cfg``), 63 s
+(``xni``), 46 s (``tni``), 37 s (``tni_axi``) and 23 s (``link``) of job
+time. The proofs of M81, M83 and M84 took 3 s each, and M26 and M79 154 s
+and 112 s. The proof of M81 alone took 26 s of processor time with its 250
+partitions and 2 s with them merged
+(``doc/mutants.rst``). The before figure is the run with the three proofs
+at their earlier 24 to 27 s each.
 
 Two cores
 ~~~~~~~~~
 
-Half of the processor time after the changes, 6,953 s, is about 58
-minutes, against about 64 minutes before. This is an estimate. The one
-``.ci/run`` on two cores with these changes (8a38e8f, pinned with ``taskset
--c 0,1`` while a layout and six 8x8 simulations ran on the other six cores)
-took 3,948 s, with ``formal`` at 1,594 s and the mutant stage at 1,006 s. It leaves out
-the idle time at the end of the run, when fewer jobs than cores remain, and
-it takes the times of a loaded machine, which are longer than those of a
-dedicated runner. The mutants figure was taken at a higher load than the
-others. The requirements' aim of half an hour is not met. The largest
-remaining shares lie outside the run scripts: the Yosys preparation of the
-2x2 mesh model, which takes most of the mesh task (``doc/formal.rst``), the
-C++ that Verilator writes for every instance of the 2x2 top level and the
-4x4 mesh, and the unit testbenches, which cannot run one named test for a
-mutant row.
+Half of the processor time after the changes, 6,397 s, is about 53 minutes,
+and 56 minutes with another 300 s of proofs. This is an estimate, made from
+``/usr/bin/time`` of each target as above. It leaves out the idle time at
+the end of the run, when fewer jobs than cores remain, and it takes the
+times of a loaded machine. The one ``.ci/run`` pinned to two cores
+(8a38e8f, ``taskset -c 0,1`` while a layout and six 8x8 simulations ran on
+the other six cores) took 3,948 s. No two-core run has been made on this
+change. The requirements' aim of half an hour is not met.
+
+The changes cut about 300 s of processor time, short of the ten minutes
+aimed at. The mesh lint gave 193 s and the three proofs about 70 s, and the
+rest is the spread of the top-level lint between two runs. The largest shares that remain lie outside the
+Makefile and the mutant script:
+
+* ``make formal``, mostly the Yosys preparation of the 2x2 mesh model
+  (``doc/formal.rst``).
+* The 2x2 top level, built three times (``test-top`` with coverage at
+  ``-Os``, ``test-top_noise`` with the noisy channel at ``-O0``, and the
+  mutant copy). A ``dv/tb/run.sh`` that could reuse a finished build would
+  let ``top_noise`` run in the ``test-top`` build with a zero error rate
+  elsewhere, but that build then holds the channel model in place of
+  ``rtl/mesh/ynk_channel.v`` for every top-level test, which was not done.
+* ``check`` in ``make elab``, which takes 104 s of the 142 s of the 2x2
+  top level.
+* The Verilator pipeline of the 8x8 lint (258 s), which converts the whole
+  design to C++ that lint discards.
 
 The mesh proof (4.2 GB at its peak) and the lint of the 8x8 top level
-(5.5 GB) now start together, so the first minutes of the run need about
-10 GB of memory. Under the former order the two 8x8 lints started together
-and needed 9.3 GB.
+(5.6 GB) start together, so the first minutes of the run need about
+10 GB of memory.
