@@ -969,11 +969,19 @@ Processor time per target
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each figure is the user and system time of one target run alone under
-``/usr/bin/time``, from a clean build folder, on the shared 8-core machine
-while other jobs held its other cores (load average 8 to 12). A loaded
-machine gives longer processor times than an idle one, so the figures can
-be compared with each other but not with a dedicated runner. The before
-column is 8133ab8 and the after column the two changes below.
+``/usr/bin/time`` on the shared 8-core machine, while other jobs held its
+other cores (load average about 10). ``make test`` started from an empty
+build folder, and the other targets ran after it in the same folder, as in
+CI. ``make elab`` ran as its three Yosys commands, and ``make coverage`` as
+``dv/coverage/run.sh`` over the data of that ``make test``, because the
+target itself runs its suites again. A loaded machine gives longer
+processor times than an idle one, so the figures can be compared with each
+other but not with a dedicated runner.
+
+The before column is 8133ab8 and the after column the two changes below.
+Two before figures were not measured again on 8133ab8. The lint figure is
+from the earlier runs of the same options, and the mutants figure is the
+after run with the three merged proofs counted at their earlier time.
 
 .. list-table::
    :header-rows: 1
@@ -1015,9 +1023,8 @@ column is 8133ab8 and the after column the two changes below.
 ``make test`` ran once, as ``make -O -j3 VJOBS=1 test``, in 1,228 s of
 elapsed time, with 938 passed and 0 failed and the listed failure of the
 two router suites (``ack_behind_blocked_snoop``). ``make elab`` found
-nothing, and ``make coverage`` (the merge and report only, over the data
-of that run) passed with 2933/2940 lines and 1366/1369 branches.
-``make formal`` belongs to the proofs and was not run for this change. Its
+nothing, and ``make coverage`` passed with 2933/2940 lines and 1366/1369
+branches. ``make formal`` was not run for this change. Its
 figure is the last whole run in ``doc/formal.rst``, and a proof added
 there later may add up to about 300 s.
 
@@ -1034,7 +1041,7 @@ there later may add up to about 300 s.
        elapsed time, then 54 tests in 621 s (``isolation`` 219 s)
    * - ``mesh``
      - 440 s
-     - 4x4 mesh at ``-O0``, two runs of 13 s together
+     - 4x4 mesh at ``-O0``, two runs of 34 s and 79 s of elapsed time
    * - ``top_noise``
      - 277 s
      - 2x2 noisy-channel build at ``-O0``, two tests
@@ -1106,8 +1113,8 @@ The unit suites compile their C++ at ``-O0``, and ccache serves the
 Verilator runtime to every build.
 
 Verilator already joins the C++ of a build into as many files as its
-``-j`` value (``--output-groups``), so the mesh testbench compiles as one
-file of generated classes. Compiled one by one, 60 of its files (40 MB)
+``-j`` value, so with ``VJOBS=1`` the mesh testbench compiles its
+generated classes as one file. Compiled one by one, 60 of its files (40 MB)
 took 89 s against 54 s as one file, so a finer split would cost time.
 
 Mutants
