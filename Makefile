@@ -28,8 +28,8 @@ UNROLL       := --unroll-stmts 1000
 
 # Compile the C++ of a unit whose tests run for seconds at -O0, which halves its compile.
 # The cfg suite runs in 27 s at -O0 and 8 s at -O1, against a compile of 75 s and 153 s
-# of processor time, so it is one of them. The 2x2 top level runs for minutes and keeps
-# the default -Os.
+# of processor time, so it is one of them. The 2x2 top level runs for minutes and is
+# compiled at -O1 (TOP_OPT).
 QUICK_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 QUICK_SIM    := $(VERILATOR) $(SIM_FLAGS) $(UNROLL) $(addprefix -MAKEFLAGS ,$(QUICK_OPT))
 
@@ -173,11 +173,14 @@ test-tni_axi_narrow:
 	@$(SUITE) tni_axi_narrow -- env BUILD_DIR=$(BUILD)/tni_axi_narrow BUILDS=8narrow \
 	  VFLAGS="$(UNROLL) $(addprefix -MAKEFLAGS ,$(QUICK_OPT))" bash dv/unit/tni_axi/run.sh
 
-# Top-level testbench on the 2x2 mesh; test-full runs it on the 8x8 mesh
+# Top-level testbench on the 2x2 mesh; test-full runs it on the 8x8 mesh. Its C++ is
+# compiled at -O1 rather than the default -Os, which both compiles and runs faster here.
+TOP_OPT := OPT_FAST=-O1 OPT_GLOBAL=-O1
+
 test-top:
 	@rm -f $(COVER_DATA)/top_*.dat
 	@$(SUITE) top -- env MESH_X=2 MESH_Y=2 JOBS=$(VJOBS) BUILD=$(BUILD)/tb_2x2 COVER_DIR=$(COVER_DATA) \
-	  VFLAGS="$(COVER_FLAGS)" bash dv/tb/run.sh
+	  MAKE_VARS="$(TOP_OPT)" VFLAGS="$(COVER_FLAGS)" bash dv/tb/run.sh
 
 # The 2x2 links carry about 2,000 flits each in the window, so they get one bit error per 2,000.
 # The two tests run for under a minute at -O0, so this build is compiled at -O0.
