@@ -431,7 +431,7 @@ Missed targets
      - Not met. ``.ci/run`` on a clean clone of 8a38e8f, pinned to two
        cores of a machine whose other six cores ran a layout and six 8x8
        simulations, passed in 3,948 s (66 minutes). The estimate from the
-       processor time of each target is about 53 minutes, or 56 minutes
+       processor time of each target is about 53 minutes, or 55 minutes
        with 300 s more of proofs (README and ``doc/testbench.rst``), and no
        idle two-core run has been made. The proofs, the testbenches of
        the 2x2 top level and the 4x4 mesh, and the mutant copies take most

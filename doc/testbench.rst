@@ -978,7 +978,7 @@ target itself runs its suites again. A loaded machine gives longer
 processor times than an idle one, so the figures can be compared with each
 other but not with a dedicated runner.
 
-The before column is 8133ab8 and the after column the two changes below.
+The before column is 8133ab8 and the after column the three changes below.
 Two before figures were not measured again on 8133ab8. The lint figure is
 from the earlier runs of the same options, and the mutants figure is the
 after run with the three merged proofs counted at their earlier time.
@@ -997,8 +997,8 @@ after run with the three merged proofs counted at their earlier time.
      - Verilator lints the mesh build at 2x2
    * - ``make test``
      - 2,606 s
-     - 2,606 s
-     - none
+     - 2,565 s
+     - 2x2 top level compiled at ``-O1``
    * - ``make elab``
      - 197 s
      - 197 s
@@ -1017,7 +1017,7 @@ after run with the three merged proofs counted at their earlier time.
      - the three output-unit proofs in one eqy partition each
    * - all six
      - about 6,690 s
-     - 6,397 s
+     - 6,356 s
      -
 
 ``make test`` ran once, as ``make -O -j3 VJOBS=1 test``, in 1,228 s of
@@ -1066,6 +1066,16 @@ there later may add up to about 300 s.
        46 s, ``xni_narrow`` 38 s, ``link`` 32 s, ``tni_axi_narrow``
        30 s, ``alloc`` 24 s, ``cases`` 2 s, ``regs`` and ``bcast``
        under 1 s
+
+The suites above are the before run. With its C++ at ``-O1``
+(``TOP_OPT`` in the Makefile) instead of ``-Os``, ``make test-top``
+passed 54 of 54 in 881 s of processor time instead of 922 s. It was built
+in 389 s of elapsed time instead of 605 s, and ``isolation`` ran in 178 s
+instead of 219 s. That run had the slot to itself, while the before run
+shared the machine with two other suites, so part of the difference is
+the load. ``make coverage`` gave the same 2933/2940 lines and 1366/1369
+branches over its data. The ``make test`` figure after the change is the
+before run with this suite replaced.
 
 Lint
 ~~~~
@@ -1133,8 +1143,8 @@ at their earlier 24 to 27 s each.
 Two cores
 ~~~~~~~~~
 
-Half of the processor time after the changes, 6,397 s, is about 53 minutes,
-and 56 minutes with another 300 s of proofs. This is an estimate, made from
+Half of the processor time after the changes, 6,356 s, is about 53 minutes,
+and 55 minutes with another 300 s of proofs. This is an estimate, made from
 ``/usr/bin/time`` of each target as above. It leaves out the idle time at
 the end of the run, when fewer jobs than cores remain, and it takes the
 times of a loaded machine. The one ``.ci/run`` pinned to two cores
@@ -1142,15 +1152,16 @@ times of a loaded machine. The one ``.ci/run`` pinned to two cores
 the other six cores) took 3,948 s. No two-core run has been made on this
 change. The requirements' aim of half an hour is not met.
 
-The changes cut about 300 s of processor time, short of the ten minutes
-aimed at. The mesh lint gave 193 s and the three proofs about 70 s, and the
-rest is the spread of the top-level lint between two runs. The largest shares that remain lie outside the
+The changes cut about 330 s of processor time, short of the ten minutes
+aimed at. The mesh lint gave 193 s, the three proofs about 70 s and the
+top-level build 41 s, and the rest is the spread of the top-level lint
+between two runs. The largest shares that remain lie outside the
 Makefile and the mutant script:
 
 * ``make formal``, mostly the Yosys preparation of the 2x2 mesh model
   (``doc/formal.rst``).
 * The 2x2 top level, built three times (``test-top`` with coverage at
-  ``-Os``, ``test-top_noise`` with the noisy channel at ``-O0``, and the
+  ``-O1``, ``test-top_noise`` with the noisy channel at ``-O0``, and the
   mutant copy). A ``dv/tb/run.sh`` that could reuse a finished build would
   let ``top_noise`` run in the ``test-top`` build with a zero error rate
   elsewhere, but that build then holds the channel model in place of
