@@ -1154,7 +1154,7 @@ change. The requirements' aim of half an hour is not met.
 
 The changes cut about 330 s of processor time, short of the ten minutes
 aimed at. The mesh lint gave 193 s, the three proofs about 70 s and the
-top-level build 41 s, and the rest is the spread of the top-level lint
+top-level suite 41 s, and the rest is the spread of the top-level lint
 between two runs. The largest shares that remain lie outside the
 Makefile and the mutant script:
 
@@ -1163,9 +1163,9 @@ Makefile and the mutant script:
 * The 2x2 top level, built three times (``test-top`` with coverage at
   ``-O1``, ``test-top_noise`` with the noisy channel at ``-O0``, and the
   mutant copy). A ``dv/tb/run.sh`` that could reuse a finished build would
-  let ``top_noise`` run in the ``test-top`` build with a zero error rate
-  elsewhere, but that build then holds the channel model in place of
-  ``rtl/mesh/ynk_channel.v`` for every top-level test, which was not done.
+  let ``top_noise`` use the ``test-top`` build, but only if that build held
+  the noisy channel model, at a zero error rate, in place of
+  ``rtl/mesh/ynk_channel.v`` for every top-level test. This was not done.
 * ``check`` in ``make elab``, which takes 104 s of the 142 s of the 2x2
   top level.
 * The Verilator pipeline of the 8x8 lint (258 s), which converts the whole
