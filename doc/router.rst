@@ -107,8 +107,9 @@ progress. It is built from two submodules.
 Module               Contents
 ==================== ===============================================================
 ``ynk_input_unit``   VC state (occupancy, pointers, mode, owned and lookahead
-                     port, open and closing flags, broadcast set), the VC pick,
-                     the pop, the credit return and the drop events
+                     port, open and closing flags, broadcast set), the snoop
+                     VC's branches to do, tail count and read pointer, the VC
+                     pick, the pop, the credit return and the drop events
 ``ynk_input_buffer`` flit storage, the head of every VC, the flit behind the
                      picked head and the ST select registers
 ``ynk_input_route``  the masked own bundle, every route compute of the input,
@@ -264,17 +265,80 @@ source. Tree ports whose C bit is clear, or whose neighbour is in another
 partition, are left out of the set, and the head logs one CONN_DROP or
 PART_DROP event. A snoop with an empty set is consumed without an event.
 
-A broadcast head takes the snoop VC of every port in its set in one cycle, or
-none of them. Only one broadcast acquires per router per cycle, in round robin
-over the inputs, and only when every port of the set has a free snoop VC and
-credits for a whole packet (three flits, or ``VC_DEPTH`` if smaller). Each
-copy then leaves when its output grants it, and the flit leaves its VC when
-the last copy has gone.
+Each port of the set is a branch of the broadcast. A head takes the snoop VC
+of a port for its branch only when that VC is free and has credits for a whole
+packet (three flits, or ``VC_DEPTH`` if smaller). One broadcast takes ports
+per router per cycle, in round robin over the inputs, and a head takes its
+ports in one of two ways.
 
-A snoop head that waits for its set is eligible for the VC pick of its input
-in every cycle, and while it is picked the other VCs of the input wait. This
-holds acks (C_RSP) behind a snoop head that cannot acquire, as
-``ack_behind_blocked_snoop`` shows (see ``doc/known_issues.rst``).
+* When the whole packet is in its VC (its tail has been written), the head
+  takes every remaining port of its set that has room, even if others have
+  none. The ports taken in one cycle form a group, and the group sends the
+  packet with one copy per port as the ports grant. While ports of the set are
+  still left, the group reads the packet from the VC without removing it, and
+  the head then waits for the rest. The last group removes each flit once all
+  its copies have gone, and only then do the credits go upstream.
+* Otherwise the head takes the snoop VC of every port in its set in one
+  cycle, or none of them. This holds for a snoop head that arrives into an
+  empty VC, for a head whose body is still on its way, and for every snoop
+  longer than ``VC_DEPTH``. The flit leaves its VC when its last copy has
+  gone.
+
+The snoop VC takes part in the VC pick of its input only when its head can
+take a port. A head whose packet is all in its VC needs room on one of its
+remaining ports, and any other stored head needs room on its whole set. A head
+whose set has become empty is picked so that it can be consumed. Acks (C_RSP)
+and every other VC of the input therefore never wait behind a snoop head that
+cannot move.
+
+Freedom from deadlock
+~~~~~~~~~~~~~~~~~~~~~
+
+Broadcasts stay free of deadlock for the reasons below.
+
+* A branch, or a set taken whole, never waits for another port once it holds
+  its own. A group sends a packet that is already in its VC. A set taken whole
+  sends flits that the upstream router sends in turn, and that router holds
+  credits for the whole packet by the same rule. A snoop VC owned on an output
+  is therefore freed by its tail after output arbitration alone.
+* A head that waits holds no output VC and no credit. It waits for the snoop
+  VC and the credits of the ports that it still needs. The credits of a port
+  come back when the head in the snoop VC at the next router moves on, and that
+  head waits only for ports of its own set there.
+* The set of a snoop at a router is its tree ports minus the port it came in
+  on, plus L. A chain of waits therefore follows the partition's spanning tree
+  away from where it started and never turns back. On a tree such a chain ends
+  after at most the tree's diameter, at a leaf or at an L output, and the NI
+  always drains its L output.
+
+A branch starts on its own only when the whole packet is in its VC. Without
+that rule a started branch would wait for body flits that cannot enter the VC
+until the head has left it, and the head leaves only when every branch has
+sent it. Two broadcasts crossing at one router could then each hold a port
+that the other needs.
+
+A waiting head never reserves a port. A reservation would make the heads at
+the router's other inputs wait for ports outside their own sets, including the
+port they came in on. Two neighbouring routers could then each hold a
+reservation that waits for credits held by the head that the other router
+blocks.
+
+Wait bound
+~~~~~~~~~~
+
+A head whose packet is in its VC waits for each of its ports on its own. A
+port must end its present snoop packet (three flits at most, already
+credited) and regain credits for a whole packet. The head then needs the
+router's acquisition turn, which goes in round robin over the inputs, so while
+it asks with room on one port, at most ``NUM_PORTS`` - 1 other broadcasts take
+ports at that router before it does. The snoop VC ages like every VC, so once
+its wait passes the age limit it wins the pick of its input ahead of the VCs
+that have not aged. No bound in cycles holds under load, because credits come
+back only as fast as the next router's snoop VC moves on.
+
+At ``VC_DEPTH`` = 2 a three-flit snoop cannot be held whole, so it is taken
+with its whole set, and a head that waits for its whole set has no bound. At
+the product size every snoop fits in its VC.
 
 The set that a head acquires is the registered one. In SA it is masked with
 the live C bits, so a link that fails in the cycle before is left out as
@@ -367,6 +431,10 @@ head reaches the grant beside the CRC-16 check. Route compute still runs in
 SA on the picked head, for the lookahead port written in ST and for the drop
 event, and neither is on the grant path.
 
+The ports that a snoop head asks to take are chosen from registers in the
+same way: the set still to do, the registered credit and owner state of each
+port and the count of tails in the snoop VC.
+
 The drop decision of an NI flit that arrives into an empty VC is the one
 drop that cannot be registered, because the NI flit reaches the router only
 in SA. The L and M inputs therefore check that flit for every output port at
@@ -404,6 +472,11 @@ Differences from the plan
 * A snoop head from an NI into an empty snoop VC, or behind a flit popped in
   the cycle before, acquires one cycle later than the plan allows, because
   its broadcast set is not registered yet.
+* A broadcast head whose packet is all in its VC takes the ports of its set
+  that have room and leaves the rest for later, where the plan takes the
+  whole set in one cycle. The plan's rule holds
+  the other VCs of the input and lets a large set wait without bound, as the
+  Broadcasts section explains.
 * On an NI reset the output VC owners are released by the sink as the owning
   packets finish, not cleared at once. Clearing an owner while its packet
   still has flits on the way would let a second packet interleave with it.
@@ -419,6 +492,7 @@ concurrent assertions that:
 * credit counters stay within ``VC_DEPTH``, no flit is granted without a
   credit, and no flit on a mesh output is granted without a retry entry;
 * each output grants at most one flit per cycle and one broadcast per cycle;
+* a broadcast takes a port only with credits for a whole packet;
 * a head is granted only onto a free VC, and body flits come from the owner;
 * no head leaves through a mesh port whose C bit is clear;
 * a granted head is in ST, with its head bit, in the next cycle;
@@ -466,6 +540,8 @@ drain_exclude_sink                  idle forced, L sinks
 opposing_broadcasts                 three-flit snoops crossing under backpressure
 ack_behind_blocked_snoop            60 acks from L pass a snoop head from L whose N port has no
                                     packet credits, within four cycles per ack
+snoop_branches_pass_held_port       a whole snoop packet from L sends its E, S and W copies within
+                                    200 cycles while N has no packet credits, then its N copy
 link_failure_mid_packet             traffic keeps flowing around a link that fails mid-packet
 reset_mid_traffic                   rst_n under traffic, clean state, traffic right after
 partition_drop_then_head            a three-flit packet dropped at the partition boundary, followed at once
@@ -476,9 +552,9 @@ nack_episode_sustained_load         sustained load on E while every ninth cycle 
 random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit errors on all links
 =================================== ==================================================================
 
-The suite has 44 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
+The suite has 45 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
 and at the product size (``make test-router``). Every test passes at both
-sizes except ``ack_behind_blocked_snoop``, which is a listed known failure.
+sizes.
 The link failure test checks the end state (credits, idle, assertions) and
 the traffic that follows, but it does not yet compare the truncated packets
 flit by flit.

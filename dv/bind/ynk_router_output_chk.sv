@@ -74,6 +74,14 @@ module ynk_router_output_chk #(
       (gnt_owned && (gnt_owner == gnt_port)) || acq_here[gnt_port])
   else $error("snoop copy without the acquired VC");
 
+  // A broadcast takes a port only with credits for a whole packet
+  localparam int PKT = (`YNK_MAX_PKT_FLITS < VC_DEPTH) ? `YNK_MAX_PKT_FLITS : VC_DEPTH;
+
+  a_snoop_whole_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|acq_here) && !sink |-> int'(credits[`YNK_CLS_C_SNP*COUNT_W+:COUNT_W]) >= PKT)
+  else $error("broadcast acquired without credits for a whole packet");
+
   // A granted flit is in ST the next cycle
   a_grant_departs :
   assert property (@(posedge clk) disable iff (!rst_n) granted |=> st_valid && (st_sel == $past(

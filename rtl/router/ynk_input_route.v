@@ -45,6 +45,9 @@ module ynk_input_route #(
     input wire [                   `YNK_NUM_VC-1:0] bcast_vcs,
     input wire [`YNK_NUM_VC*`YNK_PORT_WIDTH-1:0] out_ports,
     input wire [                     NUM_PORTS-1:0] pend_ports,
+    input wire [                     NUM_PORTS-1:0] todo_ports,
+    input wire                                      todo_valid,
+    input wire                                      snoop_whole,
 
     // Output state
     input wire [NUM_PORTS*`YNK_NUM_VC-1:0] out_credit_ok,
@@ -71,8 +74,10 @@ module ynk_input_route #(
     output reg [           `YNK_NUM_VC-1:0] vc_spec,
     output reg [           `YNK_NUM_VC-1:0] vc_drop,
     output reg                              snoop_acq,
+    output reg                              snoop_part,
     output reg                              snoop_set_ok,
-    output reg [             NUM_PORTS-1:0] snoop_set_now
+    output reg [             NUM_PORTS-1:0] snoop_set_now,
+    output reg [             NUM_PORTS-1:0] snoop_take
 );
 
   localparam NUM_VC = `YNK_NUM_VC;
@@ -320,6 +325,31 @@ module ynk_input_route #(
     end
   end
 
+  // Drop a failed link from a registered set, as route compute does
+  /* verilator lint_off UNUSEDSIGNAL */  // only the C bits are read
+  wire [NR_W-1:0] own_dom = own_export[`YNK_RX_DOM];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NP-1:0] set_live = {{(NP - NUM_MESH) {1'b1}}, own_dom[`YNK_NR_C]};
+
+  // Take the branches still owed by a snoop head, once some have started
+  wire [NP-1:0] snoop_left = (todo_valid ? todo_ports : stay_set_reg) & set_live;
+  wire [NP-1:0] snoop_room_now = snoop_room[`YNK_CLS_C_SNP*NP+:NP] & credit_col[`YNK_CLS_C_SNP*NP+:NP];
+  wire snoop_known = has_fifo[`YNK_CLS_C_SNP] && (todo_valid || !popped_reg[`YNK_CLS_C_SNP]);
+
+  // Let a stored snoop head into the pick only when it can send a copy
+  // A head whose packet is all in its VC needs room on one branch, any other
+  // head on its whole set. An empty set enters to be consumed.
+  reg snoop_ready;
+  always @(*) begin
+    if (snoop_left == {NP{1'b0}}) begin
+      snoop_ready = 1'b1;
+    end else if (snoop_whole) begin
+      snoop_ready = |(snoop_left & snoop_room_now);
+    end else begin
+      snoop_ready = (snoop_left & ~snoop_room_now) == {NP{1'b0}};
+    end
+  end
+
   // Estimate eligibility per VC from registered output state
   /* verilator lint_off UNUSEDSIGNAL */  // only the request fields are read
   reg [CTRL_W-1:0] est_head;
@@ -335,7 +365,10 @@ module ynk_input_route #(
       col_vc_free = free_col[vc*NP+:NP];
       est_port = uni_vcs[vc] ? out_ports[vc*PORT_W+:PORT_W] : est_head[`YNK_RF_LA_PORT];
       if (idle_vcs[vc]) begin
-        if (!est_head[`YNK_RF_HEAD] || est_head[`YNK_RF_BCAST] || (est_port >= NP)) begin
+        if ((vc[CLS_W-1:0] == `YNK_CLS_C_SNP) && snoop_known && est_head[`YNK_RF_HEAD] &&
+            est_head[`YNK_RF_BCAST]) begin
+          elig[vc] = snoop_ready;
+        end else if (!est_head[`YNK_RF_HEAD] || est_head[`YNK_RF_BCAST] || (est_port >= NP)) begin
           elig[vc] = has_flit[vc];
         end else begin
           elig[vc] = has_flit[vc] && col_credit[est_port] && col_vc_free[est_port];
@@ -369,12 +402,6 @@ module ynk_input_route #(
   // head acquires only from a registered set, and the whole set needs free
   // VCs and packet credits. A dropped head still requests and its cancel kills
   // the grant, which keeps route compute off the path into the arbiters.
-  // Drop a failed link from a registered set, as route compute does
-  /* verilator lint_off UNUSEDSIGNAL */  // only the C bits are read
-  wire [NR_W-1:0] own_dom = own_export[`YNK_RX_DOM];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [NP-1:0] set_live = {{(NP - NUM_MESH) {1'b1}}, own_dom[`YNK_NR_C]};
-
   reg [NP-1:0] vc_ports;
   reg [NP-1:0] hd_ports;
   reg hd_head;
@@ -382,13 +409,20 @@ module ynk_input_route #(
   always @(*) begin : form_requests
     integer vc;
     snoop_acq = 1'b0;
+    snoop_part = 1'b0;
     snoop_set_ok = 1'b0;
     snoop_set_now = {NP{1'b0}};
+    snoop_take = {NP{1'b0}};
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
       if (!has_fifo[vc]) begin
         hd_ports = arr_ports;
         hd_head  = arr_req[`YNK_NQ_HEAD];
         hd_bcast = arr_req[`YNK_NQ_BCAST] && (vc[CLS_W-1:0] == `YNK_CLS_C_SNP);
+        vc_drop[vc] = 1'b0;
+      end else if ((vc[CLS_W-1:0] == `YNK_CLS_C_SNP) && todo_valid) begin
+        hd_ports = {NP{1'b0}};
+        hd_head  = 1'b1;
+        hd_bcast = 1'b1;
         vc_drop[vc] = 1'b0;
       end else if (popped_reg[vc]) begin
         hd_ports = pop_ports_reg;
@@ -410,17 +444,25 @@ module ynk_input_route #(
       vc_ports = {NP{1'b0}};
       if (vc_spec[vc] && hd_bcast) begin
         if (has_fifo[vc]) begin
-          snoop_set_ok  = !popped_reg[vc];
-          snoop_set_now = stay_set_reg & set_live;
+          snoop_set_ok  = snoop_known;
+          snoop_set_now = snoop_left;
+          snoop_part    = snoop_known && snoop_whole;
         end else begin
           snoop_set_ok  = arr_set_ok;
           snoop_set_now = arr_set & set_live;
         end
-        snoop_acq = snoop_set_ok && (snoop_set_now != {NP{1'b0}}) &&
-            ((snoop_set_now & ~snoop_room[vc*NP+:NP]) == {NP{1'b0}});
-        if (snoop_acq) begin
-          vc_ports = snoop_set_now;
+
+        // Take every branch with room once the packet is all here, else the
+        // whole set at once
+        if (snoop_part) begin
+          snoop_take = snoop_set_now & snoop_room[vc*NP+:NP];
+          snoop_acq  = snoop_take != {NP{1'b0}};
+        end else begin
+          snoop_acq = snoop_set_ok && (snoop_set_now != {NP{1'b0}}) &&
+              ((snoop_set_now & ~snoop_room[vc*NP+:NP]) == {NP{1'b0}});
+          snoop_take = snoop_acq ? snoop_set_now : {NP{1'b0}};
         end
+        vc_ports = snoop_take;
       end else if (vc_spec[vc]) begin
         vc_ports = hd_ports;
       end else if (uni_vcs[vc]) begin

@@ -107,6 +107,10 @@ module ynk_input_unit #(
   // Broadcast state of the snoop VC
   reg [NP-1:0] set_reg;
   reg [NP-1:0] pend_reg;
+  reg [NP-1:0] todo_reg;
+  reg todo_valid_reg;
+  reg [COUNT_W-1:0] tails_reg;
+  reg [PTR_W-1:0] snoop_rd_reg;
 
   wire [NUM_VC-1:0] arr_cls;
   wire arrive_any = s_valid && !close;
@@ -191,6 +195,16 @@ module ynk_input_unit #(
     end
   endgenerate
 
+  // Read the snoop VC at its own pointer, which runs ahead of the front
+  // while a group of branches resends a packet that is kept for later ones
+  reg [PTR_W-1:0] read_ptr[0:NUM_VC-1];
+  always @(*) begin : read_pointers
+    integer vc;
+    for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
+      read_ptr[vc] = (vc[CLS_W-1:0] == `YNK_CLS_C_SNP) ? snoop_rd_reg : rd_ptr_reg[vc];
+    end
+  end
+
   // Select the picked VC
   localparam SEL_W = CTRL_W + 2 + PORT_W + CLS_W + PTR_W + 2;
   reg [NUM_VC*SEL_W-1:0] vc_word;
@@ -200,7 +214,7 @@ module ynk_input_unit #(
       vc_word[vc*SEL_W+:SEL_W] = {
         from_arrival[vc],
         synth[vc],
-        rd_ptr_reg[vc],
+        read_ptr[vc],
         vc[CLS_W-1:0],
         la_reg[vc],
         mode_reg[vc],
@@ -249,7 +263,7 @@ module ynk_input_unit #(
   always @(*) begin : flatten_state
     integer vc;
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-      rd_ptrs[vc*PTR_W+:PTR_W] = rd_ptr_reg[vc];
+      rd_ptrs[vc*PTR_W+:PTR_W] = read_ptr[vc];
       wr_ptrs[vc*PTR_W+:PTR_W] = wr_ptr_reg[vc];
       idle_vcs[vc] = mode_reg[vc] == MODE_IDLE;
       uni_vcs[vc] = mode_reg[vc] == MODE_UNI;
@@ -304,9 +318,16 @@ module ynk_input_unit #(
   wire [NUM_VC-1:0] vc_spec;
   wire [NUM_VC-1:0] vc_drop;
   wire snoop_acq;
+  wire snoop_part;
   wire snoop_set_ok;
   wire [NP-1:0] snoop_set_now;
+  wire [NP-1:0] snoop_take;
   wire [NUM_VC-1:0] popped_now;
+
+  // Count a packet as whole by a tail in the snoop VC
+  // A packet left open by a reset or a failed link has no tail, and a packet
+  // that arrives behind it would lend it one, so a closing VC never counts.
+  wire snoop_whole = (tails_reg != {COUNT_W{1'b0}}) && !closing_reg[`YNK_CLS_C_SNP];
 
   ynk_input_route #(
       .NUM_PORTS(NP),
@@ -342,6 +363,9 @@ module ynk_input_unit #(
       .bcast_vcs         (bcast_vcs),
       .out_ports         (out_ports),
       .pend_ports        (pend_reg),
+      .todo_ports        (todo_reg),
+      .todo_valid        (todo_valid_reg),
+      .snoop_whole       (snoop_whole),
       .out_credit_ok     (out_credit_ok),
       .out_pkt_ok        (out_pkt_ok),
       .out_vc_free       (out_vc_free),
@@ -362,8 +386,10 @@ module ynk_input_unit #(
       .vc_spec           (vc_spec),
       .vc_drop           (vc_drop),
       .snoop_acq         (snoop_acq),
+      .snoop_part        (snoop_part),
       .snoop_set_ok      (snoop_set_ok),
-      .snoop_set_now     (snoop_set_now)
+      .snoop_set_now     (snoop_set_now),
+      .snoop_take        (snoop_take)
   );
 
   // Classify the picked flit
@@ -410,7 +436,7 @@ module ynk_input_unit #(
   assign req_cls  = pick_cls;
   assign req_spec = use_arrival ? |(arrive & vc_spec) : |(pick_held & vc_spec);
   assign req_acq  = pick_snoop && has_flit[`YNK_CLS_C_SNP] && snoop_acq;
-  assign acq_set  = snoop_set_now;
+  assign acq_set  = snoop_take;
   assign req_head = sel_is_head;
   assign req_tail = sel_is_tail;
 
@@ -422,19 +448,28 @@ module ynk_input_unit #(
   wire drop_pop = pick_live && !crc_cancel && (kind_drop || route_drop || kind_stray || bcast_empty);
   wire granted = |gnt_out;
   wire uni_pop = (kind_uhead || kind_body) && granted;
-  wire [NP-1:0] pend_now = kind_bhead ? (acq_win ? snoop_set_now : {NP{1'b0}}) : pend_reg;
+
+  // Follow the branches of a broadcast
+  // The ports taken now form a group that owes each of them every flit. The
+  // ports of the set that were not taken stay to do, and the flit is kept
+  // in its VC while any are left.
+  wire part_head = kind_bhead && snoop_part;
+  wire [NP-1:0] todo_left = snoop_set_now & ~snoop_take;
+  wire [NP-1:0] pend_now = kind_bhead ? (acq_win ? snoop_take : {NP{1'b0}}) : pend_reg;
   wire [NP-1:0] pend_left = pend_now & ~gnt_out;
   wire bcast_held = (kind_bhead && acq_win) || kind_bbody;
-  wire bcast_pop = bcast_held && (pend_left == {NP{1'b0}});
+  wire keep_after = part_head ? (todo_left != {NP{1'b0}}) : (kind_bbody && todo_valid_reg);
+  wire flit_done = bcast_held && (pend_left == {NP{1'b0}});
+  wire bcast_pop = flit_done && !keep_after;
+  wire bcast_step = flit_done && keep_after;
   wire pop = uni_pop || drop_pop || bcast_pop;
   assign popped_now = pick & {NUM_VC{pop}};
 
   // Return the credit with the grant as the only late term
   wire credit_uni = (kind_uhead || kind_body) && !sel_synth;
   wire credit_drop = drop_pop && !sel_synth;
-  wire credit_bhead = kind_bhead && !sel_synth && acq_win && ((snoop_set_now & ~gnt_out) == {NP{1'b0}});
-  wire credit_bbody = kind_bbody && !sel_synth && ((pend_reg & ~gnt_out) == {NP{1'b0}});
-  assign credit_valid = (credit_uni && granted) || credit_drop || credit_bhead || credit_bbody;
+  wire credit_bcast = bcast_pop && !sel_synth;
+  assign credit_valid = (credit_uni && granted) || credit_drop || credit_bcast;
   assign credit_vc = pick_cls;
 
   // Choose the mode after the pop
@@ -467,6 +502,10 @@ module ynk_input_unit #(
       closing_reg <= {NUM_VC{1'b0}};
       set_reg <= {NP{1'b0}};
       pend_reg <= {NP{1'b0}};
+      todo_reg <= {NP{1'b0}};
+      todo_valid_reg <= 1'b0;
+      tails_reg <= {COUNT_W{1'b0}};
+      snoop_rd_reg <= {PTR_W{1'b0}};
     end else begin
       for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
         // Write the arriving flit
@@ -500,7 +539,7 @@ module ynk_input_unit #(
             la_reg[lane]  <= rc_la_next;
           end
         end else if (bcast_held && pick[lane]) begin
-          mode_reg[lane] <= MODE_BCAST;
+          mode_reg[lane] <= (bcast_step && sel_is_tail) ? MODE_IDLE : MODE_BCAST;
         end
 
         // Track occupancy
@@ -514,9 +553,45 @@ module ynk_input_unit #(
       // Track broadcast copies still owed
       if (bcast_held) begin
         if (kind_bhead) begin
-          set_reg <= snoop_set_now;
+          set_reg <= snoop_take;
         end
-        pend_reg <= bcast_pop ? (kind_bhead ? snoop_set_now : set_reg) : pend_left;
+        if (bcast_step && sel_is_tail) begin
+          pend_reg <= {NP{1'b0}};
+        end else if (flit_done) begin
+          pend_reg <= kind_bhead ? snoop_take : set_reg;
+        end else begin
+          pend_reg <= pend_left;
+        end
+      end
+
+      // Keep the branches to do, and leave them once the last group starts
+      if (part_head && acq_win) begin
+        todo_reg <= todo_left;
+        todo_valid_reg <= todo_left != {NP{1'b0}};
+      end else if (pick_live && pick[`YNK_CLS_C_SNP] && (drop_pop || (kind_bhead && acq_win))) begin
+        todo_valid_reg <= 1'b0;
+      end
+
+      // Move the snoop read pointer with the pops, ahead of them while a packet
+      // is kept, and back to the front when a group has sent its tail
+      if (pick[`YNK_CLS_C_SNP] && bcast_step) begin
+        if (sel_is_tail) begin
+          snoop_rd_reg <= rd_ptr_reg[`YNK_CLS_C_SNP];
+        end else begin
+          snoop_rd_reg <= (snoop_rd_reg == LAST_SLOT) ? {PTR_W{1'b0}} : snoop_rd_reg + 1'b1;
+        end
+      end else if (pop && pick[`YNK_CLS_C_SNP] && !sel_synth) begin
+        snoop_rd_reg <= (rd_ptr_reg[`YNK_CLS_C_SNP] == LAST_SLOT) ? {PTR_W{1'b0}} :
+            rd_ptr_reg[`YNK_CLS_C_SNP] + 1'b1;
+      end
+
+      // Count the tails held in the snoop VC
+      if (write[`YNK_CLS_C_SNP] && s_flit[`YNK_RF_TAIL] &&
+          !(pop && pick[`YNK_CLS_C_SNP] && !sel_synth && sel_is_tail)) begin
+        tails_reg <= tails_reg + 1'b1;
+      end else if (!(write[`YNK_CLS_C_SNP] && s_flit[`YNK_RF_TAIL]) &&
+                   pop && pick[`YNK_CLS_C_SNP] && !sel_synth && sel_is_tail) begin
+        tails_reg <= tails_reg - 1'b1;
       end
     end
   end
@@ -565,7 +640,7 @@ module ynk_input_unit #(
           evt_valid <= 1'b1;
           evt_code  <= `YNK_EVT_NOPORT_DROP;
           evt_data  <= head_evt_data;
-        end else if (kind_bhead && acq_win && rc_bcast_trim) begin
+        end else if (kind_bhead && !todo_valid_reg && acq_win && rc_bcast_trim) begin
           evt_valid <= 1'b1;
           evt_code  <= rc_bcast_trim_code;
           evt_data  <= head_evt_data;

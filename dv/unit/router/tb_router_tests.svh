@@ -828,6 +828,46 @@
     finish_test("ack_behind_blocked_snoop", 20000);
   endtask
 
+  // A snoop whose packet is all in its VC sends its copies on the ports that
+  // have room while port N has fewer credits than a packet
+  task automatic test_snoop_branches();
+    localparam int PKT = (VC_DEPTH < 3) ? VC_DEPTH : 3;
+    int first_len;
+    int waited;
+    bit sent;
+    reset_all();
+    first_len = VC_DEPTH - PKT + 1;
+    drain_hold[`YNK_PORT_N] = 1'b1;
+    arm_monitors();
+
+    // Fill N, then send a whole-packet snoop behind the first one
+    send_packet(PL, `YNK_CLS_C_SNP, first_len, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0);
+    send_packet(PL, `YNK_CLS_C_SNP, PKT, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0);
+
+    // Wait for the E, S and W copies while N is held
+    waited = 0;
+    sent = 0;
+    while (!sent && waited < 200) begin
+      @(posedge clk);
+      waited++;
+      sent = out_count[`YNK_PORT_E] == first_len + PKT && out_count[`YNK_PORT_S] == first_len + PKT &&
+          out_count[`YNK_PORT_W] == first_len + PKT;
+    end
+    $display("  E, S and W copies %0s in %0d cycles with N held", sent ? "sent" : "not sent", waited);
+    if (!sent) begin
+      $display("ERROR %0d: snoop branches waited for the held port", cycle);
+      errors++;
+    end
+    if (out_count[`YNK_PORT_N] != first_len) begin
+      $display("ERROR %0d: %0d flits on N, expected %0d", cycle, out_count[`YNK_PORT_N], first_len);
+      errors++;
+    end
+
+    // Release N and let the last branch go
+    drain_hold = '0;
+    finish_test("snoop_branches_pass_held_port", 20000);
+  endtask
+
   // Sustained load on E through a long run of damaged flits and replays. The
   // error threshold is raised so that the link stays up.
   task automatic test_nack_episode_load();
@@ -889,6 +929,7 @@
     test_crc_lone_flit();
     test_broadcast_stalled_copies();
     test_ack_behind_snoop();
+    test_snoop_branches();
     test_nack_episode_load();
     test_tree_routes();
     test_tree_dest();
