@@ -39,66 +39,63 @@ Failing tests
        acks or the broadcasts were late. On the 4x4 mesh the same kind of
        timeout is shown by ``snoop_fair`` (see below), where the acks were
        late, and that is the likely cause here. It has not been confirmed
-       on the 8x8 mesh. The test passes on the 2x2 and 4x4 meshes.
+       on the 8x8 mesh. The test passes on the 2x2 and 4x4 meshes. The
+       router no longer holds acks behind a blocked snoop head, and the
+       test has not run at 8x8 since.
    * - ``snoop_fair`` on the 4x4 mesh (a manual run of ``dv/tb/run.sh``)
      - With every tile's snoop stream kept full and a 1,024-cycle snoop
-       timeout, 7 snoops completed by the timeout with all 15 copies
-       delivered. The acks were late at the members. At the timeout of TID
-       4f of tile 15, tiles 12, 13 and 14 had their copies but had not yet
-       handed their acks to their NIs, and the last ack of TID 2d of tile
-       13 entered its NI 995 cycles after the snoop did. The testbench
-       queues each ack behind the earlier acks of its tile only, and the
-       test reports that backlog. The C_RSP ingress of the top-row tiles
-       12 to 15 refused acks in 6,011 to 6,611 of the 8,000 cycles, with up
-       to 111 acks waiting at tile 13, against at most 8 waiting and 283
-       refused cycles at tile 0. The test passes
-       on the 2x2 mesh, where a 4,000-cycle run with a 256-cycle snoop
-       timeout had no timeout either. On the 8x8 mesh (d8872f4,
-       ``dv/tb/run.sh`` at 8x8) it counted 1,191 errors, with up to 764 acks
-       waiting at tile 63.
+       timeout, snoops complete by the timeout. The router now splits the
+       set of a snoop head that holds its whole packet, and a stored snoop
+       head enters the VC pick only when it can take ports, so acks no
+       longer wait behind a blocked snoop head. The snoops wait instead.
 
-       A router change that reserved the output set of a snoop head waiting
-       for it was tried against this test and withdrawn. With the 64-cycle
-       age limit as the threshold it halved the messages checked (14,000
-       against 25,712 in the same window) and counted 980 errors, most of
-       them timeouts. With a 255-cycle threshold it counted 25 errors
-       against the 7 above. Neither version is in the RTL.
+       The results below are from ``MESH_X=4 MESH_Y=4 dv/tb/run.sh
+       snoop_fair`` (seed 1), on the RTL before the change and on this RTL,
+       and from the same binaries run with ``+fair_timeout=256`` (a
+       4,096-cycle timeout).
 
-       A probe bound to every input unit for one run counted the cycles in
-       which the C_RSP VC of an input held a flit. At the L inputs of tiles
-       12 to 15 it held acks in 8,207 to 8,738 cycles. It was picked in
-       2,227 to 2,580 of them and lost the pick to a snoop head without a
-       request (its set not free) in 1,608 to 1,832. In the other 4,101 to
-       4,624 another VC was picked or the ack had no credit or free VC at
-       its output, which the probe did not separate. The E and W inputs of
-       the same routers held acks in 3,614 to 6,699 cycles with no snoop
-       head involved. Acks therefore wait behind blocked snoop heads at the
-       L inputs for about a fifth of the run, and longer for the C_RSP
-       outputs.
+       =============================== ============ ============
+       Measure                         Before       This RTL
+       =============================== ============ ============
+       errors                          7            164
+       snoops timed out                7            85
+       of these, issued by cycle 1,000 5            29
+       tile-cycles of acks refused     46,877       23,277
+       most acks waiting at one tile   111          50
+       messages checked                25,712       24,144
+       errors at a 4,096-cycle timeout 0            32
+       =============================== ============ ============
 
-       Two more router changes were run against the test and withdrawn.
-       Making a snoop head eligible for the pick only when its registered
-       set had room removed the late acks (the NIs refused acks in 16,073
-       tile-cycles in all, against 46,877), but the first snoop of every
-       tile then waited for its set. 15 snoops completed by the timeout
-       with 0 to 3 of 15 copies delivered, 30 errors in all. The other 4x4
-       runs of ``reconf_snoop``, ``reconf_load``, ``reconf_abort``,
-       ``reconf_bcast``, ``bcast_opposing`` and ``bcast_cross`` passed with
-       it. Adding a reservation of the set of a snoop head that had waited
-       for the age limit stalled every snoop stream (252 messages checked,
-       141 errors). The likely cause, found by reading and not traced, is
-       a cycle of waits between the holders of neighbouring routers, where
-       a head blocked by one reservation holds the credits that another
-       holder waits for. An acquisition that does not depend on the input's
-       pick could bound the wait of a broadcast without holding the acks,
-       and it has not been built.
-   * - ``router`` and ``router_small`` ``ack_behind_blocked_snoop``
-     - 60 single-flit acks from L to E wait behind a snoop head from L whose
-       port N has fewer credits than a packet. At the product size 24 of the
-       60 acks left in 1,000 cycles (22 at ``VC_DEPTH`` = 2), against the
-       four cycles per ack that the test allows, because the waiting snoop
-       head keeps winning the pick of the L input once it is starving and
-       aged. See ``snoop_fair`` above for the changes tried.
+       The 29 snoops issued before cycle 1,000 that timed out were the first
+       of tiles 7, 10, 11, 14 and 15 and of others, and most had reached
+       zero to three of their 15 members. With the 4,096-cycle timeout, 15
+       snoops issued at cycles 303 to 316 still timed out with zero to three
+       copies delivered. Later snoops of the same tiles completed, so the
+       copies moved on in the end, but the cause of the long wait has not
+       been traced. It is not a property of the acquisition alone. Taking
+       the set whole and splitting it only after the snoop VC had waited for
+       the 64-cycle age limit gave 182 errors and 96 timeouts. An
+       acquisition of whole sets beside the pick, run in the same way on an
+       earlier RTL, had 15 snoops time out, all issued as the load started.
+       In every version that lets the acks pass, snoops are late.
+
+       Before the change the acks were late at the members. The NIs of the
+       top-row tiles refused acks in 6,011 to 6,611 of the 8,000 cycles, and
+       a probe bound to every input unit found the C_RSP VC of the L inputs
+       of tiles 12 to 15 losing the pick to a snoop head without a request in
+       1,608 to 1,832 cycles. Two other router changes were run against the
+       test before and withdrawn. Making a snoop head eligible for the pick
+       only when its whole registered set had room gave 30 errors, with the
+       first snoop of every tile waiting for its set. Reserving the set of a
+       snoop head that had waited for the age limit stalled every snoop
+       stream (252 messages checked, 141 errors). A reservation lets a head
+       blocked by one router's reservation hold the credits that the
+       neighbouring router's reserving head waits for, which the router
+       chapter explains.
+
+       On the 8x8 mesh (d8872f4, ``dv/tb/run.sh`` at 8x8) the test counted
+       1,191 errors, with up to 764 acks waiting at tile 63. It has not run
+       at 8x8 on this RTL.
    * - ``top8`` ``grant_late``
      - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
        test-full-top`` runs it, before the grant slot match was registered)
