@@ -356,6 +356,7 @@ link reset_mid_traffic      reset of both ends in a noisy stream, a flit in the 
 mesh zero_load              latency at every distance from tile 0, 3 cycles per hop
 mesh stream                 one VC over one hop at one flit per cycle with five credits
 mesh broadcast_cross        two-flit snoops from both ends of row 0 crossing on the default tree
+mesh snoop_flood            16 snoops of one or two flits from every tile at once, all delivered
 mesh random                 open-loop random traffic with snoops, 0.3 flits per endpoint per cycle
 mesh noise                  the same with one damaged word in 10,000 on every link (plusargs)
 =========================== ===================================================================

@@ -527,6 +527,21 @@ module tb_mesh #(
     finish_test("broadcast_cross", start);
   endtask
 
+  // Every tile floods the default tree with snoops at once
+  task automatic test_snoop_flood();
+    int start = errors;
+    int count = 16;
+    longint unsigned first;
+    $display("test snoop_flood: %0d snoops of one or two flits from every tile at once", count);
+    restart();
+    for (int k = 0; k < count; k++)
+      for (int t = 0; t < T; t++) queue_packet(t, t, `YNK_CLS_C_SNP, 1 + (k + t) % 2, 1);
+    first = cycle;
+    wait_delivered(20000);
+    $display("  every copy delivered %0d cycles after the snoops were queued", cycle - first);
+    finish_test("snoop_flood", start);
+  endtask
+
   // Mean and 99th percentile of a latency sample
   function automatic string latency_text(int samples[$]);
     real sum = 0.0;
@@ -639,6 +654,7 @@ module tb_mesh #(
     if (name == "all" || name == "zero_load") test_zero_load();
     if (name == "all" || name == "stream") test_stream();
     if (name == "all" || name == "broadcast_cross") test_broadcast_cross();
+    if (name == "all" || name == "snoop_flood") test_snoop_flood();
     if (name == "all" || name == "random") test_random("random", 3000, 1'b1, 1'b0);
     if (name == "noise") test_random("noise", 10000, 1'b1, 1'b1);
     $display("%0d passed, %0d failed", passed, failed);
