@@ -399,8 +399,8 @@ module ynk_input_route #(
   // Form the request of every VC from registers
   // Modes, occupancy and credits are the SA-time registers. A head after a pop
   // in the last cycle takes the description of the flit behind. A broadcast
-  // head acquires only from a registered set, and the whole set needs free
-  // VCs and packet credits. A dropped head still requests and its cancel kills
+  // head acquires only from a registered set, and every port it takes needs a
+  // free VC and packet credits. A dropped head still requests and its cancel kills
   // the grant, which keeps route compute off the path into the arbiters.
   reg [NP-1:0] vc_ports;
   reg [NP-1:0] hd_ports;
