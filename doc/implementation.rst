@@ -123,12 +123,12 @@ cell. Slack is in ns.
      - +1.25
      - ``synth-router-m0``
    * - ynk_router, HAS_M 1
-     - 440,621
-     - 60,445
+     - 433,963
+     - 60,523
      - 0
      - +0.07
-     - -0.36
-     - +0.99
+     - -0.34
+     - +1.11
      - +1.25
      - ``synth-router-m1``
    * - ynk_tile_ni
@@ -168,7 +168,11 @@ cell. Slack is in ns.
      - +0.58
      - ``synth-tile``
 
-Both router rows and the tile row were run on the current RTL. In the tile
+The router row with the M port was run on the current RTL, in which a
+snoop head may split its set. Before that change the same target gave
+440,621 cells, 60,445 flops and slacks of +0.07, -0.36, +0.99 and +1.25 ns,
+and total negative slack went from -156 ns to -121 ns. The other router row
+and the tile row were run on the RTL before it. In the tile
 the worst register path (+0.03 ns) starts at the VC count of the router's L
 input and forms its request, and every negative
 port path starts at ``s_mp_valid``, which comes from the target NI outside
