@@ -36,6 +36,7 @@ module ynk_vc_sw_alloc #(
   localparam CLS_W = `YNK_CLS_WIDTH;
   localparam KEY_W = 5;
   localparam WAIT_W = 8;
+  localparam [NUM_VC-1:0] SNOOP_HOT = 5'd1 << `YNK_CLS_C_SNP;
 
   // Decode the class of each request
   reg [NUM_VC-1:0] cls_hot[0:NP-1];
@@ -68,17 +69,44 @@ module ynk_vc_sw_alloc #(
     end
   end
 
-  // Grant one broadcast acquisition per cycle
-  wire [NP-1:0] acq_pick;
+  // Find the inputs whose snoop VC has aged
+  reg [NP-1:0] snoop_aged;
+  always @(*) begin : find_aged_snoops
+    integer input_port;
+    for (input_port = 0; input_port < NP; input_port = input_port + 1) begin
+      snoop_aged[input_port] = |(vc_aged[input_port*NUM_VC+:NUM_VC] & SNOOP_HOT);
+    end
+  end
+
+  // Grant one broadcast acquisition per cycle, aged snoop heads first
+  // Aged heads keep their own round robin. With one shared pointer, an input
+  // that acquires in most cycles leaves it in the same place before each rare
+  // cycle with room, and the same waiting head can lose every such cycle.
+  wire [NP-1:0] aged_req = req_acq & snoop_aged;
+  wire any_aged = |aged_req;
+  wire [NP-1:0] aged_pick;
+  wire [NP-1:0] plain_pick;
+  ynk_rr_arb #(
+      .NUM_REQ(NP)
+  ) u_acq_aged_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (aged_req),
+      .advance(1'b1),
+      .gnt    (aged_pick)
+  );
+
   ynk_rr_arb #(
       .NUM_REQ(NP)
   ) u_acq_arb (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (req_acq),
-      .advance(1'b1),
-      .gnt    (acq_pick)
+      .advance(!any_aged),
+      .gnt    (plain_pick)
   );
+
+  wire [NP-1:0] acq_pick = any_aged ? aged_pick : plain_pick;
   assign acq_win = acq_pick & ~cancel;
 
   // Compare the keys once for every output

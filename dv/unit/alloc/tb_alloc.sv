@@ -56,6 +56,7 @@ module tb_alloc;
   // ---------------------------------------------------------------------
   int last_win[NP];
   int last_acq;
+  int last_aged_acq;
   int wait_cycles[NP][NV];
   bit m_gnt[NP][NP];
   bit m_acq[NP];
@@ -97,11 +98,27 @@ module tb_alloc;
     return winner;
   endfunction
 
+  // Aged snoop heads acquire first, in a round robin of their own
+  function automatic bit snoop_aged(int p);
+    return wait_cycles[p][`YNK_CLS_C_SNP] >= age_limit_seen;
+  endfunction
+
+  function automatic bit any_aged_acquisition();
+    for (int p = 0; p < NP; p++) if (req_acq[p] && snoop_aged(p)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int acquisition_winner();
+    bit want[NP];
+    bit aged = any_aged_acquisition();
+    for (int p = 0; p < NP; p++) want[p] = req_acq[p] && (!aged || snoop_aged(p));
+    return round_robin(want, aged ? last_aged_acq : last_acq, 1'b0);
+  endfunction
+
   task automatic model_eval();
     bit want[NP];
     int winner;
-    for (int p = 0; p < NP; p++) want[p] = req_acq[p];
-    winner = round_robin(want, last_acq, 1'b0);
+    winner = acquisition_winner();
     for (int p = 0; p < NP; p++) m_acq[p] = (p == winner) && !cancel[p];
     for (int o = 0; o < NP; o++) begin
       for (int p = 0; p < NP; p++) begin
@@ -121,9 +138,9 @@ module tb_alloc;
     bit want[NP];
     int winner;
     bit served[NP];
-    for (int p = 0; p < NP; p++) want[p] = req_acq[p];
-    winner = round_robin(want, last_acq, 1'b0);
-    if (winner >= 0) last_acq = winner;
+    winner = acquisition_winner();
+    if (winner >= 0 && any_aged_acquisition()) last_aged_acq = winner;
+    else if (winner >= 0) last_acq = winner;
     for (int o = 0; o < NP; o++) begin
       for (int p = 0; p < NP; p++) want[p] = req_out[p*NP+o];
       winner = round_robin(want, last_win[o], 1'b1);
@@ -218,6 +235,7 @@ module tb_alloc;
       for (int p = 0; p < NP; p++) grant_count[o][p] = 0;
     end
     last_acq = NP - 1;
+    last_aged_acq = NP - 1;
     for (int p = 0; p < NP; p++) for (int v = 0; v < NV; v++) wait_cycles[p][v] = 0;
     age_limit_seen = age_limit;
     starve_limit_seen = starve_limit;
