@@ -268,8 +268,9 @@ PART_DROP event. A snoop with an empty set is consumed without an event.
 Each port of the set is a branch of the broadcast. A head takes the snoop VC
 of a port for its branch only when that VC is free and has credits for a whole
 packet (three flits, or ``VC_DEPTH`` if smaller). One broadcast takes ports
-per router per cycle, in round robin over the inputs, and a head takes its
-ports in one of two ways.
+per router per cycle. A head whose snoop VC has waited past the age limit goes
+first, in a round robin of the aged heads, and the other heads go in round
+robin over the inputs. A head takes its ports in one of two ways.
 
 * When the whole packet is in its VC (its tail has been written), the head
   takes every remaining port of its set that has room, even if others have
@@ -329,12 +330,20 @@ Wait bound
 A head whose packet is in its VC waits for each of its ports on its own. A
 port must end its present snoop packet (three flits at most, already
 credited) and regain credits for a whole packet. The head then needs the
-router's acquisition turn, which goes in round robin over the inputs, so while
-it asks with room on one port, at most ``NUM_PORTS`` - 1 other broadcasts take
-ports at that router before it does. The snoop VC ages like every VC, so once
-its wait passes the age limit it wins the pick of its input ahead of the VCs
-that have not aged. No bound in cycles holds under load, because credits come
-back only as fast as the next router's snoop VC moves on.
+router's acquisition turn. The snoop VC ages like every VC, so once its wait
+passes the age limit it wins the pick of its input ahead of the VCs that have
+not aged, and its acquisition goes ahead of those of heads that have not aged.
+
+The aged heads have a round robin of their own because a single pointer gave
+no bound. A waiting head asks only in the cycles in which one of its ports
+has room, and these can be rare. Between them, an input that acquires in most
+cycles moves the pointer to the same place each time, and the same head then
+loses every rare cycle to the same other input. In ``snoop_fair`` on the 4x4
+mesh this held the N input of router (3, 0) for 4,324 cycles. The aged round
+robin moves only on aged grants, but it has the same weakness among aged heads
+when the input that acquires most often has aged too. No bound in
+acquisitions or in cycles is therefore claimed under load, also because
+credits come back only as fast as the next router's snoop VC moves on.
 
 At ``VC_DEPTH`` = 2 a three-flit snoop cannot be held whole, so it is taken
 with its whole set, and a head that waits for its whole set has no bound. At
