@@ -123,11 +123,11 @@ cell. Slack is in ns.
      - +1.25
      - ``synth-router-m0``
    * - ynk_router, HAS_M 1
-     - 433,963
-     - 60,523
+     - 434,015
+     - 60,529
      - 0
-     - +0.07
-     - -0.34
+     - +0.02
+     - -0.38
      - +1.11
      - +1.25
      - ``synth-router-m1``
@@ -169,9 +169,14 @@ cell. Slack is in ns.
      - ``synth-tile``
 
 The router row with the M port was run on the current RTL, in which a
-snoop head may split its set. Before that change the same target gave
-440,621 cells, 60,445 flops and slacks of +0.07, -0.36, +0.99 and +1.25 ns,
-and total negative slack went from -156 ns to -121 ns. The other router row
+snoop head may split its set and aged snoop heads acquire first. Its worst
+register path (+0.02 ns) now runs from the link_failed flop of link receiver 1
+through route compute of input 2, the allocator and the pop of input 3 to
+the credit count of link receiver 3. Before aged heads went first the same target gave
+433,963 cells, 60,523 flops, slacks of +0.07, -0.34, +1.11 and +1.25 ns and
+a total negative slack of -121 ns, against -166 ns now. Before sets were
+split it gave 440,621 cells, 60,445 flops, slacks of +0.07, -0.36, +0.99 and
++1.25 ns and -156 ns. The other router row
 and the tile row were run on the RTL before it. In the tile
 the worst register path (+0.03 ns) starts at the VC count of the router's L
 input and forms its request, and every negative
