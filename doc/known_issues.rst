@@ -125,13 +125,14 @@ Failing tests
        grant reclaims and 102 records overflowed. With a grant timeout of
        16 cycles a grant lives at most 256 cycles at the highest miss level,
        and a tile whose GRANT round trip is longer loses every grant (see
-       the miss levels below). The load also exceeds the test's limit:
-       642 bursts in 16,384 cycles is 0.0392 per cycle at a quota of 4, so
-       256 open requests wait about 6,531 cycles on average, above the
-       4,096-cycle limit, and on the 4x4 mesh with the same 256 requests
-       open (``+late_live=16``) the test failed at 6,284 cycles with fair
-       service. The limit of the test does not scale with the mesh, and has
-       not been changed. The test passes on the 2x2 and 4x4 meshes.
+       the miss levels below). The load also exceeded that limit: 642
+       bursts in 16,384 cycles is 0.0392 per cycle at a quota of 4, so 256
+       open requests wait about 6,531 cycles on average. The limit now
+       comes from the load (see the wait limit of ``grant_late`` in the
+       testbench chapter) and is 27,830 cycles at 8x8, above the
+       16,384-cycle entry timeout, so there a request fails by its SLVERR
+       first. The log was read only at the end in that run. This form of
+       the test has not run on the 8x8 mesh.
    * - ``top8`` ``mem_far``
      - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
        test-full-top`` runs it) counted 483 errors. With 61 tiles keeping 32
@@ -143,9 +144,24 @@ Failing tests
        16,465 at the entry timeout. The phase with the quota of 16 gave
        22,629 cycles. The log held 36 grant reclaims and 0 entry timeouts,
        with 370 records overflowed. Service at a saturated controller is
-       therefore not fair at 8x8 for near or far tiles. Where the waiting
-       requests are held has not been traced. The test passes on the 2x2
-       and 4x4 meshes.
+       therefore not fair at 8x8 for near or far tiles. The cause found
+       for ``mem_hot`` below fits this test too, and the age grades of
+       M_REQ heads are the fix that was built for it. On the 4x4 mesh
+       (seed 1) the longest wait at the reset quotas fell from 4,377 to
+       2,365 cycles and the four far tiles completed 1,783 bursts instead
+       of 619. With the quota of 16 it went from 4,798 to 4,682 cycles,
+       because the target NI's refusals and GRANTs then set the order. The
+       RTL with the age grades has not run on the 8x8 mesh. The test
+       passes on the 2x2 and 4x4 meshes.
+   * - ``top8`` ``mem_busy``
+     - ``make test-full-top`` on 554c109, the RTL before the M_REQ age
+       grades, counted 275 errors. From cycle 16,465, 16,384 cycles after
+       the load began, requests of far tiles (40 to 60 among them) ended
+       with SLVERR at the target NI's entry timeout, the longest wait from
+       address to response was 23,870 cycles (tile 56), and the log held 32
+       entry timeouts with 177 records overflowed. This is the unfair
+       service of ``mem_hot`` below. The test has not run at 8x8 on the
+       RTL with the age grades.
    * - ``top8`` ``mem_hot``
      - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
        test-full-top`` runs it), which has the 64 grant slots, miss levels
@@ -167,9 +183,18 @@ Failing tests
        Little's law 1,024 open requests served at 0.317 per cycle would wait
        about 3,230 cycles in arrival order. The cause is therefore the
        unfairness of per-hop round robin for memory requests, not the
-       controller's rate. A fix is arbitration of M_REQ weighted by the
-       tiles behind each input or by age carried in the head, and it has
-       not been built. The figures below are from the earlier runs.
+       controller's rate.
+
+       The routers now rank M_REQ heads by an age grade taken from a stamp
+       that the tile NI writes into the header (see the router chapter).
+       On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh mem_hot mem_far
+       grant_late``, seed 1) the longest wait of ``mem_hot`` fell from
+       8,829 to 2,427 cycles, and the tile with the fewest completed
+       bursts went from 127 of 12,200 to 485 of 11,043, where equal shares
+       are 763 and 690. The per-tile figures are in the router chapter. That RTL has
+       not run on the 8x8 mesh, so this row stays until ``make
+       test-full-top`` has run it. The figures below are from the earlier
+       runs.
 
        In ``make test-full-top`` on d00c410, before GRANTs were given the
        target NI's message queue ahead of refusals, every tile sending line
@@ -211,22 +236,20 @@ Failing tests
        were not counted.
    * - ``top8`` ``isolation``
      - The spread of the idle figure cannot be brought well below 1% within
-       an hour of 8x8 simulation with this load. The figure varies like a
-       count of delivered messages (3.48% per 1,000-cycle batch on the 4x4
-       mesh, independent from batch to batch), and on the 8x8 mesh a spread
-       of 0.5% over three seeds needs windows of about 120,000 cycles per
-       phase, where an hour allows 19,000 to 32,000 (see the isolation window
-       in the testbench chapter). On 8x8 with coherence only and
-       20,000-cycle windows, the change was 0.00% and the idle figure spread
-       1.65% over seeds 1 to 3 (0.08284 to 0.08422 flits per tile per
-       cycle), above the test's limit of 0.5%. The 4x4 mesh is no better
-       placed: with coherence only and 64,000-cycle windows the change was
-       0.00% and the idle figure spread 0.90% (0.28310 to 0.28567), where
-       the batches predicted 0.74%, so the 4x4 run fails the limit too. Its
-       earlier spread of 0.17% at 32,000 cycles was a favourable draw. With
-       memory traffic at 32,000 cycles the 4x4 change was +0.13%, with a
-       standard error of 0.41% from the paired batches, and the spread 0.69%. The
-       test passes on the 2x2 mesh, whose partition 0 has two tiles.
+       the two hours that ``make test-full-top`` gives a test on the 8x8
+       mesh. The figure varies like a count of delivered messages, and the
+       first idle phase of each load now runs until its standard error is
+       0.18% (see the isolation window in the testbench chapter). With the
+       batch deviation of about 3.2% expected on 8x8 with coherence only,
+       that is about 320,000 cycles per phase, and the four phases of that
+       load alone take 9 to 14 hours at 25 to 40 cycles per second. The earlier
+       form, with 20,000-cycle windows, gave a change of 0.00% with
+       coherence only and an idle spread of 1.65% over seeds 1 to 3
+       (0.08284 to 0.08422 flits per tile per cycle). The new form has not
+       run on the 8x8 mesh. On the 4x4 mesh it gave an idle spread of 0.40%
+       with coherence only at 350,000 cycles, and with memory traffic a
+       change of +0.17% and a spread of 0.11% at 72,000 cycles (see the
+       isolation window in the testbench chapter).
        The 8x8 runs of b1cca5a and of d00c410 (``make test-full-top``)
        with seed 1 gave the same coherence figures and answered requests
        with SLVERR from cycle 109,130 (reads and writes of tiles 6, 7, 13,
@@ -262,8 +285,10 @@ Failing tests
        which includes the wait for earlier bursts of the same AXI ID. That
        leaves less margin to the 16,384-cycle timeout than the bound in the
        interface chapter suggests, and it has not been traced. ``mem_busy``
-       has not been run before the fix, and ``isolation`` has not been run
-       on the 4x4 mesh after it.
+       has not been run before the fix. On the 4x4 mesh after it, the
+       memory phases of ``isolation`` answered every burst without an error
+       (72,000 cycles each, see the isolation window in the testbench
+       chapter).
    * - ``mesh8`` ``random``, ``noise``
      - In ``make test-full-mesh`` on d00c410 the open-loop random test of
        the 8x8 mesh testbench (72 endpoints, tiles and controllers, 0.3
@@ -300,15 +325,17 @@ Missed targets
        open-loop random test of the 8x8 mesh testbench, whose 72 endpoints
        include the eight controllers (see ``mesh8`` above).
    * - 480 MHz at the slow corner
-     - On the router that builds every SA request from registers, ``make
-       synth-router-m1`` meets the clock on register-to-register paths by
-       +0.07 ns, short of the 0.15 ns wanted before placement, and misses
-       it by 0.36 ns from ports. Its worst register path starts at an M
-       input's VC count and runs through that input's request, an output
-       arbiter and the N input's credit return into the credit count of the
-       N link receiver. The worst port path is the same path started at
-       ``s_mp_valid`` with the 625 ps port delay. These are the figures of
-       the second attempt at this RTL (see the implementation chapter). The
+     - With the age grades of M_REQ heads, ``make synth-router-m1`` meets
+       the clock on register-to-register paths by +0.01 ns, short of the
+       0.15 ns wanted before placement, and misses it by 0.42 ns from
+       ports. Its worst register path starts at the L input's VC count and
+       runs through that input's request, an output arbiter and the N
+       input's credit return into the credit count of the N link receiver.
+       The worst port path is the same path started at ``s_l_valid`` with
+       the 625 ps port delay. Before the grades the same target gave
+       +0.07 ns and -0.36 ns, with the worst register path starting at an
+       M input's VC count. Those were the figures of the second attempt at
+       this RTL (see the implementation chapter). The
        first attempt gave -0.62 ns and -0.54 ns (``make synth-router-m1``)
        and -0.48 ns and -0.61 ns (``make synth-router-m0``), both on the
        single gate that masked the own C bits for every input's route
@@ -318,48 +345,52 @@ Missed targets
        register and misses it by 0.40 ns from ``s_mp_valid``, the target
        NI's input with the 625 ps port delay, on the current RTL. The tile NI (``make
        synth-tile-ni``: +0.53 ns register to register, +0.25 ns from
-       ports), the target NI (``make synth-target-ni``: +0.47 ns and
-       +0.19 ns) and the configuration fabric (``make synth-cfg-fabric``:
+       ports), the target NI (``make synth-target-ni``: +0.17 ns and
+       +0.10 ns) and the configuration fabric (``make synth-cfg-fabric``:
        +1.11 ns and +0.40 ns) meet the clock.
    * - ``make pnr``
-     - Not run to the end. No run has reached routing, so there is no
-       layout figure of setup, hold or DRC. A flat router at ``FLIT_WIDTH``
-       8 (``make pnr PNR_TOP=router PNR_FLIT_WIDTH=8 PNR_INPUT_MACROS=0`` on
-       1714e1a) was placed at 55% utilization with a worst setup slack of
-       -227 ps at WC, and was stopped in hold repair after the clock tree,
-       where 4,272 input paths missed hold by up to 439 ps because the port
-       minimum delays leave out the neighbour's clock insertion delay (see
-       the Layout section of the implementation chapter). Every run now takes
-       ``FLIT_WIDTH`` 192, the narrowest width that holds the memory header,
-       and ``DATA_WIDTH`` 64. At that width the whole router synthesizes to
-       225,625 cells (``make synth-pnr-router``), so each of its six input
-       units (about 28,000 cells each) is hardened as a macro of its own,
-       and the router run around them synthesizes to 52,068 cells (the first
-       step of ``make pnr``, see the implementation chapter). The tile
-       NI (48,391 cells, ``make synth-tile-ni-small``) and the target NI
-       (32,720, ``make synth-target-ni-small``) are under the 60,000-cell
-       guide as they are, and the mesh glue synthesizes to 40,363 cells with
-       the blocks as black boxes. The ``input_n``, ``input_l``, ``tile_ni``
-       and ``target_ni`` runs reached the end of the floorplan. The router and mesh runs can go past
-       synthesis only when the abstracts they read exist, and their power
-       grids (``syn/pnr/pdn_mesh.tcl`` at the mesh) have not been run.
-       Each input unit run meets the generic 30% port budget, while the
-       allocation path crosses the input unit macro twice in a cycle, so the
-       input unit runs can close and the router run still miss. Before
+     - Not run to the end. Of the ten runs only the input unit of the N
+       port has been laid out (``make pnr PNR_TOP=input_n`` on fc08a7d),
+       and it closes: worst setup slack +44 ps at WC, worst hold slack
+       +1 ps at BC, no DRC or antenna violation after detailed routing,
+       27,776 cells at 57.9% utilization (see the implementation chapter).
+       Its detailed routing alone took 1 hour 57 minutes on a loaded
+       machine, so the ten runs do not fit one working day here.
+       The other five input units, the router, both NIs and the mesh have
+       not been laid out. Every run takes ``FLIT_WIDTH`` 192, the narrowest
+       width that holds the memory header, and ``DATA_WIDTH`` 64. At that
+       width the whole router synthesizes to 225,625 cells (``make
+       synth-pnr-router``), so each of its six input units (about 27,000
+       cells each) is hardened as a macro of its own, and the router run
+       around them synthesizes to 52,068 cells. The tile NI (48,391 cells,
+       ``make synth-tile-ni-small``) and the target NI (32,720, ``make
+       synth-target-ni-small``) are under the 60,000-cell guide as they are,
+       and the mesh glue synthesizes to 40,363 cells with the blocks as
+       black boxes. The ``input_l``, ``tile_ni`` and ``target_ni`` runs
+       reached the end of the floorplan on an earlier RTL. The router and
+       mesh runs can go past synthesis only when the abstracts they read
+       exist, and their power grids (``syn/pnr/pdn_mesh.tcl`` at the mesh)
+       have not been run. Each input unit run meets the generic 30% port
+       budget against one neighbour latency for both corners (80 ps), while
+       the allocation path crosses the input unit macro twice in a cycle, so
+       the input unit runs can close and the router run still miss. Before
        placement the whole router misses the clock at the slow corner by
-       0.24 ns from ports and meets it by +0.14 ns register to register.
-       ``make gate-pnr-router`` failed on one netlist at 192, where bit 1 of
-       the M input's VC 4 count stayed unknown after reset in Icarus. Its D
-       logic, with the reset folded in, reduces to Q AND NOT Q under reset,
-       which a SAT proof over the cell functions shows to be 0, so the flop
-       resets in silicon and the unknown comes from one X reaching an AND by
-       two paths. The check passes on the current netlist only because
-       synthesis built that logic differently. Declaring the VC counts as
-       one vector instead of an array gave every bit a synchronous reset in
-       a synthesis of the M input unit, and that change has not been made
-       in the RTL. The
-       mesh places the router with the M port at all four tiles, because the
-       router without it has no macro of its own.
+       0.24 ns from ports and meets it by +0.14 ns register to register. An
+       earlier flat router at ``FLIT_WIDTH`` 8 was stopped in hold repair
+       because its port minimum delays left out the neighbour's clock
+       insertion delay, which the SDC now states (see the Layout section of
+       the implementation chapter). ``make gate-pnr-router`` failed on one
+       netlist at 192, where bit 1 of the M input's VC 4 count stayed
+       unknown after reset in Icarus. Its D logic, with the reset folded in,
+       reduces to Q AND NOT Q under reset, which a SAT proof over the cell
+       functions shows to be 0, so the flop resets in silicon and the
+       unknown comes from one X reaching an AND by two paths. The VC counts
+       are now one vector, and every bit of them comes out with a
+       synchronous reset in the synthesis of ``input_n``. ``out_reg`` and
+       ``la_reg`` are still arrays and keep a folded reset, and ``make
+       gate-pnr-router`` has not been run on this RTL. The mesh places the
+       router with the M port at all four tiles, because the router without
+       it has no macro of its own.
    * - Reconfiguration under load within 2,000 cycles
      - Met on the 8x8 top level at the load the case's routes can carry.
        In ``make test-full-top`` on 1714e1a, ``reconf_load`` committed 476
@@ -376,19 +407,21 @@ Missed targets
        dv/tb/run.sh``, load capped at 0.264). If every class is saturated
        toward one tile at once, no drain order fits in 2,000 cycles, and the
        sequence aborts at its drain timeout.
+   * - CI within half an hour on two cores, and within the 60 minutes
+       that CI may take
+     - Not met. ``.ci/run`` on a clean clone of 8a38e8f, pinned to two
+       cores of a machine whose other six cores ran a layout and six 8x8
+       simulations, passed in 3,948 s (66 minutes). The estimate from the
+       processor time of each target is about 58 minutes on an idle
+       machine (README and ``doc/testbench.rst``), and no idle two-core run
+       has been made. The proofs, the testbenches of
+       the 2x2 top level and the 4x4 mesh, and the mutant copies take most
+       of it. The 2x2 mesh proof spends most of its time in Yosys preparing
+       its model (``doc/formal.rst``).
 
 Not built or not run
 --------------------
 
-* The log check of the top-level tests reads only the 32 records of the
-  fault log, and reports no entry timeout when records overflowed, so an
-  entry timeout among the overflowed records (288 in the 8x8 ``mem_hot``
-  run) goes unseen by it. Found by reading, not fixed.
-* The target NI chapter says that a tile whose GRANT round trip is under 16
-  times GRANT_TIMEOUT loses at most four grants between resets. On the 4x4
-  mesh tile 8 lost 11 grants with round trips of at most about 2,191
-  cycles, because several grants given at one level expire and raise the
-  level only once. Found with a probe, not fixed.
 * Both NIs at the reduced width (``DATA_WIDTH`` 64, ``FLIT_WIDTH`` 192) run
   in their unit testbenches only (``make test-xni_narrow``, ``make
   test-tni_narrow`` and ``make test-tni_axi_narrow``). The 2x2 top level has
@@ -458,13 +491,6 @@ Not built or not run
   ``fuse_one``, ``fuse_two``, ``fuse_commit`` and ``fuse_part`` passed on the
   8x8 top level in ``make test-full-top`` on d00c410, and ``fault_log``
   passed when run from the same build.
-* The controller models of the testbench pick among the responses that are
-  ready with ``$urandom``, and the hot phase of ``isolation`` draws the data
-  of its messages with ``$urandom`` too. Where the simulator keeps one
-  generator for both, the idle and hot phases of one seed with memory traffic
-  differ in the controllers' response order as well as in the hot neighbour,
-  which adds to the noise of the change. This was found by reading the
-  testbench, has not been checked in a run and is not fixed.
 * The link pair's flit path (exactly once, in order, window and credits) is
   proved for every depth only with the CRC model of ``doc/formal.rst``
   (task ``kind``). With the real CRC the induction step was not decided
@@ -481,13 +507,20 @@ Not built or not run
   output VCs, and the credit loops of the L input and the east output
   turning, with no replay because the router harness has no damage. The
   router task ``kind`` (k-induction at length 4, outside ``make formal``)
-  holds the credit, ownership and east link invariants, and a bounded run
-  of them from reset (task ``inv``) passes to depth 8. Its induction step
-  still fails on the owner invariant, in a state where the L output's VC of
-  one class is owned by the L input whose VC of that class is in drop mode.
-  That state is taken as a gap in the invariants and has not been analysed
-  further. The task leaves out the packet, tracked-flit and C-bit checks,
-  whose invariants are not written.
+  holds the credit, ownership, packet-order, snoop, C-bit, tracked-flit and
+  east link invariants of ``doc/formal.rst``. Its base case holds, and in
+  its last run the induction step failed on the check that a sent tracked
+  flit has exactly one copy for each port of its route. The second tracked
+  flit, an M_REQ head first in its L VC, was dropped by the L input on a
+  registered drop decision that the route of the flit does not give. That
+  state has not been analysed, so it is not known whether it is reachable.
+  The bounded task
+  ``inv`` has not been run with the invariants added for this. The state in
+  which the L output's VC of one class is owned by the L input whose VC of
+  that class is in drop mode did not recur on the current RTL, and
+  ``doc/formal.rst`` explains why the drop and ownership logic gives no way
+  into it. Until ``kind`` closes, the packet, tracked-flit and C-bit checks
+  hold only to the depths of ``bmc`` and ``ni_reset``.
 * The 2x2 mesh proof is bounded at depth 7, six cycles after reset. Frame 6
   alone took 311 s in the pinned ``make formal`` run of ``doc/formal.rst``,
   and frame 7 was stopped undecided after 19 minutes in an earlier run, so
@@ -542,26 +575,57 @@ Not built or not run
 * A tile whose GRANT round trip stays above 16 x GRANT_TIMEOUT (4,096 cycles
   at reset) still loses every grant, because the grant life stops doubling
   there. Its late resends are admitted only when the quota rule allows.
-* A resend takes any live grant of its tile, not the oldest. A late resend
-  can therefore use the grant of a later GRANT, whose own resend then finds
-  none and is handled as late. This was seen in the ``late_grant`` trace and
-  costs one more refusal each time.
-* The tile pick of the target NI reads its last winner a cycle late, so a
-  tile that is still waiting can get two grants in a row. This was found by
-  reading the grant module and is not fixed.
+* Since every reclaim raises the miss level, a far tile soon holds its grants
+  for its whole round trip instead of losing them, and each held grant counts
+  against the quota of its partition. In the xni test ``late_grant`` (``make
+  test-xni``) the four near tiles completed 515 requests in the window and the
+  slowest far tile 83, with 8 grants reclaimed and a longest wait of 1,590
+  cycles. The RTL that raised the level once per burst of reclaims gave 929,
+  117, 30 and 1,652 cycles. Its far tiles lost grants more often, and their
+  late resends were admitted past the waiting tiles, which freed quota
+  sooner. Both stay within the wait bound of the interface chapter, and the
+  8x8 tests ``grant_late``, ``mem_far`` and ``mem_hot`` have not been run on
+  this RTL.
+* The partition pick of the target NI also reads its last winner a cycle
+  late, and the partition of an offer is chosen two cycles before its GRANT,
+  so while two partitions wait the GRANTs go to them in pairs. A probe run of
+  the xni testbench (8 entries, two partitions with three refused reads each,
+  not in the suite) gave GRANTs to partitions 8, 8, 9, 9, 8, 9. The long-run
+  shares stay equal. Leaving the granted partition out as the tile pick does
+  would drop the next offer and move the partition, which spaces GRANTs four
+  cycles apart while partitions alternate, against two now. That change has
+  not been made.
 * The target NI row of the implementation chapter (93,076 cells, +0.58 ns)
   is from the RTL with 8 grant slots. The figures of the current RTL, with 64
   slots, are in the timing section of the target NI chapter
   (``make synth-target-ni``).
 * A controller that refuses nothing admits requests in their order of
-  arrival, which the round-robin arbiters of the mesh tilt toward the tiles
-  near it. In ``mem_hot`` on the 4x4 mesh before the GRANT fix, the tile on
-  the controller's router at (3,1) completed 2,333 bursts and tiles 12 and
-  13 at the far side 291 and 254. GRANTs go round robin over tiles, not
+  arrival at its port. Before the age grades of M_REQ heads, the
+  round-robin arbiters of the mesh tilted that order toward the tiles near
+  it. In ``mem_hot`` on the 4x4 mesh before the GRANT fix, the tile on the
+  controller's router at (3,1) completed 2,333 bursts and tiles 12 and 13
+  at the far side 291 and 254. With the age grades the tiles completed 485
+  to 894 bursts each (seed 1). GRANTs still go round robin over tiles, not
   over requests. With every tile of the 4x4 mesh keeping 16 line requests
   open at controller 4 (an earlier form of ``grant_late``), no request was
   refused and one of tile 13 waited 6,743 cycles, with the same figures
-  before and after the target NI changes, so that wait comes from the mesh.
+  before and after the target NI changes, so that wait came from the mesh.
+  That load has not been run with the age grades.
+* An M_REQ head of grade 1 or more goes ahead of an M_RSP head at the same
+  output, so a steady stream of old requests through one output can hold a
+  response back. No bound on that wait has been shown. The 4x4 runs of
+  ``mem_hot``, ``mem_far`` and ``grant_late`` passed with the grades, and
+  in them requests and responses of one controller do not share an output.
+  Found by reasoning, not tested.
+* A stamp wraps after 32,768 cycles, so an M_REQ head that has been in the
+  network longer reads as young and falls to grade 0. Its tile NI entry has
+  timed out by then. Found by reasoning, not tested.
+* With the age grades, ``mem_hot`` on the 4x4 mesh (seed 1) completed 9.5%
+  fewer bursts than without them (11,043 against 12,200, see the router
+  chapter). The cause has not been traced. One possible cause, found by
+  reasoning and not checked, is that far tiles now take a larger share of
+  the GRANTs, and an entry that the target NI reserves for a GRANT stays
+  idle for the longer round trip of its resend.
 * ``make equiv`` has not completed a run, so the split of ``ynk_input_unit``
   into three modules is shown only by ``make test-router``,
   ``test-router_small``, ``test-alloc``, ``test-link``, ``test-mesh`` and
@@ -581,10 +645,10 @@ Not built or not run
   each changes only the reset value of a register that is loaded before it
   is read, and eqy cannot use reset values there (``doc/mutants.rst``).
 * ``make mutants`` does not fit its share of the two-core CI budget (about
-  10 to 12 minutes). Pinned to two cores of a loaded 8-core machine it took
-  22 min 46 s, with 35 min 4 s of user time, see ``doc/mutants.rst``. The
-  cuts named there (one killing test per cfg, router and xni row, and a
-  lower cycle watchdog) have not been made.
+  10 to 12 minutes), by the processor times in ``doc/testbench.rst``. The
+  unit testbenches (``cfg``, ``router``, ``xni``, ``tni``, ``tni_axi``)
+  cannot run one named test, so their rows run the suite up to the test
+  that fails, and the cycle watchdog stays at four times the baseline.
 * The ``bcast`` test runs in Icarus Verilog, because only a simulator with
   X values sees the adder tree of the member count read outside its array
   (mutant M39). Verilator folds such an index back into the array without

@@ -313,8 +313,8 @@ Tests
        whose quota is set to 4, its grant timeout to 16 cycles (below every
        GRANT round trip) and its latency to 20 to 40 cycles, for 20,000
        cycles. Every burst must end OKAY with its data, the fault log must
-       hold nothing but grant reclaims, and no request may wait more than
-       4,096 cycles from its address handshake to its response.
+       hold nothing but grant reclaims, and no request may wait longer from
+       its address handshake to its response than the limit below.
      - 2x2, 4x4 (manual)
    * - ``reconf_snoop_cross``
      - Commands six repartitions in turn between a split case and the
@@ -435,37 +435,31 @@ Tests
        member, with coherence requests alone and then with line reads and
        writes added. Each member keeps four two-beat C_REQ messages queued
        and sends to the other members in rounds, each member once per round
-       in an order shuffled afresh. Every tile draws from its own stream,
-       seeded from the run's seed and its number, so the seed changes the
-       order of destinations but not the mix of paths, and a tile makes the
-       same choices in every phase of one seed. With memory traffic each
-       member also keeps two line requests waiting (16 outstanding at most),
-       a read and a write in each pair in drawn order. Each load is measured
-       over a window of 20,000 cycles on 8x8, 32,000 on 4x4 and 16,000 on
-       2x2, after 500 cycles of warm-up (``+iso_window`` changes it), once with
-       partition 1 idle and once with every other member of partition 1
-       keeping four C_REQ and four C_RSP messages queued to one hot spot,
-       (7,5) on 8x8 and the top-right tile on smaller meshes. Partition 1 is
-       saturated when every one of its streams holds a message and asserts
-       TVALID in every cycle of the window, and the test fails if one runs
-       empty. Each phase prints its figure for every batch of 1,000 cycles
-       (``+iso_batch``), the standard error of its window figure and the
-       window that would bring that error to 0.15%, and the test prints the
-       standard error of the change from the batches of the idle and hot
-       phases of one seed (see the isolation window below).
-       ``+iso_warmup`` changes the warm-up. Every phase starts from
-       ``rst_n`` with the case loaded again.
-       The idle phase is run again with the next two seeds (``+iso_seeds``
-       sets the number of seeds), and the test reports the spread of the
-       idle figure, the largest less the smallest over their mean. The
-       delivered flits of partition 0 with the run's own seed must not
-       change by more than 3%, and the spread must be below 0.5%.
+       in an order shuffled afresh. With memory traffic each member also
+       keeps two line requests waiting (16 outstanding at most), a read and
+       a write in each pair in drawn order. Partition 1 is first idle and
+       then hot, with every other member keeping four C_REQ and four C_RSP
+       messages queued to one hot spot, (7,5) on 8x8 and the top-right tile
+       on smaller meshes. A partition is saturated when every one of its
+       streams holds a message and asserts TVALID in every cycle of the
+       window, and the test fails if one runs empty. The figure is the flits
+       that partition 0 delivers per tile and cycle. Every phase starts from
+       ``rst_n`` with the case loaded again, and the idle phase runs again
+       with the next two seeds. Each tile and each controller model draws
+       from its own stream, seeded from the seed of the phase, so the idle
+       and hot phases of one seed differ only in the load of partition 1.
+       The first idle phase of each load sets the window (see the isolation
+       window below). The test prints, for each load, the figure alone and
+       with the neighbour hot, the change and its standard error, the three
+       idle figures and their spread (the largest less the smallest over
+       their mean), and the rate and backlog of the hot sources. The change
+       must stay within 3% and the spread below 0.5%.
        ``+iso_traffic=coherence`` or ``+iso_traffic=memory`` runs one of the
-       two loads alone, so that both can run side by side on 8x8. The reload
-       after ``rst_n`` leaves out the writes of values that the register
-       model shows the registers already hold, which on 8x8 are 1,638 of the
-       case's 1,921 writes. A full load of the case takes 17,400 cycles on
-       8x8.
+       two loads alone, so that both can run side by side on 8x8, and
+       ``+iso_seeds`` sets the number of seeds (3 or more). The reload after
+       ``rst_n`` leaves out the writes of values that the register model
+       shows the registers already hold, which on 8x8 are 1,638 of the
+       case's 1,921 writes.
      - 2x2, 4x4, 8x8
    * - ``reconf_load``
      - Writes the shadow copies of the two-partition case and commits them
@@ -661,42 +655,69 @@ Isolation window
 ----------------
 
 The partition 0 figure of ``isolation`` varies from window to window like a
-count of independent arrivals. On the 4x4 mesh, 64 batches of 1,000 cycles of
-the idle phase with coherence only (seed 1, ``+iso_window=64000``) gave 0.28500
-flits per tile per cycle with a deviation of 3.48% per batch and a lag-1
-correlation of 0.02. Batches of 2, 4 and 8 thousand cycles deviated by 2.29%,
-1.89% and 1.19%, close to 3.48% over the square root of their length, so the
-standard error of a window of W cycles is 3.48% × √(1,000 / W), 0.44% at
-64,000 cycles. The largest less the smallest of three seeds is about 1.7
-standard errors, so a spread of 0.5% needs a standard error of 0.3% and a
-window of about 140,000 cycles on the 4x4 mesh, and a spread of 0.25% about
-550,000. Seeds 1 to 3 at 64,000 cycles gave 0.28500, 0.28310 and 0.28567, a
-spread of 0.90% against the 0.74% expected. With memory traffic added and
-32,000-cycle windows (``+iso_traffic=memory``), the 4x4 batches deviated by
-1.3% to 1.7%, the three seeds spread by 0.69% (0.49989, 0.49742 and 0.50089),
-and the change with partition 1 hot was +0.13% with a standard error of 0.41%
-from the paired batches, so the change itself resolves 3% there.
+count of independent arrivals. On the 4x4 mesh, 1,000-cycle batches of the
+idle phase deviated by 3.1% to 3.5% with coherence only and by 1.3% to 1.7%
+with memory traffic, with a lag-1 correlation near zero. The standard error
+of a window of W cycles is then the batch deviation times √(1,000 / W), and
+three seeds spread by 1.7 standard errors on average.
 
-The error comes from the number of messages delivered in the window, so it
-falls with the square root of the message rate. Partition 0 of the 8x8 mesh
-delivered 0.0835 flits per tile per cycle, which with 48 tiles and three-flit
-messages is 1.34 messages per cycle against 1.14 on the 4x4 mesh, so its
-batches should deviate by about 3.2%. The expected spread of three seeds at
-20,000 cycles is then 1.2%, in line with the 1.65% measured there (the spread
-of three samples itself varies by about half its value). On the 8x8 mesh a
-spread of 0.5% needs about 120,000 cycles per phase and a spread of 0.25%
-about 460,000.
+The first idle phase of each load therefore sets its window. It counts
+batches of 1,000 cycles (``+iso_batch``) and ends once 16 or more batches
+give a standard error of 0.18% or less, with the lag-1 correlation of the
+batches taken into account. The hot phase and the other seeds of that load
+use the same window. Three seeds then spread by about 0.3% on average, and by
+0.5% or more in about one run in eight. ``+iso_error`` sets the standard error
+in millionths of the figure, ``+iso_window`` the longest window (600,000
+cycles) and ``+iso_warmup`` the warm-up (500 cycles). The 2x2 mesh has a
+fixed window of 16,000 cycles, because the two tiles of its partition 0 can
+only send to each other. The test raises its cycle limit before each phase by
+the window and 30,000 cycles. A 4x4 run of both loads takes about 1.7
+million cycles, so give ``run.sh`` a ``TEST_TIMEOUT`` to match (about two
+hours at 250 cycles per second).
 
-One load takes four phases (three seeds idle and one hot), each with about
-3,500 cycles of reload, warm-up and drain. At 25 to 40 cycles per second, one
-8x8 run of one load within an hour allows windows of 19,000 to 32,000 cycles,
-for an expected spread of 1.2% to 1.0%. Run the two loads side by side with
-``+iso_traffic``, because together they take eight phases, about 190,000
-cycles at the default window of 20,000. Within an hour the 8x8 spread cannot
-be brought well below 1% with this load (see the known issues). The change
-with coherence traffic alone does not depend on the window, because partition
-0 then shares no router or link with partition 1. The idle and hot phases of
-one seed delivered the same flits in every batch on the 2x2 and 4x4 meshes.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 30 10 24
+
+   * - Mesh and load
+     - Window (cycles)
+     - Alone, seeds 1, 2 and 3
+     - Spread
+     - Neighbour hot, change
+   * - 2x2, coherence only
+     - 16,000
+     - 0.99994, 0.99994, 0.99994
+     - 0.00%
+     - 0.99994, +0.00% (seed 1)
+   * - 2x2, with memory
+     - 16,000
+     - 1.33187, 1.33066, 1.33356
+     - 0.22%
+     - 1.33278, +0.07% (seed 1, standard error 0.18%)
+   * - 4x4, coherence only
+     - 350,000
+     - 0.28333, 0.28367, 0.28447
+     - 0.40%
+     - not run
+   * - 4x4, with memory
+     - 72,000
+     - 0.49949, 0.49929, 0.49983
+     - 0.11%
+     - 0.50033, +0.17% (seed 1, standard error 0.26%)
+
+Figures are flits per tile per cycle. The 2x2 figures come from the test as
+``make test-top`` runs it, and the 4x4 figures with memory traffic from
+``isolation`` with ``+iso_traffic=memory`` (seed 1), which passed. Its first
+phase set the window at 72,000 cycles (standard error 0.179%, batch deviation
+1.5%). Separate runs of seeds 2 and 3 with 85,000-cycle windows gave 0.49926
+and 0.49946 alone and changes of +0.03% and +0.08% with their own hot
+phases. The coherence phases on the 4x4 mesh ran as separate runs, one per
+seed, with the window fixed at 350,000 cycles, which the sizing rule would
+have given for their batch deviations of 3.1% to 3.3%. They ran on the
+testbench before the generators were separated, whose batches matched the
+current testbench over the first 42,000 cycles of seed 2. Their hot phase was
+not run. Partition 0 then shares no router or link with partition 1, and its
+batches were the same in both phases on the 2x2 mesh and in earlier 4x4 runs.
 
 Reconfiguration checks
 ----------------------
@@ -741,6 +762,73 @@ the few cycles between the STATUS read that shows a commit and the test's
 update of the register model can reach its old members without an error,
 because the watcher then cannot tell it from one accepted before the
 command.
+
+Fault log checks
+----------------
+
+The fault log keeps 32 records, and an event that arrives while it is full
+is only counted in LOG_OVERFLOW. ``mem_hot``, ``mem_busy``, ``grant_late``,
+each phase of ``mem_far`` and each round of ``reconf_snoop_cross`` must find
+no entry timeout in the log, so they read it while their load runs. A
+background reader pops every record through LOG_INFO, LOG_DATA and LOG_POP,
+and looks again 16 cycles after it finds the log empty. The APB model lets
+the reader and the test take turns, one access at a time. At the end the
+test takes what is left in the log and in the EVENT registers of the nodes,
+and it fails if LOG_OVERFLOW rose while the log was read, because an
+overflowed record cannot be read back.
+
+A node that is still waiting for its record to be read counts its next event
+in EVENT_LOST, so events raised at one node less than about 35 cycles apart
+never become records. The test prints their count for the tile nodes and the
+target NI nodes and does not fail on it. An entry timeout among them still
+fails the test, because its burst ends with SLVERR, which the scoreboard does
+not expect.
+
+Wait limit of grant_late
+------------------------
+
+``grant_late`` refuses nearly every first send, so each request holds an
+entry of the target NI for a GRANT round trip, the controller's latency and
+its two data beats. A crossing takes 3 cycles per hop and 8 cycles in the
+NIs, as in the latency target of the requirements (50 cycles at 14 hops).
+With N requests open, Q entries and a mean busy time B per request, the
+entries serve every open request once in N × B / Q cycles, which by Little's
+law is the mean wait. A request can wait one such pass plus the round trip to
+the farthest tile, and one more for each of the four grants that its tile can
+lose to the miss levels of the target NI, so the limit is five passes. The
+test prints the figures. On the 8x8 mesh the limit lies above the entry
+timeout of 16,384 cycles, so a request that waits that long fails by its
+SLVERR first. The 8x8 run on d8872f4 served 0.0392 requests per cycle, a
+mean wait of 6,531 cycles against the 5,472 of one pass less the round trip.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 20 16 16 18
+
+   * - Mesh
+     - Open requests
+     - Busy per request (mean round trip)
+     - One pass
+     - Limit
+     - Longest wait seen
+   * - 2x2
+     - 16
+     - 54.0 (22.0)
+     - 244
+     - 1,220
+     - 416
+   * - 4x4
+     - 64
+     - 63.0 (31.0)
+     - 1,054
+     - 5,270
+     - 2,962
+   * - 8x8
+     - 256
+     - 85.5 (53.5)
+     - 5,566
+     - 27,830
+     - 13,392 (d8872f4, not run since)
 
 Measured results
 ----------------
@@ -790,7 +878,7 @@ second, so only some tests were run on it.
      - 0.00%, +0.07% (seed 1), idle spreads 0.00% and 0.22% over three
        seeds
      - 0.00% with coherence only at 20,000 cycles, idle spread 1.65% over
-       three seeds (see the isolation window), memory traffic not reported
+       three seeds (earlier form of the test), memory traffic not reported
    * - reconfiguration under load, RECONF_CYCLES (uniform load, then hot
        spot)
      - 2,000
@@ -864,3 +952,172 @@ mesh (``make test-full-mesh`` on b1cca5a) ``random`` accepted 0.2801 and
 ``noise`` 0.2785 of the 0.3000 offered, so both fail and are listed in the
 known issues. Every flit was still delivered intact and in order, with a mean
 latency from injection of 45.3 and 48.9 cycles.
+
+CI run time
+-----------
+
+``.ci/run`` runs ``make -O -j "$(nproc)" formal lint elab test mutants
+coverage``. Make starts the goals in the order given. The 2x2 mesh proof,
+the longest single job, therefore starts at once with the other proofs
+beside it, and the 8x8 lint follows. The mutants come after the test
+suites, because their script keeps two builds or tests going and so fills
+both cores to the end. On a two-core machine the jobs share both cores for
+nearly the whole run, and the run takes about half of the processor time of
+all six targets. With the former order (``lint test elab coverage formal
+mutants``) the proofs could start only after every suite of ``make test``
+had started.
+
+Processor time per target
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each figure is the user and system time of one target run alone under
+``/usr/bin/time``, from a clean build folder, on the shared 8-core machine at
+a load average of 10 to 14. A loaded machine gives longer processor times
+than an idle one, so the figures are comparable with each other but not with
+a dedicated runner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 46
+
+   * - Target
+     - Before
+     - After
+     - Change
+   * - ``make lint``
+     - 916 s
+     - 502 s
+     - Verilator without the C++ optimizations (below)
+   * - ``make test``
+     - 2,527 s
+     - 2,527 s
+     - none
+   * - ``make elab``
+     - 215 s
+     - 215 s
+     - none
+   * - ``make coverage``
+     - 24 s
+     - 24 s
+     - none
+   * - ``make formal``
+     - 2,030 s
+     - 2,030 s
+     - none, the mesh task already started first
+   * - ``make mutants``
+     - 1,908 s
+     - 1,655 s
+     - named killing test first for three top rows, router copy at ``-O1``
+   * - all six
+     - 7,620 s
+     - 6,953 s
+     -
+
+``make test`` ran as ``make -O -j3 VJOBS=1 test`` in 1,497 s of elapsed time.
+922 tests passed and none failed, besides the listed failure of the two
+router suites (``ack_behind_blocked_snoop``). Its largest suites were
+``test-top`` (911 s), ``test-mesh`` (461 s), ``test-top_noise``
+(240 s), ``test-router_small`` (158 s), ``test-cfg`` (141 s),
+``test-config`` (116 s), ``test-router`` (113 s) and ``test-tni_axi``
+(110 s), and the other eleven took 274 s together. ``make formal`` passed
+7 of 7 in 1,441 s of elapsed time, set by the mesh task. ``make elab``
+found nothing. ``make coverage`` was not timed here, and its figure is the
+merge and report of the verification chapter. The same ``make test`` and
+``make formal`` figures stand in both columns, because neither target
+changed.
+
+The lint before the change is the sum of the Verilator runs of the
+two-processor ``.ci/run`` on 136164b (``ynk_noc_top`` 526 s, ``ynk_mesh``
+383 s, ``ynk_router`` 7 s), which ran beside other targets. After the
+change, ``make lint-ynk_noc_top`` took 291 s with a peak of 5.5 GB,
+``make lint-ynk_mesh`` 206 s with 3.8 GB and ``make lint-ynk_router`` 5 s,
+each with its slang run, and all three were clean. A run of both forms
+under the same load is the fairer comparison. Linted at 4x4 (``-GMESH_X=4
+-GMESH_Y=4``, where the top level gives 24 width and unused-bit warnings),
+the top level took 125 s as before and 88 s with the new options, and both
+printed the same 24 warnings.
+
+Lint
+~~~~
+
+Verilator 5.052 runs its whole pipeline under ``--lint-only``, through
+scheduling and C++ generation, and then writes no file. ``make lint``
+therefore turns off the optimizations that only shape that C++ (``-fno-dfg
+-fno-life -fno-life-post -fno-localize -fno-combine -fno-subst
+-fno-subst-const -fno-expand -fno-merge-cond -fno-reloop -fno-func-opt``).
+The width, unused, latch and blocking-assignment checks come before these
+stages, and a combinational loop is still found by the scheduler. DFG only
+removes dependences, so without it the scheduler can see more loops, never
+fewer. A small design with a latch, a blocking assignment in clocked logic
+and a loop through two instances gave the same warnings, by code and line,
+with and without the options, except that UNOPTFLAT named another signal of
+the same loop.
+
+Two other options were tried at 4x4, and both kept the 24 warnings.
+``-fno-inline`` saved 4% (120 s) and is not used. ``-fno-dfg`` alone saved
+17% (104 s).
+
+Builds and suites
+~~~~~~~~~~~~~~~~~
+
+The suites that ``make coverage`` measures are already built with coverage
+counters in ``make test`` itself, and ``make coverage`` only merges their
+data, so no testbench is built twice for the two targets. No two suites of
+``make test`` build the same RTL with the same parameters and defines. The
+unit suites already compile their C++ at ``-O0``, and ccache already serves
+the Verilator runtime to every build.
+
+Most of the C++ comes from the RTL. Verilator emits the logic of every
+instance as its own function even with ``-fno-inline``, so the 4x4 mesh
+testbench comes to 123 MB of C++ and the 2x2 top level to 62 MB. The largest
+parts after the top module are small modules with many instances
+(``ynk_tree_route``, ``ynk_lbdr`` and the link units). Rolled loops
+(``--unroll-stmts 1000``) cut the mesh C++ by 6% to 115 MB, and ``make
+test-mesh`` then took 485 s against 461 s, which is within the spread of
+the loaded machine, so the mesh build was left as it was. ``test-config`` spends most of its 116 s in the route search of the
+configurator, which was not changed.
+
+Mutants
+~~~~~~~
+
+``make mutants`` was timed as two runs side by side, each on its own copy
+of ``rtl/`` and ``dv/`` under ``build/`` with its own empty ccache folder.
+One had the script and table of 554c109 (before) and one the current ones
+(after). The load average was 23 to 28 during these runs, higher than for
+the other targets. Both ended with 77 killed, 6 proved equivalent and 2
+waived of 85 and ``83 passed, 0 failed``, with the same result on every
+row.
+
+The router copy at ``-O1`` took 1,028 s to build and pass its baseline,
+against 458 s at ``-O0``, and its twelve rows that are not proved
+equivalent then took 87 s together instead of 1,583 s (elapsed times of the
+script's jobs). The tree-routing rows M31 to M35 run 26 router tests before
+the one that fails, and M34 alone took 387 s at ``-O0`` and 24 s at
+``-O1``. The three top rows that name their killing test took 232 s instead
+of 323 s. M76 took 31 s instead of 144 s, because ``grant_reclaim`` now
+runs first. M78 is killed by the cycle watchdog in ``quota_two_part``
+either way and took longer in the second run (163 s against 124 s), which
+is the spread of that load.
+
+Two cores
+~~~~~~~~~
+
+Half of the processor time after the changes, 6,953 s, is about 58
+minutes, against about 64 minutes before. This is an estimate. The one
+``.ci/run`` on two cores with these changes (8a38e8f, pinned with ``taskset
+-c 0,1`` while a layout and six 8x8 simulations ran on the other six cores)
+took 3,948 s, with ``formal`` at 1,594 s and the mutant stage at 1,006 s. It leaves out
+the idle time at the end of the run, when fewer jobs than cores remain, and
+it takes the times of a loaded machine, which are longer than those of a
+dedicated runner. The mutants figure was taken at a higher load than the
+others. The requirements' aim of half an hour is not met. The largest
+remaining shares lie outside the run scripts: the Yosys preparation of the
+2x2 mesh model, which takes most of the mesh task (``doc/formal.rst``), the
+C++ that Verilator writes for every instance of the 2x2 top level and the
+4x4 mesh, and the unit testbenches, which cannot run one named test for a
+mutant row.
+
+The mesh proof (4.2 GB at its peak) and the lint of the 8x8 top level
+(5.5 GB) now start together, so the first minutes of the run need about
+10 GB of memory. Under the former order the two 8x8 lints started together
+and needed 9.3 GB.

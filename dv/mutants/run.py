@@ -64,9 +64,10 @@ ICARUS = {
     "bcast": (["dv/unit/bcast/tb_bcast.v", "rtl/tni/ynk_tni_bcast.v"], "tb_bcast"),
 }
 
-# C++ optimization of each build. The cfg and xni rows each simulate tens of thousands
-# of cycles, which -O1 runs about three times faster than -O0 for twice the compile.
-OPTIMIZE = {"cfg": "-O1", "xni": "-O1"}
+# C++ optimization of each build. The cfg, xni and router rows each simulate tens of
+# thousands of cycles, which -O1 runs several times faster than -O0 for about twice the
+# compile.
+OPTIMIZE = {"cfg": "-O1", "xni": "-O1", "router": "-O1"}
 
 # Longest builds first, so that the two build slots end close together
 BUILD_ORDER = ["top", "router", "cfg", "tni", "xni", "tni_axi", "alloc", "link", "bcast"]
@@ -156,10 +157,10 @@ def execute(command, folder, known=()):
     return "".join(lines), code
 
 
-def run(folder, test, mutant, log_name, cycles=0):
+def run(folder, test, mutant, log_name, cycles=0, first=""):
     """Run a built test and return (verdict, detail, cycles) from its own report."""
     if test == "top":
-        return run_top(folder, mutant, log_name, cycles or {})
+        return run_top(folder, mutant, log_name, cycles or {}, first)
     plusargs = TESTS[test][3] if test in TESTS else []
     plusargs = plusargs + ["+ynk_mutant=%d" % mutant]
     if cycles:
@@ -213,10 +214,13 @@ def known_failures(test):
     return names
 
 
-def run_top(folder, mutant, log_name, limits):
+def run_top(folder, mutant, log_name, limits, first=""):
     """Run the chosen top-level tests until one fails. Return cycles per test as a dict."""
     used = {}
-    for name, case in TOP_TESTS:
+
+    # Start with the test that the row names, because it is the one known to fail
+    order = sorted(TOP_TESTS, key=lambda test: test[0] != first)
+    for name, case in order:
         plusargs = TESTS["top"][3] + ["+test=%s" % name, "+ynk_mutant=%d" % mutant]
         if case:
             plusargs.append("+case=%s" % case)
@@ -415,7 +419,7 @@ def prepare(test, rows):
 def run_guarded(row):
     start = time.time()
     verdict, detail, _ = run(os.path.join(OUT, row["test"]), row["test"], number(row),
-                             "run_%s.log" % row["id"], LIMITS.get(row["test"], 0))
+                             "run_%s.log" % row["id"], LIMITS.get(row["test"], 0), row["first"])
     return verdict, detail, time.time() - start
 
 
@@ -428,7 +432,8 @@ def run_separate(row):
     failure = build(folder, row["test"])
     if failure:
         return "not built", failure, time.time() - start
-    verdict, detail, _ = run(folder, row["test"], 0, "run.log", LIMITS.get(row["test"], 0))
+    verdict, detail, _ = run(folder, row["test"], 0, "run.log", LIMITS.get(row["test"], 0),
+                             row["first"])
     return verdict, detail, time.time() - start
 
 
@@ -485,6 +490,10 @@ def main():
     args = parser.parse_args()
 
     table = draw.read_table()
+
+    # Split a test column such as top:grant_reclaim into the suite and the test it runs first
+    for row in table:
+        row["test"], _, row["first"] = row["test"].partition(":")
     if args.ids:
         rows = [row for row in table if row["id"] in args.ids]
     elif args.units:
@@ -501,6 +510,12 @@ def main():
     unknown = sorted({row["test"] for row in rows} - set(TESTS) - set(ICARUS))
     if unknown:
         print("error: no unit test named %s" % ", ".join(unknown))
+        return 1
+    named = {name for name, _ in TOP_TESTS}
+    unknown = sorted("%s:%s" % (row["test"], row["first"]) for row in rows
+                     if row["first"] and (row["test"] != "top" or row["first"] not in named))
+    if unknown:
+        print("error: no top-level mutant test named %s" % ", ".join(unknown))
         return 1
 
     # Build each test once with its mutants behind a run-time switch, and check it unmutated

@@ -21,6 +21,7 @@ module ynk_input_unit #(
     input wire [          `YNK_NUM_MESH_PORTS-1:0] link_present,
     input wire [          `YNK_NUM_MESH_PORTS-1:0] link_failed,
     input wire                                     tile_ni_reset,
+    input wire [                 `YNK_STAMP_W-1:0] net_tick,
 
     // Link traversal view of the next flit
     /* verilator lint_off UNUSEDSIGNAL */  // read only when LT_PICK is set
@@ -49,6 +50,7 @@ module ynk_input_unit #(
     output reg  [     NUM_PORTS-1:0] req_out,
     output wire [`YNK_CLS_WIDTH-1:0] req_cls,
     output wire                      req_spec,
+    output wire [    `YNK_AGE_W-1:0] req_age,
     output wire                      req_acq,
     output wire [     NUM_PORTS-1:0] acq_set,
     output wire                      req_head,
@@ -95,7 +97,10 @@ module ynk_input_unit #(
   localparam [2:0] REASON_STRAY = 3'd7;
 
   // Per-VC state
-  reg [COUNT_W-1:0] count_reg[0:NUM_VC-1];
+  // Keep the VC counts in one vector. As an array they are inferred as a memory,
+  // and one word comes back as flops whose reset is folded into the D logic,
+  // which gate-level simulation cannot clear from X.
+  reg [NUM_VC*COUNT_W-1:0] vc_count_reg;
   reg [PTR_W-1:0] rd_ptr_reg[0:NUM_VC-1];
   reg [PTR_W-1:0] wr_ptr_reg[0:NUM_VC-1];
   reg [1:0] mode_reg[0:NUM_VC-1];
@@ -126,11 +131,11 @@ module ynk_input_unit #(
     integer vc;
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
       arrive[vc] = arrive_any && arr_cls[vc];
-      has_fifo[vc] = count_reg[vc] != {COUNT_W{1'b0}};
+      has_fifo[vc] = vc_count_reg[vc*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}};
       synth[vc] = !has_fifo[vc] && open_reg[vc] && closing_reg[vc];
       from_arrival[vc] = !has_fifo[vc] && !synth[vc] && arrive[vc];
       has_flit[vc] = has_fifo[vc] || synth[vc] || arrive[vc];
-      deep[vc] = count_reg[vc] > 1;
+      deep[vc] = vc_count_reg[vc*COUNT_W+:COUNT_W] > 1;
     end
   end
 
@@ -275,6 +280,7 @@ module ynk_input_unit #(
   wire [CTRL_W-1:0] behind_ctrl;
   wire behind_fifo;
   wire behind_snoop;
+  wire [`YNK_STAMP_W-1:0] mreq_stamp;
 
   ynk_input_buffer #(
       .FLIT_WIDTH(FLIT_WIDTH),
@@ -295,6 +301,7 @@ module ynk_input_unit #(
       .behind_ctrl  (behind_ctrl),
       .behind_fifo  (behind_fifo),
       .behind_snoop (behind_snoop),
+      .mreq_stamp   (mreq_stamp),
       .st_vc_next   (pick_cls),
       .st_slot_next (sel_slot),
       .st_synth_next(sel_synth),
@@ -391,6 +398,43 @@ module ynk_input_unit #(
       .snoop_set_now     (snoop_set_now),
       .snoop_take        (snoop_take)
   );
+
+  // Grade the age of the M_REQ head
+  // The grade is registered from the head of the cycle before, so after a
+  // pop or an arrival into an empty VC it is one cycle late. It only orders
+  // heads in the output arbiters and never decides a credit or an owner.
+  generate
+    if (FLIT_WIDTH >= `YNK_STAMP_LSB + `YNK_STAMP_W) begin : g_age
+      wire mreq_head = (has_fifo[`YNK_CLS_M_REQ] || from_arrival[`YNK_CLS_M_REQ]) &&
+          head_ctrl[`YNK_CLS_M_REQ][`YNK_RF_HEAD];
+      wire [`YNK_STAMP_W-1:0] age_ticks = net_tick - mreq_stamp;
+      reg [`YNK_AGE_W-1:0] grade;
+      reg [`YNK_AGE_W-1:0] age_reg;
+
+      // Take one grade for each doubling of the age
+      always @(*) begin
+        if (age_ticks[7:6] != 2'b00) grade = 3'd7;
+        else if (age_ticks[5]) grade = 3'd6;
+        else if (age_ticks[4]) grade = 3'd5;
+        else if (age_ticks[3]) grade = 3'd4;
+        else if (age_ticks[2]) grade = 3'd3;
+        else if (age_ticks[1]) grade = 3'd2;
+        else if (age_ticks[0]) grade = 3'd1;
+        else grade = 3'd0;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          age_reg <= {`YNK_AGE_W{1'b0}};
+        end else begin
+          age_reg <= mreq_head ? grade : {`YNK_AGE_W{1'b0}};
+        end
+      end
+      assign req_age = age_reg;
+    end else begin : g_no_age
+      assign req_age = {`YNK_AGE_W{1'b0}};
+    end
+  endgenerate
 
   // Classify the picked flit
   wire sel_idle = sel_mode == MODE_IDLE;
@@ -491,13 +535,13 @@ module ynk_input_unit #(
     integer lane;
     if (!rst_n) begin
       for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
-        count_reg[lane] <= {COUNT_W{1'b0}};
         rd_ptr_reg[lane] <= {PTR_W{1'b0}};
         wr_ptr_reg[lane] <= {PTR_W{1'b0}};
         mode_reg[lane] <= MODE_IDLE;
         out_reg[lane] <= `YNK_PORT_NONE;
         la_reg[lane] <= `YNK_PORT_NONE;
       end
+      vc_count_reg <= {NUM_VC * COUNT_W{1'b0}};
       open_reg <= {NUM_VC{1'b0}};
       closing_reg <= {NUM_VC{1'b0}};
       set_reg <= {NP{1'b0}};
@@ -544,9 +588,9 @@ module ynk_input_unit #(
 
         // Track occupancy
         if (write[lane] && !(pop && pick[lane] && !sel_synth)) begin
-          count_reg[lane] <= count_reg[lane] + 1'b1;
+          vc_count_reg[lane*COUNT_W+:COUNT_W] <= vc_count_reg[lane*COUNT_W+:COUNT_W] + 1'b1;
         end else if (!write[lane] && pop && pick[lane] && !sel_synth) begin
-          count_reg[lane] <= count_reg[lane] - 1'b1;
+          vc_count_reg[lane*COUNT_W+:COUNT_W] <= vc_count_reg[lane*COUNT_W+:COUNT_W] - 1'b1;
         end
       end
 
