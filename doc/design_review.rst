@@ -26,7 +26,9 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        port the other holds.
      - serious
      - A broadcast head takes every output VC of its set in one cycle or none,
-       one broadcast per router per cycle, round robin.
+       one broadcast per router per cycle, the input that acquired least
+       recently first. A head whose whole packet is in its VC may take its
+       ports in groups, each port with credits for the whole packet.
      - top ``bcast_cross``, mesh ``broadcast_cross``,
        allocator ``broadcast_all_or_none``
    * - 2
@@ -272,7 +274,8 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        that removes one port from an acquisition makes it partial.
      - serious
      - A body takes its ports from the registered pending set, and a head
-       acquires its whole registered set or nothing.
+       acquires from its registered set only. A set is taken whole unless the
+       whole packet is in the VC.
      - router ``broadcast_stalled_copies``, ``opposing_broadcasts``
    * - 31
      - During a nack episode with two free retry entries and one flit in

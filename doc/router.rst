@@ -413,9 +413,8 @@ PART_DROP event. A snoop with an empty set is consumed without an event.
 Each port of the set is a branch of the broadcast. A head takes the snoop VC
 of a port for its branch only when that VC is free and has credits for a whole
 packet (three flits, or ``VC_DEPTH`` if smaller). One broadcast takes ports
-per router per cycle. A head whose snoop VC has waited past the age limit goes
-first, in a round robin of the aged heads, and the other heads go in round
-robin over the inputs. A head takes its ports in one of two ways.
+per router per cycle, and the input that acquired least recently goes first.
+A head takes its ports in one of two ways.
 
 * When the whole packet is in its VC (its tail has been written), the head
   takes every remaining port of its set that has room, even if others have
@@ -442,8 +441,9 @@ Freedom from deadlock
 
 Broadcasts stay free of deadlock for the reasons below.
 
-* A branch, or a set taken whole, never waits for another port once it holds
-  its own. A group sends a packet that is already in its VC. A set taken whole
+* Every port is taken with a free snoop VC and credits for the whole packet
+  (review finding 17), so a branch, or a set taken whole, never waits for
+  another port once it holds its own. A group sends a packet that is already in its VC. A set taken whole
   sends flits that the upstream router sends in turn, and that router holds
   credits for the whole packet by the same rule. A snoop VC owned on an output
   is therefore freed by its tail after output arbitration alone.
@@ -456,6 +456,9 @@ Broadcasts stay free of deadlock for the reasons below.
   away from where it started and never turns back. On a tree such a chain ends
   after at most the tree's diameter, at a leaf or at an L output, and the NI
   always drains its L output.
+
+None of this depends on the order in which heads acquire, because a head
+that waits holds nothing.
 
 A branch starts on its own only when the whole packet is in its VC. Without
 that rule a started branch would wait for body flits that cannot enter the VC
@@ -472,23 +475,34 @@ blocks.
 Wait bound
 ~~~~~~~~~~
 
-A head whose packet is in its VC waits for each of its ports on its own. A
-port must end its present snoop packet (three flits at most, already
-credited) and regain credits for a whole packet. The head then needs the
-router's acquisition turn. The snoop VC ages like every VC, so once its wait
-passes the age limit it wins the pick of its input ahead of the VCs that have
-not aged, and its acquisition goes ahead of those of heads that have not aged.
+The allocator keeps the inputs in the order of their last acquisition. When
+several heads ask in one cycle, the one whose input acquired least recently
+wins, and its input then goes behind every other input. The order of two
+inputs changes only when one of them wins, so a head that loses to another
+input stays ahead of that input until it has won itself. A head that asks to
+acquire therefore loses at most one acquisition to each other input of its
+router, and it wins at its fifth ask at the latest at a router without the M
+port and at its sixth with it. A cancelled acquisition (a bad CRC-16 or a
+drop at the winning input) leaves the order as it was, and such a loss is not
+counted.
 
-The aged heads have a round robin of their own because a single pointer gave
-no bound. A waiting head asks only in the cycles in which one of its ports
-has room, and these can be rare. Between them, an input that acquires in most
-cycles moves the pointer to the same place each time, and the same head then
-loses every rare cycle to the same other input. In ``snoop_fair`` on the 4x4
-mesh this held the N input of router (3, 0) for 4,324 cycles. The aged round
-robin moves only on aged grants, but it has the same weakness among aged heads
-when the input that acquires most often has aged too. No bound in
-acquisitions or in cycles is therefore claimed under load, also because
-credits come back only as fast as the next router's snoop VC moves on.
+A head asks in every cycle in which one of the ports it still needs has room
+and its input picked the snoop VC in the cycle before. A port has room once
+its present snoop packet has left (three flits at most, already credited) and
+the credits for a whole packet have come back. When a winner takes the port
+that the head waits for, the head waits for room again, but the winner is
+then behind it. The bound is in asks and not in cycles, for two reasons:
+
+* credits come back only as fast as the snoop VC of the next router moves on;
+* the VC pick of the input serves the memory VCs first until a domain VC
+  starves, and among equal ranks it is a round robin, so a cycle with room
+  is not always a cycle in which the snoop VC is picked.
+
+A single round robin pointer, shared by all outputs, gave no bound. An input
+that acquired in most cycles moved the pointer to the same place before each
+rare cycle in which a port had room, and the head that needed that port lost
+every such cycle to the same other input. In ``snoop_fair`` on the 4x4 mesh
+this held the N input of router (3, 0) for 4,324 cycles.
 
 At ``VC_DEPTH`` = 2 a three-flit snoop cannot be held whole, so it is taken
 with its whole set, and a head that waits for its whole set has no bound. At
@@ -657,7 +671,10 @@ concurrent assertions that:
 acquisition and every wait bit with a model in the testbench, with directed
 tests for fairness, age escalation, M_REQ grades, speculative cancel, network
 priority and its starvation bound, drain priority and all-or-none
-acquisition.
+acquisition. In ``broadcast_rare_asker`` inputs 0 and 4 ask to acquire only
+in every seventh cycle, beside input 1 that asks in every cycle, and no input
+may lose more acquisitions in a row than the router has other inputs (five in
+the testbench's six-port allocator).
 
 ``dv/unit/router`` drives every port of an HAS_M router at (3, 3). Real link
 transmitters and receivers stand in for the neighbours' ends of the links.

@@ -38,7 +38,7 @@ module ynk_vc_sw_alloc #(
   localparam AGE_W = `YNK_AGE_W;
   localparam KEY_W = 5 + AGE_W;
   localparam WAIT_W = 8;
-  localparam [NUM_VC-1:0] SNOOP_HOT = 5'd1 << `YNK_CLS_C_SNP;
+  localparam PAIRS = NP * (NP - 1) / 2;
 
   // Decode the class of each request
   reg [NUM_VC-1:0] cls_hot[0:NP-1];
@@ -76,45 +76,73 @@ module ynk_vc_sw_alloc #(
     end
   end
 
-  // Find the inputs whose snoop VC has aged
-  reg [NP-1:0] snoop_aged;
-  always @(*) begin : find_aged_snoops
-    integer input_port;
-    for (input_port = 0; input_port < NP; input_port = input_port + 1) begin
-      snoop_aged[input_port] = |(vc_aged[input_port*NUM_VC+:NUM_VC] & SNOOP_HOT);
+  // Order the inputs for broadcast acquisition
+  // One bit per pair of inputs is set while the lower input goes first.
+  reg [PAIRS-1:0] ahead_reg;
+  reg [PAIRS-1:0] ahead_next;
+  reg [NP*NP-1:0] ahead;
+  always @(*) begin : order_inputs
+    integer mine;
+    integer other;
+    integer pair;
+    ahead = {NP * NP{1'b0}};
+    pair  = 0;
+    for (mine = 0; mine < NP; mine = mine + 1) begin
+      for (other = mine + 1; other < NP; other = other + 1) begin
+        ahead[mine*NP+other] = ahead_reg[pair];
+        ahead[other*NP+mine] = !ahead_reg[pair];
+        pair = pair + 1;
+      end
     end
   end
 
-  // Grant one broadcast acquisition per cycle, aged snoop heads first
-  // Aged heads keep their own round robin. With one shared pointer, an input
-  // that acquires in most cycles leaves it in the same place before each rare
-  // cycle with room, and the same waiting head can lose every such cycle.
-  wire [NP-1:0] aged_req = req_acq & snoop_aged;
-  wire any_aged = |aged_req;
-  wire [NP-1:0] aged_pick;
-  wire [NP-1:0] plain_pick;
-  ynk_rr_arb #(
-      .NUM_REQ(NP)
-  ) u_acq_aged_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (aged_req),
-      .advance(1'b1),
-      .gnt    (aged_pick)
-  );
+  // Grant one acquisition per cycle, least recently acquired first
+  // A round robin pointer let an input that acquires in most cycles order a
+  // head that can ask only in rare cycles behind it every time. The winner
+  // now drops behind every other input, so a head loses at most once to each.
+  reg [NP-1:0] acq_pick;
+  always @(*) begin : pick_acquisition
+    integer mine;
+    integer other;
+    for (mine = 0; mine < NP; mine = mine + 1) begin
+      acq_pick[mine] = req_acq[mine];
+      for (other = 0; other < NP; other = other + 1) begin
+        if (req_acq[other] && ahead[other*NP+mine]) begin
+          acq_pick[mine] = 1'b0;
+        end
+      end
+    end
+  end
 
-  ynk_rr_arb #(
-      .NUM_REQ(NP)
-  ) u_acq_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (req_acq),
-      .advance(!any_aged),
-      .gnt    (plain_pick)
-  );
-
-  wire [NP-1:0] acq_pick = any_aged ? aged_pick : plain_pick;
   assign acq_win = acq_pick & ~cancel;
+
+  // Move the winner behind every other input
+  always @(*) begin : reorder_inputs
+    integer mine;
+    integer other;
+    integer pair;
+    pair = 0;
+    for (mine = 0; mine < NP; mine = mine + 1) begin
+      for (other = mine + 1; other < NP; other = other + 1) begin
+        if (acq_win[mine]) begin
+          ahead_next[pair] = 1'b0;
+        end else if (acq_win[other]) begin
+          ahead_next[pair] = 1'b1;
+        end else begin
+          ahead_next[pair] = ahead_reg[pair];
+        end
+        pair = pair + 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_reg <= {PAIRS{1'b1}};
+    end else begin
+      ahead_reg <= ahead_next;
+    end
+  end
 
   // Compare the keys once for every output
   reg [NP*NP-1:0] outranks;

@@ -58,8 +58,7 @@ module tb_alloc;
   // Reference model: last winner per arbiter, waiting time per input VC
   // ---------------------------------------------------------------------
   int last_win[NP];
-  int last_acq;
-  int last_aged_acq;
+  int acq_order[$];
   int wait_cycles[NP][NV];
   bit m_gnt[NP][NP];
   bit m_acq[NP];
@@ -103,21 +102,10 @@ module tb_alloc;
     return winner;
   endfunction
 
-  // Aged snoop heads acquire first, in a round robin of their own
-  function automatic bit snoop_aged(int p);
-    return wait_cycles[p][`YNK_CLS_C_SNP] >= age_limit_seen;
-  endfunction
-
-  function automatic bit any_aged_acquisition();
-    for (int p = 0; p < NP; p++) if (req_acq[p] && snoop_aged(p)) return 1'b1;
-    return 1'b0;
-  endfunction
-
+  // The input that acquired least recently goes first
   function automatic int acquisition_winner();
-    bit want[NP];
-    bit aged = any_aged_acquisition();
-    for (int p = 0; p < NP; p++) want[p] = req_acq[p] && (!aged || snoop_aged(p));
-    return round_robin(want, aged ? last_aged_acq : last_acq, 1'b0);
+    foreach (acq_order[k]) if (req_acq[acq_order[k]]) return acq_order[k];
+    return -1;
   endfunction
 
   task automatic model_eval();
@@ -144,8 +132,11 @@ module tb_alloc;
     int winner;
     bit served[NP];
     winner = acquisition_winner();
-    if (winner >= 0 && any_aged_acquisition()) last_aged_acq = winner;
-    else if (winner >= 0) last_acq = winner;
+    if (winner >= 0 && !cancel[winner]) begin
+      int place[$] = acq_order.find_first_index(x) with (x == winner);
+      acq_order.delete(place[0]);
+      acq_order.push_back(winner);
+    end
     for (int o = 0; o < NP; o++) begin
       for (int p = 0; p < NP; p++) want[p] = req_out[p*NP+o];
       winner = round_robin(want, last_win[o], 1'b1);
@@ -240,8 +231,8 @@ module tb_alloc;
       last_win[o] = NP - 1;
       for (int p = 0; p < NP; p++) grant_count[o][p] = 0;
     end
-    last_acq = NP - 1;
-    last_aged_acq = NP - 1;
+    acq_order.delete();
+    for (int p = 0; p < NP; p++) acq_order.push_back(p);
     for (int p = 0; p < NP; p++) for (int v = 0; v < NV; v++) wait_cycles[p][v] = 0;
     age_limit_seen = age_limit;
     starve_limit_seen = starve_limit;

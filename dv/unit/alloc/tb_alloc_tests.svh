@@ -214,6 +214,52 @@
     end_test("broadcast_all_or_none");
   endtask
 
+  // A head that asks only now and then is not kept behind a frequent winner
+  task automatic test_rare_acquisition();
+    int lost[NP];
+    int won[NP];
+    int worst = 0;
+    start_test();
+    for (int p = 0; p < NP; p++) begin
+      lost[p] = 0;
+      won[p]  = 0;
+    end
+    for (int k = 0; k < 140; k++) begin
+      clear_inputs();
+      for (int p = 0; p < NP; p++) begin
+        if (p == 1 || (k % 7 == 6 && (p == 0 || p == 4))) begin
+          req_out[p*NP+:NP] = (p == 1) ? 6'b010001 : 6'b001000;
+          req_cls[p*CW+:CW] = `YNK_CLS_C_SNP;
+          req_spec[p] = 1'b1;
+          req_acq[p] = 1'b1;
+          vc_busy[p*NV+`YNK_CLS_C_SNP] = 1'b1;
+        end
+      end
+      step();
+      for (int p = 0; p < NP; p++) begin
+        if (m_acq[p]) begin
+          lost[p] = 0;
+          won[p]++;
+        end else if (req_acq[p]) begin
+          lost[p]++;
+        end
+        if (lost[p] > worst) worst = lost[p];
+      end
+    end
+    $display("  most acquisitions lost in a row: %0d", worst);
+    if (worst > NP - 1) begin
+      $display("ERROR: an input lost %0d acquisitions in a row, bound %0d", worst, NP - 1);
+      errors++;
+    end
+    $display("  acquisitions of inputs 0, 1 and 4: %0d, %0d, %0d", won[0], won[1], won[4]);
+    for (int p = 0; p < NP; p++)
+      if ((p == 0 || p == 1 || p == 4) && won[p] == 0) begin
+        $display("ERROR: input %0d never acquired", p);
+        errors++;
+      end
+    end_test("broadcast_rare_asker");
+  endtask
+
   // Random requests against the model
   task automatic test_random(int seed);
     void'($urandom(seed));
@@ -260,6 +306,7 @@
     test_network_priority();
     test_drain_priority();
     test_broadcast_acquire();
+    test_rare_acquisition();
     test_random(1);
     test_random(2);
     test_random(3);
