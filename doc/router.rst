@@ -728,7 +728,7 @@ mreq_equal_grades_in_turn           the same with every head 40 ticks old, each 
 random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit errors on all links
 =================================== ==================================================================
 
-The suite has 46 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
+The suite has 47 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
 and at the product size (``make test-router``). Every test passes at both
 sizes. In ``ack_behind_blocked_snoop`` the 60 acks left in 68 cycles at the
 product size and in 181 cycles at ``VC_DEPTH`` = 2. On the 4x4 mesh of
