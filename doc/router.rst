@@ -645,6 +645,10 @@ Differences from the plan
   whole set in one cycle. The plan's rule holds
   the other VCs of the input and lets a large set wait without bound, as the
   Broadcasts section explains.
+* The broadcast acquisition of a router goes to the input that acquired
+  least recently, where the plan uses a round robin over the inputs. With
+  one round robin pointer for every output, a head that could ask only in
+  rare cycles lost each of them, as the Broadcasts section explains.
 * On an NI reset the output VC owners are released by the sink as the owning
   packets finish, not cleared at once. Clearing an owner while its packet
   still has flits on the way would let a second packet interleave with it.
