@@ -123,12 +123,12 @@ cell. Slack is in ns.
      - +1.25
      - ``synth-router-m0``
    * - ynk_router, HAS_M 1
-     - 434,015
-     - 60,529
+     - 432,074
+     - 60,565
      - 0
-     - +0.02
-     - -0.38
-     - +1.11
+     - +0.09
+     - -0.28
+     - +1.07
      - +1.25
      - ``synth-router-m1``
    * - ynk_tile_ni
@@ -169,15 +169,18 @@ cell. Slack is in ns.
      - ``synth-tile``
 
 The router row with the M port was run on the current RTL, in which a
-snoop head may split its set and aged snoop heads acquire first. Its worst
-register path (+0.02 ns) now runs from the link_failed flop of link receiver 1
-through route compute of input 2, the allocator and the pop of input 3 to
-the credit count of link receiver 3. Before aged heads went first the same target gave
-433,963 cells, 60,523 flops, slacks of +0.07, -0.34, +1.11 and +1.25 ns and
-a total negative slack of -121 ns, against -166 ns now. Before sets were
-split it gave 440,621 cells, 60,445 flops, slacks of +0.07, -0.36, +0.99 and
-+1.25 ns and -156 ns. The other router row
-and the tile row were run on the RTL before it. In the tile
+snoop head may split its set and the input that acquired least recently
+acquires first. Its worst register path (+0.09 ns) runs from the VC count
+of the M input through the output arbiters of the allocator and the pop of
+input 0 to the credit count of link receiver 0, and its worst input path
+(-0.28 ns) from ``s_l_flit`` to ``m_l_credit``. Whether either path passes
+the acquisition logic was not checked cell by cell. Total negative slack is
+-96 ns. The RTL before split sets, with the M_REQ age grades and one
+acquisition round robin, gave 428,513 cells, 60,478 flops and slacks of
++0.01, -0.42, +1.12 and +1.25 ns on the same target. Split sets without
+the age grades gave +0.07 and -0.34 ns with one round robin, and +0.02 and
+-0.38 ns with aged snoop heads first. The other router row and the tile
+row were run on the RTL before split sets. In the tile
 the worst register path (+0.03 ns) starts at the VC count of the router's L
 input and forms its request, and every negative
 port path starts at ``s_mp_valid``, which comes from the target NI outside
