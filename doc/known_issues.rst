@@ -44,74 +44,73 @@ Failing tests
        test has not run at 8x8 since.
    * - ``snoop_fair`` on the 4x4 mesh (a manual run of ``dv/tb/run.sh``)
      - With every tile's snoop stream kept full and a 1,024-cycle snoop
-       timeout, snoops complete by the timeout. The router splits the set of
-       a snoop head that holds its whole packet, and a stored snoop head
-       enters the VC pick only when it can take ports, so acks no longer
-       wait behind a blocked snoop head. The snoops wait instead.
+       timeout, 121 snoops timed out (214 errors). The router splits the set
+       of a snoop head that holds its whole packet, and a stored snoop head
+       enters the VC pick only when it can take a port, so acks no longer
+       wait behind a blocked snoop head. The snoops wait instead, and those
+       of tiles 7, 8, 10, 11, 12, 14 and 15 time out.
 
        The results below are from ``MESH_X=4 MESH_Y=4 dv/tb/run.sh
        snoop_fair`` (seed 1), and from the same binaries run with
-       ``+fair_timeout=256`` (a 4,096-cycle timeout). Whole sets is the RTL
-       that acquired every set whole, split sets is the first RTL with split
-       sets and one acquisition round robin, and this RTL grants aged snoop
-       heads first.
+       ``+fair_timeout=256`` (a 4,096-cycle timeout). Whole is the RTL that
+       acquired every set whole, Split the first RTL with split sets and one
+       acquisition round robin, Aged the RTL that served aged snoop heads
+       first in a round robin of their own, and this RTL serves the input
+       that acquired least recently first. The first three
+       columns were measured before the M_REQ age grades were added.
 
-       =============================== ========== ========== ==========
-       Measure                         Whole sets Split sets This RTL
-       =============================== ========== ========== ==========
-       errors                          7          164        197
-       snoops timed out                7          85         113
-       of these, issued by cycle 1,000 5          29         28
-       tile-cycles of acks refused     46,877     23,277     22,193
-       most acks waiting at one tile   111        50         47
-       messages checked                25,712     24,144     24,368
-       errors at a 4,096-cycle timeout 0          32         12
-       =============================== ========== ========== ==========
+       =============================== ====== ====== ====== ========
+       Measure                         Whole  Split  Aged   This RTL
+       =============================== ====== ====== ====== ========
+       errors                          7      164    197    214
+       snoops timed out                7      85     113    121
+       of these, issued by cycle 1,000 5      29     28     18
+       tile-cycles of acks refused     46,877 23,277 22,193 20,866
+       most acks waiting at one tile   111    50     47     48
+       messages checked                25,712 24,144 24,368 24,544
+       errors at a 4,096-cycle timeout 0      32     12     0
+       =============================== ====== ====== ====== ========
 
-       The split sets RTL was traced with a probe bound to every input unit,
-       outside the repository. The snoops that did not complete were those of
-       tiles 3, 7, 11 and 15, whose tree leaves their column only through the
-       W port of router (3, 0). The N input of (3, 0) waited for that port
-       for 4,324 cycles. In every cycle in which the port had room it asked to
-       acquire together with the L input, and the L input won each time,
-       because the W input acquired in almost every other cycle and left the
-       one round robin pointer just before L. The full N input then held the
-       snoop credits of (3, 1), and so on up the column. The L input of tile
-       15 had no snoop credit toward (3, 2) for 8,653 cycles, so its snoops
-       had reached only the one to three members of their first branches.
+       In the run with the 4,096-cycle timeout no snoop timed out, where 16
+       (Split) and 6 (Aged) snoops of tiles 7 to 15 did. The snoops of the
+       far tiles are now slow rather than stuck, but at the 1,024-cycle
+       timeout more of them time out.
 
-       This RTL gives aged snoop heads a round robin of their own, and the
-       longest wait of a snoop VC fell from 8,653 to 2,282 cycles. Over the
-       waits of 400 cycles or more, a head lost up to 41 acquisitions before
-       it moved on the split sets RTL and at most one on this RTL. Each router
-       on the column still shares the way down between its own tile and the
-       tiles above it, so tile 15 gets a small share. With the 4,096-cycle
-       timeout, 6 snoops timed out, 5 of them from tile 15. With the
-       1,024-cycle timeout more snoops time out than on the split sets RTL,
-       from tiles 3, 6, 7, 10, 11, 13, 14 and 15. The aged round robin can
-       still order a rarely asking head behind an input that acquires most
-       often, when that input has aged too. A priority for a head that asked
-       and lost, or a pointer per output port, has not been tried.
+       A probe bound to every input unit of the 4x4 top level, kept outside
+       the repository and observing only, gave the same result on this RTL.
+       All 58 waits of a snoop VC front of 400 cycles or more were waits for
+       the S port, at routers (3, 3), (3, 2), (2, 3), (2, 2), (3, 1),
+       (0, 3) and (0, 2), and none was at (3, 0) or (2, 0). The longest was
+       1,617 cycles at the L input of (3, 3). In each wait the S port had
+       credits for a whole packet in 1 to 6 cycles, and the head lost one
+       acquisition (34 waits) or none (24) before it moved, within the bound
+       of the router chapter. Every router on the way south shares its S port
+       between its own tile and the snoops from the north, so the share of a
+       far tile halves at each hop and its snoops are slow. Ranking snoop
+       heads by the age of the snoop, as M_REQ heads are ranked by their
+       injection stamp, could remove that bias and has not been built.
 
-       An acquisition of whole sets beside the pick, run in the same way on
-       an earlier RTL, had 15 snoops time out, all issued as the load
-       started. In every version that lets the acks pass, snoops are late.
+       The same probe traced the split sets RTL. The N
+       input of (3, 0) waited for the W port for 4,324 cycles and lost every
+       cycle in which the port had room to the L input, because the W input
+       acquired in almost every other cycle and left the one round robin
+       pointer just before L. The router chapter gives the bound that the
+       present acquisition order gives instead.
+
        With whole sets the acks were late at the members. The NIs of the
        top-row tiles refused acks in 6,011 to 6,611 of the 8,000 cycles, and
-       a probe bound to every input unit found the C_RSP VC of the L inputs
-       of tiles 12 to 15 losing the pick to a snoop head without a request in
-       1,608 to 1,832 cycles.
+       the C_RSP VC of the L inputs of tiles 12 to 15 lost the pick to a
+       snoop head without a request in 1,608 to 1,832 cycles.
 
-       Two other router changes were run against the test before and
-       withdrawn. Making a snoop head eligible for the pick only when its
-       whole registered set had room gave 30 errors, with the first snoop of
-       every tile waiting for its set. Reserving the set of a snoop head that
-       had waited for the age limit stalled every snoop stream (252 messages
-       checked, 141 errors). A reservation lets a head blocked by one
-       router's reservation hold the credits that the neighbouring router's
-       reserving head waits for, which the router chapter explains. Taking
-       the set whole and splitting it only after the age limit gave 182
-       errors and 96 timeouts.
+       Three other router changes were run against the test and withdrawn.
+       Making a snoop head eligible for the pick only when its whole
+       registered set had room gave 30 errors, with the first snoop of every
+       tile waiting for its set. Reserving the set of a snoop head that had
+       waited for the age limit stalled every snoop stream (252 messages
+       checked, 141 errors), because a head blocked by one router's
+       reservation can hold the credits that the neighbouring router's
+       reserving head waits for. Taking the set whole and splitting it only
+       after the age limit gave 182 errors and 96 timeouts.
 
        On the 8x8 mesh (d8872f4, ``dv/tb/run.sh`` at 8x8) the test counted
        1,191 errors, with up to 764 acks waiting at tile 63. It has not run
