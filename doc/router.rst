@@ -737,7 +737,7 @@ and at the product size (``make test-router``). Every test passes at both
 sizes. In ``ack_behind_blocked_snoop`` the 60 acks left in 68 cycles at the
 product size and in 181 cycles at ``VC_DEPTH`` = 2. On the 4x4 mesh of
 ``make test-mesh``, ``snoop_flood`` delivered every copy of 256 snoops within
-722 cycles.
+770 cycles.
 The link failure test checks the end state (credits, idle, assertions) and
 the traffic that follows, but it does not yet compare the truncated packets
 flit by flit.
