@@ -163,6 +163,7 @@ module tb_alloc;
   int test_errors = 0;
   int cycle = 0;
   int grant_count[NP][NP];
+  bit seen_acq[NP];
 
   task automatic compare();
     for (int o = 0; o < NP; o++) begin
@@ -180,6 +181,7 @@ module tb_alloc;
       end
     end
     for (int p = 0; p < NP; p++) begin
+      seen_acq[p] = acq_win[p] === 1'b1;
       if (acq_win[p] !== m_acq[p]) begin
         $display("ERROR %0d: acquisition input %0d is %b, model %b", cycle, p, acq_win[p],
                  m_acq[p]);

@@ -237,7 +237,7 @@
       end
       step();
       for (int p = 0; p < NP; p++) begin
-        if (m_acq[p]) begin
+        if (seen_acq[p]) begin
           lost[p] = 0;
           won[p]++;
         end else if (req_acq[p]) begin
