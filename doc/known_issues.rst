@@ -57,7 +57,9 @@ Failing tests
        acquisition round robin, Aged the RTL that served aged snoop heads
        first in a round robin of their own, and this RTL serves the input
        that acquired least recently first. The first three
-       columns were measured before the M_REQ age grades were added.
+       columns were measured before the M_REQ age grades were added. The
+       Aged RTL with the grades added gave the same 197 errors and 24,368
+       messages checked, so the grades do not change this test.
 
        =============================== ====== ====== ====== ========
        Measure                         Whole  Split  Aged   This RTL
