@@ -678,7 +678,8 @@ priority and its starvation bound, drain priority and all-or-none
 acquisition. In ``broadcast_rare_asker`` inputs 0 and 4 ask to acquire only
 in every seventh cycle, beside input 1 that asks in every cycle, and no input
 may lose more acquisitions in a row than the router has other inputs (five in
-the testbench's six-port allocator).
+the testbench's six-port allocator). Run against the earlier round robin
+acquisition, the test fails with one input losing 20 in a row.
 
 ``dv/unit/router`` drives every port of an HAS_M router at (3, 3). Real link
 transmitters and receivers stand in for the neighbours' ends of the links.
