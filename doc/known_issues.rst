@@ -39,102 +39,84 @@ Failing tests
        acks or the broadcasts were late. On the 4x4 mesh the same kind of
        timeout is shown by ``snoop_fair`` (see below), where the acks were
        late, and that is the likely cause here. It has not been confirmed
-       on the 8x8 mesh. The test passes on the 2x2 and 4x4 meshes.
+       on the 8x8 mesh. The test passes on the 2x2 and 4x4 meshes. The
+       router no longer holds acks behind a blocked snoop head, and the
+       test has not run at 8x8 since.
    * - ``snoop_fair`` on the 4x4 mesh (a manual run of ``dv/tb/run.sh``)
      - With every tile's snoop stream kept full and a 1,024-cycle snoop
-       timeout, 7 snoops completed by the timeout with all 15 copies
-       delivered. The acks were late at the members. At the timeout of TID
-       4f of tile 15, tiles 12, 13 and 14 had their copies but had not yet
-       handed their acks to their NIs, and the last ack of TID 2d of tile
-       13 entered its NI 995 cycles after the snoop did. The testbench
-       queues each ack behind the earlier acks of its tile only, and the
-       test reports that backlog. The C_RSP ingress of the top-row tiles
-       12 to 15 refused acks in 6,011 to 6,611 of the 8,000 cycles, with up
-       to 111 acks waiting at tile 13, against at most 8 waiting and 283
-       refused cycles at tile 0. The test passes
-       on the 2x2 mesh, where a 4,000-cycle run with a 256-cycle snoop
-       timeout had no timeout either. On the 8x8 mesh (d8872f4,
-       ``dv/tb/run.sh`` at 8x8) it counted 1,191 errors, with up to 764 acks
-       waiting at tile 63.
+       timeout, 121 snoops timed out (214 errors). The router splits the set
+       of a snoop head that holds its whole packet, and a stored snoop head
+       enters the VC pick only when it can take a port, so acks no longer
+       wait behind a blocked snoop head. The snoops wait instead, and those
+       of tiles 7, 8, 10, 11, 12, 14 and 15 time out.
 
-       A router change that reserved the output set of a snoop head waiting
-       for it was tried against this test and withdrawn. With the 64-cycle
-       age limit as the threshold it halved the messages checked (14,000
-       against 25,712 in the same window) and counted 980 errors, most of
-       them timeouts. With a 255-cycle threshold it counted 25 errors
-       against the 7 above. Neither version is in the RTL.
+       The results below are from ``MESH_X=4 MESH_Y=4 dv/tb/run.sh
+       snoop_fair`` (seed 1), and from the same binaries run with
+       ``+fair_timeout=256`` (a 4,096-cycle timeout). Whole is the RTL that
+       acquired every set whole, Split the first RTL with split sets and one
+       acquisition round robin, Aged the RTL that served aged snoop heads
+       first in a round robin of their own, and this RTL serves the input
+       that acquired least recently first. The first three
+       columns were measured before the M_REQ age grades were added. The
+       Aged RTL with the grades added gave the same 197 errors and 24,368
+       messages checked, so the grades do not change this test.
 
-       A probe bound to every input unit for one run counted the cycles in
-       which the C_RSP VC of an input held a flit. At the L inputs of tiles
-       12 to 15 it held acks in 8,207 to 8,738 cycles. It was picked in
-       2,227 to 2,580 of them and lost the pick to a snoop head without a
-       request (its set not free) in 1,608 to 1,832. In the other 4,101 to
-       4,624 another VC was picked or the ack had no credit or free VC at
-       its output, which the probe did not separate. The E and W inputs of
-       the same routers held acks in 3,614 to 6,699 cycles with no snoop
-       head involved. Acks therefore wait behind blocked snoop heads at the
-       L inputs for about a fifth of the run, and longer for the C_RSP
-       outputs.
+       =============================== ====== ====== ====== ========
+       Measure                         Whole  Split  Aged   This RTL
+       =============================== ====== ====== ====== ========
+       errors                          7      164    197    214
+       snoops timed out                7      85     113    121
+       of these, issued by cycle 1,000 5      29     28     18
+       tile-cycles of acks refused     46,877 23,277 22,193 20,866
+       most acks waiting at one tile   111    50     47     48
+       messages checked                25,712 24,144 24,368 24,544
+       errors at a 4,096-cycle timeout 0      32     12     0
+       =============================== ====== ====== ====== ========
 
-       Two more router changes were run against the test and withdrawn.
-       Making a snoop head eligible for the pick only when its registered
-       set had room removed the late acks (the NIs refused acks in 16,073
-       tile-cycles in all, against 46,877), but the first snoop of every
-       tile then waited for its set. 15 snoops completed by the timeout
-       with 0 to 3 of 15 copies delivered, 30 errors in all. The other 4x4
-       runs of ``reconf_snoop``, ``reconf_load``, ``reconf_abort``,
-       ``reconf_bcast``, ``bcast_opposing`` and ``bcast_cross`` passed with
-       it. Adding a reservation of the set of a snoop head that had waited
-       for the age limit stalled every snoop stream (252 messages checked,
-       141 errors). The likely cause, found by reading and not traced, is
-       a cycle of waits between the holders of neighbouring routers, where
-       a head blocked by one reservation holds the credits that another
-       holder waits for. An acquisition that does not depend on the input's
-       pick could bound the wait of a broadcast without holding the acks,
-       and it has not been built.
+       In the run with the 4,096-cycle timeout no snoop timed out, where 16
+       (Split) and 6 (Aged) snoops of tiles 7 to 15 did. The snoops of the
+       far tiles are now slow rather than stuck, but at the 1,024-cycle
+       timeout more of them time out.
 
-       Three more forms of that idea were built and run on the 4x4 mesh
-       (``MESH_X=4 MESH_Y=4 dv/tb/run.sh snoop_fair``, seed 1) and are not
-       in the RTL. A snoop head whose whole packet was in its VC took the
-       ports of its set that had room, the packet stayed in the VC until
-       its last group of ports had sent it, and a stored snoop head entered
-       the input's pick only when it could take a port. Every port was still
-       taken with whole-packet credits. With ports taken one by one the test
-       counted 178 errors, through the router's acquisition round robin 164
-       (85 snoops completed by the timeout), and with the set split only
-       after the 64-cycle age limit 182. Each form passed
-       ``ack_behind_blocked_snoop`` at both sizes, ``make test-top`` and the
-       4x4 ``reconf_snoop``, ``reconf_snoop_cross``, ``bcast_opposing``,
-       ``bcast_cross`` and ``reconf_bcast``, but with a 4,096-cycle snoop
-       timeout 15 snoops issued near cycle 303 still had 0 to 3 of 15
-       copies delivered 4,100 cycles later, where the RTL on main passes.
-       Once acks flow freely the snoops wait instead, and the cause of that
-       wait has not been traced. A mesh test with snoops only and no acks
-       delivered every copy within 722 cycles with the same change.
+       A probe bound to every input unit of the 4x4 top level, kept outside
+       the repository and observing only, gave the same result on this RTL.
+       All 58 waits of a snoop VC front of 400 cycles or more were waits for
+       the S port, at routers (3, 3), (3, 2), (2, 3), (2, 2), (3, 1),
+       (0, 3) and (0, 2), and none was at (3, 0) or (2, 0). The longest was
+       1,617 cycles at the L input of (3, 3). In each wait the S port had
+       credits for a whole packet in 1 to 6 cycles, and the head lost one
+       acquisition (34 waits) or none (24) before it moved, within the bound
+       of the router chapter. Every router on the way south shares its S port
+       between its own tile and the snoops from the north, so the share of a
+       far tile halves at each hop and its snoops are slow. Ranking snoop
+       heads by the age of the snoop, as M_REQ heads are ranked by their
+       injection stamp, could remove that bias and has not been built.
 
-       A probe bound to every input unit of the 4x4 top level traced that
-       wait to the acquisition round robin, whose one pointer serves every
-       output of a router. Tiles 3, 7, 11 and 15 reach the rest of the
-       spanning tree only through the W port of router (3,0). Between cycles
-       2,271 and 3,900 the W input of (3,0) won 274 acquisitions, the L
-       input 11 and the N input none, because in the rare cycles in which
-       the W port had room the pointer favoured L. The full N buffer took
-       the snoop credits of (3,1), and the L input of tile 15 had no snoop
-       credit toward (3,2) for 8,653 cycles. Serving aged snoop heads first
-       in a round robin of their own cut the longest wait of a snoop VC to
-       2,282 cycles and the errors at a 4,096-cycle timeout from 32 to 12,
-       but raised them at the 1,024-cycle timeout from 164 to 197, and the
-       router then met the clock by +0.02 ns register to register and
-       missed it by 0.38 ns from ports (``make synth-router-m1``). That
-       change is not in the RTL either. A pointer per output port, or
-       priority for a head that asked and lost, has not been tried.
-   * - ``router`` and ``router_small`` ``ack_behind_blocked_snoop``
-     - 60 single-flit acks from L to E wait behind a snoop head from L whose
-       port N has fewer credits than a packet. At the product size 24 of the
-       60 acks left in 1,000 cycles (22 at ``VC_DEPTH`` = 2), against the
-       four cycles per ack that the test allows, because the waiting snoop
-       head keeps winning the pick of the L input once it is starving and
-       aged. See ``snoop_fair`` above for the changes tried.
+       The same probe traced the split sets RTL. The N
+       input of (3, 0) waited for the W port for 4,324 cycles and lost every
+       cycle in which the port had room to the L input, because the W input
+       acquired in almost every other cycle and left the one round robin
+       pointer just before L. The router chapter gives the bound that the
+       present acquisition order gives instead.
+
+       With whole sets the acks were late at the members. The NIs of the
+       top-row tiles refused acks in 6,011 to 6,611 of the 8,000 cycles, and
+       the C_RSP VC of the L inputs of tiles 12 to 15 lost the pick to a
+       snoop head without a request in 1,608 to 1,832 cycles.
+
+       Three other router changes were run against the test and withdrawn.
+       Making a snoop head eligible for the pick only when its whole
+       registered set had room gave 30 errors, with the first snoop of every
+       tile waiting for its set. Reserving the set of a snoop head that had
+       waited for the age limit stalled every snoop stream (252 messages
+       checked, 141 errors), because a head blocked by one router's
+       reservation can hold the credits that the neighbouring router's
+       reserving head waits for. Taking the set whole and splitting it only
+       after the age limit gave 182 errors and 96 timeouts.
+
+       On the 8x8 mesh (d8872f4, ``dv/tb/run.sh`` at 8x8) the test counted
+       1,191 errors, with up to 764 acks waiting at tile 63. It has not run
+       at 8x8 on this RTL.
    * - ``top8`` ``grant_late``
      - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
        test-full-top`` runs it, before the grant slot match was registered)

@@ -109,8 +109,9 @@ progress. It is built from two submodules.
 Module               Contents
 ==================== ===============================================================
 ``ynk_input_unit``   VC state (occupancy, pointers, mode, owned and lookahead
-                     port, open and closing flags, broadcast set), the VC pick,
-                     the pop, the credit return and the drop events
+                     port, open and closing flags, broadcast set), the snoop
+                     VC's branches to do, tail count and read pointer, the VC
+                     pick, the pop, the credit return and the drop events
 ``ynk_input_buffer`` flit storage, the head of every VC, the flit behind the
                      picked head and the ST select registers
 ``ynk_input_route``  the masked own bundle, every route compute of the input,
@@ -411,17 +412,103 @@ source. Tree ports whose C bit is clear, or whose neighbour is in another
 partition, are left out of the set, and the head logs one CONN_DROP or
 PART_DROP event. A snoop with an empty set is consumed without an event.
 
-A broadcast head takes the snoop VC of every port in its set in one cycle, or
-none of them. Only one broadcast acquires per router per cycle, in round robin
-over the inputs, and only when every port of the set has a free snoop VC and
-credits for a whole packet (three flits, or ``VC_DEPTH`` if smaller). Each
-copy then leaves when its output grants it, and the flit leaves its VC when
-the last copy has gone.
+Each port of the set is a branch of the broadcast. A head takes the snoop VC
+of a port for its branch only when that VC is free and has credits for a whole
+packet (three flits, or ``VC_DEPTH`` if smaller). One broadcast takes ports
+per router per cycle, and the input that acquired least recently goes first.
+A head takes its ports in one of two ways.
 
-A snoop head that waits for its set is eligible for the VC pick of its input
-in every cycle, and while it is picked the other VCs of the input wait. This
-holds acks (C_RSP) behind a snoop head that cannot acquire, as
-``ack_behind_blocked_snoop`` shows (see ``doc/known_issues.rst``).
+* When the whole packet is in its VC (its tail has been written), the head
+  takes every remaining port of its set that has room, even if others have
+  none. The ports taken in one cycle form a group, and the group sends the
+  packet with one copy per port as the ports grant. While ports of the set are
+  still left, the group reads the packet from the VC without removing it, and
+  the head then waits for the rest. The last group removes each flit once all
+  its copies have gone, and only then do the credits go upstream.
+* Otherwise the head takes the snoop VC of every port in its set in one
+  cycle, or none of them. This holds for a snoop head that arrives into an
+  empty VC, for a head whose body is still on its way, and for every snoop
+  longer than ``VC_DEPTH``. The flit leaves its VC when its last copy has
+  gone.
+
+The snoop VC takes part in the VC pick of its input only when its head can
+take a port. A head whose packet is all in its VC needs room on one of its
+remaining ports, and any other stored head needs room on its whole set. A head
+whose set has become empty is picked so that it can be consumed. Acks (C_RSP)
+and every other VC of the input therefore never wait behind a snoop head that
+cannot move.
+
+Freedom from deadlock
+~~~~~~~~~~~~~~~~~~~~~
+
+Broadcasts stay free of deadlock for the reasons below.
+
+* Every port is taken with a free snoop VC and credits for the whole packet
+  (review finding 17), so a branch, or a set taken whole, never waits for
+  another port once it holds its own. A group sends a packet that is already in its VC. A set taken whole
+  sends flits that the upstream router sends in turn, and that router holds
+  credits for the whole packet by the same rule. A snoop VC owned on an output
+  is therefore freed by its tail after output arbitration alone.
+* A head that waits holds no output VC and no credit. It waits for the snoop
+  VC and the credits of the ports that it still needs. The credits of a port
+  come back when the head in the snoop VC at the next router moves on, and that
+  head waits only for ports of its own set there.
+* The set of a snoop at a router is its tree ports minus the port it came in
+  on, plus L. A chain of waits therefore follows the partition's spanning tree
+  away from where it started and never turns back. On a tree such a chain ends
+  after at most the tree's diameter, at a leaf or at an L output, and the NI
+  always drains its L output.
+
+None of this depends on the order in which heads acquire, because a head
+that waits holds nothing.
+
+A branch starts on its own only when the whole packet is in its VC. Without
+that rule a started branch would wait for body flits that cannot enter the VC
+until the head has left it, and the head leaves only when every branch has
+sent it. Two broadcasts crossing at one router could then each hold a port
+that the other needs.
+
+A waiting head never reserves a port. A reservation would make the heads at
+the router's other inputs wait for ports outside their own sets, including the
+port they came in on. Two neighbouring routers could then each hold a
+reservation that waits for credits held by the head that the other router
+blocks.
+
+Wait bound
+~~~~~~~~~~
+
+The allocator keeps the inputs in the order of their last acquisition. When
+several heads ask in one cycle, the one whose input acquired least recently
+wins, and its input then goes behind every other input. The order of two
+inputs changes only when one of them wins, so a head that loses to another
+input stays ahead of that input until it has won itself. A head that asks to
+acquire therefore loses at most one acquisition to each other input of its
+router, and it wins at its fifth ask at the latest at a router without the M
+port and at its sixth with it. A cancelled acquisition (a bad CRC-16 or a
+drop at the winning input) leaves the order as it was, and such a loss is not
+counted.
+
+A head asks in every cycle in which one of the ports it still needs has room
+and its input picked the snoop VC in the cycle before. A port has room once
+its present snoop packet has left (three flits at most, already credited) and
+the credits for a whole packet have come back. When a winner takes the port
+that the head waits for, the head waits for room again, but the winner is
+then behind it. The bound is in asks and not in cycles, for two reasons:
+
+* credits come back only as fast as the snoop VC of the next router moves on;
+* the VC pick of the input serves the memory VCs first until a domain VC
+  starves, and among equal ranks it is a round robin, so a cycle with room
+  is not always a cycle in which the snoop VC is picked.
+
+A single round robin pointer, shared by all outputs, gave no bound. An input
+that acquired in most cycles moved the pointer to the same place before each
+rare cycle in which a port had room, and the head that needed that port lost
+every such cycle to the same other input. In ``snoop_fair`` on the 4x4 mesh
+this held the N input of router (3, 0) for 4,324 cycles.
+
+At ``VC_DEPTH`` = 2 a three-flit snoop cannot be held whole, so it is taken
+with its whole set, and a head that waits for its whole set has no bound. At
+the product size every snoop fits in its VC.
 
 The set that a head acquires is the registered one. In SA it is masked with
 the live C bits, so a link that fails in the cycle before is left out as
@@ -514,6 +601,10 @@ head reaches the grant beside the CRC-16 check. Route compute still runs in
 SA on the picked head, for the lookahead port written in ST and for the drop
 event, and neither is on the grant path.
 
+The ports that a snoop head asks to take are chosen from registers in the
+same way: the set still to do, the registered credit and owner state of each
+port and the count of tails in the snoop VC.
+
 The drop decision of an NI flit that arrives into an empty VC is the one
 drop that cannot be registered, because the NI flit reaches the router only
 in SA. The L and M inputs therefore check that flit for every output port at
@@ -551,6 +642,15 @@ Differences from the plan
 * A snoop head from an NI into an empty snoop VC, or behind a flit popped in
   the cycle before, acquires one cycle later than the plan allows, because
   its broadcast set is not registered yet.
+* A broadcast head whose packet is all in its VC takes the ports of its set
+  that have room and leaves the rest for later, where the plan takes the
+  whole set in one cycle. The plan's rule holds
+  the other VCs of the input and lets a large set wait without bound, as the
+  Broadcasts section explains.
+* The broadcast acquisition of a router goes to the input that acquired
+  least recently, where the plan uses a round robin over the inputs. With
+  one round robin pointer for every output, a head that could ask only in
+  rare cycles lost each of them, as the Broadcasts section explains.
 * On an NI reset the output VC owners are released by the sink as the owning
   packets finish, not cleared at once. Clearing an owner while its packet
   still has flits on the way would let a second packet interleave with it.
@@ -566,6 +666,7 @@ concurrent assertions that:
 * credit counters stay within ``VC_DEPTH``, no flit is granted without a
   credit, and no flit on a mesh output is granted without a retry entry;
 * each output grants at most one flit per cycle and one broadcast per cycle;
+* a broadcast takes a port only with credits for a whole packet;
 * a head is granted only onto a free VC, and body flits come from the owner;
 * no head leaves through a mesh port whose C bit is clear;
 * a granted head is in ST, with its head bit, in the next cycle;
@@ -576,7 +677,11 @@ concurrent assertions that:
 acquisition and every wait bit with a model in the testbench, with directed
 tests for fairness, age escalation, M_REQ grades, speculative cancel, network
 priority and its starvation bound, drain priority and all-or-none
-acquisition.
+acquisition. In ``broadcast_rare_asker`` inputs 0 and 4 ask to acquire only
+in every seventh cycle, beside input 1 that asks in every cycle, and no input
+may lose more acquisitions in a row than the router has other inputs (five in
+the testbench's six-port allocator). Run against the earlier round robin
+acquisition, the test fails with one input losing 20 in a row.
 
 ``dv/unit/router`` drives every port of an HAS_M router at (3, 3). Real link
 transmitters and receivers stand in for the neighbours' ends of the links.
@@ -614,6 +719,8 @@ drain_exclude_sink                  idle forced, L sinks
 opposing_broadcasts                 three-flit snoops crossing under backpressure
 ack_behind_blocked_snoop            60 acks from L pass a snoop head from L whose N port has no
                                     packet credits, within four cycles per ack
+snoop_branches_pass_held_port       a whole snoop packet from L sends its E, S and W copies within
+                                    200 cycles while N has no packet credits, then its N copy
 link_failure_mid_packet             traffic keeps flowing around a link that fails mid-packet
 reset_mid_traffic                   rst_n under traffic, clean state, traffic right after
 partition_drop_then_head            a three-flit packet dropped at the partition boundary, followed at once
@@ -628,9 +735,12 @@ mreq_equal_grades_in_turn           the same with every head 40 ticks old, each 
 random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit errors on all links
 =================================== ==================================================================
 
-The suite has 46 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
+The suite has 47 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
 and at the product size (``make test-router``). Every test passes at both
-sizes except ``ack_behind_blocked_snoop``, which is a listed known failure.
+sizes. In ``ack_behind_blocked_snoop`` the 60 acks left in 68 cycles at the
+product size and in 181 cycles at ``VC_DEPTH`` = 2. On the 4x4 mesh of
+``make test-mesh``, ``snoop_flood`` delivered every copy of 256 snoops within
+770 cycles.
 The link failure test checks the end state (credits, idle, assertions) and
 the traffic that follows, but it does not yet compare the truncated packets
 flit by flit.

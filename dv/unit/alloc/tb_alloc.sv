@@ -58,7 +58,7 @@ module tb_alloc;
   // Reference model: last winner per arbiter, waiting time per input VC
   // ---------------------------------------------------------------------
   int last_win[NP];
-  int last_acq;
+  int acq_order[$];
   int wait_cycles[NP][NV];
   bit m_gnt[NP][NP];
   bit m_acq[NP];
@@ -102,11 +102,16 @@ module tb_alloc;
     return winner;
   endfunction
 
+  // The input that acquired least recently goes first
+  function automatic int acquisition_winner();
+    foreach (acq_order[k]) if (req_acq[acq_order[k]]) return acq_order[k];
+    return -1;
+  endfunction
+
   task automatic model_eval();
     bit want[NP];
     int winner;
-    for (int p = 0; p < NP; p++) want[p] = req_acq[p];
-    winner = round_robin(want, last_acq, 1'b0);
+    winner = acquisition_winner();
     for (int p = 0; p < NP; p++) m_acq[p] = (p == winner) && !cancel[p];
     for (int o = 0; o < NP; o++) begin
       for (int p = 0; p < NP; p++) begin
@@ -126,9 +131,12 @@ module tb_alloc;
     bit want[NP];
     int winner;
     bit served[NP];
-    for (int p = 0; p < NP; p++) want[p] = req_acq[p];
-    winner = round_robin(want, last_acq, 1'b0);
-    if (winner >= 0) last_acq = winner;
+    winner = acquisition_winner();
+    if (winner >= 0 && !cancel[winner]) begin
+      int place[$] = acq_order.find_first_index(x) with (x == winner);
+      acq_order.delete(place[0]);
+      acq_order.push_back(winner);
+    end
     for (int o = 0; o < NP; o++) begin
       for (int p = 0; p < NP; p++) want[p] = req_out[p*NP+o];
       winner = round_robin(want, last_win[o], 1'b1);
@@ -155,6 +163,7 @@ module tb_alloc;
   int test_errors = 0;
   int cycle = 0;
   int grant_count[NP][NP];
+  bit seen_acq[NP];
 
   task automatic compare();
     for (int o = 0; o < NP; o++) begin
@@ -172,6 +181,7 @@ module tb_alloc;
       end
     end
     for (int p = 0; p < NP; p++) begin
+      seen_acq[p] = acq_win[p] === 1'b1;
       if (acq_win[p] !== m_acq[p]) begin
         $display("ERROR %0d: acquisition input %0d is %b, model %b", cycle, p, acq_win[p],
                  m_acq[p]);
@@ -223,7 +233,8 @@ module tb_alloc;
       last_win[o] = NP - 1;
       for (int p = 0; p < NP; p++) grant_count[o][p] = 0;
     end
-    last_acq = NP - 1;
+    acq_order.delete();
+    for (int p = 0; p < NP; p++) acq_order.push_back(p);
     for (int p = 0; p < NP; p++) for (int v = 0; v < NV; v++) wait_cycles[p][v] = 0;
     age_limit_seen = age_limit;
     starve_limit_seen = starve_limit;
