@@ -1157,6 +1157,117 @@ module ynk_formal_router #(
     end
   end
 
+  // Registered requests of every input
+  // The input unit describes each VC head a cycle ahead, so the stored
+  // description must match the head now in the buffer. A VC popped in the
+  // last cycle is described by the flit that was behind its head.
+  wire [NUM_VC-1:0] popped[NP];
+  wire [NUM_VC-1:0] head_drop[NP];
+  wire [NP-1:0] head_set[NP];
+  wire [NUM_VC-1:0] stay_head[NP];
+  wire [NUM_VC-1:0] stay_bcast[NP];
+  wire [NUM_VC-1:0] stay_drop[NP];
+  wire [NP-1:0] stay_ports[NP][NUM_VC];
+  wire [NP-1:0] stay_set[NP];
+  wire [NP-1:0] pop_ports[NP];
+  wire [NP-1:0] pop_head;
+  wire [NP-1:0] pop_bcast;
+  wire [NP-1:0] pop_drop;
+  generate
+    for (port_index = 0; port_index < NP; port_index = port_index + 1) begin : g_request
+      assign popped[port_index] = u_router.g_in[port_index].u_input.u_route.popped_reg;
+      assign head_drop[port_index] = u_router.g_in[port_index].u_input.u_route.head_drop;
+      assign head_set[port_index] = u_router.g_in[port_index].u_input.u_route.snoop_set;
+      assign stay_head[port_index] = u_router.g_in[port_index].u_input.u_route.stay_head_reg;
+      assign stay_bcast[port_index] = u_router.g_in[port_index].u_input.u_route.stay_bcast_reg;
+      assign stay_drop[port_index] = u_router.g_in[port_index].u_input.u_route.stay_drop_reg;
+      assign stay_set[port_index] = u_router.g_in[port_index].u_input.u_route.stay_set_reg;
+      assign pop_ports[port_index] = u_router.g_in[port_index].u_input.u_route.pop_ports_reg;
+      assign pop_head[port_index] = u_router.g_in[port_index].u_input.u_route.pop_head_reg;
+      assign pop_bcast[port_index] = u_router.g_in[port_index].u_input.u_route.pop_bcast_reg;
+      assign pop_drop[port_index] = u_router.g_in[port_index].u_input.u_route.pop_drop_reg;
+      for (vc_index = 0; vc_index < NUM_VC; vc_index = vc_index + 1) begin : g_vc
+        assign stay_ports[port_index][vc_index] =
+            u_router.g_in[port_index].u_input.u_route.stay_ports_reg[vc_index];
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      for (int port = 0; port < NP; port = port + 1) begin
+        for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+          logic [CTRL_W-1:0] first;
+          first = slot_ctrl[port][lane][in_rd[port][lane]];
+          if (in_count[port][lane] != '0) begin
+            if (popped[port][lane]) begin
+              assert (pop_ports[port] == (NP'(1) << first[`YNK_RF_LA_PORT]));
+              assert (pop_head[port] == first[`YNK_RF_HEAD]);
+              assert (pop_bcast[port] == (first[`YNK_RF_BCAST] && (lane == SNOOP)));
+              assert (pop_drop[port] == head_drop[port][lane]);
+            end else begin
+              assert (stay_ports[port][lane] == (NP'(1) << first[`YNK_RF_LA_PORT]));
+              assert (stay_head[port][lane] == first[`YNK_RF_HEAD]);
+              assert (stay_bcast[port][lane] == (first[`YNK_RF_BCAST] && (lane == SNOOP)));
+              assert (stay_drop[port][lane] == head_drop[port][lane]);
+              if (lane == SNOOP) begin
+                assert (stay_set[port] == head_set[port]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Registered bundle of the flit in SA at the east input
+  // The bundle and the drop are registered from LT, and the receive register
+  // loads the same link word in every cycle. Only the receive register is
+  // left unreset, so the drop and the set hold from the second cycle.
+  wire [CTRL_W-1:0] east_sa_ctrl = u_router.g_link[DIR_E].u_rx.sa_flit[CTRL_W-1:0];
+  wire east_sa_drop;
+  wire [NP-1:0] east_sa_set;
+  ynk_route_compute #(
+      .NUM_PORTS(NP),
+      .IN_PORT  (PORT_E),
+      .HAS_M    (0),
+      .LA_FIXED (-1)
+  ) u_east_sa_route (
+      .coord_x        (3'd0),
+      .coord_y        (3'd0),
+      .own_export     (u_router.g_in[PORT_E].u_input.u_route.own_export),
+      .nbr_export     (nbr_export),
+      .head_ctrl      (east_sa_ctrl),
+      .out_port       (),
+      .la_next        (),
+      .drop           (east_sa_drop),
+      .drop_code      (),
+      .drop_reason    (),
+      .bcast          (),
+      .bcast_set      (east_sa_set),
+      .bcast_trim     (),
+      .bcast_trim_code()
+  );
+
+  wire [`YNK_NQ_W-1:0] east_sa_req = {
+    east_sa_ctrl[`YNK_RF_BCAST],
+    east_sa_ctrl[`YNK_RF_TAIL],
+    east_sa_ctrl[`YNK_RF_HEAD],
+    6'd1 << east_sa_ctrl[`YNK_RF_LA_PORT],
+    5'd1 << east_sa_ctrl[`YNK_RF_CLS]
+  };
+
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      assert (u_router.g_in[PORT_E].u_input.u_route.g_lt_bundle.arr_req_reg ==
+          (sa_valid[PORT_E] ? east_sa_req : '0));
+      if (!after_reset_reg) begin
+        assert (u_router.g_in[PORT_E].u_input.u_route.g_lt_bundle.arr_drop_reg == east_sa_drop);
+        assert (u_router.g_in[PORT_E].u_input.u_route.g_lt_bundle.arr_set_reg == east_sa_set);
+      end
+    end
+  end
+
   // Where each tracked flit can be
   // A copy is ranked by its distance from each output, so that the order
   // check compares ranks: delivered, L output register or east retry
@@ -1184,6 +1295,11 @@ module ynk_formal_router #(
               held = held + 1;
               if (rst_n && started_reg) begin
                 assert ((port == PORT_L) && (lane == first_cls));
+                assert (slot_ctrl[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))][CTRL_W-1:SAME_LSB] ==
+                    first_ctrl_reg[CTRL_W-1:SAME_LSB]);
+                if (index == 0) begin
+                  assert (slot_ctrl[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))] == first_ctrl_reg);
+                end
               end
             end
           end
@@ -1254,9 +1370,11 @@ module ynk_formal_router #(
     end
 
     // Keep the second behind the first at every output
+    // Both delivered copies rank 0, and the delivery of the second is
+    // checked at the port, so only a second copy on its way is compared.
     if (rst_n && started_reg) begin
       for (int out = 0; out < NUM_OUT; out = out + 1) begin
-        if (tag_pos[1][out] != POS_NONE) begin
+        if ((tag_pos[1][out] != POS_NONE) && (tag_pos[1][out] != '0)) begin
           assert (tag_pos[0][out] < tag_pos[1][out]);
         end
       end
