@@ -674,7 +674,10 @@ module ynk_formal_router #(
     if (rst_n && started_reg) begin
       for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
         // Sender credits at L against the L input
+        // Bound each term on its own, because the 4-bit sums below wrap.
         assert (in_count[PORT_L][lane] <= RC_W'(VC_DEPTH));
+        assert (l_credit_reg[lane] <= COUNT_W'(VC_DEPTH));
+        assert (l_used_reg[lane] <= COUNT_W'(VC_DEPTH));
         assert (l_used_reg[lane] == COUNT_W'(in_count[PORT_L][lane]) + COUNT_W'(l_credit_pending[lane]));
         if (l_wait_reg) begin
           assert (l_credit_reg[lane] == '0);
@@ -1378,6 +1381,7 @@ module ynk_formal_router #(
           assert (tag_pos[0][out] < tag_pos[1][out]);
         end
       end
+      assert (first_sent_reg || !second_sent_reg);
 `ifndef NI_RESET
       assert (!first_reset_reg);
 `endif
