@@ -1388,6 +1388,37 @@ module ynk_formal_router #(
     end
   end
 
+  // Snoop flits carry the broadcast bit
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      for (int port = 0; port < NP; port = port + 1) begin
+        for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+          if (offset < in_count[port][SNOOP]) begin
+            assert (slot_ctrl[port][SNOOP][PTR_W'(in_rd[port][SNOOP] + PTR_W'(offset))][`YNK_RF_BCAST]);
+          end
+        end
+      end
+      for (int step = 0; step < RETRY_DEPTH; step = step + 1) begin
+        logic [INDEX_W-1:0] entry_slot;
+        logic [CTRL_W-1:0] entry;
+        entry_slot = INDEX_W'(in_expected) + INDEX_W'(step);
+        entry = in_entries[entry_slot*ENTRY_W+FLIT_LSB+:CTRL_W];
+        if ((SEQ_W'(step) < SEQ_W'(in_tail - in_expected)) && (entry[`YNK_RF_CLS] == SNOOP)) begin
+          assert (entry[`YNK_RF_BCAST]);
+        end
+      end
+      if (sa_valid[PORT_E] && (east_sa_ctrl[`YNK_RF_CLS] == SNOOP)) begin
+        assert (east_sa_ctrl[`YNK_RF_BCAST]);
+      end
+      if (l_open_reg[SNOOP]) begin
+        assert (l_route_reg[SNOOP][`YNK_RF_BCAST]);
+      end
+      if (e_open_reg[SNOOP]) begin
+        assert (e_route_reg[SNOOP][`YNK_RF_BCAST]);
+      end
+    end
+  end
+
   // Flits from the east carry no tag
   always @(*) begin
     if (rst_n && started_reg) begin
