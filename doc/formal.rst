@@ -310,7 +310,8 @@ Invariant                                         Statement
 ================================================= ======================================
 credits at the L input                            NI credits plus flits written and not
                                                   yet returned equal ``VC_DEPTH`` per VC,
-                                                  and the flits not yet returned are the
+                                                  neither exceeds ``VC_DEPTH``, and the
+                                                  flits not yet returned are the
                                                   L input's occupancy plus the credit in
                                                   the router's return register
 credits at the L output                           router credits, the flit in ST, the
@@ -378,14 +379,31 @@ route fields at L                                 each body at the L input carri
 tracked flits                                     both carry the route of the first,
                                                   which gives the ports they can leave
                                                   through: one, none for a dropped
-                                                  packet, or the snoop set. At each of
-                                                  them at most one copy of each exists
-                                                  among the delivered flits, the L output
-                                                  register or the east retry buffer, ST
-                                                  and the copies the L input still owes,
-                                                  and the second is never nearer the port
-                                                  than the first. Flits from the east
-                                                  carry payload 0
+                                                  packet, or the snoop set. A buffered
+                                                  copy of the first holds its control
+                                                  fields and one of the second its route
+                                                  fields, and the second is sent only
+                                                  after the first. At each port of the
+                                                  route exactly one copy of each sent
+                                                  flit exists among the delivered flits,
+                                                  the L output register or the east retry
+                                                  buffer, ST and the copies the L input
+                                                  still owes, and a second copy not yet
+                                                  delivered is never nearer the port than
+                                                  the first. Flits from the east carry
+                                                  payload 0
+registered requests                               the ports, head bit, broadcast bit,
+                                                  drop decision and snoop set registered
+                                                  for every VC head are those of the head
+                                                  in its buffer, or of the flit that was
+                                                  behind it when the VC popped in the last
+                                                  cycle. The bundle, drop decision and set
+                                                  that the east input registers in LT are
+                                                  those of the flit in SA
+snoop broadcast bit                               every snoop flit in a VC buffer, in the
+                                                  east retry buffer or in SA at E, and the
+                                                  open snoop packet of each sender, has
+                                                  the broadcast bit set
 NI packet state                                   the NI and the L input agree on which
                                                   VCs hold an open packet
 absent links                                      the N, S and W inputs stay empty and
@@ -400,34 +418,62 @@ east link                                         the link pair invariants above
                                                   no link end fails
 ================================================= ======================================
 
-The task does not close yet, and ``make formal`` does not run it. Its last
-three runs ended as follows. In all of them the base case held for 4 steps.
+The task does not close yet, and ``make formal`` does not run it. Its runs
+ended as follows. In every one the base case held for 4
+steps, and no step failure showed a design fault.
 
 * In the first, the induction step failed on one tracked-flit invariant,
   with no other assertion broken in its counterexample. A copy of the first
   tracked flit, a body of an M_RSP packet, was in ST at E, while its route
   fields gave a drop at L and so no port it may leave through. The step
   started from an L VC that sent that packet to E as a unicast while the
-  route of the NI's open packet of the class was one that L drops, which no
-  run from reset gives. The invariant that ties the mode of each L VC to
-  the route of its packet (the second half of the route fields row) was
-  added for it.
-* In the second, with that invariant, the step failed on the order of the
-  tracked flits. The second tracked flit was in ST at L, while the first,
-  sent earlier and routed to L, was nowhere: not delivered, not on its way
-  and not in the L input. The invariant then allowed at most one copy per
-  port. It now requires exactly one copy at every port that the route
-  gives once the flit is sent, which is the check that no flit is lost.
+  route of the NI's open packet of the class was one that L drops. The
+  invariant that ties the mode of each L VC to the route of its packet (the
+  second half of the route fields row) was added for it.
+* In the second, the step failed on the order of the tracked flits. The
+  second tracked flit was in ST at L, while the first, sent earlier and
+  routed to L, was nowhere: not delivered, not on its way and not in the L
+  input. The invariant then allowed at most one copy per port. It now
+  requires exactly one copy at every port that the route gives once the
+  flit is sent, which is the check that no flit is lost.
 * In the third, the step failed on that check. The second tracked flit, an
-  M_REQ head first in its L VC and routed to L by the route compute of the
-  harness, was dropped by the L input, whose registered drop decision for
-  that VC was set. Why the registered decision differs from the route of
-  the flit has not been analysed, so it is not known whether the state is
-  reachable.
+  M_REQ head first in its L VC, was dropped by the L input. The drop
+  decision that the input had registered for the VC was the one that the
+  route compute gives for the flit in the buffer. That flit's route fields
+  were not the first flit's, from which the harness computes the ports of
+  both, because the harness constrains the second flit's fields only when
+  the NI sends it. The tracked-flit row now also holds every buffered copy
+  to the first flit's fields. The same trace showed a registered drop
+  decision that differed from the route of its VC head, which the step
+  also left free, so the registered-requests row was added.
+* In the fourth, the step failed on the order check when both tracked
+  flits had been delivered at E. Delivered copies share the rank 0, so the
+  check failed whenever both arrive. It now compares only a second copy
+  that is still on its way, and the delivery order itself is checked at
+  the port.
+* In the fifth, the second tracked flit had been sent and the first had
+  not, and the first was then sent with other route fields. The second is
+  now required to follow the first.
+* In the sixth, an L VC held three flits. The NI credit count of that VC
+  was 15 and its count of flits not yet returned was 3, whose 4-bit sum
+  wraps to ``VC_DEPTH``. Both counts are now bounded by ``VC_DEPTH``.
+* In the seventh, the snoop VC of the east input was in unicast mode and
+  owned an output. A snoop head without the broadcast bit had been waiting
+  in the east retry buffer. The harness requires the bit of the flits that
+  the senders send, and the step left the retry buffer free. Every snoop
+  flit in the VC buffers, in the east retry buffer and in SA at E, and the
+  open snoop packet of each sender, must now carry the broadcast bit.
 
-The base case and the step run in parallel. The three runs took 471 s,
-320 s and 342 s of wall time (406 s, 361 s and 422 s of processor time),
-outside ``make formal`` and not pinned. A run with only the credit,
+An eighth run, with the broadcast-bit invariants, held its base case in
+about 290 s. Its induction step waited more than 15 minutes on one solver
+call and was stopped undecided after 19 minutes of wall time, so it is not
+known whether the task closes with these invariants.
+
+The base case and the step run in parallel. The first three runs took
+471 s, 320 s and 342 s of wall time (406 s, 361 s and 422 s of processor
+time), outside ``make formal`` and not pinned. The fourth to seventh took
+379 s, 392 s, 483 s and 921 s (605 s, 583 s, 635 s and 1,085 s of processor
+time), on six cores shared with other jobs. A run with only the credit,
 pointer, owner, NI packet, absent-input, sink and link invariants took
 152 s, and one that added the class, ST, packet-order and snoop invariants
 took 240 s.
@@ -746,9 +792,9 @@ link kind       ``smtbmc``     length 2 SMT model       33 s    pass, base case 
                 yices                                           induction step
 mesh bmc        ``abc bmc3``   7        25,048 /        skipped not run, see below
                                         1,089,110
-router kind     ``smtbmc``     length 4 SMT model       342 s   not in ``make formal``,
+router kind     ``smtbmc``     length 4 SMT model       921 s   not in ``make formal``,
                 yices                                           base case holds, induction
-                                                                step fails on a tracked-flit
+                                                                step fails on the snoop VC
                                                                 invariant
 router inv      as router bmc  8        not recorded    324 s   not in ``make formal``,
                                                                 no invariant fails in
@@ -762,8 +808,9 @@ of wall time and 866 s of processor time. With it, on the RTL with the split
 input unit and not pinned (load average 13 to 16), ``make formal`` passed 7
 of 7 in 1,299 s of wall time and 1,980 s of processor time, the mesh task
 setting the wall time. The mesh time in the table is from that run, the
-other times are from the pinned run. The router ``kind`` time is from its
-own run outside ``make formal``, not pinned, under a load of about 25.
+other times are from the pinned run. The router ``kind`` row is its last
+finished run, outside ``make formal`` and on six cores shared with other
+jobs.
 
 The run before the mesh was left out, with the same pinning, took 1,537 s
 of wall time and 2,073 s of processor time, 7 passed and 0 failed. The mesh

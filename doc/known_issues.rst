@@ -496,19 +496,21 @@ Not built or not run
   turning, with no replay because the router harness has no damage. The
   router task ``kind`` (k-induction at length 4, outside ``make formal``)
   holds the credit, ownership, packet-order, snoop, C-bit, tracked-flit and
-  east link invariants of ``doc/formal.rst``. Its base case holds, and in
-  its last run the induction step failed on the check that a sent tracked
-  flit has exactly one copy for each port of its route. The second tracked
-  flit, an M_REQ head first in its L VC, was dropped by the L input on a
-  registered drop decision that the route of the flit does not give. That
-  state has not been analysed, so it is not known whether it is reachable.
-  The bounded task
-  ``inv`` has not been run with the invariants added for this. The state in
-  which the L output's VC of one class is owned by the L input whose VC of
-  that class is in drop mode did not recur on the current RTL, and
-  ``doc/formal.rst`` explains why the drop and ownership logic gives no way
-  into it. Until ``kind`` closes, the packet, tracked-flit and C-bit checks
-  hold only to the depths of ``bmc`` and ``ni_reset``.
+  east link invariants of ``doc/formal.rst``. Its base case holds. Its
+  induction step has failed in every finished run, each time on a gap in the
+  harness (a missing invariant, and once a wrong order check) and never on a
+  design fault. The drop of a tracked M_REQ head on a registered drop
+  decision came from a buffered copy whose route fields the harness left
+  free, and the registered decision matched that copy. The last finished run
+  failed on a snoop head without the broadcast bit in the east retry buffer,
+  and the run with the invariant for it was stopped undecided after 19
+  minutes. The bounded task ``inv`` has not been run with the invariants
+  added for these runs. The state in which the L output's VC of one class is
+  owned by the L input whose VC of that class is in drop mode did not recur
+  on the current RTL, and ``doc/formal.rst`` explains why the drop and
+  ownership logic gives no way into it. Until ``kind`` closes, the packet,
+  tracked-flit and C-bit checks hold only to the depths of ``bmc`` and
+  ``ni_reset``.
 * The 2x2 mesh proof is bounded at depth 7, six cycles after reset. Frame 6
   alone took 311 s in the pinned ``make formal`` run of ``doc/formal.rst``,
   and frame 7 was stopped undecided after 19 minutes in an earlier run, so
