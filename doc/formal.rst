@@ -481,8 +481,9 @@ took 240 s.
 The task ``inv`` checks the same harness and invariants as a bounded run
 from reset (``abc bmc3`` after ``dc2``, ``scorr``, ``dc2``, depth 8). With
 the credit, pointer, owner, NI packet, absent-input, sink and link
-invariants alone it passed in 324 s. It has not been run with the
-invariants added since.
+invariants alone it passed in 324 s. With every invariant above, a run
+found no failing assertion in frames 0 to 4 and was stopped in frame 5,
+after 11 minutes of wall time, so depth 8 has not been reached with them.
 
 Drop mode and VC ownership
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

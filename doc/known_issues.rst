@@ -504,8 +504,8 @@ Not built or not run
   free, and the registered decision matched that copy. The last finished run
   failed on a snoop head without the broadcast bit in the east retry buffer,
   and the run with the invariant for it was stopped undecided after 19
-  minutes. The bounded task ``inv`` has not been run with the invariants
-  added for these runs. The state in which the L output's VC of one class is
+  minutes. With them the bounded task ``inv`` found no failure in frames
+  0 to 4 and was stopped in frame 5. The state in which the L output's VC of one class is
   owned by the L input whose VC of that class is in drop mode did not recur
   on the current RTL, and ``doc/formal.rst`` explains why the drop and
   ownership logic gives no way into it. Until ``kind`` closes, the packet,
