@@ -111,6 +111,23 @@ Failing tests
        Once acks flow freely the snoops wait instead, and the cause of that
        wait has not been traced. A mesh test with snoops only and no acks
        delivered every copy within 722 cycles with the same change.
+
+       A probe bound to every input unit of the 4x4 top level traced that
+       wait to the acquisition round robin, whose one pointer serves every
+       output of a router. Tiles 3, 7, 11 and 15 reach the rest of the
+       spanning tree only through the W port of router (3,0). Between cycles
+       2,271 and 3,900 the W input of (3,0) won 274 acquisitions, the L
+       input 11 and the N input none, because in the rare cycles in which
+       the W port had room the pointer favoured L. The full N buffer took
+       the snoop credits of (3,1), and the L input of tile 15 had no snoop
+       credit toward (3,2) for 8,653 cycles. Serving aged snoop heads first
+       in a round robin of their own cut the longest wait of a snoop VC to
+       2,282 cycles and the errors at a 4,096-cycle timeout from 32 to 12,
+       but raised them at the 1,024-cycle timeout from 164 to 197, and the
+       router then met the clock by +0.02 ns register to register and
+       missed it by 0.38 ns from ports (``make synth-router-m1``). That
+       change is not in the RTL either. A pointer per output port, or
+       priority for a head that asked and lost, has not been tried.
    * - ``router`` and ``router_small`` ``ack_behind_blocked_snoop``
      - 60 single-flit acks from L to E wait behind a snoop head from L whose
        port N has fewer credits than a packet. At the product size 24 of the
@@ -155,6 +172,15 @@ Failing tests
        because the target NI's refusals and GRANTs then set the order. The
        RTL with the age grades has not run on the 8x8 mesh. The test
        passes on the 2x2 and 4x4 meshes.
+   * - ``top8`` ``mem_busy``
+     - ``make test-full-top`` on 554c109, the RTL before the M_REQ age
+       grades, counted 275 errors. From cycle 16,465, 16,384 cycles after
+       the load began, requests of far tiles (40 to 60 among them) ended
+       with SLVERR at the target NI's entry timeout, the longest wait from
+       address to response was 23,870 cycles (tile 56), and the log held 32
+       entry timeouts with 177 records overflowed. This is the unfair
+       service of ``mem_hot`` below. The test has not run at 8x8 on the
+       RTL with the age grades.
    * - ``top8`` ``mem_hot``
      - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
        test-full-top`` runs it), which has the 64 grant slots, miss levels
@@ -343,12 +369,12 @@ Missed targets
        +1.11 ns and +0.40 ns) meet the clock.
    * - ``make pnr``
      - Not run to the end. Of the ten runs only the input unit of the N
-       port has been laid out (``make pnr PNR_TOP=input_n`` on fc08a7d).
-       It was placed, its clock tree built with hold repaired and its nets
-       globally routed without overflow (worst setup slack +11.5 ps and
-       worst hold slack +2.3 ps over both corners), but detailed routing
-       had not finished (7,043 violations after its first iteration), so
-       there is no layout figure of setup, hold or DRC after routing.
+       port has been laid out (``make pnr PNR_TOP=input_n`` on fc08a7d),
+       and it closes: worst setup slack +44 ps at WC, worst hold slack
+       +1 ps at BC, no DRC or antenna violation after detailed routing,
+       27,776 cells at 57.9% utilization (see the implementation chapter).
+       Its detailed routing alone took 1 hour 57 minutes on a loaded
+       machine, so the ten runs do not fit one working day here.
        The other five input units, the router, both NIs and the mesh have
        not been laid out. Every run takes ``FLIT_WIDTH`` 192, the narrowest
        width that holds the memory header, and ``DATA_WIDTH`` 64. At that
@@ -400,9 +426,14 @@ Missed targets
        dv/tb/run.sh``, load capped at 0.264). If every class is saturated
        toward one tile at once, no drain order fits in 2,000 cycles, and the
        sequence aborts at its drain timeout.
-   * - CI within half an hour on two cores
-     - Not met by the estimate from the processor time of each target
-       (README and ``doc/testbench.rst``). The proofs, the testbenches of
+   * - CI within half an hour on two cores, and within the 60 minutes
+       that CI may take
+     - Not met. ``.ci/run`` on a clean clone of 8a38e8f, pinned to two
+       cores of a machine whose other six cores ran a layout and six 8x8
+       simulations, passed in 3,948 s (66 minutes). The estimate from the
+       processor time of each target is about 58 minutes on an idle
+       machine (README and ``doc/testbench.rst``), and no idle two-core run
+       has been made. The proofs, the testbenches of
        the 2x2 top level and the 4x4 mesh, and the mutant copies take most
        of it. The 2x2 mesh proof spends most of its time in Yosys preparing
        its model (``doc/formal.rst``).
