@@ -12,7 +12,7 @@ ni_reset: mode bmc
 bmc: depth 9
 ni_reset: depth 8
 kind: mode prove
-kind: depth 4
+kind: depth 1
 inv: aigsmt none
 inv: mode bmc
 inv: depth 8

@@ -520,6 +520,7 @@ module ynk_formal_router #(
   wire [RC_W-1:0] out_credit[NP][NUM_VC];
   wire [NUM_VC-1:0] out_owned[NP];
   wire [NUM_VC-1:0] out_hold[NP];
+  wire [NUM_VC-1:0] in_pick[NP];
   wire [`YNK_PORT_WIDTH-1:0] out_owner[NP][NUM_VC];
   wire [NP-1:0] st_valid;
   wire [NP-1:0] st_sink;
@@ -531,6 +532,7 @@ module ynk_formal_router #(
     for (port_index = 0; port_index < NP; port_index = port_index + 1) begin : g_state
       assign in_open[port_index] = u_router.g_in[port_index].u_input.open_reg;
       assign in_closing[port_index] = u_router.g_in[port_index].u_input.closing_reg;
+      assign in_pick[port_index] = u_router.g_in[port_index].u_input.pick_reg;
       assign out_owned[port_index] = u_router.g_out[port_index].u_output.owner_valid_reg;
       assign out_hold[port_index] = u_router.g_out[port_index].u_output.hold_reg;
       assign st_valid[port_index] = u_router.g_out[port_index].u_output.st_valid;
@@ -666,13 +668,12 @@ module ynk_formal_router #(
   );
 
   // Credits plus occupancy, exclusive ownership and packet state
-  integer lane;
-  integer port;
-  integer owner;
-  integer offset;
-  always @(posedge clk) begin
+  // The invariants are checked in the state they describe, because a clocked
+  // assertion is checked a cycle late and the induction step would then
+  // start from a state that they do not constrain.
+  always @(*) begin
     if (rst_n && started_reg) begin
-      for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
+      for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
         // Sender credits at L against the L input
         // Bound each term on its own, because the 4-bit sums below wrap.
         assert (in_count[PORT_L][lane] <= RC_W'(VC_DEPTH));
@@ -697,7 +698,7 @@ module ynk_formal_router #(
         assert (e_credit_reg[lane] + in_unsent[lane] + COUNT_W'(in_count[PORT_E][lane]) +
             in_returning[lane] == COUNT_W'(VC_DEPTH));
 
-        for (port = 0; port < NP; port = port + 1) begin
+        for (int port = 0; port < NP; port = port + 1) begin
           // Buffer pointers follow the count
           assert (in_count[port][lane] <= RC_W'(VC_DEPTH));
           assert (in_wr[port][lane] == PTR_W'(in_rd[port][lane] + PTR_W'(in_count[port][lane])));
@@ -711,13 +712,13 @@ module ynk_formal_router #(
             end
             if (in_mode[port][lane] == MODE_UNI) begin
               assert (in_out[port][lane] < NP);
-              for (owner = 0; owner < NP; owner = owner + 1) begin
+              for (int owner = 0; owner < NP; owner = owner + 1) begin
                 if (in_out[port][lane] == owner) begin
                   assert (out_owned[owner][lane] && (out_owner[owner][lane] == port));
                 end
               end
             end
-            for (owner = 0; owner < NP; owner = owner + 1) begin
+            for (int owner = 0; owner < NP; owner = owner + 1) begin
               if (out_owned[owner][lane] && (out_owner[owner][lane] == port)) begin
                 assert ((in_mode[port][lane] == MODE_UNI) && (in_out[port][lane] == owner));
               end
@@ -726,7 +727,7 @@ module ynk_formal_router #(
         end
 
         // No output sinks, because no link fails and the NI is not reset
-        for (port = 0; port < NP; port = port + 1) begin
+        for (int port = 0; port < NP; port = port + 1) begin
 `ifdef NI_RESET
           if (port != PORT_L) begin
             assert (out_hold[port][lane] == 1'b0);
@@ -737,7 +738,7 @@ module ynk_formal_router #(
         end
 
         // Absent links bring no flit
-        for (port = 0; port < NP; port = port + 1) begin
+        for (int port = 0; port < NP; port = port + 1) begin
           if ((port != PORT_L) && (port != PORT_E)) begin
             assert (in_count[port][lane] == '0);
             assert (in_mode[port][lane] == MODE_IDLE);
@@ -746,8 +747,8 @@ module ynk_formal_router #(
         end
 
         // Live buffer slots hold flits of their own class
-        for (port = 0; port < NP; port = port + 1) begin
-          for (offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+        for (int port = 0; port < NP; port = port + 1) begin
+          for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
             if (offset < in_count[port][lane]) begin
               assert (slot_ctrl[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))][`YNK_RF_CLS] == lane);
             end
@@ -765,7 +766,7 @@ module ynk_formal_router #(
         end else begin
           assert (l_open_reg[lane] == in_open[PORT_L][lane]);
         end
-        for (port = 0; port < NP; port = port + 1) begin
+        for (int port = 0; port < NP; port = port + 1) begin
           if (port != PORT_L) begin
             assert (!in_closing[port][lane]);
           end
@@ -775,7 +776,7 @@ module ynk_formal_router #(
   end
 
   // Absent ports stay quiet, and the ST flit is the one its output counted
-  always @(posedge clk) begin
+  always @(*) begin
     if (rst_n && started_reg) begin
       for (int port = 0; port < NP; port = port + 1) begin
         if ((port != PORT_L) && (port != PORT_E)) begin
@@ -787,6 +788,9 @@ module ynk_formal_router #(
         for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
           if (in_mode[port][lane] == MODE_UNI) begin
             assert ((in_out[port][lane] == PORT_E) || (in_out[port][lane] == PORT_L));
+            if (port == PORT_E) begin
+              assert (in_out[port][lane] == PORT_L);
+            end
           end
         end
         if (st_valid[port]) begin
@@ -795,8 +799,11 @@ module ynk_formal_router #(
           for (int source = 0; source < NP; source = source + 1) begin
             if (st_sel[port][source]) begin
               assert (st_vc[source] == st_cls[port]);
-              assert (st_synth[source] ||
-                  (slot_ctrl[source][st_vc[source]][st_slot[source]][`YNK_RF_CLS] == st_cls[port]));
+              if (st_synth[source]) begin
+                assert (st_synth_ctrl[source][`YNK_RF_CLS] == st_cls[port]);
+              end else begin
+                assert (slot_ctrl[source][st_vc[source]][st_slot[source]][`YNK_RF_CLS] == st_cls[port]);
+              end
             end
           end
         end
@@ -805,7 +812,9 @@ module ynk_formal_router #(
         assert (l_out_cls < NUM_VC);
       end
 `ifndef NI_RESET
+      // Only a VC closing after an NI reset synthesizes a tail
       assert (!l_wait_reg);
+      assert (st_synth == '0);
 `endif
     end
   end
@@ -900,6 +909,44 @@ module ynk_formal_router #(
     end
   end
 
+  // Port bounds and quiet links in the state they describe
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+        assert (e_credit_reg[lane] <= COUNT_W'(VC_DEPTH));
+        assert (held_reg[OUT_E][lane] <= COUNT_W'(VC_DEPTH));
+        assert (held_reg[OUT_L][lane] <= COUNT_W'(VC_DEPTH));
+        assert (in_unsent[lane] <= COUNT_W'(VC_DEPTH));
+        assert (out_unsent[lane] <= COUNT_W'(VC_DEPTH));
+        assert (in_returning[lane] <= COUNT_W'(VC_DEPTH));
+        assert (out_returning[lane] <= COUNT_W'(VC_DEPTH));
+      end
+      assert (!u_router.g_link[0].u_tx.failed_reg && !u_router.g_link[0].u_rx.failed_reg);
+      assert (!u_router.g_link[2].u_tx.failed_reg && !u_router.g_link[2].u_rx.failed_reg);
+      assert (!u_router.g_link[3].u_tx.failed_reg && !u_router.g_link[3].u_rx.failed_reg);
+      // Keep a retry entry for the flit in ST at E
+      if (st_valid[PORT_E] && !st_sink[PORT_E]) begin
+        assert (u_router.g_link[DIR_E].u_tx.free_reg != '0);
+      end
+      // Mark the east arrival exactly when the receive register holds the expected flit
+      assert (sa_valid[PORT_E] == u_router.g_link[DIR_E].u_rx.sa_in_order);
+
+      assert (!u_router.g_link[0].sink_reg && !u_router.g_link[1].sink_reg);
+      assert (!u_router.g_link[2].sink_reg && !u_router.g_link[3].sink_reg);
+    end
+  end
+
+  // A head granted in the last cycle is in ST
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      for (int port = 0; port < NP; port = port + 1) begin
+        if (u_grant.head_granted_reg[port]) begin
+          assert (st_valid[port] && st_ctrl[port][`YNK_RF_HEAD]);
+        end
+      end
+    end
+  end
+
   // Packet order from each output to the flits delivered there
   // A snoop VC is also owned from its acquisition until the head copy is
   // granted, so only one direction holds for it.
@@ -982,6 +1029,9 @@ module ynk_formal_router #(
           assert (snoop_set[port] != '0);
           assert ((snoop_set[port] & ~(NP'(1) << PORT_E | NP'(1) << PORT_L)) == '0);
           assert ((snoop_pend[port] & ~snoop_set[port]) == '0);
+          if (port == PORT_E) begin
+            assert (!snoop_set[port][PORT_E]);
+          end
           if (snoop_set[port][PORT_E]) begin
             assert (east_conn(SNOOP));
           end
@@ -1199,6 +1249,10 @@ module ynk_formal_router #(
   always @(*) begin
     if (rst_n && started_reg) begin
       for (int port = 0; port < NP; port = port + 1) begin
+        // Keep the registered pick and pop at one VC at most
+        assert ((in_pick[port] & (in_pick[port] - 1'b1)) == '0);
+        assert ((popped[port] & (popped[port] - 1'b1)) == '0);
+
         for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
           logic [CTRL_W-1:0] first;
           first = slot_ctrl[port][lane][in_rd[port][lane]];
