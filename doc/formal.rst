@@ -11,10 +11,12 @@ bind and run in Verilator.
 
 Every property of the link pair except its latency bound is proved for
 every depth, the failure properties with ``abc pdr`` and the flit path by
-k-induction with ``smtbmc`` and yices. The router and mesh runs are bounded model checks with
-``abc bmc3`` and state their depth, and the router task ``kind`` shows how
-far induction gets on the router. The section on what is left out says what
-is still bounded and why.
+k-induction with ``smtbmc`` and yices. The router properties without NI
+resets are proved for every depth by k-induction with ``smtbmc`` and
+bitwuzla (router task ``kind``).
+The router run with NI resets and the mesh run are bounded model checks
+with ``abc bmc3`` and state their depth. The section on what is left out
+says what is still bounded and why.
 
 Running the proofs
 ------------------
@@ -27,10 +29,10 @@ which calls ``dv/formal/run.sh``. The script runs the proof tasks two at a
 time, writes each run to ``build/formal/<proof>_<task>`` with its log
 ``build/formal/<proof>_<task>.log`` next to it, prints ``PASS`` or ``FAIL``
 per task as it ends, and finishes with ``N passed, N failed``. It exits
-non-zero when a tool is missing (sby, Yosys, ABC, yosys-smtbmc or yices),
-when a task reports anything other than PASS (a failed assertion, an
-undecided proof or an error), when a task passes its time limit, or when a
-task leaves no verdict.
+non-zero when a tool is missing (sby, Yosys, ABC, yosys-smtbmc, yices or
+bitwuzla), when a task reports anything other than PASS (a failed
+assertion, an undecided proof or an error), when a task passes its time
+limit, or when a task leaves no verdict.
 
 The 2x2 mesh task runs first, because it is the longest, and it runs in
 ``make formal`` and in CI. For a quick local run without it you set::
@@ -39,10 +41,11 @@ The 2x2 mesh task runs first, because it is the longest, and it runs in
 
 which prints that the mesh task was skipped and counts it as skipped.
 
-The router tasks ``kind`` and ``inv`` are not part of ``make formal``,
-because the induction step of ``kind`` fails (see the section on router
-induction). You run them with ``sby -f ynk_formal_router.sby kind inv``
-from ``dv/formal``.
+The router task ``kind`` takes the place of the router task ``bmc`` in
+``make formal``, because it proves the same properties for every depth. The
+tasks ``bmc`` and ``inv`` stay in the proof file and are not run by ``make
+formal``. You run them with ``sby -f ynk_formal_router.sby bmc inv`` from
+``dv/formal``.
 
 ===================== ============ =============================================
 Variable              Default      Meaning
@@ -297,13 +300,19 @@ writer reads.
 Router induction
 ~~~~~~~~~~~~~~~~
 
-The task ``kind`` runs the router harness with k-induction (``smtbmc`` with
-yices, induction length 4). It checks every property of the router table,
+The task ``kind`` proves the router harness by k-induction (``smtbmc`` with
+bitwuzla, induction length 1). It checks every property of the router table,
 with ``l_ni_reset`` held low, so the check that nothing is handed to an NI
 in reset holds only to the depth of ``ni_reset``. The task adds these
-invariants as assertions. The east link invariants come from
-``ynk_formal_link_inv``, which states the link pair invariants for a
-fault-free channel and is placed once per direction.
+invariants as assertions, and the proof covers them too. The east link
+invariants come from ``ynk_formal_link_inv``, which states the link pair
+invariants for a fault-free channel and is placed once per direction.
+
+Every invariant is written in a combinational block (``always @(*)``).
+Yosys checks an assertion in a clocked block in the cycle after the state
+it reads, so the first state of an induction step would not be held to a
+clocked invariant at all. The router properties themselves stay clocked,
+and the combinational invariants of the same state imply them.
 
 ================================================= ======================================
 Invariant                                         Statement
@@ -330,13 +339,28 @@ buffer classes                                    every flit held in a VC buffer
 flit in ST                                        it comes from the L or the east input,
                                                   whose ST select names a slot that
                                                   holds a flit of the class its output
-                                                  counted
+                                                  counted. Without NI resets no input
+                                                  synthesizes a tail, and a synthesized
+                                                  tail has that class too. A flit in ST
+                                                  at E has a free entry in the east
+                                                  retry buffer
+head departure                                    a head granted in the last cycle is in
+                                                  ST with its head bit set
+pick and pop                                      the registered VC pick and the register
+                                                  of the VC popped in the last cycle each
+                                                  name one VC at most
+east arrival                                      the east input marks a flit in SA
+                                                  exactly when its receive register
+                                                  holds the expected flit
 output VC owner                                   a unicast packet open at an input owns
                                                   the VC of its output port, which is L
                                                   or E, and an owned output VC names an
                                                   input port whose packet is open toward
                                                   it. Only the snoop VC takes the
-                                                  broadcast mode
+                                                  broadcast mode. A packet at the east
+                                                  input leaves only through L, and its
+                                                  snoop set leaves out E, because route
+                                                  compute drops a U-turn
 snoop VC                                          an input in broadcast mode owns the
                                                   snoop VC of every port of its set
                                                   whose copy is still owed, and of every
@@ -408,19 +432,39 @@ NI packet state                                   the NI and the L input agree o
                                                   VCs hold an open packet
 absent links                                      the N, S and W inputs stay empty and
                                                   idle with nothing in their receive
-                                                  stage, and the N, S and W outputs have
-                                                  no owner and no flit in ST
-no sink                                           no output holds a VC in its sink or
-                                                  sinks a flit in ST, and the NI never
+                                                  stage, the N, S and W outputs have
+                                                  no owner and no flit in ST, and
+                                                  their link ends have not failed
+port bounds                                       the east sender credits, the flits held
+                                                  at each output, the retry entries not
+                                                  yet accepted and the credits on their
+                                                  way each stay within ``VC_DEPTH`` per
+                                                  VC, because the 4-bit sums above wrap
+no sink                                           no link sinks, no output holds a VC in
+                                                  its sink or sinks a flit in ST, and
+                                                  the NI never
                                                   waits, because no link fails and the
                                                   task has no NI reset
 east link                                         the link pair invariants above, and
                                                   no link end fails
 ================================================= ======================================
 
-The task does not close yet, and ``make formal`` does not run it. Its runs
-ended as follows. In every one the base case held for 4
-steps, and no step failure showed a design fault.
+The task passes, base case and induction step, and ``make formal`` runs it.
+On a machine shared with other builds and not pinned, a run with bitwuzla
+took 387 s of wall time and 424 s of processor time. Yosys took 160 s to
+read and prepare the model, the base case passed in 53 s, and the
+induction step took 226 s, of which 154 s went to its last solver call.
+With yices the same proof took 683 s of wall time and 739 s of processor
+time, 569 s of it in the induction step, so the task uses bitwuzla.
+
+Getting there took the runs below. In every one the base case held, and
+no step failure showed a design fault. Each step failure started from a
+state that an invariant added for it now excludes, and the proof shows
+those invariants hold in every state reachable from reset, so none of the
+start states is reachable.
+
+The first seven runs used an induction length of 4 and clocked invariant
+blocks.
 
 * In the first, the induction step failed on one tracked-flit invariant,
   with no other assertion broken in its counterexample. A copy of the first
@@ -466,24 +510,44 @@ steps, and no step failure showed a design fault.
 
 An eighth run, with the broadcast-bit invariants, held its base case in
 about 290 s. Its induction step waited more than 15 minutes on one solver
-call and was stopped undecided after 19 minutes of wall time, so it is not
-known whether the task closes with these invariants.
+call and was stopped undecided after 19 minutes of wall time.
+
+The later runs used an induction length of 1, where each failing step
+ended within 90 s.
+
+* In the ninth, the step failed on the class of the flit in ST. The
+  invariant blocks were still clocked, so the start state of the step was
+  held to none of them. From then on they are combinational, and the head
+  departure, pick and pop, port bound and link-end rows were added for
+  state that the clocked runs had held through their history.
+* In the tenth, the east credit sum failed. The flit in ST at E came from
+  the L input as a synthesized tail of another class, which needs an NI
+  reset. The ST row now covers synthesized tails.
+* In the eleventh, the router's east transmitter took the flit in ST into a
+  full retry buffer. The allocator grants E only while a retry entry is
+  free beyond the flit already in ST, so the ST row now requires a free
+  entry.
+* In the twelfth, the router's east receiver accepted the expected flit
+  while the east input had not marked it in SA, so the flit was counted
+  by the link and never written into a VC. The east arrival row was added,
+  and the U-turn bounds of the east input with it.
+* The thirteenth passed with yices, and the fourteenth with bitwuzla.
 
 The base case and the step run in parallel. The first three runs took
 471 s, 320 s and 342 s of wall time (406 s, 361 s and 422 s of processor
 time), outside ``make formal`` and not pinned. The fourth to seventh took
 379 s, 392 s, 483 s and 921 s (605 s, 583 s, 635 s and 1,085 s of processor
-time), on six cores shared with other jobs. A run with only the credit,
-pointer, owner, NI packet, absent-input, sink and link invariants took
-152 s, and one that added the class, ST, packet-order and snoop invariants
-took 240 s.
+time), on six cores shared with other jobs. The ninth to twelfth each took
+about 200 s of wall time.
 
 The task ``inv`` checks the same harness and invariants as a bounded run
-from reset (``abc bmc3`` after ``dc2``, ``scorr``, ``dc2``, depth 8). With
-the credit, pointer, owner, NI packet, absent-input, sink and link
-invariants alone it passed in 324 s. With every invariant above, a run
-found no failing assertion in frames 0 to 4 and was stopped in frame 5,
-after 11 minutes of wall time, so depth 8 has not been reached with them.
+from reset (``abc bmc3`` after ``dc2``, ``scorr``, ``dc2``, depth 8), which
+gives a trace from reset when an invariant is changed and fails. It is not
+part of ``make formal`` and was not run on the invariants of the passing
+proof. With the credit, pointer, owner, NI packet, absent-input, sink and
+link invariants alone it passed in 324 s, and with the broadcast-bit
+invariants a run found no failing assertion in frames 0 to 4 and was
+stopped in frame 5 after 11 minutes.
 
 Drop mode and VC ownership
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -503,9 +567,10 @@ grant of a tail. The logic that does this is the same in both versions of
 the input unit. Read this way, no step from a state that meets the owner
 invariant leads into that state, yet the induction step found one. Its
 trace was not kept and the step did not recur on this RTL, so how it got
-there is not known, and no design fault was found. The owner invariant is
-part of the task, so the state is proved unreachable only when the task
-closes.
+there is not known, and no design fault was found. That run had clocked
+invariant blocks and no invariant for the one-hot pick. The owner
+invariant is part of the task, which now passes, so the state is
+unreachable from reset in this harness.
 
 On the RTL of these runs the first step failures were different, and each
 was a state that one of the added invariants excludes:
@@ -744,10 +809,11 @@ What is left out
   with the CRC model, and ``bmc`` checks it with the real CRC to depth 15,
   which covers a damaged flit, its nack over the five-cycle ack loop and the
   replay that follows.
-* Unbounded proofs of the router and the mesh. The router depth is set out
-  in the section on the router depth, and the router task ``kind`` in the
-  section on router induction. Both bounded depths are set by the solver
-  time, which grows by three to five times with every cycle added.
+* Unbounded proofs of the router with NI resets and of the mesh. The task
+  ``kind`` holds ``l_ni_reset`` low, so ``ni_reset`` stays bounded at
+  depth 8 (see the section on the router depth). Both bounded depths are
+  set by the solver time, which grows by three to five times with every
+  cycle added.
 * Liveness beyond the link latency bound. No proof shows that a router
   grants every waiting flit.
 * The heartbeat flit (sent after 63 idle cycles), the heartbeat timeout and

@@ -518,30 +518,19 @@ Not built or not run
   four-entry retry buffer ends with its last flit accepted 8 cycles after
   the damaged flit was on the wire, so depth 15 holds such a replay of flits
   written from the first cycle after reset.
-* The router proof is bounded at depth 9, and at depth 8 with NI resets.
-  Depth 10 was given up on the router that builds every SA request from
-  registers, because its frame 9 did not end within the 1,800 s limit.
-  ``doc/formal.rst`` says what depth 9 holds: a three-flit packet injected
-  whole at L with the next head behind it, both inputs contending for the L
-  output VCs, and the credit loops of the L input and the east output
-  turning, with no replay because the router harness has no damage. The
-  router task ``kind`` (k-induction at length 4, outside ``make formal``)
-  holds the credit, ownership, packet-order, snoop, C-bit, tracked-flit and
-  east link invariants of ``doc/formal.rst``. Its base case holds. Its
-  induction step has failed in every finished run, each time on a gap in the
-  harness (a missing invariant, and once a wrong order check) and never on a
-  design fault. The drop of a tracked M_REQ head on a registered drop
-  decision came from a buffered copy whose route fields the harness left
-  free, and the registered decision matched that copy. The last finished run
-  failed on a snoop head without the broadcast bit in the east retry buffer,
-  and the run with the invariant for it was stopped undecided after 19
-  minutes. With them the bounded task ``inv`` found no failure in frames
-  0 to 4 and was stopped in frame 5. The state in which the L output's VC of one class is
-  owned by the L input whose VC of that class is in drop mode did not recur
-  on the current RTL, and ``doc/formal.rst`` explains why the drop and
-  ownership logic gives no way into it. Until ``kind`` closes, the packet,
-  tracked-flit and C-bit checks hold only to the depths of ``bmc`` and
-  ``ni_reset``.
+* The router proof with NI resets (task ``ni_reset``) is bounded at depth
+  8. Without NI resets the router properties are proved for every depth by
+  k-induction at length 1 (task ``kind`` in ``make formal``), which took
+  the place of the bounded task ``bmc`` (depth 9). The proof uses the CRC
+  model, a fault-free east link and the reduced sizes of ``doc/formal.rst``,
+  and it leaves out the M, N, S and W ports beyond staying quiet, link
+  failure and drain exclusion. Every step failure on the way was a gap in
+  the harness invariants and none was a design fault. The state in which
+  the L output's VC of one class is owned by the L input whose VC of that
+  class is in drop mode is excluded by the proved owner invariant. The
+  check that nothing is handed to an NI in reset, and every property with
+  NI resets, still hold only to depth 8. The bounded task ``inv`` has not
+  been run with the invariants of the passing proof.
 * The 2x2 mesh proof is bounded at depth 7, six cycles after reset. Frame 6
   alone took 311 s in the pinned ``make formal`` run of ``doc/formal.rst``,
   and frame 7 was stopped undecided after 19 minutes in an earlier run, so

@@ -10,7 +10,7 @@ out="$(cd "${FORMAL_BUILD:-${root}/build/formal}" && pwd)"
 
 # Proof file and task of every run, longest first
 runs=(
-  "ynk_formal_router.sby bmc"
+  "ynk_formal_router.sby kind"
   "ynk_formal_router.sby ni_reset"
   "ynk_formal_link.sby bmc"
   "ynk_formal_link.sby failure"
@@ -29,7 +29,7 @@ else
 fi
 
 # Fail at once when a tool is missing
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla; do
   if ! command -v "${tool}" >/dev/null 2>&1; then
     echo "FAIL formal: ${tool} not found"
     echo "0 passed, ${#runs[@]} failed"

@@ -20,7 +20,7 @@ inv: depth 8
 [engines]
 bmc: abc dc2; scorr; dc2; bmc3
 ni_reset: abc dc2; scorr; dc2; bmc3
-kind: smtbmc yices
+kind: smtbmc bitwuzla
 inv: abc dc2; scorr; dc2; bmc3
 
 [script]

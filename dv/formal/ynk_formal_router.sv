@@ -909,9 +909,10 @@ module ynk_formal_router #(
     end
   end
 
-  // Port bounds and quiet links in the state they describe
+  // Port bounds, link ends and the east arrival
   always @(*) begin
     if (rst_n && started_reg) begin
+      // Bound every term of the wrapping sums above
       for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
         assert (e_credit_reg[lane] <= COUNT_W'(VC_DEPTH));
         assert (held_reg[OUT_E][lane] <= COUNT_W'(VC_DEPTH));
@@ -921,18 +922,21 @@ module ynk_formal_router #(
         assert (in_returning[lane] <= COUNT_W'(VC_DEPTH));
         assert (out_returning[lane] <= COUNT_W'(VC_DEPTH));
       end
+
+      // Keep absent links up and every link out of its sink
       assert (!u_router.g_link[0].u_tx.failed_reg && !u_router.g_link[0].u_rx.failed_reg);
       assert (!u_router.g_link[2].u_tx.failed_reg && !u_router.g_link[2].u_rx.failed_reg);
       assert (!u_router.g_link[3].u_tx.failed_reg && !u_router.g_link[3].u_rx.failed_reg);
+      assert (!u_router.g_link[0].sink_reg && !u_router.g_link[1].sink_reg);
+      assert (!u_router.g_link[2].sink_reg && !u_router.g_link[3].sink_reg);
+
       // Keep a retry entry for the flit in ST at E
       if (st_valid[PORT_E] && !st_sink[PORT_E]) begin
         assert (u_router.g_link[DIR_E].u_tx.free_reg != '0);
       end
-      // Mark the east arrival exactly when the receive register holds the expected flit
-      assert (sa_valid[PORT_E] == u_router.g_link[DIR_E].u_rx.sa_in_order);
 
-      assert (!u_router.g_link[0].sink_reg && !u_router.g_link[1].sink_reg);
-      assert (!u_router.g_link[2].sink_reg && !u_router.g_link[3].sink_reg);
+      // Mark an east arrival when the receive register holds the expected flit
+      assert (sa_valid[PORT_E] == u_router.g_link[DIR_E].u_rx.sa_in_order);
     end
   end
 
