@@ -844,12 +844,12 @@ and AND gates, after the ABC simplification where a task has one.
 =============== ============== ======== =============== ======= ============================
 Task            Engine         Depth    Model           Time    Result
 =============== ============== ======== =============== ======= ============================
-router bmc      ABC ``dc2``,   9        4,715 / 68,593  419 s   pass, no assertion fails in
-                ``scorr``,                                      frames 0 to 8
+router kind     ``smtbmc``     length 1 SMT model       260 s   pass, base case and
+                bitwuzla                                        induction step
+router ni_reset ABC ``dc2``,   8        4,723 / 68,851  360 s   pass, no assertion fails in
+                ``scorr``,                                      frames 0 to 7
                 ``dc2``,
                 ``bmc3``
-router ni_reset as router bmc  8        4,723 / 68,851  360 s   pass, no assertion fails in
-                                                                frames 0 to 7
 link bmc        ``abc bmc3``   15       627 / 9,087     191 s   pass, no assertion fails in
                                                                 frames 0 to 14
 link failure    ``abc pdr``    any      608 / 12,417    18 s    pass, every assertion proved
@@ -859,15 +859,15 @@ link kind       ``smtbmc``     length 2 SMT model       33 s    pass, base case 
                 yices                                           induction step
 mesh bmc        ``abc bmc3``   7        25,048 /        skipped not run, see below
                                         1,089,110
-router kind     ``smtbmc``     length 4 SMT model       921 s   not in ``make formal``,
-                yices                                           base case holds, induction
-                                                                step fails on the snoop VC
-                                                                invariant
-router inv      as router bmc  8        not recorded    324 s   not in ``make formal``,
-                                                                no invariant fails in
+router bmc      as router      9        4,715 / 68,593  419 s   not in ``make formal``,
+                ni_reset                                        which runs ``kind`` in its
+                                                                place, no assertion fails
+                                                                in frames 0 to 8
+router inv      as router      8        not recorded    324 s   not in ``make formal``,
+                ni_reset                                        no invariant fails in
                                                                 frames 0 to 7, run before
-                                                                the invariants of this
-                                                                change
+                                                                the broadcast-bit
+                                                                invariants
 =============== ============== ======== =============== ======= ============================
 
 Without the mesh task a ``make formal`` run pinned to two cores took 592 s
@@ -875,9 +875,16 @@ of wall time and 866 s of processor time. With it, on the RTL with the split
 input unit and not pinned (load average 13 to 16), ``make formal`` passed 7
 of 7 in 1,299 s of wall time and 1,980 s of processor time, the mesh task
 setting the wall time. The mesh time in the table is from that run, the
-other times are from the pinned run. The router ``kind`` row is its last
-finished run, outside ``make formal`` and on six cores shared with other
-jobs.
+router ``kind`` time is from the run below, and the other times are from
+the pinned run.
+
+With the router task ``kind`` in place of ``bmc``, ``FORMAL_MESH=0
+FORMAL_JOBS=1 make formal`` (one task at a time, not pinned, load average
+about 9.6) reported 6 passed, 0 failed, 1 skipped in 776 s of wall time and
+822 s of processor time. The router ``kind`` task took 260 s (300 s of
+processor time), ``ni_reset`` 207 s, link ``bmc`` 170 s, ``failure`` 13 s,
+``progress`` 103 s and link ``kind`` 19 s. The mesh task was not run for
+this change, which does not touch the mesh proof.
 
 The run before the mesh was left out, with the same pinning, took 1,537 s
 of wall time and 2,073 s of processor time, 7 passed and 0 failed. The mesh
