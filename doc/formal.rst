@@ -797,6 +797,13 @@ simulating it on the prepared model, from the run folder::
 Yosys then names the failed assertion by its line, and ``trace.vcd`` holds
 every harness and router signal.
 
+A failed induction step of ``kind`` leaves ``engine_0/trace_induct.vcd``,
+and the log names the failed assertion. With an induction length of 1 the
+trace has two steps: the start state, which meets every invariant and need
+not be reachable, and the state after it. Before you treat it as a design
+fault, check whether the start state breaks a rule that no invariant states
+yet, and reproduce the failure from reset with ``bmc`` or ``inv``.
+
 What is left out
 ----------------
 
