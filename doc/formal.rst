@@ -818,7 +818,11 @@ What is left out
   replay that follows.
 * Unbounded proofs of the router with NI resets and of the mesh. The task
   ``kind`` holds ``l_ni_reset`` low, so ``ni_reset`` stays bounded at
-  depth 8 (see the section on the router depth). Both bounded depths are
+  depth 8 (see the section on the router depth). A trial of ``kind`` with
+  ``NI_RESET`` defined (bitwuzla, length 1, not in the proof file) held its
+  base case, and its step failed on the check that nothing is handed to an
+  NI in reset and on the no-sink, output packet order and tracked-flit
+  rows, which are written for a router without NI resets. Both bounded depths are
   set by the solver time, which grows by three to five times with every
   cycle added.
 * Liveness beyond the link latency bound. No proof shows that a router

@@ -529,7 +529,8 @@ Not built or not run
   the L output's VC of one class is owned by the L input whose VC of that
   class is in drop mode is excluded by the proved owner invariant. The
   check that nothing is handed to an NI in reset, and every property with
-  NI resets, still hold only to depth 8. The bounded task ``inv`` has not
+  NI resets, still hold only to depth 8, because the induction invariants
+  have no form for NI resets yet (``doc/formal.rst``). The bounded task ``inv`` has not
   been run with the invariants of the passing proof.
 * The 2x2 mesh proof is bounded at depth 7, six cycles after reset. Frame 6
   alone took 311 s in the pinned ``make formal`` run of ``doc/formal.rst``,
