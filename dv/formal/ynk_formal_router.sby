@@ -12,7 +12,7 @@ ni_reset: mode bmc
 bmc: depth 9
 ni_reset: depth 8
 kind: mode prove
-kind: depth 4
+kind: depth 1
 inv: aigsmt none
 inv: mode bmc
 inv: depth 8
@@ -20,7 +20,7 @@ inv: depth 8
 [engines]
 bmc: abc dc2; scorr; dc2; bmc3
 ni_reset: abc dc2; scorr; dc2; bmc3
-kind: smtbmc yices
+kind: smtbmc bitwuzla
 inv: abc dc2; scorr; dc2; bmc3
 
 [script]

@@ -520,6 +520,7 @@ module ynk_formal_router #(
   wire [RC_W-1:0] out_credit[NP][NUM_VC];
   wire [NUM_VC-1:0] out_owned[NP];
   wire [NUM_VC-1:0] out_hold[NP];
+  wire [NUM_VC-1:0] in_pick[NP];
   wire [`YNK_PORT_WIDTH-1:0] out_owner[NP][NUM_VC];
   wire [NP-1:0] st_valid;
   wire [NP-1:0] st_sink;
@@ -531,6 +532,7 @@ module ynk_formal_router #(
     for (port_index = 0; port_index < NP; port_index = port_index + 1) begin : g_state
       assign in_open[port_index] = u_router.g_in[port_index].u_input.open_reg;
       assign in_closing[port_index] = u_router.g_in[port_index].u_input.closing_reg;
+      assign in_pick[port_index] = u_router.g_in[port_index].u_input.pick_reg;
       assign out_owned[port_index] = u_router.g_out[port_index].u_output.owner_valid_reg;
       assign out_hold[port_index] = u_router.g_out[port_index].u_output.hold_reg;
       assign st_valid[port_index] = u_router.g_out[port_index].u_output.st_valid;
@@ -666,15 +668,17 @@ module ynk_formal_router #(
   );
 
   // Credits plus occupancy, exclusive ownership and packet state
-  integer lane;
-  integer port;
-  integer owner;
-  integer offset;
-  always @(posedge clk) begin
+  // The invariants are checked in the state they describe, because a clocked
+  // assertion is checked a cycle late and the induction step would then
+  // start from a state that they do not constrain.
+  always @(*) begin
     if (rst_n && started_reg) begin
-      for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
+      for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
         // Sender credits at L against the L input
+        // Bound each term on its own, because the 4-bit sums below wrap.
         assert (in_count[PORT_L][lane] <= RC_W'(VC_DEPTH));
+        assert (l_credit_reg[lane] <= COUNT_W'(VC_DEPTH));
+        assert (l_used_reg[lane] <= COUNT_W'(VC_DEPTH));
         assert (l_used_reg[lane] == COUNT_W'(in_count[PORT_L][lane]) + COUNT_W'(l_credit_pending[lane]));
         if (l_wait_reg) begin
           assert (l_credit_reg[lane] == '0);
@@ -694,7 +698,7 @@ module ynk_formal_router #(
         assert (e_credit_reg[lane] + in_unsent[lane] + COUNT_W'(in_count[PORT_E][lane]) +
             in_returning[lane] == COUNT_W'(VC_DEPTH));
 
-        for (port = 0; port < NP; port = port + 1) begin
+        for (int port = 0; port < NP; port = port + 1) begin
           // Buffer pointers follow the count
           assert (in_count[port][lane] <= RC_W'(VC_DEPTH));
           assert (in_wr[port][lane] == PTR_W'(in_rd[port][lane] + PTR_W'(in_count[port][lane])));
@@ -708,13 +712,13 @@ module ynk_formal_router #(
             end
             if (in_mode[port][lane] == MODE_UNI) begin
               assert (in_out[port][lane] < NP);
-              for (owner = 0; owner < NP; owner = owner + 1) begin
+              for (int owner = 0; owner < NP; owner = owner + 1) begin
                 if (in_out[port][lane] == owner) begin
                   assert (out_owned[owner][lane] && (out_owner[owner][lane] == port));
                 end
               end
             end
-            for (owner = 0; owner < NP; owner = owner + 1) begin
+            for (int owner = 0; owner < NP; owner = owner + 1) begin
               if (out_owned[owner][lane] && (out_owner[owner][lane] == port)) begin
                 assert ((in_mode[port][lane] == MODE_UNI) && (in_out[port][lane] == owner));
               end
@@ -723,7 +727,7 @@ module ynk_formal_router #(
         end
 
         // No output sinks, because no link fails and the NI is not reset
-        for (port = 0; port < NP; port = port + 1) begin
+        for (int port = 0; port < NP; port = port + 1) begin
 `ifdef NI_RESET
           if (port != PORT_L) begin
             assert (out_hold[port][lane] == 1'b0);
@@ -734,7 +738,7 @@ module ynk_formal_router #(
         end
 
         // Absent links bring no flit
-        for (port = 0; port < NP; port = port + 1) begin
+        for (int port = 0; port < NP; port = port + 1) begin
           if ((port != PORT_L) && (port != PORT_E)) begin
             assert (in_count[port][lane] == '0);
             assert (in_mode[port][lane] == MODE_IDLE);
@@ -743,8 +747,8 @@ module ynk_formal_router #(
         end
 
         // Live buffer slots hold flits of their own class
-        for (port = 0; port < NP; port = port + 1) begin
-          for (offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+        for (int port = 0; port < NP; port = port + 1) begin
+          for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
             if (offset < in_count[port][lane]) begin
               assert (slot_ctrl[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))][`YNK_RF_CLS] == lane);
             end
@@ -762,7 +766,7 @@ module ynk_formal_router #(
         end else begin
           assert (l_open_reg[lane] == in_open[PORT_L][lane]);
         end
-        for (port = 0; port < NP; port = port + 1) begin
+        for (int port = 0; port < NP; port = port + 1) begin
           if (port != PORT_L) begin
             assert (!in_closing[port][lane]);
           end
@@ -772,7 +776,7 @@ module ynk_formal_router #(
   end
 
   // Absent ports stay quiet, and the ST flit is the one its output counted
-  always @(posedge clk) begin
+  always @(*) begin
     if (rst_n && started_reg) begin
       for (int port = 0; port < NP; port = port + 1) begin
         if ((port != PORT_L) && (port != PORT_E)) begin
@@ -784,6 +788,9 @@ module ynk_formal_router #(
         for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
           if (in_mode[port][lane] == MODE_UNI) begin
             assert ((in_out[port][lane] == PORT_E) || (in_out[port][lane] == PORT_L));
+            if (port == PORT_E) begin
+              assert (in_out[port][lane] == PORT_L);
+            end
           end
         end
         if (st_valid[port]) begin
@@ -792,8 +799,11 @@ module ynk_formal_router #(
           for (int source = 0; source < NP; source = source + 1) begin
             if (st_sel[port][source]) begin
               assert (st_vc[source] == st_cls[port]);
-              assert (st_synth[source] ||
-                  (slot_ctrl[source][st_vc[source]][st_slot[source]][`YNK_RF_CLS] == st_cls[port]));
+              if (st_synth[source]) begin
+                assert (st_synth_ctrl[source][`YNK_RF_CLS] == st_cls[port]);
+              end else begin
+                assert (slot_ctrl[source][st_vc[source]][st_slot[source]][`YNK_RF_CLS] == st_cls[port]);
+              end
             end
           end
         end
@@ -802,7 +812,9 @@ module ynk_formal_router #(
         assert (l_out_cls < NUM_VC);
       end
 `ifndef NI_RESET
+      // Only a VC closing after an NI reset synthesizes a tail
       assert (!l_wait_reg);
+      assert (st_synth == '0);
 `endif
     end
   end
@@ -897,6 +909,48 @@ module ynk_formal_router #(
     end
   end
 
+  // Port bounds, link ends and the east arrival
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      // Bound every term of the wrapping sums above
+      for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+        assert (e_credit_reg[lane] <= COUNT_W'(VC_DEPTH));
+        assert (held_reg[OUT_E][lane] <= COUNT_W'(VC_DEPTH));
+        assert (held_reg[OUT_L][lane] <= COUNT_W'(VC_DEPTH));
+        assert (in_unsent[lane] <= COUNT_W'(VC_DEPTH));
+        assert (out_unsent[lane] <= COUNT_W'(VC_DEPTH));
+        assert (in_returning[lane] <= COUNT_W'(VC_DEPTH));
+        assert (out_returning[lane] <= COUNT_W'(VC_DEPTH));
+      end
+
+      // Keep absent links up and every link out of its sink
+      assert (!u_router.g_link[0].u_tx.failed_reg && !u_router.g_link[0].u_rx.failed_reg);
+      assert (!u_router.g_link[2].u_tx.failed_reg && !u_router.g_link[2].u_rx.failed_reg);
+      assert (!u_router.g_link[3].u_tx.failed_reg && !u_router.g_link[3].u_rx.failed_reg);
+      assert (!u_router.g_link[0].sink_reg && !u_router.g_link[1].sink_reg);
+      assert (!u_router.g_link[2].sink_reg && !u_router.g_link[3].sink_reg);
+
+      // Keep a retry entry for the flit in ST at E
+      if (st_valid[PORT_E] && !st_sink[PORT_E]) begin
+        assert (u_router.g_link[DIR_E].u_tx.free_reg != '0);
+      end
+
+      // Mark an east arrival when the receive register holds the expected flit
+      assert (sa_valid[PORT_E] == u_router.g_link[DIR_E].u_rx.sa_in_order);
+    end
+  end
+
+  // A head granted in the last cycle is in ST
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      for (int port = 0; port < NP; port = port + 1) begin
+        if (u_grant.head_granted_reg[port]) begin
+          assert (st_valid[port] && st_ctrl[port][`YNK_RF_HEAD]);
+        end
+      end
+    end
+  end
+
   // Packet order from each output to the flits delivered there
   // A snoop VC is also owned from its acquisition until the head copy is
   // granted, so only one direction holds for it.
@@ -979,6 +1033,9 @@ module ynk_formal_router #(
           assert (snoop_set[port] != '0);
           assert ((snoop_set[port] & ~(NP'(1) << PORT_E | NP'(1) << PORT_L)) == '0);
           assert ((snoop_pend[port] & ~snoop_set[port]) == '0);
+          if (port == PORT_E) begin
+            assert (!snoop_set[port][PORT_E]);
+          end
           if (snoop_set[port][PORT_E]) begin
             assert (east_conn(SNOOP));
           end
@@ -1157,6 +1214,121 @@ module ynk_formal_router #(
     end
   end
 
+  // Registered requests of every input
+  // The input unit describes each VC head a cycle ahead, so the stored
+  // description must match the head now in the buffer. A VC popped in the
+  // last cycle is described by the flit that was behind its head.
+  wire [NUM_VC-1:0] popped[NP];
+  wire [NUM_VC-1:0] head_drop[NP];
+  wire [NP-1:0] head_set[NP];
+  wire [NUM_VC-1:0] stay_head[NP];
+  wire [NUM_VC-1:0] stay_bcast[NP];
+  wire [NUM_VC-1:0] stay_drop[NP];
+  wire [NP-1:0] stay_ports[NP][NUM_VC];
+  wire [NP-1:0] stay_set[NP];
+  wire [NP-1:0] pop_ports[NP];
+  wire [NP-1:0] pop_head;
+  wire [NP-1:0] pop_bcast;
+  wire [NP-1:0] pop_drop;
+  generate
+    for (port_index = 0; port_index < NP; port_index = port_index + 1) begin : g_request
+      assign popped[port_index] = u_router.g_in[port_index].u_input.u_route.popped_reg;
+      assign head_drop[port_index] = u_router.g_in[port_index].u_input.u_route.head_drop;
+      assign head_set[port_index] = u_router.g_in[port_index].u_input.u_route.snoop_set;
+      assign stay_head[port_index] = u_router.g_in[port_index].u_input.u_route.stay_head_reg;
+      assign stay_bcast[port_index] = u_router.g_in[port_index].u_input.u_route.stay_bcast_reg;
+      assign stay_drop[port_index] = u_router.g_in[port_index].u_input.u_route.stay_drop_reg;
+      assign stay_set[port_index] = u_router.g_in[port_index].u_input.u_route.stay_set_reg;
+      assign pop_ports[port_index] = u_router.g_in[port_index].u_input.u_route.pop_ports_reg;
+      assign pop_head[port_index] = u_router.g_in[port_index].u_input.u_route.pop_head_reg;
+      assign pop_bcast[port_index] = u_router.g_in[port_index].u_input.u_route.pop_bcast_reg;
+      assign pop_drop[port_index] = u_router.g_in[port_index].u_input.u_route.pop_drop_reg;
+      for (vc_index = 0; vc_index < NUM_VC; vc_index = vc_index + 1) begin : g_vc
+        assign stay_ports[port_index][vc_index] =
+            u_router.g_in[port_index].u_input.u_route.stay_ports_reg[vc_index];
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      for (int port = 0; port < NP; port = port + 1) begin
+        // Keep the registered pick and pop at one VC at most
+        assert ((in_pick[port] & (in_pick[port] - 1'b1)) == '0);
+        assert ((popped[port] & (popped[port] - 1'b1)) == '0);
+
+        for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+          logic [CTRL_W-1:0] first;
+          first = slot_ctrl[port][lane][in_rd[port][lane]];
+          if (in_count[port][lane] != '0) begin
+            if (popped[port][lane]) begin
+              assert (pop_ports[port] == (NP'(1) << first[`YNK_RF_LA_PORT]));
+              assert (pop_head[port] == first[`YNK_RF_HEAD]);
+              assert (pop_bcast[port] == (first[`YNK_RF_BCAST] && (lane == SNOOP)));
+              assert (pop_drop[port] == head_drop[port][lane]);
+            end else begin
+              assert (stay_ports[port][lane] == (NP'(1) << first[`YNK_RF_LA_PORT]));
+              assert (stay_head[port][lane] == first[`YNK_RF_HEAD]);
+              assert (stay_bcast[port][lane] == (first[`YNK_RF_BCAST] && (lane == SNOOP)));
+              assert (stay_drop[port][lane] == head_drop[port][lane]);
+              if (lane == SNOOP) begin
+                assert (stay_set[port] == head_set[port]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Registered bundle of the flit in SA at the east input
+  // The bundle and the drop are registered from LT, and the receive register
+  // loads the same link word in every cycle. Only the receive register is
+  // left unreset, so the drop and the set hold from the second cycle.
+  wire [CTRL_W-1:0] east_sa_ctrl = u_router.g_link[DIR_E].u_rx.sa_flit[CTRL_W-1:0];
+  wire east_sa_drop;
+  wire [NP-1:0] east_sa_set;
+  ynk_route_compute #(
+      .NUM_PORTS(NP),
+      .IN_PORT  (PORT_E),
+      .HAS_M    (0),
+      .LA_FIXED (-1)
+  ) u_east_sa_route (
+      .coord_x        (3'd0),
+      .coord_y        (3'd0),
+      .own_export     (u_router.g_in[PORT_E].u_input.u_route.own_export),
+      .nbr_export     (nbr_export),
+      .head_ctrl      (east_sa_ctrl),
+      .out_port       (),
+      .la_next        (),
+      .drop           (east_sa_drop),
+      .drop_code      (),
+      .drop_reason    (),
+      .bcast          (),
+      .bcast_set      (east_sa_set),
+      .bcast_trim     (),
+      .bcast_trim_code()
+  );
+
+  wire [`YNK_NQ_W-1:0] east_sa_req = {
+    east_sa_ctrl[`YNK_RF_BCAST],
+    east_sa_ctrl[`YNK_RF_TAIL],
+    east_sa_ctrl[`YNK_RF_HEAD],
+    6'd1 << east_sa_ctrl[`YNK_RF_LA_PORT],
+    5'd1 << east_sa_ctrl[`YNK_RF_CLS]
+  };
+
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      assert (u_router.g_in[PORT_E].u_input.u_route.g_lt_bundle.arr_req_reg ==
+          (sa_valid[PORT_E] ? east_sa_req : '0));
+      if (!after_reset_reg) begin
+        assert (u_router.g_in[PORT_E].u_input.u_route.g_lt_bundle.arr_drop_reg == east_sa_drop);
+        assert (u_router.g_in[PORT_E].u_input.u_route.g_lt_bundle.arr_set_reg == east_sa_set);
+      end
+    end
+  end
+
   // Where each tracked flit can be
   // A copy is ranked by its distance from each output, so that the order
   // check compares ranks: delivered, L output register or east retry
@@ -1184,6 +1356,11 @@ module ynk_formal_router #(
               held = held + 1;
               if (rst_n && started_reg) begin
                 assert ((port == PORT_L) && (lane == first_cls));
+                assert (slot_ctrl[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))][CTRL_W-1:SAME_LSB] ==
+                    first_ctrl_reg[CTRL_W-1:SAME_LSB]);
+                if (index == 0) begin
+                  assert (slot_ctrl[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))] == first_ctrl_reg);
+                end
               end
             end
           end
@@ -1254,15 +1431,49 @@ module ynk_formal_router #(
     end
 
     // Keep the second behind the first at every output
+    // Both delivered copies rank 0, and the delivery of the second is
+    // checked at the port, so only a second copy on its way is compared.
     if (rst_n && started_reg) begin
       for (int out = 0; out < NUM_OUT; out = out + 1) begin
-        if (tag_pos[1][out] != POS_NONE) begin
+        if ((tag_pos[1][out] != POS_NONE) && (tag_pos[1][out] != '0)) begin
           assert (tag_pos[0][out] < tag_pos[1][out]);
         end
       end
+      assert (first_sent_reg || !second_sent_reg);
 `ifndef NI_RESET
       assert (!first_reset_reg);
 `endif
+    end
+  end
+
+  // Snoop flits carry the broadcast bit
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      for (int port = 0; port < NP; port = port + 1) begin
+        for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+          if (offset < in_count[port][SNOOP]) begin
+            assert (slot_ctrl[port][SNOOP][PTR_W'(in_rd[port][SNOOP] + PTR_W'(offset))][`YNK_RF_BCAST]);
+          end
+        end
+      end
+      for (int step = 0; step < RETRY_DEPTH; step = step + 1) begin
+        logic [INDEX_W-1:0] entry_slot;
+        logic [CTRL_W-1:0] entry;
+        entry_slot = INDEX_W'(in_expected) + INDEX_W'(step);
+        entry = in_entries[entry_slot*ENTRY_W+FLIT_LSB+:CTRL_W];
+        if ((SEQ_W'(step) < SEQ_W'(in_tail - in_expected)) && (entry[`YNK_RF_CLS] == SNOOP)) begin
+          assert (entry[`YNK_RF_BCAST]);
+        end
+      end
+      if (sa_valid[PORT_E] && (east_sa_ctrl[`YNK_RF_CLS] == SNOOP)) begin
+        assert (east_sa_ctrl[`YNK_RF_BCAST]);
+      end
+      if (l_open_reg[SNOOP]) begin
+        assert (l_route_reg[SNOOP][`YNK_RF_BCAST]);
+      end
+      if (e_open_reg[SNOOP]) begin
+        assert (e_route_reg[SNOOP][`YNK_RF_BCAST]);
+      end
     end
   end
 
