@@ -36,7 +36,8 @@ module ynk_vc_sw_alloc #(
   localparam NUM_VC = `YNK_NUM_VC;
   localparam CLS_W = `YNK_CLS_WIDTH;
   localparam AGE_W = `YNK_AGE_W;
-  localparam KEY_W = 5 + AGE_W;
+  localparam HIGH_W = 4;
+  localparam LOW_W = AGE_W + 1;
   localparam WAIT_W = 8;
 
   // Decode the class of each request
@@ -51,11 +52,13 @@ module ynk_vc_sw_alloc #(
     end
   end
 
-  // Rank by drain, starving domain, memory network, non-speculative, M_REQ
-  // grade and wait
+  // Rank by drain, starving domain, memory network and non-speculative, then
+  // by M_REQ grade and wait
   // The grade sits below the non-speculative bit. A head that outranked the
   // body of the packet owning its VC would win without counting, for ever.
-  reg [NP*KEY_W-1:0] key;
+  reg [NP*HIGH_W-1:0] high_key;
+  reg [NP*LOW_W-1:0] low_key;
+  reg [NP-1:0] graded;
   reg drain_bit;
   reg starve_bit;
   reg aged_bit;
@@ -69,9 +72,11 @@ module ynk_vc_sw_alloc #(
       aged_bit = |(cls_hot[input_port] & vc_aged[input_port*NUM_VC+:NUM_VC]);
       memory_bit = cls_hot[input_port][`YNK_CLS_M_REQ] || cls_hot[input_port][`YNK_CLS_M_RSP];
       grade = req_age[input_port*AGE_W+:AGE_W] & {AGE_W{cls_hot[input_port][`YNK_CLS_M_REQ]}};
-      key[input_port*KEY_W+:KEY_W] = {
-        drain_bit, starve_bit && !memory_bit, memory_bit, !req_spec[input_port], grade, aged_bit
+      graded[input_port] = cls_hot[input_port][`YNK_CLS_M_REQ];
+      high_key[input_port*HIGH_W+:HIGH_W] = {
+        drain_bit, starve_bit && !memory_bit, memory_bit, !req_spec[input_port]
       };
+      low_key[input_port*LOW_W+:LOW_W] = {grade, aged_bit};
     end
   end
 
@@ -89,13 +94,25 @@ module ynk_vc_sw_alloc #(
   assign acq_win = acq_pick & ~cancel;
 
   // Compare the keys once for every output
+  // The grade is compared only between two M_REQ requests, and M_REQ against
+  // M_RSP goes by the aged bit alone. An M_RSP head then waits for its turn
+  // beside the oldest M_REQ heads and is never held back by their grades.
   reg [NP*NP-1:0] outranks;
+  reg same_high;
+  reg low_wins;
   always @(*) begin : compare_keys
     integer mine;
     integer other;
     for (mine = 0; mine < NP; mine = mine + 1) begin
       for (other = 0; other < NP; other = other + 1) begin
-        outranks[mine*NP+other] = key[other*KEY_W+:KEY_W] > key[mine*KEY_W+:KEY_W];
+        same_high = high_key[other*HIGH_W+:HIGH_W] == high_key[mine*HIGH_W+:HIGH_W];
+        if (graded[other] == graded[mine]) begin
+          low_wins = low_key[other*LOW_W+:LOW_W] > low_key[mine*LOW_W+:LOW_W];
+        end else begin
+          low_wins = low_key[other*LOW_W] && !low_key[mine*LOW_W];
+        end
+        outranks[mine*NP+other] =
+            (high_key[other*HIGH_W+:HIGH_W] > high_key[mine*HIGH_W+:HIGH_W]) || (same_high && low_wins);
       end
     end
   end

@@ -71,30 +71,43 @@ module tb_alloc;
     return c == `YNK_CLS_M_REQ || c == `YNK_CLS_M_RSP;
   endfunction
 
-  // Rank of a request, larger wins: drain, starving domain, memory, non-speculative,
-  // grade of an M_REQ request, wait
+  // Rank of a request without its grade and wait, larger wins: drain, starving
+  // domain, memory, non-speculative
   function automatic int rank(int p);
     int c = cls_of(p);
     bit starving = wait_cycles[p][c] >= starve_limit_seen && !memory_class(c);
-    bit aged = wait_cycles[p][c] >= age_limit_seen;
-    int grade = (c == `YNK_CLS_M_REQ) ? int'(req_age[p*AW+:AW]) : 0;
-    return (drain_prio[c] << (4 + AW)) | (starving << (3 + AW)) | (memory_class(
-        c
-    ) << (2 + AW)) | (!req_spec[p] << (1 + AW)) | (grade << 1) | aged;
+    return (drain_prio[c] << 3) | (starving << 2) | (memory_class(c) << 1) | !req_spec[p];
+  endfunction
+
+  // Request q outranks request p on rank, then on grade and wait. Grades
+  // count only between two M_REQ requests, and otherwise only the wait does.
+  function automatic bit outranks(int q, int p);
+    int cq = cls_of(q);
+    int cp = cls_of(p);
+    bit aged_q = wait_cycles[q][cq] >= age_limit_seen;
+    bit aged_p = wait_cycles[p][cp] >= age_limit_seen;
+    int grade_q = int'(req_age[q*AW+:AW]);
+    int grade_p = int'(req_age[p*AW+:AW]);
+    if (rank(q) != rank(p)) return rank(q) > rank(p);
+    if (cq == `YNK_CLS_M_REQ && cp == `YNK_CLS_M_REQ && grade_q != grade_p) return grade_q > grade_p;
+    return aged_q && !aged_p;
   endfunction
 
   // Limits in force when the wait state was registered
   int age_limit_seen = 64;
   int starve_limit_seen = 16;
 
-  // First requester after the last winner among the best ranks
+  // First requester after the last winner among those that no other outranks
   function automatic int round_robin(bit want[NP], int last, bit use_rank);
-    int best = -1;
+    bit top[NP];
     int winner = -1;
-    for (int p = 0; p < NP; p++) if (want[p] && use_rank && rank(p) > best) best = rank(p);
+    for (int p = 0; p < NP; p++) begin
+      top[p] = want[p];
+      if (use_rank) for (int q = 0; q < NP; q++) if (want[q] && outranks(q, p)) top[p] = 0;
+    end
     for (int k = 1; k <= NP; k++) begin
       int p = (last + k) % NP;
-      if (want[p] && (!use_rank || rank(p) == best)) begin
+      if (top[p]) begin
         winner = p;
         break;
       end

@@ -55,10 +55,6 @@
       req_age[2*AW+:AW] = (k < 20) ? AW'(5) : AW'(1);
       req_age[4*AW+:AW] = AW'(2);
 
-      // Give a response head the top grade, which it must not use
-      set_req(5, 1, `YNK_CLS_M_RSP, 1'b1);
-      req_age[5*AW+:AW] = AW'(7);
-
       // Put the body of an M_REQ packet of grade 0 in the way for a while
       if (k >= 40 && k < 45) set_req(3, 1, `YNK_CLS_M_REQ, 1'b0);
       step();
@@ -78,10 +74,6 @@
         $display("ERROR %0d: an older head went ahead of a body", k);
         errors++;
       end
-      if (m_gnt[1][5]) begin
-        $display("ERROR %0d: a response head used a grade", k);
-        errors++;
-      end
     end
     if (turns[0] != 10 || turns[4] != 10) begin
       $display("ERROR: heads of grade 2 won %0d and %0d of 20 cycles, expected 10 each", turns[0],
@@ -89,6 +81,27 @@
       errors++;
     end
     end_test("mreq_older_head_wins");
+  endtask
+
+  // A response head takes turns with the oldest request heads and never uses a grade
+  task automatic test_mrsp_turn();
+    start_test();
+    for (int k = 0; k < 40; k++) begin
+      clear_inputs();
+      set_req(0, 1, `YNK_CLS_M_REQ, 1'b1);
+      set_req(2, 1, `YNK_CLS_M_REQ, 1'b1);
+      set_req(5, 1, `YNK_CLS_M_RSP, 1'b1);
+      req_age[0*AW+:AW] = AW'(2);
+      req_age[2*AW+:AW] = AW'(6);
+      req_age[5*AW+:AW] = AW'(7);
+      step();
+    end
+    if (grant_count[1][0] != 0 || grant_count[1][2] != 20 || grant_count[1][5] != 20) begin
+      $display("ERROR: grades 2 and 6 and the response won %0d, %0d and %0d of 40 grants, expected 0, 20 and 20",
+               grant_count[1][0], grant_count[1][2], grant_count[1][5]);
+      errors++;
+    end
+    end_test("mrsp_head_takes_turns_with_graded_heads");
   endtask
 
   // Heads of one grade share the output in turn, whatever the grade
@@ -255,6 +268,7 @@
     test_fairness();
     test_age();
     test_mreq_grade();
+    test_mrsp_turn();
     test_grade_round_robin();
     test_speculation();
     test_network_priority();
