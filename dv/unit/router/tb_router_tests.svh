@@ -938,6 +938,67 @@
     finish_test(name);
   endtask
 
+  // Flits of other classes on E ahead of each M_RSP flit, counted from the
+  // start of the watch for the first one
+  bit rsp_watch = 1'b0;
+  int rsp_seen = 0;
+  int rsp_gap = 0;
+  int rsp_gap_max = 0;
+  always @(posedge clk) begin
+    if (rsp_watch && arrive_now[`YNK_PORT_E]) begin
+      if (arrive_flit[`YNK_PORT_E][`YNK_RF_CLS] == `YNK_CLS_M_RSP) begin
+        if (rsp_gap > rsp_gap_max) rsp_gap_max = rsp_gap;
+        rsp_gap = 0;
+        rsp_seen++;
+      end else begin
+        rsp_gap++;
+      end
+    end
+  end
+
+  // Old single-flit M_REQ packets from N, S, W and L and single-flit responses
+  // from M all leave by E. A single flit never holds the output VC, so every
+  // request head stays eligible. A response head may wait for the age limit,
+  // and then for at most one packet of every other input in round-robin order.
+  task automatic test_mrsp_behind_old_requests();
+    localparam int AGE_LIMIT = 16;
+    localparam int REQUEST_FLITS = 1;
+    localparam int REQUESTS = 60;
+    localparam int RESPONSES = 20;
+    int sources[4] = '{0, 2, 3, PL};
+    int bound;
+    reset_all();
+    cfg_link[`YNK_LC_AGE_LIMIT] = 8'(AGE_LIMIT);
+    bound = AGE_LIMIT + $size(sources) * REQUEST_FLITS;
+    rsp_seen = 0;
+    rsp_gap = 0;
+    rsp_gap_max = 0;
+    rsp_watch = 1'b1;
+
+    // Queue the requests 40 ticks old and the responses
+    for (int k = 0; k < REQUESTS; k++) begin
+      foreach (sources[s]) begin
+        send_packet(sources[s], `YNK_CLS_M_REQ, REQUEST_FLITS, 3'd7, 3'd3, 1'b1, 4'd0, 1'b0,
+                    `YNK_PORT_E, OWN_X, OWN_Y, 1'b1, 6'd0, stamp_aged(40));
+      end
+    end
+    for (int k = 0; k < RESPONSES; k++) begin
+      send_packet(PM, `YNK_CLS_M_RSP, 1, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+    end
+
+    // Wait for the responses and check the longest gap
+    while (rsp_seen < RESPONSES && pending_flits() > 0) @(posedge clk);
+    rsp_watch = 1'b0;
+    $display("  %0d responses on E, at most %0d other flits ahead of one, bound %0d", rsp_seen,
+             rsp_gap_max, bound);
+    if (rsp_seen != RESPONSES || rsp_gap_max > bound) begin
+      $display("ERROR: a response head waited for %0d grants on E, bound %0d", rsp_gap_max, bound);
+      errors++;
+    end
+    cfg_link[`YNK_LC_AGE_LIMIT] = 8'd64;
+    finish_test("mrsp_behind_old_requests");
+  endtask
+
   initial begin
     for (int o = 0; o < NP; o++) last_rx_cycle[o] = 0;
     configure_default();
@@ -968,6 +1029,7 @@
     test_nack_episode_load();
     test_mreq_age(1'b0);
     test_mreq_age(1'b1);
+    test_mrsp_behind_old_requests();
     test_tree_routes();
     test_tree_dest();
     test_tree_corners();
