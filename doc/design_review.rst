@@ -301,8 +301,13 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - The tile NI stamps every M_REQ head with a coarse injection time,
        every input grades the age of its M_REQ head from the router's own
        copy of the time, and the output arbiters serve the older grade
-       first, in round robin within a grade.
+       first, in round robin within a grade. Grades are compared only
+       between M_REQ requests, so an M_RSP head takes its turn beside the
+       oldest requests and waits at most the age limit plus one packet of
+       every other input.
      - allocator ``mreq_older_head_wins``,
-       ``mreq_equal_grades_round_robin``, router
-       ``mreq_older_heads_first``, ``mreq_equal_grades_in_turn``, top
+       ``mreq_equal_grades_round_robin``,
+       ``mrsp_head_takes_turns_with_graded_heads``, router
+       ``mreq_older_heads_first``, ``mreq_equal_grades_in_turn``,
+       ``mrsp_behind_old_requests``, top
        ``mem_hot``, ``mem_far`` (4x4 run, not yet run at 8x8)

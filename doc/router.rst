@@ -202,7 +202,7 @@ starving domain                  a domain-network VC has waited for the starvati
 memory                           the class is M_REQ or M_RSP
 non-speculative                  the flit is not a head (output arbiters only)
 grade (3 bits)                   age grade of an M_REQ request (output arbiters only),
-                                 0 for every other class
+                                 compared only between two M_REQ requests
 aged                             the VC has waited for the age limit
 ================================ =======================================================
 
@@ -254,22 +254,59 @@ Grade Age in ticks          Age in cycles (about)
 A request therefore goes ahead of every request less than about half its
 age, and requests of one grade take turns. The doubling grades need no
 setting, and with three bits they order waits from a few hundred cycles up
-to the entry timeout on every mesh size. The output arbiters use the grade
-only for an M_REQ request, and M_RSP and domain requests rank as grade 0, so
-an M_REQ head older than 128 cycles also goes ahead of an M_RSP head at the
-same output. The drain and non-speculative bits stay above the grade. A head
-that outranked the body of the packet owning its output VC would win its
-arbiter in every cycle without the grant counting, and the body would never
-leave.
+to the entry timeout on every mesh size. The drain and non-speculative bits
+stay above the grade. A head that outranked the body of the packet owning
+its output VC would win its arbiter in every cycle without the grant
+counting, and the body would never leave.
 
 The grade is registered from the head of the cycle before, so it is one
 cycle late after a pop or after an arrival into an empty VC. It only
 orders heads and never decides a credit, an owner or a retry entry, so a
-late grade costs at most one cycle of order. In the same way a body flit
-of M_REQ can carry the grade of its head for one cycle and go ahead of an
-M_RSP body at the same output. The allocator ANDs the grade with the M_REQ
-class, at the same depth as the memory bit, and the rank key grows from 5
-to 8 bits.
+late grade costs at most one cycle of order. A body flit of M_REQ can carry
+the grade of its head for one cycle, which matters only against another
+M_REQ request. The allocator ANDs the grade with the M_REQ class, at the
+same depth as the memory bit.
+
+Responses beside old requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The output arbiters compare grades only between two M_REQ requests. When an
+M_REQ request meets an M_RSP request of the same rank above the grade, only
+the aged bit decides, and requests with equal aged bits take turns. An old
+request never holds back a response by its grade, and requests keep their
+turns beside a stream of responses.
+
+Take an M_RSP head that requests an output in every cycle, with no other
+input sending M_RSP to that output, no drain priority and no starving
+domain request there. Until its VC is aged, aged requests can go first, which
+is at most L grants, where L is the age limit in ARB_CFG. From then on only
+body flits outrank it, and it ties with the oldest M_REQ heads. The round
+robin lets every other input send at most one packet ahead of it, so the
+response head is granted after at most L + 3(N - 1) grants to other inputs,
+where N is the number of ports and 3 flits is the longest packet. At the
+reset age limit of 64 that is 79 grants at a router
+with an M port and 76 at a router without one. M_RSP heads of several
+inputs share an output in round robin, aged ones first, as any class does.
+The router test ``mrsp_behind_old_requests`` checks the bound.
+
+The table compares the top-level memory tests on the 4x4 mesh before and
+after this rule, from one run each of ``MESH_X=4 MESH_Y=4 dv/tb/run.sh
+mem_hot mem_busy mem_far grant_late`` with seed 1. It gives the bursts
+checked and the longest wait from address to response that the tests
+print. The results of ``mem_hot``, ``mem_far`` and ``grant_late`` did not
+change, which fits their XY routes, on which the requests and responses of
+one controller never share an output.
+
+======================== ============ ============ ============ ============
+Test                     Bursts       Bursts       Longest      Longest
+                         before       after        before       after
+======================== ============ ============ ============ ============
+mem_hot                  11,039       11,039       2,732        2,732
+mem_busy                 11,111       11,100       2,430        1,931
+mem_far, reset quotas    8,048        8,048        2,103        2,103
+mem_far, quota of 16     3,575        3,575        4,982        4,982
+grant_late               1,074        1,074        2,518        2,518
+======================== ============ ============ ============ ============
 
 The stamp is in the payload and not in the router's control fields. A
 control field of 8 bits would widen every link flit, VC buffer slot,
@@ -572,7 +609,8 @@ concurrent assertions that:
 
 ``dv/unit/alloc`` drives the allocator alone and compares every grant, every
 acquisition and every wait bit with a model in the testbench, with directed
-tests for fairness, age escalation, M_REQ grades, speculative cancel, network
+tests for fairness, age escalation, M_REQ grades, an M_RSP head beside
+graded heads, speculative cancel, network
 priority and its starvation bound, drain priority and all-or-none
 acquisition.
 
@@ -623,10 +661,13 @@ mreq_older_heads_first              M_REQ heads from N, L and W, 40, 4 and 0 tic
                                     and leave oldest first
 mreq_equal_grades_in_turn           the same with every head 40 ticks old, each round serves N, L
                                     and W once
+mrsp_behind_old_requests            single-flit M_REQ heads 40 ticks old from N, S, W and L and M_RSP
+                                    heads from M share E, and no response head waits for more than
+                                    the age limit (16) plus one grant for each of the other four inputs
 random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit errors on all links
 =================================== ==================================================================
 
-The suite has 46 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
+The suite has 47 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
 and at the product size (``make test-router``). Every test passes at both
 sizes except ``ack_behind_blocked_snoop``, which is a listed known failure.
 The link failure test checks the end state (credits, idle, assertions) and
