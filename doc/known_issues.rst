@@ -630,12 +630,20 @@ Not built or not run
   refused and one of tile 13 waited 6,743 cycles, with the same figures
   before and after the target NI changes, so that wait came from the mesh.
   That load has not been run with the age grades.
-* An M_REQ head of grade 1 or more goes ahead of an M_RSP head at the same
-  output, so a steady stream of old requests through one output can hold a
-  response back. No bound on that wait has been shown. The 4x4 runs of
-  ``mem_hot``, ``mem_far`` and ``grant_late`` passed with the grades, and
-  in them requests and responses of one controller do not share an output.
-  Found by reasoning, not tested.
+* The wait bound of an M_RSP head in the router chapter holds only while
+  that head requests its output in every cycle and no other input sends
+  M_RSP to the same output. A mesh input that also holds M_REQ flits picks
+  its two memory VCs in turn, and several response streams at one output
+  share it in round robin. No bound has been shown for those cases. Found by
+  reasoning, not tested.
+* An input registers the unicast drop decision of each VC head a cycle
+  before it uses it. When a neighbour's link fails, that neighbour's
+  exported C bits change at once, so one head can pass on the decision of
+  the cycle before. It then carries no lookahead port, or a U-turn, and the
+  next router drops and logs it instead of this one. A router in drain
+  exclude can also hold heads across a commit, and there one decision can
+  be a cycle old, on flits that the old bits routed anyway. Found by
+  reasoning, not tested.
 * A stamp wraps after 32,768 cycles, so an M_REQ head that has been in the
   network longer reads as young and falls to grade 0. Its tile NI entry has
   timed out by then. Found by reasoning, not tested.

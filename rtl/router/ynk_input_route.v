@@ -295,6 +295,10 @@ module ynk_input_route #(
       stay_head_reg <= stay_head;
       stay_bcast_reg <= stay_bcast;
       stay_set_reg <= snoop_set;
+
+      // The unicast drop checks never read the member bit, so an NI reset
+      // cannot leave this decision stale. The other bits they read change at
+      // a commit, when every router outside drain exclude is empty.
       stay_drop_reg <= head_drop;
       pop_ports_reg <= behind_ports;
       pop_head_reg <= behind_head;
