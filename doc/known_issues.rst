@@ -351,7 +351,11 @@ Missed targets
        runs through that input's request, an output arbiter and the N
        input's credit return into the credit count of the N link receiver.
        The worst port path is the same path started at ``s_l_valid`` with
-       the 625 ps port delay. Before the grades the same target gave
+       the 625 ps port delay. With grades compared only between M_REQ
+       requests, the same target gave +0.02 ns and -0.35 ns, with the worst
+       register path again from the L input's VC count into a link
+       receiver's credit count, and the worst port path from
+       ``s_mp_valid``. Before the grades the same target gave
        +0.07 ns and -0.36 ns, with the worst register path starting at an
        M input's VC count. Those were the figures of the second attempt at
        this RTL (see the implementation chapter). The
