@@ -19,12 +19,14 @@ tree_repart tree_renumber tree_pairs tree_pairs_path tree_tile_reset uniform uni
 mixed_load reconf_exclude retry_repartition garbage fuse_one fuse_two fuse_commit lat_corner
 smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line same_line_reset
 quota_two_part reconf_bcast reconf_snoop snoop_fair mem_hot mem_busy grant_late reset_top reset_tile reset_ctrl reset_status stale_rsp partial_pkt lat_hop
-bcast_opposing bcast_cross fault_log grant_reclaim first_access reconf_snoop_cross mem_far"
+bcast_opposing bcast_cross fault_log grant_reclaim first_access reconf_snoop_cross mem_far mrsp_behind_mreq
+reset_during_repartition"
 
 # Configuration case each test loads, checked before the test runs
 needs_case() {
   case "$1" in
     coherence | quota_two_part | reconf_bcast | reconf_snoop | reconf_snoop_cross | isolation | reconf_load | reconf_abort | retry_repartition | tree_*) return 0 ;;
+    reset_during_repartition) return 0 ;;
     garbage | fuse_part | router_dead | router_dead_edge | router_hb_stop | link_fail_mid | link_silent) return 0 ;;
     *) return 1 ;;
   esac
@@ -33,10 +35,10 @@ needs_case() {
 case_of() {
   case "$MESH_X$MESH_Y:$1" in
     88:coherence) echo dv/tests/cases/four_quadrants.apb ;;
-    88:quota_two_part | 88:reconf_bcast | 88:reconf_snoop | 88:isolation | 88:reconf_load | 88:reconf_abort | 88:retry_repartition | 88:garbage)
+    88:quota_two_part | 88:reconf_bcast | 88:reconf_snoop | 88:isolation | 88:reconf_load | 88:reconf_abort | 88:retry_repartition | 88:garbage | 88:reset_during_repartition)
       echo dv/tests/cases/two_part.apb
       ;;
-    44:quota_two_part | 44:reconf_bcast | 44:reconf_snoop | 44:isolation | 44:reconf_load | 44:reconf_abort | 44:retry_repartition | 44:garbage)
+    44:quota_two_part | 44:reconf_bcast | 44:reconf_snoop | 44:isolation | 44:reconf_load | 44:reconf_abort | 44:retry_repartition | 44:garbage | 44:reset_during_repartition)
       echo dv/tests/cases/two_part_4x4.apb
       ;;
     88:fuse_part) echo dv/tests/cases/two_part_fused.apb ;;
@@ -50,7 +52,7 @@ case_of() {
     22:router_dead_edge) echo dv/tests/cases/bypass_router_1_1_2x2.apb ;;
     22:link_fail_mid) echo dv/tests/cases/bypass_link_0_0_1_0_2x2.apb ;;
     22:link_silent) echo dv/tests/cases/bypass_link_0_0_0_1_2x2.apb ;;
-    22:quota_two_part | 22:reconf_bcast | 22:reconf_snoop | 22:isolation | 22:reconf_load | 22:reconf_abort | 22:retry_repartition | 22:garbage)
+    22:quota_two_part | 22:reconf_bcast | 22:reconf_snoop | 22:isolation | 22:reconf_load | 22:reconf_abort | 22:retry_repartition | 22:garbage | 22:reset_during_repartition)
       echo dv/tests/cases/two_rows_2x2.apb
       ;;
     88:reconf_snoop_cross) echo dv/tests/cases/two_part.apb,dv/tests/cases/default.apb ;;

@@ -37,7 +37,96 @@ package ynk_fault_pkg;
   bit irq_level;
   longint irq_rise_cycle = -1;
   longint cycle;
+
+  // Memory response heads between an M input and an L output, keyed by source and destination
+  // router as {src_y, src_x, dst_y, dst_x}, three bits each. A stream of one key is delivered
+  // in order, so each ejection takes the oldest injection of its key.
+  bit rsp_watch;
+  longint rsp_injected[int][$];
+  longint rsp_latency[int][$];
+  longint rsp_ejected_at[int][$];
+  int rsp_unmatched;
+
+  // Domain heads handed to tile NIs, as the cycle, the node ID {y, x} of the router and the
+  // head's partition and source node
+  bit eject_watch;
+  longint eject_cycle[$];
+  int eject_node[$];
+  int eject_part[$];
+  int eject_source[$];
+
+  function automatic int rsp_key(int src_x, int src_y, int dst_x, int dst_y);
+    return (((src_y * 8 + src_x) * 8 + dst_y) * 8) + dst_x;
+  endfunction
+
+  function automatic void rsp_in(int key, longint at);
+    rsp_injected[key].push_back(at);
+  endfunction
+
+  function automatic void rsp_out(int key, longint at);
+    if (!rsp_injected.exists(key) || rsp_injected[key].size() == 0) begin
+      rsp_unmatched++;
+      return;
+    end
+    rsp_latency[key].push_back(at - rsp_injected[key].pop_front());
+    rsp_ejected_at[key].push_back(at);
+  endfunction
+
+  function automatic void rsp_clear();
+    rsp_injected.delete();
+    rsp_latency.delete();
+    rsp_ejected_at.delete();
+    rsp_unmatched = 0;
+  endfunction
 endpackage
+
+// Router port probe for the latency and partition checks
+module ynk_port_probe #(
+    parameter int FLIT_WIDTH = `YNK_FLIT_WIDTH,
+    parameter int HAS_M = 0
+) (
+    input logic clk,
+    input logic [`YNK_COORD_W-1:0] coord_x,
+    input logic [`YNK_COORD_W-1:0] coord_y,
+    input logic s_mp_valid,
+    input logic [`YNK_RF_W(FLIT_WIDTH)-1:0] s_mp_flit,
+    input logic m_l_valid,
+    input logic [`YNK_RF_W(FLIT_WIDTH)-1:0] m_l_flit,
+    input logic l_ni_reset
+);
+  wire l_head = m_l_valid && !l_ni_reset && m_l_flit[`YNK_RF_HEAD];
+  wire [`YNK_CLS_WIDTH-1:0] l_cls = m_l_flit[`YNK_RF_CLS];
+
+  // Time each memory response head from its M input to its L output
+  always @(posedge clk) begin
+    if (ynk_fault_pkg::rsp_watch) begin
+      if (HAS_M != 0 && s_mp_valid && s_mp_flit[`YNK_RF_HEAD] &&
+          s_mp_flit[`YNK_RF_CLS] == `YNK_CLS_M_RSP) begin
+        ynk_fault_pkg::rsp_in(ynk_fault_pkg::rsp_key(int'(coord_x), int'(coord_y),
+                                                     int'(s_mp_flit[`YNK_RF_DST_X]),
+                                                     int'(s_mp_flit[`YNK_RF_DST_Y])),
+                              ynk_fault_pkg::cycle);
+      end
+      if (l_head && l_cls == `YNK_CLS_M_RSP) begin
+        ynk_fault_pkg::rsp_out(ynk_fault_pkg::rsp_key(int'(m_l_flit[`YNK_RF_SRC_X]),
+                                                      int'(m_l_flit[`YNK_RF_SRC_Y]),
+                                                      int'(coord_x), int'(coord_y)),
+                               ynk_fault_pkg::cycle);
+      end
+    end
+  end
+
+  // Note every domain head that a tile NI takes
+  always @(posedge clk) begin
+    if (ynk_fault_pkg::eject_watch && l_head && l_cls <= `YNK_CLS_C_RSP) begin
+      ynk_fault_pkg::eject_cycle.push_back(ynk_fault_pkg::cycle);
+      ynk_fault_pkg::eject_node.push_back(int'(coord_y) * 8 + int'(coord_x));
+      ynk_fault_pkg::eject_part.push_back(int'(m_l_flit[`YNK_RF_PART]));
+      ynk_fault_pkg::eject_source.push_back(int'(m_l_flit[`YNK_RF_SRC_Y]) * 8 +
+                                            int'(m_l_flit[`YNK_RF_SRC_X]));
+    end
+  end
+endmodule
 
 module ynk_fault_inject #(
     parameter int MESH_X = 8,
@@ -188,4 +277,18 @@ bind ynk_tb_top ynk_fault_inject #(
 ) u_fault_inject (
     .clk(clk),
     .irq(irq)
+);
+
+bind ynk_router ynk_port_probe #(
+    .FLIT_WIDTH(FLIT_WIDTH),
+    .HAS_M(HAS_M)
+) u_port_probe (
+    .clk(clk),
+    .coord_x(coord_x),
+    .coord_y(coord_y),
+    .s_mp_valid(s_mp_valid),
+    .s_mp_flit(s_mp_flit),
+    .m_l_valid(m_l_valid),
+    .m_l_flit(m_l_flit),
+    .l_ni_reset(l_ni_reset)
 );

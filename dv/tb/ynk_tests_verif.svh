@@ -34,13 +34,15 @@
   // Tests whose sequences the watcher follows
   function bit watched_test(string name);
     return name inside {"reconf_load", "reconf_abort", "reconf_snoop", "reconf_exclude",
-                        "reconf_bcast", "reconf_snoop_cross"};
+                        "reconf_bcast", "reconf_snoop_cross", "reset_during_repartition"};
   endfunction
 
   task run_verif(string name);
     case (name)
       "reconf_snoop_cross": reconf_snoop_cross();
       "mem_far": mem_far();
+      "mrsp_behind_mreq": mrsp_behind_mreq();
+      "reset_during_repartition": reset_during_repartition();
       default: e.sb.error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -700,4 +702,395 @@
     end
     $display("[%0d] %s: log held %0d grant reclaims (a resend later than GRANT_TIMEOUT) and %0d entry timeouts",
              ynk_tb_cycle, what, reclaims, timeouts);
+  endtask
+
+  // Router that an XY route takes after a given one, or -1 when the route does not pass it
+  function int xy_next(int src, int dst, int router);
+    int path[$];
+    xy_path(src, dst, path);
+    for (int index = 0; index + 1 < path.size(); index++) if (path[index] == router) return path[index+1];
+    return -1;
+  endfunction
+
+  // Ports of a router: four mesh ports and L, and M where a controller sits
+  function int router_ports(int router);
+    for (int ctrl = 0; ctrl < e.ctrls; ctrl++) if (ctrl_tile(ctrl) == router) return 6;
+    return 5;
+  endfunction
+
+  // Longest time a response head may take from the M input of its controller's router to the
+  // L output of its tile, when it ranks with every other request at each output. The route
+  // costs 2 cycles at its first router and 3 per hop. At each output round robin lets one
+  // packet of 3 flits from every other input go first, and the packets that already own the
+  // other 4 VCs of that output send at most 2 more flits each. At each later input the pick
+  // serves the other 4 VCs once.
+  function int rsp_limit(int src, int dst);
+    int path[$];
+    int limit;
+    xy_path(src, dst, path);
+    limit = 2 + 3 * (path.size() - 1) + 4 * (path.size() - 1);
+    foreach (path[index]) limit += 3 * (router_ports(path[index]) - 1) + 2 * 4;
+    return limit;
+  endfunction
+
+  // Line requests that wait long at a hot controller share a router output with the responses
+  // of another controller. An M_REQ head of grade 1 or more ranks above every M_RSP head, so a
+  // response can wait there for as long as old requests keep the output busy. Every response of
+  // the other controller must reach its tile within the round-robin limit of its route.
+  task mrsp_behind_mreq();
+    int hot = e.ctrls / 2;
+    int source = (hot + 1 < e.ctrls) ? hot + 1 : hot - 1;
+    int window = (e.tiles > 4) ? 20000 : 8000;
+    int source_router = ctrl_tile(source);
+    int hot_router = ctrl_tile(hot);
+    int shared_next = xy_next(source_router, hot_router, source_router);
+    bit is_sender[64];
+    bit is_receiver[64];
+    int senders[$];
+    int receivers[$];
+    int loaders[$];
+    axi_burst read;
+    void'($value$plusargs("rsp_window=%d", window));
+    reseed(51);
+
+    // Split the tiles by the routes that cross the shared output
+    for (int tile = 0; tile < e.tiles; tile++) begin
+      is_sender[tile] = tile != hot_router && xy_next(tile, hot_router, source_router) == shared_next;
+      is_receiver[tile] = !is_sender[tile] && xy_next(source_router, tile, source_router) == shared_next;
+      if (is_sender[tile]) senders.push_back(tile);
+      else if (is_receiver[tile]) receivers.push_back(tile);
+      else loaders.push_back(tile);
+    end
+    $display("[%0d] controller %0d at router %0d answers tiles %p through the output toward router %0d",
+             ynk_tb_cycle, source, source_router, receivers, shared_next);
+    $display("[%0d] tiles %p send line requests to controller %0d through that output, tiles %p load it from elsewhere",
+             ynk_tb_cycle, senders, hot, loaders);
+    if (senders.size() == 0 || receivers.size() == 0) begin
+      e.sb.error("no tile sends through the shared output, or none is answered through it");
+      return;
+    end
+
+    // Take one response to every receiver on the empty network, which must cost exactly the
+    // 2 cycles of the first router and 3 per hop
+    e.knobs(0, 0, 0, 0);
+    ynk_fault_pkg::rsp_clear();
+    ynk_fault_pkg::rsp_watch = 1;
+    foreach (receivers[index]) begin
+      int path[$];
+      int key;
+      int tile = receivers[index];
+      xy_path(source_router, tile, path);
+      key = ynk_fault_pkg::rsp_key(e.model.tile_x(source_router), e.model.tile_y(source_router),
+                                   e.model.tile_x(tile), e.model.tile_y(tile));
+      read = e.burst(tile, 0, line_at(tile, source, 900 + index), 1, 5, `YNK_BURST_INCR, 1);
+      e.submit(read);
+      e.drain(2000);
+      if (!ynk_fault_pkg::rsp_latency.exists(key) || ynk_fault_pkg::rsp_latency[key].size() != 1)
+        e.sb.error($sformatf("the response to tile %0d was not seen between the M and L ports", tile));
+      else if (ynk_fault_pkg::rsp_latency[key][0] != 2 + 3 * (path.size() - 1))
+        e.sb.error($sformatf("zero-load response to tile %0d took %0d cycles over %0d hops, expected %0d",
+                             tile, ynk_fault_pkg::rsp_latency[key][0], path.size() - 1,
+                             2 + 3 * (path.size() - 1)));
+      else
+        $display("[%0d] zero-load response to tile %0d: %0d cycles over %0d hops", ynk_tb_cycle,
+                 tile, ynk_fault_pkg::rsp_latency[key][0], path.size() - 1);
+    end
+    ynk_fault_pkg::rsp_clear();
+
+    // Keep the hot controller's entries full, and answer the reads of the receivers at once
+    e.knobs(0, 0, 20, 60);
+    e.memory[source].latency_min = 0;
+    e.memory[source].latency_max = 4;
+    rsp_phase("reset quotas", hot, source, window, senders, receivers, loaders, 32, 16);
+
+    // Cut partition 0 to 4 entries, so that nearly every request is refused once and comes back
+    // with the top grade of a resend. The other tiles stay quiet, which keeps the waits for a
+    // GRANT well inside the entry timeout.
+    e.reg_write(e.node_reg(`YNK_NODE_XNI_BASE + hot, `YNK_X_QUOTA0), 4);
+    e.reconfigure();
+    rsp_phase("quota of 4", hot, source, window, senders, receivers, loaders, 16, 0);
+  endtask
+
+  // One load of mrsp_behind_mreq, judged on its own
+  task rsp_phase(string what, int hot, int source, int window, int senders[$], int receivers[$],
+                 int loaders[$], int sender_live, int loader_live);
+    int source_router = ctrl_tile(source);
+    int line_index[64];
+    int turn = 0;
+    int reads = 0;
+    axi_burst read = null;
+    int done_before = e.sb.bursts_checked;
+    int count = 0;
+    int over = 0;
+    longint total = 0;
+    longint longest = 0;
+    int longest_tile = -1;
+    ynk_fault_pkg::rsp_clear();
+    ynk_fault_pkg::rsp_watch = 1;
+    start_log_reader();
+    $display("[%0d] %s: load for %0d cycles, one read open at controller %0d at a time",
+             ynk_tb_cycle, what, window, source);
+    for (int tile = 0; tile < e.tiles; tile++) begin
+      e.master[tile].wait_longest = 0;
+      line_index[tile] = draw(1024);
+    end
+    for (int cycle = 0; cycle < window; cycle++) begin
+      foreach (senders[index]) begin
+        int tile = senders[index];
+        if (e.master[tile].pending.size() < 2 && e.master[tile].live.size() < sender_live) begin
+          e.submit(e.burst(tile, draw(2), line_at(tile, hot, line_index[tile] % 1024), 1, 5,
+                           `YNK_BURST_INCR, free_id(tile)));
+          line_index[tile]++;
+        end
+      end
+      foreach (loaders[index]) begin
+        int tile = loaders[index];
+        if (e.master[tile].pending.size() < 2 && e.master[tile].live.size() < loader_live) begin
+          e.submit(e.burst(tile, draw(2), line_at(tile, hot, line_index[tile] % 1024), 1, 5,
+                           `YNK_BURST_INCR, free_id(tile)));
+          line_index[tile]++;
+        end
+      end
+      if (read == null || read.done) begin
+        int tile = receivers[turn % receivers.size()];
+        turn++;
+        read = e.burst(tile, 0, line_at(tile, source, 1024 + reads % 512), 1, 5,
+                       `YNK_BURST_INCR, free_id(tile));
+        reads++;
+        e.submit(read);
+      end
+      if (cycle % 4096 == 4095)
+        $display("[%0d] %s: %0d of %0d cycles offered, %0d bursts checked, %0d reads of the receivers sent",
+                 ynk_tb_cycle, what, cycle + 1, window, e.sb.bursts_checked - done_before, reads);
+      e.cycles(1);
+    end
+    e.drain(80000);
+    ynk_fault_pkg::rsp_watch = 0;
+    $display("[%0d] %s: %0d bursts checked", ynk_tb_cycle, what, e.sb.bursts_checked - done_before);
+    report_waits();
+
+    // Judge every response of the source controller against the limit of its route
+    foreach (receivers[index]) begin
+      int tile = receivers[index];
+      int limit = rsp_limit(source_router, tile);
+      int key = ynk_fault_pkg::rsp_key(e.model.tile_x(source_router),
+                                       e.model.tile_y(source_router), e.model.tile_x(tile),
+                                       e.model.tile_y(tile));
+      longint tile_longest = 0;
+      int tile_over = 0;
+      if (!ynk_fault_pkg::rsp_latency.exists(key)) continue;
+      foreach (ynk_fault_pkg::rsp_latency[key][sample]) begin
+        longint latency = ynk_fault_pkg::rsp_latency[key][sample];
+        count++;
+        total += latency;
+        if (latency > tile_longest) tile_longest = latency;
+        if (latency > limit) begin
+          tile_over++;
+          if (over + tile_over <= 5)
+            e.sb.error($sformatf("%s: response to tile %0d left the mesh at cycle %0d after %0d cycles, limit %0d",
+                                 what, tile, ynk_fault_pkg::rsp_ejected_at[key][sample], latency,
+                                 limit));
+        end
+      end
+      over += tile_over;
+      if (tile_longest > longest) begin
+        longest = tile_longest;
+        longest_tile = tile;
+      end
+      $display("[%0d] %s: tile %0d: %0d responses, longest %0d cycles, limit %0d, %0d over it",
+               ynk_tb_cycle, what, tile, ynk_fault_pkg::rsp_latency[key].size(), tile_longest,
+               limit, tile_over);
+    end
+    if (count != 0)
+      $display("[%0d] %s: %0d responses of controller %0d timed, mean %0.1f cycles, longest %0d at tile %0d, %0d over the limit",
+               ynk_tb_cycle, what, count, source, real'(total) / count, longest, longest_tile,
+               over);
+    if (count < reads)
+      e.sb.error($sformatf("%s: %0d responses timed between the M and L ports for %0d reads", what,
+                           count, reads));
+    if (ynk_fault_pkg::rsp_unmatched != 0)
+      e.sb.error($sformatf("%s: %0d response heads left the mesh without an injection seen", what,
+                           ynk_fault_pkg::rsp_unmatched));
+    if (over != 0)
+      e.sb.error($sformatf("%s: %0d of %0d responses waited past the limit of their route", what,
+                           over, count));
+    check_clean_log();
+  endtask
+
+  // Partition IDs that a configuration gives a tile, active now or in the shadow copies
+  function int shadow_part(int tile);
+    bit [31:0] value = e.model.shadow[tile][`YNK_R_PART];
+    return int'(value[`YNK_PART_ID]);
+  endfunction
+
+  // Coherence messages between tiles that share a partition in both configurations, and line
+  // requests into each tile's new region
+  task feed_both(ref bit running, input int period, input int line_period);
+    int line_index[64];
+    int cycle = 0;
+    while (running) begin
+      for (int tile = 0; tile < e.tiles; tile++) begin
+        bit [63:0] members = next_members(tile) & e.model.members_of(tile);
+        if (!members[tile]) continue;
+        if ((cycle + 3 * tile) % period == 0) begin
+          int partner = draw(e.tiles);
+          for (int step = 0; step < e.tiles && (!members[partner] || partner == tile); step++)
+            partner = (partner + 1) % e.tiles;
+          if (partner != tile && e.stream_tx[tile][`YNK_CLS_C_REQ].queue.size() < 4 &&
+              e.stream_tx[tile][`YNK_CLS_C_RSP].queue.size() < 4)
+            e.send(random_message(tile, partner));
+        end
+        if ((cycle + 5 * tile) % line_period == 0 && e.master[tile].live.size() < 8)
+          e.submit(line_burst(tile, next_region(tile), 600 + line_index[tile]++));
+      end
+      e.cycles(1);
+      cycle++;
+    end
+  endtask
+
+  // Pull the reset of a tile that the repartition moves, while the sequence drains the network
+  // with traffic in flight to and from that tile. No flit may reach a tile of another
+  // partition, nothing but the reset tile's own traffic may be lost or duplicated, and
+  // traffic must go on in the new partitions afterwards.
+  task reset_during_repartition();
+    int moved[$];
+    int stay[$];
+    int hot_spot;
+    int victim;
+    int delay;
+    int length = 12;
+    int old_part[64];
+    int new_part[64];
+    bit running = 1;
+    bit aborted;
+    int spent;
+    longint waited;
+    longint command = -1;
+    longint reset_fell = -1;
+    longint reset_rose = -1;
+    longint released;
+    int taken_before = 0;
+    int taken_after = 0;
+    int escapes = 0;
+    int commands;
+    axi_burst write;
+    axi_burst read;
+    if (!need_case()) return;
+    e.load_case(case_path, 0);
+    if (!moving_tiles(moved, stay, hot_spot)) return;
+    reseed(41);
+    victim = moved[draw(moved.size())];
+    delay = 8 + draw(24);
+    void'($value$plusargs("reset_delay=%d", delay));
+    for (int tile = 0; tile < e.tiles; tile++) begin
+      old_part[tile] = e.model.part_of(tile);
+      new_part[tile] = shadow_part(tile);
+    end
+    $display("[%0d] tile %0d moves from partition %0d to %0d, its reset falls %0d cycles after the command",
+             ynk_tb_cycle, victim, old_part[victim], new_part[victim], delay);
+
+    // Load every tile, the moving one included, and watch every domain head at the L ports
+    e.knobs(10, 10, 0, 8);
+    ynk_fault_pkg::eject_cycle.delete();
+    ynk_fault_pkg::eject_node.delete();
+    ynk_fault_pkg::eject_part.delete();
+    ynk_fault_pkg::eject_source.delete();
+    ynk_fault_pkg::eject_watch = 1;
+    fork
+      feed_both(running, 4, 40);
+    join_none
+    for (int count = 0; count < 6; count++) begin
+      int partner = moved[count % moved.size()];
+      bit [63:0] members = next_members(victim) & e.model.members_of(victim);
+      for (int step = 0; step < e.tiles && (!members[partner] || partner == victim); step++)
+        partner = (partner + 1) % e.tiles;
+      if (partner != victim) begin
+        e.send(e.message(partner, `YNK_CLS_C_REQ, victim, 2));
+        e.send(e.message(victim, `YNK_CLS_C_RSP, partner, 2));
+      end
+    end
+    e.cycles(200);
+
+    // Command the repartition, and reset the moving tile while the sequence runs
+    commands = seq_command.size();
+    fork
+      begin
+        while (seq_command.size() == commands) e.cycles(1);
+        command = seq_command[$];
+        e.cycles(delay);
+        @(negedge e.ctl.clk);
+        e.ctl.tile_rst_n[victim] = 1'b0;
+        reset_fell = ynk_tb_cycle;
+        cut_tile(victim);
+        e.cycles(length);
+        @(negedge e.ctl.clk);
+        e.ctl.tile_rst_n[victim] = 1'b1;
+        reset_rose = ynk_tb_cycle;
+        e.sb.lossy[victim] = 0;
+        $display("[%0d] tile %0d reset from cycle %0d to %0d", ynk_tb_cycle, victim, reset_fell,
+                 reset_rose);
+      end
+    join_none
+    $display("[%0d] %0d messages accepted, commanding the repartition", ynk_tb_cycle,
+             e.sb.msgs_sent);
+    reconf_run(aborted, spent, waited);
+    while (reset_rose < 0) e.cycles(1);
+    released = command + spent;
+    if (aborted) begin
+      e.sb.error("the repartition with a tile reset in it aborted");
+      check_abort_logged();
+    end
+    if (reset_fell > released)
+      e.sb.error($sformatf("the reset fell at cycle %0d, after the commit released at %0d",
+                           reset_fell, released));
+
+    // Go on in the new partitions, then let everything complete
+    e.cycles(300);
+    running = 0;
+    e.drain(40000);
+    ynk_fault_pkg::eject_watch = 0;
+
+    // Judge every domain head by the partition map of its side of the commit
+    foreach (ynk_fault_pkg::eject_cycle[index]) begin
+      int node = ynk_fault_pkg::eject_node[index];
+      int tile = tile_at(node % 8, node / 8);
+      int source = tile_at(ynk_fault_pkg::eject_source[index] % 8,
+                           ynk_fault_pkg::eject_source[index] / 8);
+      int part = ynk_fault_pkg::eject_part[index];
+      bit late = ynk_fault_pkg::eject_cycle[index] >= released;
+      int tile_part = late ? new_part[tile] : old_part[tile];
+      int source_part = late ? new_part[source] : old_part[source];
+      if (late) taken_after++;
+      else taken_before++;
+      if (part == tile_part && part == source_part) continue;
+      escapes++;
+      if (escapes <= 5)
+        e.sb.error($sformatf("tile %0d (partition %0d) took a head of partition %0d from tile %0d (partition %0d) at cycle %0d, %s the commit",
+                             tile, tile_part, part, source, source_part,
+                             ynk_fault_pkg::eject_cycle[index], late ? "after" : "before"));
+    end
+    $display("[%0d] %0d domain heads taken before the commit and %0d after it, %0d outside their partition",
+             ynk_tb_cycle, taken_before, taken_after, escapes);
+    if (taken_before == 0 || taken_after == 0)
+      e.sb.error("no domain head was taken on one side of the commit, so the partition check did not run");
+
+    // Traffic goes on: messages between all members, a line written and read by the reset tile
+    // and a snoop from every member, each counted against the new partitions
+    $display("[%0d] traffic in the new partitions, tile %0d included", ynk_tb_cycle, victim);
+    for (int tile = 0; tile < e.tiles; tile++) begin
+      bit [63:0] members = e.model.members_of(tile);
+      if (!members[tile]) continue;
+      for (int partner = 0; partner < e.tiles; partner++) begin
+        if (partner != tile && members[partner])
+          e.send(e.message(tile, `YNK_CLS_C_REQ, partner, 1 + draw(2)));
+      end
+      e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 1));
+    end
+    write = e.burst(victim, 1, e.region(victim) + 16'h8000, 1, 5, `YNK_BURST_INCR, 3);
+    read = e.burst(victim, 0, e.region(victim) + 16'h8000, 1, 5, `YNK_BURST_INCR, 3);
+    e.submit(write);
+    e.submit(read);
+    e.drain(20000);
+    if (!write.done || !read.done)
+      e.sb.error($sformatf("tile %0d did not complete a line write and read after its reset", victim));
   endtask
