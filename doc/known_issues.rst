@@ -632,10 +632,20 @@ Not built or not run
   That load has not been run with the age grades.
 * An M_REQ head of grade 1 or more goes ahead of an M_RSP head at the same
   output, so a steady stream of old requests through one output can hold a
-  response back. No bound on that wait has been shown. The 4x4 runs of
-  ``mem_hot``, ``mem_far`` and ``grant_late`` passed with the grades, and
-  in them requests and responses of one controller do not share an output.
-  Found by reasoning, not tested.
+  response back. The router chapter gives no bound on that wait.
+  ``mrsp_behind_mreq`` times the responses of one controller through an
+  output that line requests to a hot controller share, against the
+  round-robin limit of the testbench chapter, and passes on the 2x2 and 4x4
+  meshes (``MESH_X=4 MESH_Y=4 dv/tb/run.sh mrsp_behind_mreq``, seed 1). On
+  the 4x4 mesh the longest response took 17 cycles at the reset quotas and
+  16 with the quota of 4, against 11 at zero load and a limit of 109, over
+  257 and 452 responses. The requests through the shared output never
+  filled it in those runs. A hot port reached through one output gets
+  about a flit per cycle from it, but the few buffers upstream of the
+  output keep the requests young, and refusals hold the resends of the top
+  grade back until their GRANTs come. A response can only wait long where
+  old requests fill the output in every cycle, for example behind a long
+  backlog on the 8x8 mesh, where the test has not run.
 * A stamp wraps after 32,768 cycles, so an M_REQ head that has been in the
   network longer reads as young and falls to grade 0. Its tile NI entry has
   timed out by then. Found by reasoning, not tested.

@@ -352,6 +352,31 @@ Tests
        of reclaims, each of which is a GRANT whose resend came later than
        GRANT_TIMEOUT.
      - 2x2, 4x4 (manual), 8x8
+   * - ``mrsp_behind_mreq``
+     - The first east controller is made a hot spot. Its entries are kept
+       full by a latency of 20 to 60 cycles, every tile keeps 16 line
+       requests open there, and the tiles whose XY routes to it pass the
+       output of another controller's router toward it keep 32 (tiles 12 to
+       15 through the S output of (3,3) on 4x4, tile 2 through the E output
+       of (0,1) on 2x2). The tiles that get their responses from that other
+       controller through the same output (controller 3 and tiles 3, 7 and
+       11 on 4x4, controller 0 and tiles 1 and 3 on 2x2) read from it one
+       read at a time, in turn. The load runs three times for 20,000 cycles
+       each (8,000 on 2x2, ``+rsp_window``). The first runs at the reset
+       quotas. In the second only the tiles through the shared output send,
+       each with every tile NI entry in use, to a controller that answers
+       within 4 cycles, so that their requests reach the hot port through
+       that output alone. In the third the quota of partition 0 at the hot
+       controller is cut to 4 entries and those tiles keep 16 requests open,
+       so that nearly every request is refused once and resent with the top
+       grade.
+       A probe times each response head from the M input of its
+       controller's router to the L output of its tile. On the empty network
+       a response must take exactly 2 cycles plus 3 per hop, and under the
+       load no response may exceed the response limit below. Every burst
+       must end OKAY with its data, and the log must hold nothing but grant
+       reclaims.
+     - 2x2, 4x4 (manual), 8x8
    * - ``reset_top``
      - ``rst_n`` in mid-traffic. A read, a write, a message and an APB read
        wait at the ports when the reset ends. Nothing may be accepted before
@@ -507,6 +532,24 @@ Tests
        to a window without their lines. When the entry frees, both must
        complete with DECERR, and neither may reach the controller.
      - 2x2, 8x8
+   * - ``reset_during_repartition``
+     - Writes the shadow registers of the two-partition case (``two_part``,
+       ``two_part_4x4`` or ``two_rows_2x2``) and commands the repartition
+       under coherence messages between tiles that share a partition in both
+       configurations and line requests from every tile. A tile that the
+       case moves sends and receives messages, and its ``tile_rst_n`` is held
+       low for 12 cycles from 8 to 31 cycles after the command, drawn from
+       the seed (``+reset_delay`` fixes it), while the sequence drains. The
+       sequence must commit within 2,000 cycles by RECONF_CYCLES, and the
+       reset must fall before its stops are released. A probe at every L
+       output notes each domain head that a tile NI takes, and the head must
+       carry the partition ID of its tile and of its source, in the old
+       configuration before the release and in the new one after it.
+       Messages to and from the reset tile may be lost or arrive truncated.
+       Every other message and burst must arrive once. Afterwards every
+       member sends a message to every other member of its new partition
+       and a snoop, and the reset tile writes and reads back a line.
+     - 2x2, 4x4 (manual), 8x8
    * - ``bcast_opposing``
      - Neighbouring tiles on one spanning-tree edge, (3,0) with (4,0) and
        (6,3) with (6,4) on 8x8, send 24 snoops each at once, with 30% valid
@@ -829,6 +872,87 @@ mean wait of 6,531 cycles against the 5,472 of one pass less the round trip.
      - 5,566
      - 27,830
      - 13,392 (d8872f4, not run since)
+
+Response limit of mrsp_behind_mreq
+----------------------------------
+
+The router chapter gives no bound for an M_RSP head at an output where M_REQ
+heads of grade 1 or more keep arriving, because those rank above it in
+every cycle. The test therefore starts from the requirements' zero-load
+figure of 3 cycles per hop and adds what round robin allows when every
+request at an output has the same rank. A response head crosses the first
+router in 2 cycles and every hop in 3. At the output of each router on its
+route, round robin lets one packet of 3 flits from every other input of that
+router go first, and the packets that already own the other 4 VCs of the
+output send at most 2 more flits each. At each input after the first, the
+VC pick serves the other 4 VCs of the input once. For a route of h hops the
+limit is 2 + 7h cycles plus 3 × (P − 1) + 8 cycles for each router of the
+route, where P is its port count (6 with an M port, 5 without).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Mesh and route
+     - Hops
+     - Zero load
+     - Limit (cycles)
+   * - 2x2, (0,1) to tile 3
+     - 1
+     - 5
+     - 55
+   * - 2x2, (0,1) to tile 1
+     - 2
+     - 8
+     - 82
+   * - 4x4, (3,3) to tile 11
+     - 1
+     - 5
+     - 52
+   * - 4x4, (3,3) to tile 7
+     - 2
+     - 8
+     - 82
+   * - 4x4, (3,3) to tile 3
+     - 3
+     - 11
+     - 109
+
+Tile reset during a repartition
+-------------------------------
+
+``reset_during_repartition`` committed every sequence and found no head
+outside its partition in the runs below, each with the 12-cycle reset of the
+moving tile (tile 3 on 2x2, tile 15 on 4x4). The reset delay counts from the
+APB write of RECONF_CMD.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run
+     - Reset delay (cycles)
+     - RECONF_CYCLES
+     - Heads before and after the commit
+   * - 2x2, seeds 1 to 8
+     - 9 to 31
+     - 76 to 83
+     - 224 to 234, 325 to 332
+   * - 2x2, seed 1, ``+reset_delay`` 40 to 78
+     - 40 to 78
+     - 79 to 83
+     - not recorded
+   * - 4x4, seed 1
+     - 27
+     - 169
+     - 810, 1,008
+
+Seed 1 of the 2x2 mesh ran under ``MESH_X=2 MESH_Y=2 dv/tb/run.sh``, and the
+other 2x2 runs started the same binary by hand with ``+seed`` and
+``+case=dv/tests/cases/two_rows_2x2.apb``. The 4x4 run came from ``MESH_X=4
+MESH_Y=4 dv/tb/run.sh reset_during_repartition``.
+With ``+reset_delay`` 120 the reset fell after the release, and the test
+failed as it must.
 
 Measured results
 ----------------
