@@ -803,6 +803,12 @@
     e.memory[source].latency_max = 4;
     rsp_phase("reset quotas", hot, source, window, senders, receivers, loaders, 32, 16);
 
+    // Let only the tiles through the shared output send, with every tile NI entry in use and a
+    // quick controller, so that their requests reach the hot port through that output alone
+    e.knobs(0, 0, 0, 4);
+    rsp_phase("shared output alone", hot, source, window, senders, receivers, loaders,
+              `YNK_TNI_ENTRIES, 0);
+
     // Cut partition 0 to 4 entries, so that nearly every request is refused once and comes back
     // with the top grade of a resend. The other tiles stay quiet, which keeps the waits for a
     // GRANT well inside the entry timeout.
