@@ -637,10 +637,12 @@ Not built or not run
   output that line requests to a hot controller share, against the
   round-robin limit of the testbench chapter, and passes on the 2x2 and 4x4
   meshes (``MESH_X=4 MESH_Y=4 dv/tb/run.sh mrsp_behind_mreq``, seed 1). On
-  the 4x4 mesh the longest response took 17 cycles at the reset quotas and
-  16 with the quota of 4, against 11 at zero load and a limit of 109, over
-  257 and 452 responses. The requests through the shared output never
-  filled it in those runs. A hot port reached through one output gets
+  the 4x4 mesh the longest response took 17 cycles at the reset quotas, 18
+  with only the tiles through the shared output sending and 14 with the
+  quota of 4, against 11 at zero load and a limit of 109, over 257, 426 and
+  451 responses. On the 2x2 mesh the longest took 10 cycles in each load,
+  against 8 at zero load and a limit of 82. The requests through the shared
+  output never filled it in those runs. A hot port reached through one output gets
   about a flit per cycle from it, but the few buffers upstream of the
   output keep the requests young, and refusals hold the resends of the top
   grade back until their GRANTs come. A response can only wait long where
