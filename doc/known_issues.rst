@@ -625,6 +625,15 @@ Not built or not run
   exclude can also hold heads across a commit, and there one decision can
   be a cycle old, on flits that the old bits routed anyway. Found by
   reasoning, not tested.
+* ``mrsp_behind_mreq`` times the responses of one controller through an
+  output that line requests to a hot controller share, and passes on the
+  2x2 and 4x4 meshes (``MESH_X=4 MESH_Y=4 dv/tb/run.sh mrsp_behind_mreq``,
+  seed 1). On the 4x4 mesh the longest response took 17 cycles at the reset
+  quotas, 18 with only the tiles through the shared output sending and 14
+  with the quota of 4, against 11 at zero load and a limit of 109. The
+  requests through the shared output never filled it in every cycle in
+  those runs, so the test does not reach the router chapter's bound. It has
+  not run on the 8x8 mesh, where a long backlog could fill that output.
 * A stamp wraps after 32,768 cycles, so an M_REQ head that has been in the
   network longer reads as young and falls to grade 0. Its tile NI entry has
   timed out by then. Found by reasoning, not tested.
