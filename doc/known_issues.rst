@@ -41,7 +41,8 @@ Failing tests
        late, and that is the likely cause here. It has not been confirmed
        on the 8x8 mesh. The test passes on the 2x2 and 4x4 meshes. The
        router no longer holds acks behind a blocked snoop head, and the
-       test has not run at 8x8 since.
+       test has not run at 8x8 since. The 8x8 run on 8133ab8, before that
+       change, again counted 540 errors.
    * - ``snoop_fair`` on the 4x4 mesh (a manual run of ``dv/tb/run.sh``)
      - With every tile's snoop stream kept full and a 1,024-cycle snoop
        timeout, 121 snoops timed out (214 errors). The router splits the set
@@ -115,126 +116,29 @@ Failing tests
        after the age limit gave 182 errors and 96 timeouts.
 
        On the 8x8 mesh (d8872f4, ``dv/tb/run.sh`` at 8x8) the test counted
-       1,191 errors, with up to 764 acks waiting at tile 63. It has not run
-       at 8x8 on this RTL.
-   * - ``top8`` ``grant_late``
-     - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
-       test-full-top`` runs it, before the grant slot match was registered)
-       answered every burst with OKAY, but a request of tile 16 waited
-       13,392 cycles from address to response, against the test's limit of
-       4,096 cycles, over 1,046 bursts in 26,459 cycles. The log held 32
-       grant reclaims and 102 records overflowed. With a grant timeout of
-       16 cycles a grant lives at most 256 cycles at the highest miss level,
-       and a tile whose GRANT round trip is longer loses every grant (see
-       the miss levels below). The load also exceeded that limit: 642
-       bursts in 16,384 cycles is 0.0392 per cycle at a quota of 4, so 256
-       open requests wait about 6,531 cycles on average. The limit now
-       comes from the load (see the wait limit of ``grant_late`` in the
-       testbench chapter) and is 27,830 cycles at 8x8, above the
-       16,384-cycle entry timeout, so there a request fails by its SLVERR
-       first. The log was read only at the end in that run. This form of
-       the test has not run on the 8x8 mesh.
+       1,191 errors, with up to 764 acks waiting at tile 63, and on 8133ab8
+       again 1,191. It has not run at 8x8 on this RTL.
    * - ``top8`` ``mem_far``
-     - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
-       test-full-top`` runs it) counted 483 errors. With 61 tiles keeping 32
-       line requests open at controller 0 and 3 far tiles keeping 16, the
-       controller served 10,094 bursts in 25,559 cycles (0.39 per cycle) at
-       the reset quotas, so a request served in arrival order would wait
-       about 5,000 cycles, yet the longest waits were 25,424 cycles (tile 61)
-       and 25,507 cycles (tile 63), and requests got SLVERR from cycle
-       16,465 at the entry timeout. The phase with the quota of 16 gave
-       22,629 cycles. The log held 36 grant reclaims and 0 entry timeouts,
-       with 370 records overflowed. Service at a saturated controller is
-       therefore not fair at 8x8 for near or far tiles. The cause found
-       for ``mem_hot`` below fits this test too, and the age grades of
-       M_REQ heads are the fix that was built for it. On the 4x4 mesh
-       (seed 1) the longest wait at the reset quotas fell from 4,377 to
-       2,365 cycles and the four far tiles completed 1,783 bursts instead
-       of 619. With the quota of 16 it went from 4,798 to 4,682 cycles,
-       because the target NI's refusals and GRANTs then set the order. The
-       RTL with the age grades has not run on the 8x8 mesh. The test
-       passes on the 2x2 and 4x4 meshes.
-   * - ``top8`` ``mem_busy``
-     - ``make test-full-top`` on 554c109, the RTL before the M_REQ age
-       grades, counted 275 errors. From cycle 16,465, 16,384 cycles after
-       the load began, requests of far tiles (40 to 60 among them) ended
-       with SLVERR at the target NI's entry timeout, the longest wait from
-       address to response was 23,870 cycles (tile 56), and the log held 32
-       entry timeouts with 177 records overflowed. This is the unfair
-       service of ``mem_hot`` below. The test has not run at 8x8 on the
-       RTL with the age grades.
-   * - ``top8`` ``mem_hot``
-     - The 8x8 run on d8872f4 (``dv/tb/run.sh`` at 8x8 as ``make
-       test-full-top`` runs it), which has the 64 grant slots, miss levels
-       and late resends of the target NI, still failed with 227 errors.
-       Requests of far tiles (32, 33, 34, 40, 41, 43, 50, 52, 56 and 57
-       among them) got SLVERR from cycle 16,465, 16,384 cycles after the
-       load began, and the longest wait from address to response was 23,026
-       cycles (tile 56), so requests issued at the start waited through the
-       whole load. The log held 32 grant reclaims and 0 entry timeouts, and
-       288 records overflowed. On the 4x4 mesh with a probe outside the
-       repository, the waiting was in the M_REQ links in front of the
-       controller: while reads and writes were mixed, nothing was refused,
-       and the time from injection to the controller's decision averaged
-       2,655 cycles for tile 12 against 37 for the tile on the controller's
-       router. Round robin at every hop sets each tile's share of the
-       controller port, and the 127 bursts of tile 12 matched its calculated
-       share of 1/96. By the same calculation at 8x8, tile 56 gets 1/124,416
-       of the port of controller 4 at (7,1) and tile 32 1/6,912, while by
-       Little's law 1,024 open requests served at 0.317 per cycle would wait
-       about 3,230 cycles in arrival order. The cause is therefore the
-       unfairness of per-hop round robin for memory requests, not the
-       controller's rate.
-
-       The routers now rank M_REQ heads by an age grade taken from a stamp
-       that the tile NI writes into the header (see the router chapter).
-       On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh mem_hot mem_far
-       grant_late``, seed 1) the longest wait of ``mem_hot`` fell from
-       8,829 to 2,427 cycles, and the tile with the fewest completed
-       bursts went from 127 of 12,200 to 485 of 11,043, where equal shares
-       are 763 and 690. The per-tile figures are in the router chapter. That RTL has
-       not run on the 8x8 mesh, so this row stays until ``make
-       test-full-top`` has run it. The figures below are from the earlier
-       runs.
-
-       In ``make test-full-top`` on d00c410, before GRANTs were given the
-       target NI's message queue ahead of refusals, every tile sending line
-       requests to controller 4 got SLVERR on writes and reads of tiles far
-       from it (tiles 25, 32 and 53 among them) from cycle 16,465, 16,384
-       cycles after the load began, so requests waited out the entry
-       timeout. The log held 45 grant reclaims and no entry timeout, with
-       103 records overflowed, and 113 errors were counted. Two further
-       mechanisms that keep far tiles waiting were then shown in the xni test
-       ``late_grant`` and fixed. A resend that arrived after its grant was
-       reclaimed was refused again for as long as other tiles waited, and
-       the tile pick of the target NI gave nearly every grant to the
-       lowest-numbered waiting tiles, because it restarted from the old
-       partition's pointer each time the partition became eligible again.
-       Before the fix, with four tiles resending 600 cycles after each GRANT
-       and a 256-cycle grant timeout, the slowest of them completed 66
-       requests in 12,000 cycles against 1,121 for the four prompt tiles,
-       and one request waited 4,629 cycles at full size. In the reduced
-       configuration the slow tiles completed none and one request waited
-       16,984 cycles, past the tile NI's entry timeout. After the fix the
-       figures were 113 against 940 and 1,611 cycles (``make test-xni``),
-       and 6 against 39 and 6,208 cycles (``make test-xni_small``). The target
-       NI now has a grant slot for every entry, doubles
-       the grant life of a tile after each miss, admits a late resend under
-       the quota rule, holds its partition pick, and the tile NI sends
-       resends ahead of first sends. That RTL has not run on the 8x8 mesh,
-       and of ``make test-top`` only ``grant_late``, ``mem_hot`` and
-       ``mem_busy`` have run on it. They pass on the 2x2 and 4x4 meshes
-       (``bash dv/tb/run.sh grant_late mem_hot mem_busy``, seed 1).
-       ``grant_late`` waited at most 416 cycles on the 2x2 mesh with 7
-       grant reclaims, where the RTL before the change waited 9,048 cycles
-       with 993, and at most 2,962 cycles on the 4x4 mesh. In
-       ``mem_hot`` the longest wait rose from 6,519 to 8,829 cycles (tile
-       13) and the log held 96 grant reclaims instead of 8, with 12,200
-       bursts checked instead of 10,404. This has not been traced.
-       ``mem_busy`` gave the same figures as before (10,143 cycles at tile
-       12, no reclaim), which suggests that its hot controller refused
-       little or nothing and that the wait comes from the mesh. The refusals
-       were not counted.
+     - The 8x8 run on 8133ab8 (``dv/tb/run.sh`` at 8x8 as ``make
+       test-full-top`` runs it), the first with the M_REQ age grades,
+       counted 128 errors, against 483 on d8872f4 before them. At the reset
+       quotas the 61 near tiles keeping 32 line requests open at controller
+       0 and the 3 far tiles keeping 16 completed 9,725 and 150 bursts, and
+       the longest wait from address to response was 19,808 cycles, over
+       the test's limit of 8,192 cycles (half the entry timeout), with no
+       error response. With the quota of 16 the controller completed 4,185
+       bursts in 34,264 cycles (0.12 per cycle, against 0.39 at the reset
+       quotas), 42 requests ended with SLVERR at the entry timeout and 86
+       grants were reclaimed. By Little's law about 1,950 open requests
+       served at 0.12 per cycle wait about 16,000 cycles, so at 8x8 the
+       requests this test keeps open exceed what a quota of 16 can serve
+       within the entry timeout. A rate of 0.12 per cycle fits 16 requests
+       over a round trip of about 130 cycles (calculated, not traced). The
+       part of the wait that the design adds beyond the load has not been
+       separated, and the test's load has not been set from the quota as
+       the limit of ``grant_late`` is. The test passes on the 2x2 and 4x4
+       meshes. The target NI tile pick and the router arbitration have
+       changed since 8133ab8 and have not run at 8x8.
    * - ``top8`` ``isolation``
      - The spread of the idle figure cannot be brought well below 1% within
        the two hours that ``make test-full-top`` gives a test on the 8x8
