@@ -256,8 +256,9 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        chooses between them in SA.
      - router ``stream_one_vc_from_4``, ``_3``,
        ``stream_1_flit_class_2_from_4``, ``_3``,
-       ``stream_3_flit_class_3_from_4``, ``_3`` (the rate is checked at
-       ``VC_DEPTH`` = 5, not yet run)
+       ``stream_3_flit_class_3_from_4``, ``_3``, which pass at the product
+       ``VC_DEPTH`` = 5 (``make test-router``, where the rate is checked) and
+       at ``VC_DEPTH`` = 2 (``make test-router_small``)
    * - 29
      - A C_REQ head dropped at a partition boundary leaves a live request,
        so its body could be granted into the other partition. A lone flit
