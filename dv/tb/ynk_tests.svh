@@ -25,6 +25,9 @@ class tests;
       "reset_split": reset_split();
       "stale_rsp": stale_rsp();
       "partial_pkt": partial_pkt();
+      "partial_pkt_open": partial_pkt_open();
+      "reset_tile_held": reset_tile_held();
+      "reset_ctrl_rsp": reset_ctrl_rsp();
       "device_order": device_order();
       "regs": regs();
       "grant_reclaim": grant_reclaim();
@@ -1037,4 +1040,5 @@ class tests;
   `include "ynk_tests_tree.svh"
   `include "ynk_tests_reconf.svh"
   `include "ynk_tests_verif.svh"
+  `include "ynk_tests_reset.svh"
 endclass
