@@ -53,7 +53,8 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - The router closes the partial packet with an error tail when the reset
        is asserted.
-     - top ``partial_pkt``, router ``ni_reset_partial_packet``
+     - top ``partial_pkt``, ``partial_pkt_open``, ``reset_ctrl_rsp``,
+       router ``ni_reset_partial_packet``
    * - 5
      - After a tile NI reset the first new read gets the tag and generation of
        a lost read, whose late data completes it with OKAY. Snoop acks have
@@ -72,7 +73,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        output VC owners and sinks to the packet's end. The NI ignores credit
        returns until the router reports its input empty, then loads full
        counts.
-     - tile NI ``t_credit_reload``, top ``reset_tile``
+     - tile NI ``t_credit_reload``, top ``reset_tile``, ``reset_tile_held``
    * - 7
      - Router (3,3) dies with flits in its buffers, so its idle bits never rise
        and the bypass can never be committed. A tile that holds TREADY low does

@@ -17,6 +17,15 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top`` ``reset_ctrl_rsp``
+     - In the 2x2 run of ``dv/tb/run.sh reset_ctrl_rsp`` the last controller
+       was reset 8 times while every tile read 16 lines from it. After each
+       reset exactly one read ended with SLVERR within 2,000 cycles, well
+       inside the entry timeout, which fits a response cut open by
+       ``ctrl_rst_n``. No TRUNCATED entry was found in the global log or in
+       an EVENT register when they were read 2,000 cycles after the reset,
+       although a tile NI must log a memory response that ends with an error
+       tail. The cause was not traced, and the test was not run at 4x4.
    * - ``top8`` ``reconf_snoop``
      - The 8x8 runs on 1714e1a (``make test-full-top``) and on d8872f4
        (``dv/tb/run.sh`` at 8x8, with the reconfiguration watcher of the

@@ -423,6 +423,28 @@ Tests
        that stalls almost every cycle. The network must drain and the
        controller must serve every tile afterwards.
      - 2x2, 8x8
+   * - ``partial_pkt_open``
+     - Every tile writes 16 lines to controller 0, and the last tile is
+       reset after 60 to 100 cycles of this load. The round is repeated, up
+       to 8 times, until a target NI logs a truncated request (TRUNCATED),
+       which shows that the reset cut a write packet open in the network.
+       Every tile must then write and read the controller.
+     - 2x2
+   * - ``reset_tile_held``
+     - Tile 0 sends 40 C_REQ messages to a tile that holds TREADY low. It
+       is reset only after its own TREADY has stayed low under TVALID for
+       200 cycles, when the path back to its L input is full. Requests
+       waiting in the first cycle after the reset must complete, and
+       messages sent through the same input afterwards must be delivered.
+     - 2x2
+   * - ``reset_ctrl_rsp``
+     - Every tile reads 16 lines from the last controller, which is reset
+       once a quarter of the reads have left its port. The round is repeated,
+       up to 8 times, until a tile NI logs a truncated response (TRUNCATED)
+       within 2,000 cycles of the reset and a read ends with SLVERR within
+       that time, well inside the entry timeout. Reads of the controller may
+       end OKAY or SLVERR, and every tile must then read it again.
+     - 2x2
    * - ``lat_hop``
      - Zero-load latency, fitted by least squares over hop counts, from the
        tile AR handshake to the controller AR handshake and from the first

@@ -292,7 +292,8 @@ its fixes.
      - landed
    * - 4
      - partial packet left by an NI reset
-     - top ``partial_pkt``, router ``ni_reset_partial_packet``
+     - top ``partial_pkt``, ``partial_pkt_open``, ``reset_ctrl_rsp``,
+       router ``ni_reset_partial_packet``
      - landed
    * - 5
      - stale response after an NI reset
@@ -300,7 +301,7 @@ its fixes.
      - landed
    * - 6
      - credit counters across an NI reset
-     - tile NI ``t_credit_reload``, top ``reset_tile``
+     - tile NI ``t_credit_reload``, top ``reset_tile``, ``reset_tile_held``
      - landed
    * - 7
      - dead router or stuck tile blocks every reconfiguration
