@@ -53,7 +53,8 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - The router closes the partial packet with an error tail when the reset
        is asserted.
-     - top ``partial_pkt``, ``partial_pkt_open``, ``reset_ctrl_rsp``,
+     - top ``partial_pkt``, ``partial_pkt_open``, ``reset_ctrl_rsp`` (fails,
+       see the known issues),
        router ``ni_reset_partial_packet``
    * - 5
      - After a tile NI reset the first new read gets the tag and generation of
