@@ -53,7 +53,9 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - The router closes the partial packet with an error tail when the reset
        is asserted.
-     - top ``partial_pkt``, router ``ni_reset_partial_packet``
+     - top ``partial_pkt``, ``partial_pkt_open``, ``reset_ctrl_rsp`` (fails,
+       see the known issues),
+       router ``ni_reset_partial_packet``
    * - 5
      - After a tile NI reset the first new read gets the tag and generation of
        a lost read, whose late data completes it with OKAY. Snoop acks have
@@ -72,7 +74,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        output VC owners and sinks to the packet's end. The NI ignores credit
        returns until the router reports its input empty, then loads full
        counts.
-     - tile NI ``t_credit_reload``, top ``reset_tile``
+     - tile NI ``t_credit_reload``, top ``reset_tile``, ``reset_tile_held``
    * - 7
      - Router (3,3) dies with flits in its buffers, so its idle bits never rise
        and the bypass can never be committed. A tile that holds TREADY low does
@@ -256,8 +258,9 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        chooses between them in SA.
      - router ``stream_one_vc_from_4``, ``_3``,
        ``stream_1_flit_class_2_from_4``, ``_3``,
-       ``stream_3_flit_class_3_from_4``, ``_3`` (the rate is checked at
-       ``VC_DEPTH`` = 5, not yet run)
+       ``stream_3_flit_class_3_from_4``, ``_3``, which pass at the product
+       ``VC_DEPTH`` = 5 (``make test-router``, where the rate is checked) and
+       at ``VC_DEPTH`` = 2 (``make test-router_small``)
    * - 29
      - A C_REQ head dropped at a partition boundary leaves a live request,
        so its body could be granted into the other partition. A lone flit
