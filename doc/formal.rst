@@ -369,7 +369,23 @@ snoop VC                                          an input in broadcast mode own
                                                   exactly while no snoop packet is open
                                                   at that port. An owned snoop VC names
                                                   an input in broadcast mode whose set
-                                                  holds the port
+                                                  holds the port. The flit meant here is
+                                                  the one at the snoop read pointer
+snoop branches to do                              only the L input keeps branches to do.
+                                                  While it does, the branch mask is not
+                                                  empty, lies within the packet's set
+                                                  and outside the sending group, the
+                                                  snoop VC is not closing and holds the
+                                                  whole packet with its head first, and
+                                                  the snoop read pointer stays inside the
+                                                  packet, at its head between groups.
+                                                  With no branch to do, the snoop read
+                                                  pointer is the VC's read pointer
+snoop tail count                                  the input's count of tails in the snoop
+                                                  VC equals the tails in its buffer
+acquisition order                                 the allocator's pairwise order bits form
+                                                  one order of the five inputs, so no
+                                                  three inputs are in a cycle
 packet order in a VC                              the first flit is a head when the VC is
                                                   idle and a body when it sends or drops
                                                   a packet, a later flit is a head
@@ -397,9 +413,10 @@ route fields at L                                 each body at the L input carri
                                                   drops (its first body, or the NI's
                                                   open packet when the VC is empty) has
                                                   a route that gives that mode: its
-                                                  port for a unicast, its set for a
-                                                  broadcast, and a drop or an empty set
-                                                  for a dropped packet
+                                                  port for a unicast, a set that holds
+                                                  the sending group and the branches to
+                                                  do for a broadcast, and a drop or an
+                                                  empty set for a dropped packet
 tracked flits                                     both carry the route of the first,
                                                   which gives the ports they can leave
                                                   through: one, none for a dropped
@@ -414,14 +431,21 @@ tracked flits                                     both carry the route of the fi
                                                   buffer, ST and the copies the L input
                                                   still owes, and a second copy not yet
                                                   delivered is never nearer the port than
-                                                  the first. Flits from the east carry
+                                                  the first. A started snoop packet owes
+                                                  its flits to the branches to do and to
+                                                  the sending group from its snoop read
+                                                  pointer on. Flits from the east carry
                                                   payload 0
 registered requests                               the ports, head bit, broadcast bit,
                                                   drop decision and snoop set registered
                                                   for every VC head are those of the head
                                                   in its buffer, or of the flit that was
                                                   behind it when the VC popped in the last
-                                                  cycle. The bundle, drop decision and set
+                                                  cycle. The snoop VC is read at its snoop
+                                                  read pointer and is left out while
+                                                  branches are to do, because a step of
+                                                  that pointer is not a pop and leaves a
+                                                  stale description that is not read. The bundle, drop decision and set
                                                   that the east input registers in LT are
                                                   those of the flit in SA
 snoop broadcast bit                               every snoop flit in a VC buffer, in the

@@ -1014,19 +1014,99 @@ module ynk_formal_router #(
   localparam int SNOOP = `YNK_CLS_C_SNP;
   wire [NP-1:0] snoop_set[NP];
   wire [NP-1:0] snoop_pend[NP];
+  wire [NP-1:0] snoop_todo[NP];
+  wire [NP-1:0] snoop_todo_valid;
+  wire [PTR_W-1:0] snoop_rd[NP];
+  wire [RC_W-1:0] snoop_tails[NP];
   generate
     for (port_index = 0; port_index < NP; port_index = port_index + 1) begin : g_snoop
       assign snoop_set[port_index] = u_router.g_in[port_index].u_input.set_reg;
       assign snoop_pend[port_index] = u_router.g_in[port_index].u_input.pend_reg;
+      assign snoop_todo[port_index] = u_router.g_in[port_index].u_input.todo_reg;
+      assign snoop_todo_valid[port_index] = u_router.g_in[port_index].u_input.todo_valid_reg;
+      assign snoop_rd[port_index] = u_router.g_in[port_index].u_input.snoop_rd_reg;
+      assign snoop_tails[port_index] = u_router.g_in[port_index].u_input.tails_reg;
     end
   endgenerate
+
+  // Branches still owed by a snoop packet that is held whole
+  // Only L can hold a set of two branches here. While branches are left, the
+  // head stays first in the VC and the snoop read pointer walks the packet
+  // for the group that is sending.
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      for (int port = 0; port < NP; port = port + 1) begin
+        logic [CTRL_W-1:0] front;
+        logic [CTRL_W-1:0] entry;
+        int tails;
+        int ahead;
+        front = slot_ctrl[port][SNOOP][in_rd[port][SNOOP]];
+        ahead = int'(PTR_W'(snoop_rd[port] - in_rd[port][SNOOP]));
+
+        // Count the tails held in the VC
+        tails = 0;
+        for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+          entry = slot_ctrl[port][SNOOP][PTR_W'(in_rd[port][SNOOP] + PTR_W'(offset))];
+          if ((offset < in_count[port][SNOOP]) && entry[`YNK_RF_TAIL]) begin
+            tails = tails + 1;
+          end
+        end
+        assert (int'(snoop_tails[port]) == tails);
+
+        if (!snoop_todo_valid[port]) begin
+          assert (snoop_rd[port] == in_rd[port][SNOOP]);
+        end else begin
+          assert (port == PORT_L);
+          assert (snoop_todo[port] != '0);
+          assert ((snoop_todo[port] & ~(NP'(1) << PORT_E | NP'(1) << PORT_L)) == '0);
+          assert (!in_closing[port][SNOOP]);
+          assert (in_count[port][SNOOP] != '0);
+          assert (tails != 0);
+          assert (front[`YNK_RF_HEAD] && front[`YNK_RF_BCAST]);
+          assert (ahead < in_count[port][SNOOP]);
+          if (in_mode[port][SNOOP] == MODE_IDLE) begin
+            assert (ahead == 0);
+          end else begin
+            assert (in_mode[port][SNOOP] == MODE_BCAST);
+            assert ((snoop_set[port] & snoop_todo[port]) == '0);
+          end
+
+          // Check that the walk has not passed the tail
+          for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+            entry = slot_ctrl[port][SNOOP][PTR_W'(in_rd[port][SNOOP] + PTR_W'(offset))];
+            if (offset < ahead) begin
+              assert (!entry[`YNK_RF_TAIL]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Order of the inputs for broadcast acquisition
+  // The winner moves behind every other input, so the pairwise bits always
+  // form one order of the five inputs and never a cycle.
+  wire [NP*NP-1:0] acq_ahead = u_router.u_alloc.ahead;
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      for (int first = 0; first < NP; first = first + 1) begin
+        for (int second = 0; second < NP; second = second + 1) begin
+          for (int third = 0; third < NP; third = third + 1) begin
+            if (acq_ahead[first*NP+second] && acq_ahead[second*NP+third]) begin
+              assert (acq_ahead[first*NP+third]);
+            end
+          end
+        end
+      end
+    end
+  end
 
   always @(*) begin
     if (rst_n && started_reg) begin
       for (int port = 0; port < NP; port = port + 1) begin
         logic [CTRL_W-1:0] first;
         logic held;
-        first = slot_ctrl[port][SNOOP][in_rd[port][SNOOP]];
+        first = slot_ctrl[port][SNOOP][snoop_rd[port]];
         held = in_count[port][SNOOP] != '0;
         assert (in_mode[port][SNOOP] != MODE_UNI);
         if (in_mode[port][SNOOP] == MODE_BCAST) begin
@@ -1131,7 +1211,8 @@ module ynk_formal_router #(
       logic [CTRL_W-1:0] first;
       first = slot_ctrl[PORT_L][lane][in_rd[PORT_L][lane]];
       packet_ctrl[lane] = ((in_count[PORT_L][lane] != '0) && (!first[`YNK_RF_HEAD] ||
-          (in_mode[PORT_L][lane] == MODE_BCAST))) ? first : l_route_reg[lane];
+          (in_mode[PORT_L][lane] == MODE_BCAST) ||
+          ((lane == SNOOP) && snoop_todo_valid[PORT_L]))) ? first : l_route_reg[lane];
       packet_ctrl[lane][`YNK_RF_CLS] = CLS_W'(lane);
     end
   end
@@ -1193,7 +1274,10 @@ module ynk_formal_router #(
             assert (packet_port[lane] == in_out[PORT_L][lane]);
           end
           if (in_mode[PORT_L][lane] == MODE_BCAST) begin
-            assert (packet_bcast[lane] && (snoop_set[PORT_L] == packet_set[lane]));
+            assert (packet_bcast[lane] && ((snoop_set[PORT_L] & ~packet_set[lane]) == '0));
+          end
+          if ((lane == SNOOP) && snoop_todo_valid[PORT_L]) begin
+            assert (packet_bcast[lane] && ((snoop_todo[PORT_L] & ~packet_set[lane]) == '0));
           end
           if (in_mode[PORT_L][lane] == MODE_DROP) begin
             assert (packet_bcast[lane] ? (packet_set[lane] == '0) : packet_drop[lane]);
@@ -1203,7 +1287,10 @@ module ynk_formal_router #(
               assert (first_dest == (NP'(1) << in_out[PORT_L][lane]));
             end
             if (in_mode[PORT_L][lane] == MODE_BCAST) begin
-              assert (snoop_set[PORT_L] == first_dest);
+              assert ((snoop_set[PORT_L] & ~first_dest) == '0);
+            end
+            if ((lane == SNOOP) && snoop_todo_valid[PORT_L]) begin
+              assert ((snoop_todo[PORT_L] & ~first_dest) == '0);
             end
             if (in_mode[PORT_L][lane] == MODE_DROP) begin
               assert (first_dest == '0);
@@ -1259,8 +1346,13 @@ module ynk_formal_router #(
 
         for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
           logic [CTRL_W-1:0] first;
-          first = slot_ctrl[port][lane][in_rd[port][lane]];
-          if (in_count[port][lane] != '0) begin
+          first = slot_ctrl[port][lane][(lane == SNOOP) ? snoop_rd[port] : in_rd[port][lane]];
+
+          // Skip the snoop VC while branches are owed
+          // A step of the snoop read pointer is not a pop, so the stored
+          // description can be a flit behind. It is not read until the last
+          // group takes the head.
+          if ((in_count[port][lane] != '0) && !((lane == SNOOP) && snoop_todo_valid[port])) begin
             if (popped[port][lane]) begin
               assert (pop_ports[port] == (NP'(1) << first[`YNK_RF_LA_PORT]));
               assert (pop_head[port] == first[`YNK_RF_HEAD]);
@@ -1412,14 +1504,34 @@ module ynk_formal_router #(
         end
 
         // Copies still owed by the L input
+        // The snoop packet that has started owes its flits to every branch
+        // still to do, and to the sending group from its walk on. Branches
+        // served by an earlier group are owed nothing of it.
         for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+          logic kept;
+          logic owed;
+          int walk;
+          kept = (lane == SNOOP) &&
+              (snoop_todo_valid[PORT_L] || (in_mode[PORT_L][lane] == MODE_BCAST));
+          walk = int'(PTR_W'(snoop_rd[PORT_L] - in_rd[PORT_L][SNOOP]));
           for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
+            if (kept) begin
+              owed = (snoop_todo_valid[PORT_L] && snoop_todo[PORT_L][port]) ||
+                  ((in_mode[PORT_L][lane] == MODE_BCAST) && snoop_set[PORT_L][port] &&
+                   ((offset > walk) || ((offset == walk) && snoop_pend[PORT_L][port])));
+            end else begin
+              owed = first_dest[port];
+            end
             if ((offset < in_count[PORT_L][lane]) &&
-                (slot_tag[PORT_L][lane][PTR_W'(in_rd[PORT_L][lane] + PTR_W'(offset))] == tag) &&
-                (((offset == 0) && (in_mode[PORT_L][lane] == MODE_BCAST)) ?
-                 snoop_pend[PORT_L][port] : first_dest[port])) begin
+                (slot_tag[PORT_L][lane][PTR_W'(in_rd[PORT_L][lane] + PTR_W'(offset))] == tag) && owed) begin
               copies = copies + 1;
               if (pos == POS_NONE) pos = POS_W'(2 + RETRY_DEPTH + offset);
+            end
+
+            // Leave the kept packet after its tail
+            if ((offset < in_count[PORT_L][lane]) &&
+                slot_ctrl[PORT_L][lane][PTR_W'(in_rd[PORT_L][lane] + PTR_W'(offset))][`YNK_RF_TAIL]) begin
+              kept = 1'b0;
             end
           end
         end
