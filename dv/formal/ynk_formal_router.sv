@@ -1275,6 +1275,11 @@ module ynk_formal_router #(
           end
           if (in_mode[PORT_L][lane] == MODE_BCAST) begin
             assert (packet_bcast[lane] && ((snoop_set[PORT_L] & ~packet_set[lane]) == '0));
+
+            // Split only a packet that is held whole
+            if (snoop_tails[PORT_L] == '0) begin
+              assert (snoop_set[PORT_L] == packet_set[lane]);
+            end
           end
           if ((lane == SNOOP) && snoop_todo_valid[PORT_L]) begin
             assert (packet_bcast[lane] && ((snoop_todo[PORT_L] & ~packet_set[lane]) == '0));
@@ -1288,6 +1293,9 @@ module ynk_formal_router #(
             end
             if (in_mode[PORT_L][lane] == MODE_BCAST) begin
               assert ((snoop_set[PORT_L] & ~first_dest) == '0);
+              if (snoop_tails[PORT_L] == '0) begin
+                assert (snoop_set[PORT_L] == first_dest);
+              end
             end
             if ((lane == SNOOP) && snoop_todo_valid[PORT_L]) begin
               assert ((snoop_todo[PORT_L] & ~first_dest) == '0);
