@@ -474,7 +474,12 @@ east link                                         the link pair invariants above
 ================================================= ======================================
 
 The task passes, base case and induction step, and ``make formal`` runs it.
-On a machine shared with other builds and not pinned, a run with bitwuzla
+On the RTL with split broadcast acquisition, a run of ``sby -f
+ynk_formal_router.sby kind`` on its own (not through ``make formal``, load
+average about 12) took 359 s of wall time and 421 s of processor time.
+Yosys took 147 s to read and prepare the model, the base case passed in
+39 s and the induction step in 209 s. Before that change, on a machine
+shared with other builds and not pinned, a run with bitwuzla
 took 387 s of wall time and 424 s of processor time. Yosys took 160 s to
 read and prepare the model, the base case passed in 53 s, and the
 induction step took 226 s, of which 154 s went to its last solver call.
@@ -605,6 +610,45 @@ was a state that one of the added invariants excludes:
 * The flit in ST at E was a synthesized error tail of an L VC that was
   closing while the NI waited after a reset, which cannot happen without
   an NI reset.
+
+Split broadcast acquisition
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Once a snoop packet is held whole in its VC, the input unit lets its head
+take each branch of the set that has room, as a group. The branches left
+over are kept in ``todo_reg`` (valid with ``todo_valid_reg``), and the
+packet stays in the VC while a group sends it. The group reads the VC at
+``snoop_rd_reg``, which walks the packet ahead of the read pointer and
+returns to the head when the group has sent its tail. ``tails_reg``
+counts the tails in the snoop VC and tells the input whether the packet is
+whole. The allocator grants one acquisition per cycle, least recently
+acquired input first, from the pairwise order bits ``ahead_reg``.
+
+On this RTL the induction step first failed on the registered head
+description of a VC against its buffered first flit (ports, head bit and
+broadcast bit). The registered description of the snoop VC is now that of
+the flit at ``snoop_rd_reg``, and in the start state the east input's
+snoop read pointer was one slot away from its read pointer with no branch
+to do, while the absent inputs had branches to do. Neither is reachable:
+only a step of a group moves the snoop read pointer off the read pointer,
+a step needs branches to do, and an input needs a held snoop packet
+before it keeps any. No trace from reset was made for it. The invariants
+of the snoop branches to do, the snoop tail count and the acquisition order
+were added, and the registered-request, snoop VC, route and tracked-flit
+rows were written for the snoop read pointer and for groups.
+
+The next run failed on the count of tracked-flit copies at a port. Its
+start state had the L snoop VC in broadcast mode and empty, waiting for a
+body, with a group of one branch while the packet's set had two. A group
+smaller than the set exists only for a packet held whole, so the route row
+now asks for the whole set while no tail is in the snoop VC. The run after
+that passed.
+
+The pass shows that the added invariants hold in every state reachable
+from reset in this harness. No cover run has shown that the harness reaches
+a split acquisition (a 2-flit snoop packet from L to both E and L, with
+room at one of them only), and the bounded tasks ``bmc`` and ``inv`` were
+not run on this RTL.
 
 Link CRC model
 ~~~~~~~~~~~~~~
@@ -920,6 +964,10 @@ about 9.6) reported 6 passed, 0 failed, 1 skipped in 776 s of wall time and
 processor time), ``ni_reset`` 207 s, link ``bmc`` 170 s, ``failure`` 13 s,
 ``progress`` 103 s and link ``kind`` 19 s. The mesh task was not run for
 this change, which does not touch the mesh proof.
+
+``make formal`` was not run again on the RTL with split broadcast
+acquisition. On that RTL only the router task ``kind`` was run, on its own,
+and it passed in 359 s (see the section on router induction).
 
 The run before the mesh was left out, with the same pinning, took 1,537 s
 of wall time and 2,073 s of processor time, 7 passed and 0 failed. The mesh

@@ -513,7 +513,12 @@ Not built or not run
   check that nothing is handed to an NI in reset, and every property with
   NI resets, still hold only to depth 8, because the induction invariants
   have no form for NI resets yet (``doc/formal.rst``). The bounded task ``inv`` has not
-  been run with the invariants of the passing proof.
+  been run with the invariants of the passing proof. With split broadcast
+  acquisition the task passes with invariants for the snoop branches to
+  do, the snoop read pointer, the snoop tail count and the acquisition
+  order, but no cover run shows that the harness reaches a split
+  acquisition, and ``make formal``, ``bmc`` and ``inv`` were not run on that
+  RTL.
 * The 2x2 mesh proof is bounded at depth 7, six cycles after reset. Frame 6
   alone took 311 s in the pinned ``make formal`` run of ``doc/formal.rst``,
   and frame 7 was stopped undecided after 19 minutes in an earlier run, so
