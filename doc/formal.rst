@@ -43,9 +43,9 @@ which prints that the mesh task was skipped and counts it as skipped.
 
 The router task ``kind`` takes the place of the router task ``bmc`` in
 ``make formal``, because it proves the same properties for every depth. The
-tasks ``bmc`` and ``inv`` stay in the proof file and are not run by ``make
-formal``. You run them with ``sby -f ynk_formal_router.sby bmc inv`` from
-``dv/formal``.
+tasks ``bmc``, ``inv`` and ``split`` stay in the proof file and are not run
+by ``make formal``. You run them with ``sby -f ynk_formal_router.sby bmc inv
+split`` from ``dv/formal``.
 
 ===================== ============ =============================================
 Variable              Default      Meaning
@@ -645,10 +645,13 @@ now asks for the whole set while no tail is in the snoop VC. The run after
 that passed.
 
 The pass shows that the added invariants hold in every state reachable
-from reset in this harness. No cover run has shown that the harness reaches
-a split acquisition (a 2-flit snoop packet from L to both E and L, with
-room at one of them only), and the bounded tasks ``bmc`` and ``inv`` were
-not run on this RTL.
+from reset in this harness. The task ``split`` checks that the harness
+reaches a split at all. It covers ``todo_valid_reg`` of the L input
+(``smtbmc`` with bitwuzla, depth 10), and bitwuzla reached it in step 5,
+after 79 s of solver time. The sby run was still writing the trace after more than ten
+minutes and had given no verdict when it was stopped, so the task has no
+recorded pass and the trace was not read. The bounded tasks ``bmc`` and
+``inv`` were not run on this RTL.
 
 Link CRC model
 ~~~~~~~~~~~~~~

@@ -516,8 +516,9 @@ Not built or not run
   been run with the invariants of the passing proof. With split broadcast
   acquisition the task passes with invariants for the snoop branches to
   do, the snoop read pointer, the snoop tail count and the acquisition
-  order, but no cover run shows that the harness reaches a split
-  acquisition, and ``make formal``, ``bmc`` and ``inv`` were not run on that
+  order. In the cover task ``split`` the solver reached a split
+  acquisition in step 5, but the run gave no verdict before it was
+  stopped while it wrote the trace, and ``make formal``, ``bmc`` and ``inv`` were not run on that
   RTL.
 * The 2x2 mesh proof is bounded at depth 7, six cycles after reset. Frame 6
   alone took 311 s in the pinned ``make formal`` run of ``doc/formal.rst``,

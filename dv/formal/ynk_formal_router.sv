@@ -1625,4 +1625,13 @@ module ynk_formal_router #(
   end
 `endif
 
+`ifdef SPLIT_COVER
+  // Reach a snoop packet at L that keeps branches for a later group
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      cover (u_router.g_in[PORT_L].u_input.todo_valid_reg);
+    end
+  end
+`endif
+
 endmodule
