@@ -43,9 +43,9 @@ which prints that the mesh task was skipped and counts it as skipped.
 
 The router task ``kind`` takes the place of the router task ``bmc`` in
 ``make formal``, because it proves the same properties for every depth. The
-tasks ``bmc`` and ``inv`` stay in the proof file and are not run by ``make
-formal``. You run them with ``sby -f ynk_formal_router.sby bmc inv`` from
-``dv/formal``.
+tasks ``bmc``, ``inv`` and ``split`` stay in the proof file and are not run
+by ``make formal``. You run them with ``sby -f ynk_formal_router.sby bmc inv
+split`` from ``dv/formal``.
 
 ===================== ============ =============================================
 Variable              Default      Meaning
@@ -369,7 +369,23 @@ snoop VC                                          an input in broadcast mode own
                                                   exactly while no snoop packet is open
                                                   at that port. An owned snoop VC names
                                                   an input in broadcast mode whose set
-                                                  holds the port
+                                                  holds the port. The flit meant here is
+                                                  the one at the snoop read pointer
+snoop branches to do                              only the L input keeps branches to do.
+                                                  While it does, the branch mask is not
+                                                  empty, lies within the packet's set
+                                                  and outside the sending group, the
+                                                  snoop VC is not closing and holds the
+                                                  whole packet with its head first, and
+                                                  the snoop read pointer stays inside the
+                                                  packet, at its head between groups.
+                                                  With no branch to do, the snoop read
+                                                  pointer is the VC's read pointer
+snoop tail count                                  the input's count of tails in the snoop
+                                                  VC equals the tails in its buffer
+acquisition order                                 the allocator's pairwise order bits form
+                                                  one order of the five inputs, so no
+                                                  three inputs are in a cycle
 packet order in a VC                              the first flit is a head when the VC is
                                                   idle and a body when it sends or drops
                                                   a packet, a later flit is a head
@@ -397,9 +413,10 @@ route fields at L                                 each body at the L input carri
                                                   drops (its first body, or the NI's
                                                   open packet when the VC is empty) has
                                                   a route that gives that mode: its
-                                                  port for a unicast, its set for a
-                                                  broadcast, and a drop or an empty set
-                                                  for a dropped packet
+                                                  port for a unicast, a set that holds
+                                                  the sending group and the branches to
+                                                  do for a broadcast, and a drop or an
+                                                  empty set for a dropped packet
 tracked flits                                     both carry the route of the first,
                                                   which gives the ports they can leave
                                                   through: one, none for a dropped
@@ -414,14 +431,21 @@ tracked flits                                     both carry the route of the fi
                                                   buffer, ST and the copies the L input
                                                   still owes, and a second copy not yet
                                                   delivered is never nearer the port than
-                                                  the first. Flits from the east carry
+                                                  the first. A started snoop packet owes
+                                                  its flits to the branches to do and to
+                                                  the sending group from its snoop read
+                                                  pointer on. Flits from the east carry
                                                   payload 0
 registered requests                               the ports, head bit, broadcast bit,
                                                   drop decision and snoop set registered
                                                   for every VC head are those of the head
                                                   in its buffer, or of the flit that was
                                                   behind it when the VC popped in the last
-                                                  cycle. The bundle, drop decision and set
+                                                  cycle. The snoop VC is read at its snoop
+                                                  read pointer and is left out while
+                                                  branches are to do, because a step of
+                                                  that pointer is not a pop and leaves a
+                                                  stale description that is not read. The bundle, drop decision and set
                                                   that the east input registers in LT are
                                                   those of the flit in SA
 snoop broadcast bit                               every snoop flit in a VC buffer, in the
@@ -450,7 +474,12 @@ east link                                         the link pair invariants above
 ================================================= ======================================
 
 The task passes, base case and induction step, and ``make formal`` runs it.
-On a machine shared with other builds and not pinned, a run with bitwuzla
+On the RTL with split broadcast acquisition, a run of ``sby -f
+ynk_formal_router.sby kind`` on its own (not through ``make formal``, load
+average about 12) took 359 s of wall time and 421 s of processor time.
+Yosys took 147 s to read and prepare the model, the base case passed in
+39 s and the induction step in 209 s. Before that change, on a machine
+shared with other builds and not pinned, a run with bitwuzla
 took 387 s of wall time and 424 s of processor time. Yosys took 160 s to
 read and prepare the model, the base case passed in 53 s, and the
 induction step took 226 s, of which 154 s went to its last solver call.
@@ -581,6 +610,48 @@ was a state that one of the added invariants excludes:
 * The flit in ST at E was a synthesized error tail of an L VC that was
   closing while the NI waited after a reset, which cannot happen without
   an NI reset.
+
+Split broadcast acquisition
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Once a snoop packet is held whole in its VC, the input unit lets its head
+take each branch of the set that has room, as a group. The branches left
+over are kept in ``todo_reg`` (valid with ``todo_valid_reg``), and the
+packet stays in the VC while a group sends it. The group reads the VC at
+``snoop_rd_reg``, which walks the packet ahead of the read pointer and
+returns to the head when the group has sent its tail. ``tails_reg``
+counts the tails in the snoop VC and tells the input whether the packet is
+whole. The allocator grants one acquisition per cycle, least recently
+acquired input first, from the pairwise order bits ``ahead_reg``.
+
+On this RTL the induction step first failed on the registered head
+description of a VC against its buffered first flit (ports, head bit and
+broadcast bit). The registered description of the snoop VC is now that of
+the flit at ``snoop_rd_reg``, and in the start state the east input's
+snoop read pointer was one slot away from its read pointer with no branch
+to do, while the absent inputs had branches to do. Neither is reachable:
+only a step of a group moves the snoop read pointer off the read pointer,
+a step needs branches to do, and an input needs a held snoop packet
+before it keeps any. No trace from reset was made for it. The invariants
+of the snoop branches to do, the snoop tail count and the acquisition order
+were added, and the registered-request, snoop VC, route and tracked-flit
+rows were written for the snoop read pointer and for groups.
+
+The next run failed on the count of tracked-flit copies at a port. Its
+start state had the L snoop VC in broadcast mode and empty, waiting for a
+body, with a group of one branch while the packet's set had two. A group
+smaller than the set exists only for a packet held whole, so the route row
+now asks for the whole set while no tail is in the snoop VC. The run after
+that passed.
+
+The pass shows that the added invariants hold in every state reachable
+from reset in this harness. The task ``split`` checks that the harness
+reaches a split at all. It covers ``todo_valid_reg`` of the L input
+(``smtbmc`` with bitwuzla, depth 10), and bitwuzla reached it in step 5,
+after 79 s of solver time. The sby run was still writing the trace after more than ten
+minutes and had given no verdict when it was stopped, so the task has no
+recorded pass and the trace was not read. The bounded tasks ``bmc`` and
+``inv`` were not run on this RTL.
 
 Link CRC model
 ~~~~~~~~~~~~~~
@@ -896,6 +967,10 @@ about 9.6) reported 6 passed, 0 failed, 1 skipped in 776 s of wall time and
 processor time), ``ni_reset`` 207 s, link ``bmc`` 170 s, ``failure`` 13 s,
 ``progress`` 103 s and link ``kind`` 19 s. The mesh task was not run for
 this change, which does not touch the mesh proof.
+
+``make formal`` was not run again on the RTL with split broadcast
+acquisition. On that RTL only the router task ``kind`` was run, on its own,
+and it passed in 359 s (see the section on router induction).
 
 The run before the mesh was left out, with the same pinning, took 1,537 s
 of wall time and 2,073 s of processor time, 7 passed and 0 failed. The mesh
