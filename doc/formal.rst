@@ -29,10 +29,15 @@ which calls ``dv/formal/run.sh``. The script runs the proof tasks two at a
 time, writes each run to ``build/formal/<proof>_<task>`` with its log
 ``build/formal/<proof>_<task>.log`` next to it, prints ``PASS`` or ``FAIL``
 per task as it ends, and finishes with ``N passed, N failed``. It exits
-non-zero when a tool is missing (sby, Yosys, ABC, yosys-smtbmc, yices or
-bitwuzla), when a task reports anything other than PASS (a failed
+non-zero when a tool is missing (sby, Yosys, ABC, yosys-smtbmc or yices),
+when a task reports anything other than PASS (a failed
 assertion, an undecided proof or an error), when a task passes its time
 limit, or when a task leaves no verdict.
+
+Debian does not package bitwuzla. Where it is missing, the script runs the
+router induction as task ``kind_yices``, the same proof with yices, which
+took 683 s against 387 s with bitwuzla on the RTL before split broadcast
+acquisition.
 
 The 2x2 mesh task runs first, because it is the longest, and it runs in
 ``make formal`` and in CI. For a quick local run without it you set::

@@ -9,8 +9,15 @@ mkdir -p "${FORMAL_BUILD:-${root}/build/formal}" || exit 1
 out="$(cd "${FORMAL_BUILD:-${root}/build/formal}" && pwd)"
 
 # Proof file and task of every run, longest first
+# The router induction step takes about half as long with bitwuzla, which
+# Debian does not package, so the same task runs with yices where it is missing.
+router_kind="kind"
+if ! command -v bitwuzla >/dev/null 2>&1; then
+  router_kind="kind_yices"
+  echo "bitwuzla not found, so the router induction runs with yices"
+fi
 runs=(
-  "ynk_formal_router.sby kind"
+  "ynk_formal_router.sby ${router_kind}"
   "ynk_formal_router.sby ni_reset"
   "ynk_formal_link.sby bmc"
   "ynk_formal_link.sby failure"
@@ -29,7 +36,7 @@ else
 fi
 
 # Fail at once when a tool is missing
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
   if ! command -v "${tool}" >/dev/null 2>&1; then
     echo "FAIL formal: ${tool} not found"
     echo "0 passed, ${#runs[@]} failed"
