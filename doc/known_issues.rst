@@ -25,7 +25,18 @@ Failing tests
        ``ctrl_rst_n``. No TRUNCATED entry was found in the global log or in
        an EVENT register when they were read 2,000 cycles after the reset,
        although a tile NI must log a memory response that ends with an error
-       tail. The cause was not traced, and the test was not run at 4x4.
+       tail. The test was not run at 4x4.
+
+       Two causes were found. The AXI side of the tile NI completes a
+       response that ends in an error tail with SLVERR but raises
+       ``trunc_valid`` only for a packet closed after a drain exclude cut.
+       With that event added, the cut response of every round went to tile
+       (1,1), which is the controller's own tile, and its event was counted
+       in EVENT_LOST of node 3. That node record was held by the SINK events
+       of the requests its router sank during the reset, as the fault log
+       rules allow. When the controller's tile was left out of the readers,
+       no reset in 8 rounds cut a response open, also with RREADY held low in
+       75% and 90% of cycles and the reset moved 3 cycles later per round.
    * - ``top8`` ``reconf_snoop``
      - The 8x8 runs on 1714e1a (``make test-full-top``) and on d8872f4
        (``dv/tb/run.sh`` at 8x8, with the reconfiguration watcher of the
