@@ -192,7 +192,9 @@ data until it has been returned on R.
 A response is accepted only for an entry in SENT whose generation matches and
 only with the current epoch. Anything else is dropped with its data flits and
 logged as ``YNK_EVT_STALE_RSP`` with the tag in the detail field. A response
-packet that ends in an error tail completes its entry with SLVERR.
+packet that ends in an error tail completes its entry with SLVERR and logs
+``YNK_EVT_TRUNCATED`` with the entry number in the detail field. A stale head
+that carries the error tail logs only ``YNK_EVT_STALE_RSP``.
 
 Ordering
 --------
@@ -421,10 +423,12 @@ crossings from the data width.
        entry and controller, and the following GRANTs send the others in
        list order
    * - truncated
-     - read data closed by an error tail completes with SLVERR
+     - read data closed by an error tail completes with SLVERR and logs one
+       TRUNCATED event
    * - truncated head
      - an RDATA head and a WACK head that carry TAIL and ERR complete the
-       read and the write with SLVERR, and both lines read back afterwards
+       read and the write with SLVERR and log one TRUNCATED event each, and
+       both lines read back afterwards
    * - throughput
      - single-line reads leave one header per cycle
    * - same ID stream

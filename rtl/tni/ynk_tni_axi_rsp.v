@@ -217,7 +217,8 @@ module ynk_tni_axi_rsp #(
     end
   end
 
-  assign trunc_valid = cut_close && context_active_reg;
+  // Log a packet that ends in an error tail or is closed here after a cut
+  assign trunc_valid = (in_valid_reg && is_tail && is_trunc) || (cut_close && context_active_reg);
 
   assign act_entry = act_entry_pick;
 
@@ -237,7 +238,7 @@ module ynk_tni_axi_rsp #(
     stale_record[`YNK_ED_PORT] = `YNK_PORT_L;
     stale_record[`YNK_ED_SRC] = src_tile;
     stale_record[`YNK_ED_DST] = own_tile;
-    stale_record[`YNK_ED_DETAIL] = trunc_valid ? context_entry_wide[5:0] : tag;
+    stale_record[`YNK_ED_DETAIL] = head_valid ? tag : context_entry_wide[5:0];
   end
 
   assign stale_data = stale_record;

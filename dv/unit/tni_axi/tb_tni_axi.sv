@@ -433,6 +433,7 @@ module tb_tni_axi;
   bit device_check = 0;
   int evt_stale = 0;
   int evt_timeout = 0;
+  int evt_trunc = 0;
   longint ar_edge = -1;
   longint aw_fire_edge = -1;
   longint ar_fire_edge = -1;
@@ -749,6 +750,7 @@ module tb_tni_axi;
       master_step();
       controller_step();
       if (evt_valid && evt_code == `YNK_EVT_STALE_RSP) evt_stale++;
+      if (evt_valid && evt_code == `YNK_EVT_TRUNCATED) evt_trunc++;
       if (evt_valid && evt_code == `YNK_EVT_TNI_TIMEOUT) begin
         evt_timeout++;
         timeout_events.push_back(evt_data);

@@ -333,6 +333,7 @@
 
   // A response packet cut by the network completes with SLVERR
   task automatic t_truncated();
+    int trunc_before = evt_trunc;
     $display("truncated: read data closed by an error tail");
     truncate_next = 1;
     exp_r[11].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b0, -1});
@@ -340,6 +341,7 @@
     ar_q.push_back('{8'd11, MEM_BASE + 40'h7400, 1, MAXS, 1, 4'h2});
     outstanding++;
     drain();
+    if (evt_trunc != trunc_before + 1) error($sformatf("%0d TRUNCATED events for one cut read", evt_trunc - trunc_before));
     axi_read(11, MEM_BASE + 40'h7400, 1, MAXS, 1);
     drain();
     finish_test("truncated");
@@ -585,6 +587,7 @@
 
   // Read data and write ack heads that carry the error mark themselves
   task automatic t_truncated_head();
+    int trunc_before = evt_trunc;
     $display("truncated head: RDATA and WACK heads closed with ERR");
     truncate_head_next = 1;
     exp_r[12].push_back('{'0, '0, `YNK_RESP_SLVERR, 1'b0, -1});
@@ -598,6 +601,7 @@
     exp_b[13][$].resp = `YNK_RESP_SLVERR;
     drain();
     if (truncate_head_next) error("write was never answered");
+    if (evt_trunc != trunc_before + 2) error($sformatf("%0d TRUNCATED events for two cut heads", evt_trunc - trunc_before));
     axi_read(12, MEM_BASE + 40'h7600, 1, MAXS, 1);
     axi_read(13, MEM_BASE + 40'h7640, 1, MAXS, 1);
     drain();
