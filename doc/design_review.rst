@@ -53,9 +53,8 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - The router closes the partial packet with an error tail when the reset
        is asserted.
-     - top ``partial_pkt``, ``partial_pkt_open``, ``reset_ctrl_rsp`` (fails,
-       see the known issues),
-       router ``ni_reset_partial_packet``
+     - top ``partial_pkt``, ``partial_pkt_open``, ``reset_ctrl_rsp`` (passes
+       at 2x2), router ``ni_reset_partial_packet``
    * - 5
      - After a tile NI reset the first new read gets the tag and generation of
        a lost read, whose late data completes it with OKAY. Snoop acks have

@@ -438,8 +438,12 @@ Tests
        messages sent through the same input afterwards must be delivered.
      - 2x2
    * - ``reset_ctrl_rsp``
-     - Every tile reads 16 lines from the last controller, which is reset
-       once a quarter of the reads have left its port. The round is repeated,
+     - Every tile reads 8 lines from the last controller, which is reset
+       once a quarter of the reads have left its port. The controller answers
+       each read 400 cycles after its AR, so no request is left in the
+       network at the reset. A request sunk at the reset would log a SINK
+       event at the controller's node, and a TRUNCATED event of the
+       controller's own tile that meets it is only counted in EVENT_LOST. The round is repeated,
        up to 8 times, until a tile NI logs a truncated response (TRUNCATED)
        within 2,000 cycles of the reset and a read ends with SLVERR within
        that time, well inside the entry timeout. Reads of the controller may

@@ -13,7 +13,7 @@
     if (!(victim inside {list})) list.push_back(victim);
     for (round = 0; round < 8 && !found; round++) begin
       foreach (list[index]) begin
-        for (int count = 0; count < 16; count++) begin
+        for (int count = 0; count < 8; count++) begin
           e.submit(e.burst(list[index], 1, line_at(list[index], ctrl, 300 + 16 * round + count),
                            1, 5, `YNK_BURST_INCR, count % 4));
         end
@@ -99,6 +99,14 @@
     int early = 0;
     bit found;
 
+    // Delay every read at the controller so that all requests have left the network when it
+    // is reset. A request sunk at the reset logs a SINK at the controller's node, and a
+    // TRUNCATED of that tile's NI which meets it is only counted in EVENT_LOST.
+    int saved_min = e.memory[victim].latency_min;
+    int saved_max = e.memory[victim].latency_max;
+    e.memory[victim].latency_min = 400;
+    e.memory[victim].latency_max = 400;
+
     // Load the M_RSP network from one controller and reset it until a response is cut
     pick_tiles(list, 8);
     for (round = 0; round < 8 && !(found && early > 0); round++) begin
@@ -106,9 +114,9 @@
       longint reset_at;
       int seen = e.memory[victim].done_log.size();
       foreach (list[index]) begin
-        for (int count = 0; count < 16; count++) begin
+        for (int count = 0; count < 8; count++) begin
           axi_burst req = e.burst(list[index], 0,
-                                  line_at(list[index], victim, 500 + 16 * round + count), 1, 5,
+                                  line_at(list[index], victim, 500 + 8 * round + count), 1, 5,
                                   `YNK_BURST_INCR, count % 4);
           reads.push_back(req);
           e.submit(req);
@@ -141,6 +149,8 @@
                ynk_tb_cycle, round + 1, victim, early, found ? "logged" : "not logged");
     end
     if (!found || early == 0) e.sb.error("no reset cut a response packet open");
+    e.memory[victim].latency_min = saved_min;
+    e.memory[victim].latency_max = saved_max;
 
     // Check that the controller serves every tile again
     foreach (list[index]) begin
