@@ -42,7 +42,11 @@ Failing tests
        on the 8x8 mesh. The test passes on the 2x2 and 4x4 meshes. The
        router no longer holds acks behind a blocked snoop head, and the
        test has not run at 8x8 since. The 8x8 run on 8133ab8, before that
-       change, again counted 540 errors.
+       change, again counted 540 errors. The 8x8 run on 44850b4, with split
+       broadcast acquisition, counted 695: the sequence aborted, and
+       snoops issued around cycle 4,060 had all 63 copies delivered but
+       waited for the acks of tiles 6 and 7 until cycles 8,700 to 9,200.
+       Where those acks waited has not been traced.
    * - ``snoop_fair`` on the 4x4 mesh (a manual run of ``dv/tb/run.sh``)
      - With every tile's snoop stream kept full and a 1,024-cycle snoop
        timeout, 121 snoops timed out (214 errors). The router splits the set
@@ -117,7 +121,9 @@ Failing tests
 
        On the 8x8 mesh (d8872f4, ``dv/tb/run.sh`` at 8x8) the test counted
        1,191 errors, with up to 764 acks waiting at tile 63, and on 8133ab8
-       again 1,191. It has not run at 8x8 on this RTL.
+       again 1,191. On 44850b4, with split broadcast acquisition, it counted
+       1,031, and the tile NIs of the top row still refused acks in 3,225 to
+       5,681 cycles, with up to 380 acks waiting at tile 62.
    * - ``top8`` ``mem_far``
      - The 8x8 run on 8133ab8 (``dv/tb/run.sh`` at 8x8 as ``make
        test-full-top`` runs it), the first with the M_REQ age grades,
