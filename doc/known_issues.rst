@@ -329,7 +329,10 @@ Missed targets
        simulations, passed in 3,948 s (66 minutes). The estimate from the
        processor time of each target is about 53 minutes, or 55 minutes
        with 300 s more of proofs (README and ``doc/testbench.rst``), and no
-       idle two-core run has been made. The proofs, the testbenches of
+       idle two-core run has been made. ``.ci/run`` on 3222dd2, pinned to
+       four cores while 8x8 simulations ran on the other four, passed in
+       2,539 s with 8,516 s of processor time, which is at least 71 minutes
+       on two cores. The proofs, the testbenches of
        the 2x2 top level and the 4x4 mesh, and the mutant copies take most
        of it. The 2x2 mesh proof spends most of its time in Yosys preparing
        its model (``doc/formal.rst``).
