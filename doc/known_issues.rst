@@ -21,7 +21,8 @@ Failing tests
      - The 8x8 run on 0cb4752 (``dv/tb/run.sh`` at 8x8 with the settings of
        ``make test-full-top``) aborted the first repartition with snoops in
        flight (8,416 errors). Snoops completed by the timeout with all 63
-       copies delivered, and the missing acks were those of tiles in row 0.
+       copies delivered. The missing acks were mostly those of tiles 0, 1, 6
+       and 7, with tiles 2, 5, 8, 9, 14 and 15 among them in some snoops.
    * - ``top8`` ``reconf_snoop``
      - The 8x8 runs on 1714e1a (``make test-full-top``) and on d8872f4
        (``dv/tb/run.sh`` at 8x8, with the reconfiguration watcher of the
