@@ -11,6 +11,10 @@ class axis_master;
   int beat;
   int sent;
 
+  // Cycle the message at the head of the queue was first offered
+  bit offering;
+  longint offered_at;
+
   function new(int tile_in, int cls_in, virtual ynk_axis_if vif_in, scoreboard sb_in);
     tile = tile_in;
     cls  = cls_in;
@@ -25,6 +29,7 @@ class axis_master;
   function void clear();
     queue.delete();
     beat = 0;
+    offering = 0;
     vif.tvalid = 1'b0;
   endfunction
 
@@ -57,12 +62,17 @@ class axis_master;
       if (beat == queue[0].data.size()) begin
         void'(queue.pop_front());
         beat = 0;
+        offering = 0;
         sent++;
       end
     end
     if (!vif.tvalid || done) begin
       if (queue.size() != 0 && !(valid_gap > 0 && $urandom_range(99) < valid_gap)) begin
         axis_msg msg = queue[0];
+        if (!offering) begin
+          offering = 1;
+          offered_at = ynk_tb_cycle + 1;
+        end
         vif.tvalid <= 1'b1;
         vif.tdata <= msg.data[beat];
         vif.tkeep <= msg.keep[beat];

@@ -55,6 +55,28 @@ package ynk_fault_pkg;
   int eject_part[$];
   int eject_source[$];
 
+  // Snoop heads leaving routers on mesh ports 0 to 3 and the L port (4), and snoop acks
+  // handed to the snooper's NI, each at its first sight. Routers and tiles are node IDs
+  // {y, x} and tags are 12 bits, so a tag seen again after 256 snoops of its source is
+  // taken for the first one. The keys are built by snoop_key and ack_key.
+  bit snoop_watch;
+  longint snoop_out[int];
+  bit ack_watch;
+  longint ack_seen[int];
+
+  function automatic int snoop_key(int router, int port, int source, int tag);
+    return ((router * 8 + port) * 64 + source) * 4096 + tag;
+  endfunction
+
+  function automatic int ack_key(int snooper, int member, int tag);
+    return (snooper * 64 + member) * 4096 + tag;
+  endfunction
+
+  function automatic void snoop_left(int router, int port, int source, int tag, longint at);
+    int key = snoop_key(router, port, source, tag);
+    if (!snoop_out.exists(key)) snoop_out[key] = at;
+  endfunction
+
   function automatic int rsp_key(int src_x, int src_y, int dst_x, int dst_y);
     return (((src_y * 8 + src_x) * 8 + dst_y) * 8) + dst_x;
   endfunction
@@ -96,6 +118,9 @@ module ynk_port_probe #(
 );
   wire l_head = m_l_valid && !l_ni_reset && m_l_flit[`YNK_RF_HEAD];
   wire [`YNK_CLS_WIDTH-1:0] l_cls = m_l_flit[`YNK_RF_CLS];
+  wire [`YNK_HC_W-1:0] l_header = m_l_flit[`YNK_RF_CTRL_W+:`YNK_HC_W];
+  wire [5:0] l_node = {coord_y, coord_x};
+  wire [5:0] l_source = {m_l_flit[`YNK_RF_SRC_Y], m_l_flit[`YNK_RF_SRC_X]};
 
   // Time each memory response head from its M input to its L output
   always @(posedge clk) begin
@@ -114,6 +139,18 @@ module ynk_port_probe #(
                                ynk_fault_pkg::cycle);
       end
     end
+  end
+
+  // Note snoop copies and snoop acks handed to the tile NI
+  always @(posedge clk) begin
+    if (ynk_fault_pkg::snoop_watch && l_head && l_cls == `YNK_CLS_C_SNP)
+      ynk_fault_pkg::snoop_left(int'(l_node), 4, int'(l_source),
+                                int'(l_header[`YNK_HC_SNP_TAG] & 16'hfff), ynk_fault_pkg::cycle);
+    if (ynk_fault_pkg::ack_watch && l_head && l_cls == `YNK_CLS_C_RSP &&
+        l_header[`YNK_HC_OP] == `YNK_OP_SNOOP_ACK)
+      ynk_fault_pkg::ack_seen[ynk_fault_pkg::ack_key(
+          int'(l_node), int'(l_source), int'(l_header[`YNK_HC_TID] & 16'hfff)
+      )] = ynk_fault_pkg::cycle;
   end
 
   // Note every domain head that a tile NI takes
@@ -181,6 +218,7 @@ module ynk_fault_inject #(
             wire [3:0] route_part = route[`YNK_RF_PART];
             wire [2:0] route_src_x = route[`YNK_RF_SRC_X];
             wire [2:0] route_src_y = route[`YNK_RF_SRC_Y];
+            wire [`YNK_HC_W-1:0] header = flit[`YNK_LF_RF_LSB+`YNK_RF_CTRL_W+:`YNK_HC_W];
 
             // Damage a data flit that is not a head, then let a few pass so the replay closes
             // the episode and the next damage opens a new one
@@ -215,6 +253,15 @@ module ynk_fault_inject #(
                              ynk_fault_pkg::part_map[Tile], Next, ynk_fault_pkg::part_map[Next]);
                 end
               end
+            end
+
+            // Note the first crossing of every snoop head, replays aside
+            always @(posedge clk) begin
+              if (ynk_fault_pkg::snoop_watch && flit[`YNK_LF_VALID] && !flit[`YNK_LF_HB] &&
+                  route[`YNK_RF_HEAD] && route_cls == `YNK_CLS_C_SNP)
+                ynk_fault_pkg::snoop_left(y * 8 + x, d, int'({route_src_y, route_src_x}),
+                                          int'(header[`YNK_HC_SNP_TAG] & 16'hfff),
+                                          ynk_fault_pkg::cycle);
             end
 
             always @(posedge clk) begin

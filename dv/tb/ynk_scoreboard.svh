@@ -15,6 +15,14 @@ class snoop_record;
   // Cycles each member took the snoop and handed its ack to its NI
   longint delivered_at[int];
   longint acked_at[int];
+
+  // A fault may take copies or acks, so the timeout flag is allowed, and copies may arrive cut
+  bit may_timeout;
+  bit cut[int];
+
+  // Completion as the tile saw it
+  longint done_at = -1;
+  bit timed_out;
 endclass
 
 class scoreboard;
@@ -41,6 +49,26 @@ class scoreboard;
   // Membership that a snoop accepted now may also be replicated with
   bit use_other;
   bit [63:0] other_members[64];
+
+  // Snoops accepted while a fault is open may time out, and copies of those that did may
+  // still arrive
+  bit fault_open;
+  snoop_record lapsed[$];
+  int cut_copies;
+  int late_copies;
+  int lost_snoops;
+
+  // Acks that a tile NI may reject because a failed link left them no first hop
+  bit acks_may_fail;
+  axis_msg fragile_acks[$];
+  int rejected_acks;
+
+  // Completed snoops in completion order, and where the acks of a late snoop wait
+  bit keep_snoops;
+  snoop_record done_snoops[$];
+  bit trace_acks;
+  int traced;
+  int trace_limit = 20;
 
   // Statistics
   int serial;
@@ -153,6 +181,7 @@ class scoreboard;
         int targets[$];
         record.msg = msg;
         record.receivers = receivers;
+        record.may_timeout = fault_open;
         targets = receivers;
         if (use_other) begin
           record.either = 1;
@@ -275,13 +304,25 @@ class scoreboard;
       void'(expect_snoop[key].pop_front());
     end
     if (!expect_snoop.exists(key) || expect_snoop[key].size() == 0) begin
+      if (lapsed_copy(tile, msg)) return;
       error($sformatf("tile %0d got snoop %s, none expected", tile, msg.show()));
       return;
     end
-    record = expect_snoop[key].pop_front();
+    record = expect_snoop[key][0];
+    if (!same_msg(record.msg, msg, 0) && !(record.may_timeout && cut_copy(record.msg, msg)) &&
+        lapsed_copy(tile, msg))
+      return;
+    void'(expect_snoop[key].pop_front());
     if (record.got.exists(tile)) error($sformatf("tile %0d got snoop %s twice", tile, msg.show()));
     record.got[tile] = 1;
     record.delivered_at[tile] = ynk_tb_cycle;
+
+    // A copy cut by a fault is lost to the tile, which does not ack it
+    if (record.may_timeout && !same_msg(record.msg, msg, 0) && cut_copy(record.msg, msg)) begin
+      record.cut[tile] = 1;
+      cut_copies++;
+      return;
+    end
     if (!same_msg(record.msg, msg, 0))
       error($sformatf("tile %0d got snoop %s, expected %s", tile, msg.show(), record.msg.show()));
     if (tag >= (1 << `YNK_STAG_W)) error($sformatf("snoop tag %0h wider than 12 bits", tag));
@@ -322,6 +363,14 @@ class scoreboard;
         error($sformatf("completion at tile %0d carries TDEST %0d", tile, msg.tdest));
       if (msg.keep[0] != '0 || msg.data.size() != 1)
         error($sformatf("completion at tile %0d is not header only", tile));
+      record.done_at = ynk_tb_cycle;
+      record.timed_out = msg.tuser[`YNK_TUSER_ERR];
+      if (keep_snoops) done_snoops.push_back(record);
+      if (record.may_timeout && !record.expect_timeout && !record.either) begin
+        fault_done(record);
+        expect_done[tile].delete(index);
+        return;
+      end
       if (msg.tuser[`YNK_TUSER_ERR] != record.expect_timeout) begin
         string missing = "";
         foreach (record.receivers[member]) begin
@@ -339,6 +388,7 @@ class scoreboard;
               missing
               ));
         show_acks(record);
+        if (trace_acks && traced++ < trace_limit) trace_missing(record, "late");
       end
       if (record.either) begin
         settle_either(record);
@@ -356,8 +406,153 @@ class scoreboard;
     error($sformatf("tile %0d got a completion for TID %0h, none expected", tile, msg.tid));
   endfunction
 
+  // A snoop that a fault may have cut reaches every member whole, or it times out
+  function void fault_done(snoop_record record);
+    if (!record.timed_out) begin
+      check_whole(record);
+      return;
+    end
+    lost_snoops++;
+    lapsed.push_back(record);
+    foreach (expect_snoop[key]) begin
+      for (int index = expect_snoop[key].size() - 1; index >= 0; index--)
+        if (expect_snoop[key][index] == record) expect_snoop[key].delete(index);
+    end
+  endfunction
+
+  function void check_whole(snoop_record record);
+    int whole = 0;
+    foreach (record.receivers[index]) begin
+      int member = record.receivers[index];
+      if (record.got.exists(member) && !record.cut.exists(member)) whole++;
+    end
+    if (whole != record.receivers.size())
+      error($sformatf("snoop TID %0h of tile %0d completed without the timeout flag after %0d of %0d whole copies",
+                      record.msg.tid, record.msg.src, whole, record.receivers.size()));
+  endfunction
+
+  // The sent snoop's beats that arrived, then one zero beat with TUSER[14] set
+  function bit cut_copy(axis_msg sent, axis_msg seen);
+    int last = seen.data.size() - 1;
+    if (last < 0 || last >= sent.data.size() || sent.header_only()) return 0;
+    if (seen.keep[last] != '0 || seen.data[last] != '0) return 0;
+    if (seen.tuser != (last == 0 ? (sent.tuser | 16'h4000) : sent.tuser)) return 0;
+    for (int beat = 0; beat < last; beat++) begin
+      if (sent.keep[beat] != seen.keep[beat]) return 0;
+      for (int lane = 0; lane < DataBytes; lane++) begin
+        if (sent.keep[beat][lane] && sent.data[beat][8*lane+:8] != seen.data[beat][8*lane+:8])
+          return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // A copy of a snoop that already completed by its timeout, whole or cut. A whole copy
+  // is acked, and its source drops the ack as stale.
+  function bit lapsed_copy(int tile, axis_msg msg);
+    foreach (lapsed[index]) begin
+      snoop_record record = lapsed[index];
+      bit whole;
+      if (record.msg.src != int'(msg.tdest) || !(tile inside {record.receivers})) continue;
+      whole = same_msg(record.msg, msg, 0);
+      if (!whole && !cut_copy(record.msg, msg)) continue;
+      if (record.tag >= 0 && record.tag != int'(msg.tid)) continue;
+      if (record.got.exists(tile)) error($sformatf("tile %0d got snoop %s twice", tile, msg.show()));
+      record.got[tile] = 1;
+      record.delivered_at[tile] = ynk_tb_cycle;
+      late_copies++;
+      if (!whole) begin
+        record.cut[tile] = 1;
+        cut_copies++;
+      end else if (!mute[tile] && ack_port[tile] != null) begin
+        axis_msg ack = new();
+        ack.src = tile;
+        ack.cls = `YNK_CLS_C_RSP;
+        ack.tdest = msg.tdest;
+        ack.tid = msg.tid;
+        ack.tuser = 16'h8000;
+        ack.data.push_back('0);
+        ack.keep.push_back('0);
+        ack_port[tile].answer(ack);
+      end
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Members of a snoop, by the membership that its copies match
+  function void members_of_record(snoop_record record, output int members[$]);
+    members = record.receivers;
+    if (!record.either) return;
+    foreach (record.got[tile]) begin
+      if (!(tile inside {record.receivers})) begin
+        members = record.other_receivers;
+        return;
+      end
+    end
+  endfunction
+
+  // Where every ack that has not reached the snooper's NI waits
+  function void trace_missing(snoop_record record, string what);
+    int members[$];
+    string waits[4];
+    string names[4] = '{"copy not yet delivered to the member",
+                        "ack queued in the tile's stream master",
+                        "ack offered with TREADY low", "ack accepted by the NI, not seen at the source"};
+    int counts[4];
+    longint offset = ynk_tb_cycle - ynk_fault_pkg::cycle;
+    members_of_record(record, members);
+    foreach (members[index]) begin
+      int member = members[index];
+      int key = ynk_fault_pkg::ack_key(
+          record.msg.src / model.mesh_x * 8 + record.msg.src % model.mesh_x,
+          member / model.mesh_x * 8 + member % model.mesh_x,
+          record.tag
+      );
+      axis_master port = ack_port[member];
+      int place = -1;
+      if (record.got.exists(member) && ynk_fault_pkg::ack_seen.exists(key) &&
+          ynk_fault_pkg::ack_seen[key] + offset >= record.delivered_at[member])
+        continue;
+      if (!record.got.exists(member)) begin
+        waits[0] = {waits[0], $sformatf(" %0d", member)};
+        counts[0]++;
+        continue;
+      end
+      if (port != null) begin
+        foreach (port.queue[entry]) begin
+          if (port.queue[entry].tuser[`YNK_TUSER_ACK] && int'(port.queue[entry].tdest) == record.msg.src &&
+              int'(port.queue[entry].tid) == record.tag) begin
+            place = entry;
+            break;
+          end
+        end
+      end
+      if (place == 0 && port.vif.tvalid && !port.vif.tready) begin
+        waits[2] = {waits[2], $sformatf(" %0d(since %0d)", member, port.offered_at)};
+        counts[2]++;
+      end else if (place >= 0) begin
+        waits[1] = {waits[1], $sformatf(" %0d(place %0d of %0d)", member, place, port.queue.size())};
+        counts[1]++;
+      end else if (record.acked_at.exists(member)) begin
+        waits[3] = {waits[3], $sformatf(" %0d(at %0d)", member, record.acked_at[member])};
+        counts[3]++;
+      end else begin
+        waits[1] = {waits[1], $sformatf(" %0d(no ack made)", member)};
+        counts[1]++;
+      end
+    end
+    $display("[%0d]   %s snoop TID %0h of tile %0d, tag %s, accepted at cycle %0d, acks missing from %0d of %0d members",
+             ynk_tb_cycle, what, record.msg.tid, record.msg.src,
+             record.tag < 0 ? "not yet seen" : $sformatf("%0h", record.tag), record.msg.send_cycle,
+             counts[0] + counts[1] + counts[2] + counts[3], members.size());
+    for (int state = 0; state < 4; state++)
+      if (counts[state] != 0) $display("[%0d]     %s:%s", ynk_tb_cycle, names[state], waits[state]);
+  endfunction
+
   // Note the ack of a member against its snoop, found by the tag it carries
   function void ack_sent(axis_msg msg);
+    if (acks_may_fail) fragile_acks.push_back(msg);
     if (!expect_done.exists(int'(msg.tdest))) return;
     foreach (expect_done[msg.tdest][index]) begin
       if (expect_done[msg.tdest][index].tag != int'(msg.tid)) continue;
@@ -457,6 +652,13 @@ class scoreboard;
         error($sformatf("error message at tile %0d is malformed, %s", tile, msg.show()));
       rejected_lost++;
       maybe_lost.delete(index);
+      return;
+    end
+    foreach (fragile_acks[index]) begin
+      axis_msg sent = fragile_acks[index];
+      if (sent.src != tile || sent.tid != msg.tid || sent.tdest != msg.tdest) continue;
+      rejected_acks++;
+      fragile_acks.delete(index);
       return;
     end
     error($sformatf("tile %0d got an error message, none expected, %s", tile, msg.show()));
