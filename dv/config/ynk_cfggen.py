@@ -30,6 +30,9 @@ CASES = {
     "bypass_router_7_5": (ynk_shapes.single, ((7, 5),), (), False),
     "bypass_link_3_3_4_3": (ynk_shapes.single, (), (((3, 3), (4, 3)),), False),
     "bypass_link_1_1_2_1_4x4": (ynk_shapes.single, (), (((1, 1), (2, 1)),), False),
+    # Column links of the reset spanning tree
+    "bypass_link_3_3_3_4": (ynk_shapes.single, (), (((3, 3), (3, 4)),), False),
+    "bypass_link_1_1_1_2_4x4": (ynk_shapes.single, (), (((1, 1), (1, 2)),), False),
     "snake": (ynk_shapes.snake, (), (), False),
     "path13": (ynk_shapes.path13_split, (), (), False),
     "path13_renum": (ynk_shapes.path13_split, (), (), False),
@@ -51,6 +54,7 @@ TREE_ROOTS = {"path13_renum": {0: (1, 4)}}
 MESH_SIZE = {"two_rows_2x2": (2, 2), "tree_2x2": (2, 2), "tree_rows_2x2": (2, 2),
              "two_part_fused_2x2": (2, 2), "two_part_fused_4x4": (4, 4),
              "two_part_4x4": (4, 4), "bypass_link_1_1_2_1_4x4": (4, 4),
+             "bypass_link_1_1_1_2_4x4": (4, 4),
              "default_4x4": (4, 4), "default_2x2": (2, 2)}
 
 # Fused tiles as (x, y), transit only and left out of every member mask. On 8x8, (2,2) is the
