@@ -20,7 +20,7 @@ mixed_load reconf_exclude retry_repartition garbage fuse_one fuse_two fuse_commi
 smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line same_line_reset
 quota_two_part reconf_bcast reconf_snoop snoop_fair mem_hot mem_busy grant_late reset_top reset_tile reset_ctrl reset_status stale_rsp partial_pkt partial_pkt_open reset_tile_held reset_ctrl_rsp lat_hop
 bcast_opposing bcast_cross fault_log grant_reclaim first_access reconf_snoop_cross mem_far mrsp_behind_mreq
-reset_during_repartition"
+reset_during_repartition snoop_split_fault"
 
 # Configuration case each test loads, checked before the test runs
 needs_case() {
@@ -28,6 +28,7 @@ needs_case() {
     coherence | quota_two_part | reconf_bcast | reconf_snoop | reconf_snoop_cross | isolation | reconf_load | reconf_abort | retry_repartition | tree_*) return 0 ;;
     reset_during_repartition) return 0 ;;
     garbage | fuse_part | router_dead | router_dead_edge | router_hb_stop | link_fail_mid | link_silent) return 0 ;;
+    snoop_split_fault) return 0 ;;
     *) return 1 ;;
   esac
 }
@@ -47,6 +48,9 @@ case_of() {
     88:router_dead | 88:router_hb_stop) echo dv/tests/cases/bypass_router_3_3.apb ;;
     88:router_dead_edge) echo dv/tests/cases/bypass_router_7_5.apb ;;
     88:link_fail_mid | 88:link_silent) echo dv/tests/cases/bypass_link_3_3_4_3.apb ;;
+    88:snoop_split_fault) echo dv/tests/cases/bypass_link_3_3_3_4.apb ;;
+    44:snoop_split_fault) echo dv/tests/cases/bypass_link_1_1_1_2_4x4.apb ;;
+    22:snoop_split_fault) echo dv/tests/cases/bypass_link_0_0_0_1_2x2.apb ;;
     44:link_fail_mid | 44:link_silent) echo dv/tests/cases/bypass_link_1_1_2_1_4x4.apb ;;
     22:router_dead | 22:router_hb_stop) echo dv/tests/cases/bypass_router_1_0_2x2.apb ;;
     22:router_dead_edge) echo dv/tests/cases/bypass_router_1_1_2x2.apb ;;

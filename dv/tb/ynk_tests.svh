@@ -38,6 +38,7 @@ class tests;
       "reconf_bcast": reconf_bcast();
       "reconf_snoop": reconf_snoop();
       "snoop_fair": snoop_fair();
+      "snoop_split_fault": snoop_split_fault();
       "mem_hot": mem_hot();
       "mem_busy": mem_busy();
       "grant_late": grant_late();
@@ -1041,4 +1042,5 @@ class tests;
   `include "ynk_tests_reconf.svh"
   `include "ynk_tests_verif.svh"
   `include "ynk_tests_reset.svh"
+  `include "ynk_tests_snoop.svh"
 endclass

@@ -98,6 +98,7 @@
     reseed(7);
     allow_either();
     e.knobs(0, 0, 0, 4);
+    start_ack_trace();
 
     // Fill the snoop slots and both ingress slots of every tile, with more queued behind
     for (int tile = 0; tile < e.tiles; tile++) begin
@@ -118,72 +119,14 @@
     e.cycles(300);
     running = 0;
     e.drain(40000);
+    trace_open_snoops("open");
     e.sb.use_other = 0;
     $display("[%0d] drained, %0d messages checked", ynk_tb_cycle, e.sb.msgs_checked);
 
     // Snoops after the commit reach exactly the new members
     for (int tile = 0; tile < e.tiles; tile++) e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 1));
     e.drain(20000);
-  endtask
-
-  // Every tile offers snoops at saturation, and every snoop must complete before its timeout.
-  // A tile's own snoop needs every tree port of its router at once while the snoops passing
-  // through take turns on those ports, and every member acks every snoop on C_RSP. Meshes up
-  // to 4x4 use a 1,024-cycle timeout, larger ones the reset value of 4,096 cycles.
-  task snoop_fair();
-    int window = 8000;
-    int timeout = (e.tiles > 16) ? 256 : 64;
-    int ready_gap = 0;
-    int ack_backlog[64];
-    longint ack_stalled[64];
-    int worst_backlog = 0;
-    int worst_tile = 0;
-    longint total_stalled = 0;
-    longint start = ynk_tb_cycle;
-    void'($value$plusargs("fair_window=%d", window));
-    void'($value$plusargs("fair_timeout=%d", timeout));
-    void'($value$plusargs("fair_ready_gap=%d", ready_gap));
-    reseed(13);
-    e.knobs(0, ready_gap, 0, 4);
-
-    // Shorten the snoop timeout on every tile
-    for (int node = 0; node < e.tiles; node++)
-      e.reg_write(e.node_reg(node, `YNK_R_TIMEOUTS), {16'(timeout), 16'h0400});
-    e.reconfigure();
-    $display("[%0d] every tile offers snoops for %0d cycles, snoop timeout %0d cycles", ynk_tb_cycle,
-             window, timeout * 16);
-
-    // Keep every snoop stream full, and watch the ack queue of every tile
-    for (int cycle = 0; cycle < window; cycle++) begin
-      for (int tile = 0; tile < e.tiles; tile++) begin
-        axis_master acks = e.stream_tx[tile][`YNK_CLS_C_RSP];
-        if (e.stream_tx[tile][`YNK_CLS_C_SNP].queue.size() < 4)
-          e.send(e.message(tile, `YNK_CLS_C_SNP, 0, 1 + draw(2)));
-        if (acks.queue.size() > ack_backlog[tile]) ack_backlog[tile] = acks.queue.size();
-        if (acks.vif.tvalid && !acks.vif.tready) ack_stalled[tile]++;
-      end
-      if (cycle % 2000 == 1999)
-        $display("[%0d] %0d of %0d cycles offered, %0d messages checked", ynk_tb_cycle, cycle + 1,
-                 window, e.sb.msgs_checked);
-      e.cycles(1);
-    end
-    e.drain(20000);
-    $display("[%0d] %0d messages checked in %0d cycles", ynk_tb_cycle, e.sb.msgs_checked,
-             ynk_tb_cycle - start);
-
-    // Report the tiles whose NIs took acks most slowly
-    for (int tile = 0; tile < e.tiles; tile++) begin
-      if (ack_backlog[tile] >= worst_backlog) begin
-        worst_backlog = ack_backlog[tile];
-        worst_tile = tile;
-      end
-      total_stalled += ack_stalled[tile];
-    end
-    $display("[%0d] acks waiting at one tile peaked at %0d (tile %0d, its NI refused acks in %0d of %0d cycles), NIs refused acks in %0d tile-cycles in all",
-             ynk_tb_cycle, worst_backlog, worst_tile, ack_stalled[worst_tile], window, total_stalled);
-    for (int tile = 0; tile < e.tiles; tile++)
-      $display("[%0d]   tile %0d: up to %0d acks waiting, refused in %0d cycles", ynk_tb_cycle, tile,
-               ack_backlog[tile], ack_stalled[tile]);
+    trace_open_snoops("open");
   endtask
 
   // Line reads and writes from every tile to the first east controller at saturation, with the

@@ -496,6 +496,7 @@
     void'($value$plusargs("cross_warmup=%d", warmup));
     reseed(21);
     e.knobs(0, 0, 0, 4);
+    start_ack_trace();
 
     for (int round = 0; round < rounds; round++) begin
       bit aborted;
@@ -545,6 +546,7 @@
       e.cycles(300);
       cross_feeding = 0;
       e.drain(40000);
+      trace_open_snoops(what);
       cross_running = 0;
       e.cycles(1);
       judge_cross(command, command + spent);
@@ -566,6 +568,7 @@
       if (partner >= 0) e.send(e.message(tile, `YNK_CLS_C_REQ, partner, 2));
     end
     e.drain(20000);
+    trace_open_snoops("final");
   endtask
 
   // Lowest AXI ID that no burst of the tile holds, so the response order of one ID does not
