@@ -51,32 +51,36 @@ Test cases
 
 The generator writes these sequences to ``dv/tests/cases``:
 
-=========================  ====================================================
-Case                       Configuration
-=========================  ====================================================
-``default``                one partition, XY on both networks (the reset state)
-``two_part``               the top-right 4x4 and the rest
-``four_quadrants``         four 4x4 partitions
-``lshape``                 columns 0-1 with rows 0-1, and the 6x6 rest
-``sixteen``                sixteen partitions of 2x2
-``bypass_router_3_3``      router (3,3) failed, memory bypass; the domain
-                           network is split into rows 0-3 and rows 4-7
-``bypass_link_3_3_4_3``    link (3,3)-(4,3) failed, memory bypass, one partition
-``snake``                  the snake on tree routing, and the four row pieces
-                           between its rows on LBDR
-``path13``                 the 13-tile path from (1,0) and the 19 tiles round it
-                           on tree routing, and the right half on LBDR
-``path13_renum``           as ``path13`` with the path's tree rooted at (1,4),
-                           so every router of the path gets a new number
-``two_rows_2x2``           2x2 mesh, one partition per row, LBDR
-``tree_rows_2x2``          2x2 mesh, one partition per row, tree routing forced
-``tree_2x2``               2x2 mesh, one partition, tree routing forced
-``two_part_fused``         as ``two_part`` with tiles (2,2) and (6,5) fused
-``two_part_fused_2x2``     2x2 mesh, tile (1,1) alone and the other three, with
-                           (0,0) fused
-``two_part_fused_4x4``     4x4 mesh, the top-right 2x2 and the rest, with (1,1)
-                           and (2,3) fused
-=========================  ====================================================
+===========================  ====================================================
+Case                         Configuration
+===========================  ====================================================
+``default``                  one partition, XY on both networks (the reset state)
+``two_part``                 the top-right 4x4 and the rest
+``four_quadrants``           four 4x4 partitions
+``lshape``                   columns 0-1 with rows 0-1, and the 6x6 rest
+``sixteen``                  sixteen partitions of 2x2
+``bypass_router_3_3``        router (3,3) failed, memory bypass; the domain
+                             network is split into rows 0-3 and rows 4-7
+``bypass_link_3_3_4_3``      link (3,3)-(4,3) failed, memory bypass, one partition
+``bypass_link_3_3_3_4``      link (3,3)-(3,4) of the reset spanning tree failed,
+                             bypass, one partition
+``bypass_link_1_1_1_2_4x4``  4x4 mesh, link (1,1)-(1,2) of the reset spanning
+                             tree failed, bypass, one partition
+``snake``                    the snake on tree routing, and the four row pieces
+                             between its rows on LBDR
+``path13``                   the 13-tile path from (1,0) and the 19 tiles round it
+                             on tree routing, and the right half on LBDR
+``path13_renum``             as ``path13`` with the path's tree rooted at (1,4),
+                             so every router of the path gets a new number
+``two_rows_2x2``             2x2 mesh, one partition per row, LBDR
+``tree_rows_2x2``            2x2 mesh, one partition per row, tree routing forced
+``tree_2x2``                 2x2 mesh, one partition, tree routing forced
+``two_part_fused``           as ``two_part`` with tiles (2,2) and (6,5) fused
+``two_part_fused_2x2``       2x2 mesh, tile (1,1) alone and the other three, with
+                             (0,0) fused
+``two_part_fused_4x4``       4x4 mesh, the top-right 2x2 and the rest, with (1,1)
+                             and (2,3) fused
+===========================  ====================================================
 
 In ``two_part_fused`` the fused tile (2,2) is the root of the larger
 partition, so every snoop of that partition passes through it, and (6,5) is

@@ -205,6 +205,14 @@ at the top of that file.
        the transmitter sees no good word and the link fails by the heartbeat
        timeout. The link is (0,0) to (0,1) on 2x2.
      - ``bypass_link_3_3_4_3``, ``bypass_link_0_0_0_1_2x2``
+   * - ``snoop_split_fault``
+     - A column link of the reset spanning tree fails while every tile keeps
+       its snoop stream full and snoops are split across groups at its ends.
+       Snoops that the failure cuts may complete by their timeout, every
+       other snoop completes whole, no copy arrives twice, and the snoops
+       after the bypass commit reach every member.
+     - ``bypass_link_3_3_3_4``, ``bypass_link_1_1_1_2_4x4``,
+       ``bypass_link_0_0_0_1_2x2``
    * - ``router_dead``
      - Router (3,3) on 8x8, (1,0) on 2x2, stops under load: its flits and
        its outputs to the NIs stop and its sideband words freeze. Every

@@ -285,14 +285,26 @@ Tests
        commit must reach exactly the new members.
      - 2x2, 4x4 (manual), 8x8
    * - ``snoop_fair``
-     - Sets the snoop timeout to 1,024 cycles (4,096 on meshes larger than
-       4x4) and keeps the snoop stream of every tile full for 8,000 cycles,
-       with one- and two-beat snoops. A tile's own snoop needs every tree
-       port of its router at once, while the snoops passing through take
-       turns on those ports, and every member acks every snoop on C_RSP.
-       Every snoop must reach every other member once and complete without
-       the timeout flag.
-     - 2x2, 4x4 (manual)
+     - Sets the snoop timeout to 1,024 cycles on meshes up to 4x4 and keeps
+       the reset value of 4,096 cycles on larger ones, then keeps the snoop
+       stream of every tile full for 8,000 cycles, with one- and two-beat
+       snoops. Every snoop must reach every other member once and complete
+       without the timeout flag. The longest completion must stay within the
+       bound below, and the tile that completes the fewest snoops in the
+       window must complete at least half the mean. The test prints the
+       count of every tile, with the minimum, mean and maximum.
+     - 2x2, 4x4 (manual), 8x8
+   * - ``snoop_split_fault``
+     - Keeps the snoop stream of every tile full on the reset configuration
+       with a 1,024-cycle snoop timeout, then fails a column link of the
+       spanning tree by damaged body flits with an error threshold of 3:
+       (3,3) to (3,4) on 8x8, (1,1) to (1,2) on 4x4 and (0,0) to (0,1) on
+       2x2. At the failure at least one snoop must have left one end of the
+       link on some ports of its set and not yet on others. Both ends must
+       log ``LINK_FAIL`` and show the link in STATUS. The bypass is then
+       committed under the same load, and every tile must reach every other
+       tile and every controller.
+     - 2x2, 4x4 (manual), 8x8
    * - ``mem_hot``
      - Every tile keeps up to 16 line requests open to the first east
        controller, reads and writes for half of the window and reads alone
@@ -831,6 +843,58 @@ the few cycles between the STATUS read that shows a commit and the test's
 update of the register model can reach its old members without an error,
 because the watcher then cannot tell it from one accepted before the
 command.
+
+Snoop completion bound
+----------------------
+
+``snoop_fair`` times each snoop from its acceptance by the NI, or from the
+completion that freed its slot when that is later. The ninth snoop of a tile
+can take a slot only at the first completion of that tile, so the time it
+waits behind its own tile's eight slots does not count. The bound is 40
+cycles for every member but the source, because the other members' eight
+snoops of three flits each cross a tree leaf's link at 3 flits in 5
+cycles. At 8x8 this gives 2,520 cycles. Meshes up to 4x4 add the longest
+zero-load round trip from a source to a member on the spanning tree and back
+by XY, at 3 cycles per hop and 8 cycles for the two NIs each way, plus 2
+cycles for the data flits of a three-flit snoop. The bound is then 150
+cycles on the 2x2 mesh and 654 cycles on the 4x4 mesh.
+
+Snoops cut by a failed link
+---------------------------
+
+In ``snoop_split_fault`` the snoops that are open when the link is damaged,
+and those accepted before the bypass commit, may lose copies or acks to the
+failure. The scoreboard lets each of them complete with the timeout flag,
+and then only its copies that arrive later are taken as late. A copy may
+arrive cut, as the beats that crossed and one zero beat with TUSER[14] set,
+and the tile does not ack it. A snoop that completes without the flag must
+have reached every member whole, and no member may get two copies of one
+snoop. An ack that the NI rejects for want of a first hop is taken as
+lost. Every snoop accepted after the commit must complete without the flag.
+
+The probes on the links and L ports note when each snoop head first leaves
+each router. A snoop is split across groups at the failure when its head
+has left one end of the link on some ports of its set before the cycle of
+the first ``LINK_FAIL`` record and not yet on the others. The set is the
+router's spanning-tree ports, less the port toward the source, plus L
+unless the router is the source.
+
+Ack tracing
+-----------
+
+In ``reconf_snoop`` and ``reconf_snoop_cross`` the scoreboard traces the
+acks of every snoop that completes with the timeout flag, and of every snoop
+still open after a drain. For each member whose ack has not reached the
+snooper's NI it prints where the snoop or the ack waits:
+
+* the copy has not been delivered to the member,
+* the ack is queued in the tile's stream master behind other messages,
+* the ack is offered with TREADY low, with the cycle it was first offered,
+* the ack was accepted by the member's NI and has not yet been handed to
+  the snooper's NI, with the cycle it was accepted.
+
+The L-port probe notes each ack handed to a tile NI by its snooper, member
+and tag, which tells the last case from an ack already counted.
 
 Fault log checks
 ----------------
