@@ -205,6 +205,7 @@
 `define YNK_TICK_SHIFT      7
 `define YNK_NET_TIME_W      15
 `define YNK_AGE_W           3
+`define YNK_SNOOP_AGE_W     6
 
 // Header payload of coherence packets
 `define YNK_HC_OP           3:0
@@ -212,6 +213,7 @@
 `define YNK_HC_TID          31:16
 `define YNK_HC_TUSER        47:32
 `define YNK_HC_TDEST        53:48
+`define YNK_HC_STAMP        63:56
 `define YNK_HC_KEEP0        95:64
 `define YNK_HC_KEEP1        127:96
 `define YNK_HC_SNP_TAG      143:128

@@ -22,6 +22,7 @@ module ynk_tni_stream_in #(
     input  wire [                      3:0] cfg_part,
     input  wire [        MESH_X*MESH_Y-1:0] cfg_member,
     input  wire                             cfg_stop,
+    input  wire [         `YNK_STAMP_W-1:0] net_tick,
     // Destination number from the node's active table
     output wire [          `YNK_TILE_W-1:0] tree_tile,
     input  wire [          `YNK_TNUM_W-1:0] tree_num,
@@ -313,9 +314,21 @@ module ynk_tni_stream_in #(
     keep1_wide[32+KEEP_W-1:32]
   };
 
+  // Place the injection stamp
+  wire [FLIT_WIDTH-1:0] stamp_field;
+  generate
+    if (FLIT_WIDTH >= `YNK_STAMP_LSB + `YNK_STAMP_W) begin : g_stamp
+      assign stamp_field = {{(FLIT_WIDTH - `YNK_STAMP_W) {1'b0}}, net_tick} << `YNK_STAMP_LSB;
+    end else begin : g_no_stamp
+      wire unused_tick = ^net_tick;
+      assign stamp_field = {FLIT_WIDTH{1'b0}};
+    end
+  endgenerate
+
   always @(*) begin
     payload = {FLIT_WIDTH{1'b0}};
     if (at_header) begin
+      payload = stamp_field;
       if (SNOOP != 0) begin
         payload[`YNK_HC_OP] = `YNK_OP_SNOOP;
         payload[`YNK_HC_TID] = {{(`YNK_TID_W - `YNK_STAG_W) {1'b0}}, s_tag};

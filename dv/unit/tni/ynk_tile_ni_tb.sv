@@ -576,8 +576,25 @@ module ynk_tile_ni_tb;
       snoop_seen_cycle[tag] = cycle;
       snoop_tags.push_back(tag);
     end
+    if (FW >= `YNK_STAMP_LSB + `YNK_STAMP_W && f[`YNK_RF_HEAD] &&
+        (c == `YNK_CLS_C_REQ || c == `YNK_CLS_C_SNP || c == `YNK_CLS_C_RSP)) begin
+      check_stamp(c, f);
+      mask[CW+`YNK_STAMP_LSB+:`YNK_STAMP_W] = '0;
+    end
     if ((f & mask) !== (e & mask))
       fail($sformatf("class %0d flit mismatch\n  got %h\n  exp %h", c, f, e));
+  endfunction
+
+  // Check the injection stamp of a coherence head
+  // The head leaves the NI at most two cycles before the router model takes
+  // it, so its stamp is the tick of now or of a cycle or two ago.
+  function automatic void check_stamp(int c, flit_t f);
+    logic [`YNK_STAMP_W-1:0] stamp = f[CW+`YNK_STAMP_LSB+:`YNK_STAMP_W];
+    logic [`YNK_STAMP_W-1:0] now_tick = net_time[`YNK_NET_TIME_W-1:`YNK_TICK_SHIFT];
+    logic [`YNK_STAMP_W-1:0] then_tick = (net_time - 2'd2) >> `YNK_TICK_SHIFT;
+    if (stamp !== now_tick && stamp !== then_tick)
+      fail($sformatf("class %0d head stamp %0d, expected tick %0d or %0d", c, stamp, then_tick,
+                     now_tick));
   endfunction
 
   // Router model, ejection side
