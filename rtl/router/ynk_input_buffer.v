@@ -10,29 +10,31 @@ module ynk_input_buffer #(
     input wire rst_n,
 
     // Write side
-    input wire [                `YNK_NUM_VC-1:0] write,
-    input wire [     `YNK_RF_W(FLIT_WIDTH)-1:0] s_flit,
-    input wire [`YNK_NUM_VC*PTR_W-1:0] wr_ptrs,
+    input wire [          `YNK_NUM_VC-1:0] write,
+    input wire [`YNK_RF_W(FLIT_WIDTH)-1:0] s_flit,
+    input wire [    `YNK_NUM_VC*PTR_W-1:0] wr_ptrs,
 
     // VC heads and the flit behind the pick
-    input  wire [`YNK_NUM_VC*PTR_W-1:0] rd_ptrs,
-    input  wire [                   `YNK_NUM_VC-1:0] has_fifo,
-    input  wire [                   `YNK_NUM_VC-1:0] synth,
-    input  wire [                   `YNK_NUM_VC-1:0] pick,
-    input  wire [                   `YNK_NUM_VC-1:0] deep,
-    output reg  [ `YNK_NUM_VC*`YNK_RF_CTRL_W-1:0] head_ctrls,
-    output reg  [              `YNK_RF_CTRL_W-1:0] behind_ctrl,
-    output reg                                     behind_fifo,
-    output reg                                     behind_snoop,
+    input  wire [         `YNK_NUM_VC*PTR_W-1:0] rd_ptrs,
+    input  wire [               `YNK_NUM_VC-1:0] has_fifo,
+    input  wire [               `YNK_NUM_VC-1:0] synth,
+    input  wire [               `YNK_NUM_VC-1:0] pick,
+    input  wire [               `YNK_NUM_VC-1:0] deep,
+    output reg  [`YNK_NUM_VC*`YNK_RF_CTRL_W-1:0] head_ctrls,
+    output reg  [            `YNK_RF_CTRL_W-1:0] behind_ctrl,
+    output reg                                   behind_fifo,
+    output reg                                   behind_snoop,
     output wire [              `YNK_STAMP_W-1:0] mreq_stamp,
+    output wire [              `YNK_STAMP_W-1:0] snoop_stamp,
+    output wire [              `YNK_STAMP_W-1:0] crsp_stamp,
 
     // Switch traversal select, loaded in every cycle
-    input  wire [          `YNK_CLS_WIDTH-1:0] st_vc_next,
-    input  wire [PTR_W-1:0] st_slot_next,
-    input  wire                                st_synth_next,
-    input  wire [         `YNK_PORT_WIDTH-1:0] st_la_next,
-    input  wire [          `YNK_RF_CTRL_W-1:0] st_ctrl_next,
-    output reg  [   `YNK_RF_W(FLIT_WIDTH)-1:0] st_flit
+    input  wire [       `YNK_CLS_WIDTH-1:0] st_vc_next,
+    input  wire [                PTR_W-1:0] st_slot_next,
+    input  wire                             st_synth_next,
+    input  wire [      `YNK_PORT_WIDTH-1:0] st_la_next,
+    input  wire [       `YNK_RF_CTRL_W-1:0] st_ctrl_next,
+    output reg  [`YNK_RF_W(FLIT_WIDTH)-1:0] st_flit
 );
 
   localparam NUM_VC = `YNK_NUM_VC;
@@ -80,15 +82,25 @@ module ynk_input_buffer #(
     end
   end
 
-  // Read the injection stamp of the M_REQ head
+  // Read the injection stamps of the graded heads
+  // The snoop VC reads at the pointer of its group, which is the head
+  // whenever the head asks to acquire.
   localparam integer STAMP_AT = CTRL_W + `YNK_STAMP_LSB;
   generate
     if (FLIT_WIDTH >= `YNK_STAMP_LSB + `YNK_STAMP_W) begin : g_stamp
       assign mreq_stamp = has_fifo[`YNK_CLS_M_REQ] ?
           buf_mem[`YNK_CLS_M_REQ][rd_ptrs[`YNK_CLS_M_REQ*PTR_W+:PTR_W]][STAMP_AT+:`YNK_STAMP_W] :
           s_flit[STAMP_AT+:`YNK_STAMP_W];
+      assign snoop_stamp = has_fifo[`YNK_CLS_C_SNP] ?
+          buf_mem[`YNK_CLS_C_SNP][rd_ptrs[`YNK_CLS_C_SNP*PTR_W+:PTR_W]][STAMP_AT+:`YNK_STAMP_W] :
+          s_flit[STAMP_AT+:`YNK_STAMP_W];
+      assign crsp_stamp = has_fifo[`YNK_CLS_C_RSP] ?
+          buf_mem[`YNK_CLS_C_RSP][rd_ptrs[`YNK_CLS_C_RSP*PTR_W+:PTR_W]][STAMP_AT+:`YNK_STAMP_W] :
+          s_flit[STAMP_AT+:`YNK_STAMP_W];
     end else begin : g_no_stamp
-      assign mreq_stamp = {`YNK_STAMP_W{1'b0}};
+      assign mreq_stamp  = {`YNK_STAMP_W{1'b0}};
+      assign snoop_stamp = {`YNK_STAMP_W{1'b0}};
+      assign crsp_stamp  = {`YNK_STAMP_W{1'b0}};
     end
   endgenerate
 
@@ -97,14 +109,14 @@ module ynk_input_buffer #(
   reg [PTR_W-1:0] rd_ptr;
   always @(*) begin : select_behind
     integer vc;
-    behind_ctrl = s_flit[CTRL_W-1:0];
-    behind_fifo = 1'b0;
+    behind_ctrl  = s_flit[CTRL_W-1:0];
+    behind_fifo  = 1'b0;
     behind_snoop = pick[`YNK_CLS_C_SNP];
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
       rd_ptr = rd_ptrs[vc*PTR_W+:PTR_W];
       if (pick[vc] && deep[vc]) begin
-        behind_ctrl = buf_mem[vc][(rd_ptr == LAST_SLOT) ? {PTR_W{1'b0}} : rd_ptr + 1'b1][CTRL_W-1:0];
-        behind_fifo = 1'b1;
+        behind_ctrl  = buf_mem[vc][(rd_ptr==LAST_SLOT)?{PTR_W{1'b0}} : rd_ptr+1'b1][CTRL_W-1:0];
+        behind_fifo  = 1'b1;
         behind_snoop = vc[`YNK_CLS_WIDTH-1:0] == `YNK_CLS_C_SNP;
       end
     end

@@ -33,7 +33,7 @@ module ynk_input_unit #(
     input wire                             s_valid,
     input wire [`YNK_RF_W(FLIT_WIDTH)-1:0] s_flit,
     /* verilator lint_off UNUSEDSIGNAL */  // read only when LT_PICK is clear
-    input wire [          `YNK_NQ_W-1:0] s_req,
+    input wire [            `YNK_NQ_W-1:0] s_req,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                             s_accept,
     input wire                             close,
@@ -47,16 +47,18 @@ module ynk_input_unit #(
     input wire [            NUM_PORTS-1:0] out_tx_ok,
 
     // Request to the allocator
-    output reg  [     NUM_PORTS-1:0] req_out,
-    output wire [`YNK_CLS_WIDTH-1:0] req_cls,
-    output wire                      req_spec,
-    output wire [    `YNK_AGE_W-1:0] req_age,
-    output wire                      req_acq,
-    output wire [     NUM_PORTS-1:0] acq_set,
-    output wire                      req_head,
-    output wire                      req_tail,
-    output wire                      cancel,
-    output wire [   `YNK_NUM_VC-1:0] vc_busy,
+    output reg  [       NUM_PORTS-1:0] req_out,
+    output wire [  `YNK_CLS_WIDTH-1:0] req_cls,
+    output wire                        req_spec,
+    output wire [      `YNK_AGE_W-1:0] req_age,
+    output wire [      `YNK_AGE_W-1:0] req_crsp_age,
+    output wire [`YNK_SNOOP_AGE_W-1:0] req_snoop_age,
+    output wire                        req_acq,
+    output wire [       NUM_PORTS-1:0] acq_set,
+    output wire                        req_head,
+    output wire                        req_tail,
+    output wire                        cancel,
+    output wire [     `YNK_NUM_VC-1:0] vc_busy,
 
     // Grants from the allocator
     input wire [NUM_PORTS-1:0] gnt_out,
@@ -281,6 +283,8 @@ module ynk_input_unit #(
   wire behind_fifo;
   wire behind_snoop;
   wire [`YNK_STAMP_W-1:0] mreq_stamp;
+  wire [`YNK_STAMP_W-1:0] snoop_stamp;
+  wire [`YNK_STAMP_W-1:0] crsp_stamp;
 
   ynk_input_buffer #(
       .FLIT_WIDTH(FLIT_WIDTH),
@@ -302,6 +306,8 @@ module ynk_input_unit #(
       .behind_fifo  (behind_fifo),
       .behind_snoop (behind_snoop),
       .mreq_stamp   (mreq_stamp),
+      .snoop_stamp  (snoop_stamp),
+      .crsp_stamp   (crsp_stamp),
       .st_vc_next   (pick_cls),
       .st_slot_next (sel_slot),
       .st_synth_next(sel_synth),
@@ -399,40 +405,52 @@ module ynk_input_unit #(
       .snoop_take        (snoop_take)
   );
 
-  // Grade the age of the M_REQ head
-  // The grade is registered from the head of the cycle before, so after a
+  // Grade the ages of the M_REQ, C_RSP and snoop heads
+  // Each age is registered from the head of the cycle before, so after a
   // pop or an arrival into an empty VC it is one cycle late. It only orders
-  // heads in the output arbiters and never decides a credit or an owner.
+  // heads and never decides a credit or an owner.
   generate
     if (FLIT_WIDTH >= `YNK_STAMP_LSB + `YNK_STAMP_W) begin : g_age
       wire mreq_head = (has_fifo[`YNK_CLS_M_REQ] || from_arrival[`YNK_CLS_M_REQ]) &&
           head_ctrl[`YNK_CLS_M_REQ][`YNK_RF_HEAD];
-      wire [`YNK_STAMP_W-1:0] age_ticks = net_tick - mreq_stamp;
-      reg [`YNK_AGE_W-1:0] grade;
-      reg [`YNK_AGE_W-1:0] age_reg;
+      wire crsp_head = (has_fifo[`YNK_CLS_C_RSP] || from_arrival[`YNK_CLS_C_RSP]) &&
+          head_ctrl[`YNK_CLS_C_RSP][`YNK_RF_HEAD];
+      wire snoop_head = (has_fifo[`YNK_CLS_C_SNP] || from_arrival[`YNK_CLS_C_SNP]) &&
+          head_ctrl[`YNK_CLS_C_SNP][`YNK_RF_HEAD];
 
-      // Take one grade for each doubling of the age
-      always @(*) begin
-        if (age_ticks[7:6] != 2'b00) grade = 3'd7;
-        else if (age_ticks[5]) grade = 3'd6;
-        else if (age_ticks[4]) grade = 3'd5;
-        else if (age_ticks[3]) grade = 3'd4;
-        else if (age_ticks[2]) grade = 3'd3;
-        else if (age_ticks[1]) grade = 3'd2;
-        else if (age_ticks[0]) grade = 3'd1;
-        else grade = 3'd0;
-      end
+      wire [`YNK_STAMP_W-1:0] mreq_ticks = net_tick - mreq_stamp;
+      wire [`YNK_STAMP_W-1:0] crsp_ticks = net_tick - crsp_stamp;
+      wire [`YNK_STAMP_W-1:0] snoop_ticks = net_tick - snoop_stamp;
+      wire snoop_old = snoop_ticks[`YNK_STAMP_W-1:`YNK_SNOOP_AGE_W] != {(`YNK_STAMP_W - `YNK_SNOOP_AGE_W) {1'b0}};
 
+      reg [`YNK_AGE_W-1:0] mreq_age_reg;
+      reg [`YNK_AGE_W-1:0] crsp_age_reg;
+      reg [`YNK_SNOOP_AGE_W-1:0] snoop_age_reg;
       always @(posedge clk) begin
         if (!rst_n) begin
-          age_reg <= {`YNK_AGE_W{1'b0}};
+          mreq_age_reg  <= {`YNK_AGE_W{1'b0}};
+          crsp_age_reg  <= {`YNK_AGE_W{1'b0}};
+          snoop_age_reg <= {`YNK_SNOOP_AGE_W{1'b0}};
         end else begin
-          age_reg <= mreq_head ? grade : {`YNK_AGE_W{1'b0}};
+          mreq_age_reg <= mreq_head ? grade_of(mreq_ticks) : {`YNK_AGE_W{1'b0}};
+          crsp_age_reg <= crsp_head ? grade_of(crsp_ticks) : {`YNK_AGE_W{1'b0}};
+          if (!snoop_head) begin
+            snoop_age_reg <= {`YNK_SNOOP_AGE_W{1'b0}};
+          end else if (snoop_old) begin
+            snoop_age_reg <= {`YNK_SNOOP_AGE_W{1'b1}};
+          end else begin
+            snoop_age_reg <= snoop_ticks[`YNK_SNOOP_AGE_W-1:0];
+          end
         end
       end
-      assign req_age = age_reg;
+      assign req_age = mreq_age_reg;
+      assign req_crsp_age = crsp_age_reg;
+      assign req_snoop_age = snoop_age_reg;
     end else begin : g_no_age
+      wire unused_stamps = ^{net_tick, mreq_stamp, crsp_stamp, snoop_stamp};
       assign req_age = {`YNK_AGE_W{1'b0}};
+      assign req_crsp_age = {`YNK_AGE_W{1'b0}};
+      assign req_snoop_age = {`YNK_SNOOP_AGE_W{1'b0}};
     end
   endgenerate
 
@@ -692,5 +710,20 @@ module ynk_input_unit #(
       end
     end
   end
+
+  // Take one grade for each doubling of the age
+  function [`YNK_AGE_W-1:0] grade_of;
+    input [`YNK_STAMP_W-1:0] ticks;
+    begin
+      if (ticks[7:6] != 2'b00) grade_of = 3'd7;
+      else if (ticks[5]) grade_of = 3'd6;
+      else if (ticks[4]) grade_of = 3'd5;
+      else if (ticks[3]) grade_of = 3'd4;
+      else if (ticks[2]) grade_of = 3'd3;
+      else if (ticks[1]) grade_of = 3'd2;
+      else if (ticks[0]) grade_of = 3'd1;
+      else grade_of = 3'd0;
+    end
+  endfunction
 
 endmodule

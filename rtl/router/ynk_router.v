@@ -148,6 +148,8 @@ module ynk_router #(
   wire [NP*CLS_W-1:0] req_cls;
   wire [NP-1:0] req_spec;
   wire [NP*`YNK_AGE_W-1:0] req_age;
+  wire [NP*`YNK_AGE_W-1:0] req_crsp_age;
+  wire [NP*`YNK_SNOOP_AGE_W-1:0] req_snoop_age;
   wire [NP-1:0] req_acq;
   wire [NP*NP-1:0] acq_set;
   wire [NP-1:0] req_head;
@@ -399,6 +401,8 @@ module ynk_router #(
           .req_cls       (req_cls[port*CLS_W+:CLS_W]),
           .req_spec      (req_spec[port]),
           .req_age       (req_age[port*`YNK_AGE_W+:`YNK_AGE_W]),
+          .req_crsp_age  (req_crsp_age[port*`YNK_AGE_W+:`YNK_AGE_W]),
+          .req_snoop_age (req_snoop_age[port*`YNK_SNOOP_AGE_W+:`YNK_SNOOP_AGE_W]),
           .req_acq       (req_acq[port]),
           .acq_set       (acq_set[port*NP+:NP]),
           .req_head      (req_head[port]),
@@ -432,6 +436,8 @@ module ynk_router #(
       .req_cls         (req_cls),
       .req_spec        (req_spec),
       .req_age         (req_age),
+      .req_crsp_age    (req_crsp_age),
+      .req_snoop_age   (req_snoop_age),
       .req_acq         (req_acq),
       .cancel          (cancel),
       .vc_busy         (vc_busy),
@@ -527,8 +533,8 @@ module ynk_router #(
   endgenerate
 
   // Queue events, one slot per source
-  reg  [NUM_SRC-1:0] pend_valid_reg;
-  reg  [  EVT_W-1:0] pend_event_reg [0:NUM_SRC-1];
+  reg [NUM_SRC-1:0] pend_valid_reg;
+  reg [EVT_W-1:0] pend_event_reg[0:NUM_SRC-1];
   wire [NUM_SRC-1:0] take;
   wire [NUM_SRC-1:0] evt_gnt;
   reg evt_valid_reg;
@@ -570,7 +576,7 @@ module ynk_router #(
     end
   end
 
-  reg [EVT_W-1:0] evt_reg;
+  reg [ EVT_W-1:0] evt_reg;
   reg [LOST_W-1:0] lost_debt_reg;
   reg [LOST_W-1:0] lost_debt_sum;
   always @(*) begin

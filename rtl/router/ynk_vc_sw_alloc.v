@@ -13,14 +13,16 @@ module ynk_vc_sw_alloc #(
     input wire [`YNK_NUM_VC-1:0] cfg_drain_prio,
 
     // One request per input
-    input wire [     NUM_PORTS*NUM_PORTS-1:0] req_out,
-    input wire [NUM_PORTS*`YNK_CLS_WIDTH-1:0] req_cls,
-    input wire [               NUM_PORTS-1:0] req_spec,
-    input wire [    NUM_PORTS*`YNK_AGE_W-1:0] req_age,
-    input wire [               NUM_PORTS-1:0] req_acq,
-    input wire [               NUM_PORTS-1:0] cancel,
-    input wire [   NUM_PORTS*`YNK_NUM_VC-1:0] vc_busy,
-    input wire [   NUM_PORTS*`YNK_NUM_VC-1:0] out_vc_free,
+    input wire [       NUM_PORTS*NUM_PORTS-1:0] req_out,
+    input wire [  NUM_PORTS*`YNK_CLS_WIDTH-1:0] req_cls,
+    input wire [                 NUM_PORTS-1:0] req_spec,
+    input wire [      NUM_PORTS*`YNK_AGE_W-1:0] req_age,
+    input wire [      NUM_PORTS*`YNK_AGE_W-1:0] req_crsp_age,
+    input wire [NUM_PORTS*`YNK_SNOOP_AGE_W-1:0] req_snoop_age,
+    input wire [                 NUM_PORTS-1:0] req_acq,
+    input wire [                 NUM_PORTS-1:0] cancel,
+    input wire [     NUM_PORTS*`YNK_NUM_VC-1:0] vc_busy,
+    input wire [     NUM_PORTS*`YNK_NUM_VC-1:0] out_vc_free,
 
     // Grants that count, by output and by input
     output reg  [NUM_PORTS*NUM_PORTS-1:0] out_gnt,
@@ -36,6 +38,7 @@ module ynk_vc_sw_alloc #(
   localparam NUM_VC = `YNK_NUM_VC;
   localparam CLS_W = `YNK_CLS_WIDTH;
   localparam AGE_W = `YNK_AGE_W;
+  localparam SNOOP_AGE_W = `YNK_SNOOP_AGE_W;
   localparam HIGH_W = 4;
   localparam LOW_W = AGE_W + 1;
   localparam WAIT_W = 8;
@@ -54,7 +57,7 @@ module ynk_vc_sw_alloc #(
   end
 
   // Rank by drain, starving domain, memory network and non-speculative, then
-  // by M_REQ grade and wait
+  // by M_REQ or C_RSP grade and wait
   // The grade sits below the non-speculative bit. A head that outranked the
   // body of the packet owning its VC would win without counting, for ever.
   reg [NP*HIGH_W-1:0] high_key;
@@ -72,8 +75,9 @@ module ynk_vc_sw_alloc #(
       starve_bit = |(cls_hot[input_port] & vc_starve[input_port*NUM_VC+:NUM_VC]);
       aged_bit = |(cls_hot[input_port] & vc_aged[input_port*NUM_VC+:NUM_VC]);
       memory_bit = cls_hot[input_port][`YNK_CLS_M_REQ] || cls_hot[input_port][`YNK_CLS_M_RSP];
-      grade = req_age[input_port*AGE_W+:AGE_W] & {AGE_W{cls_hot[input_port][`YNK_CLS_M_REQ]}};
-      graded[input_port] = cls_hot[input_port][`YNK_CLS_M_REQ];
+      grade = (req_age[input_port*AGE_W+:AGE_W] & {AGE_W{cls_hot[input_port][`YNK_CLS_M_REQ]}}) |
+          (req_crsp_age[input_port*AGE_W+:AGE_W] & {AGE_W{cls_hot[input_port][`YNK_CLS_C_RSP]}});
+      graded[input_port] = cls_hot[input_port][`YNK_CLS_M_REQ] || cls_hot[input_port][`YNK_CLS_C_RSP];
       high_key[input_port*HIGH_W+:HIGH_W] = {
         drain_bit, starve_bit && !memory_bit, memory_bit, !req_spec[input_port]
       };
@@ -101,10 +105,28 @@ module ynk_vc_sw_alloc #(
     end
   end
 
-  // Grant one acquisition per cycle, least recently acquired first
-  // A round robin pointer let an input that acquires in most cycles order a
-  // head that can ask only in rare cycles behind it every time. The winner
-  // now drops behind every other input, so a head loses at most once to each.
+  // Rank the snoop heads by age
+  // Only the registered ages are compared here, so the pick below adds one
+  // AND-OR level to the order of the last acquisitions.
+  reg [NP*NP-1:0] older;
+  always @(*) begin : compare_snoop_ages
+    integer mine;
+    integer other;
+    for (mine = 0; mine < NP; mine = mine + 1) begin
+      for (other = 0; other < NP; other = other + 1) begin
+        older[other*NP+mine] =
+            (req_snoop_age[other*SNOOP_AGE_W+:SNOOP_AGE_W] > req_snoop_age[mine*SNOOP_AGE_W+:SNOOP_AGE_W]) ||
+            ((req_snoop_age[other*SNOOP_AGE_W+:SNOOP_AGE_W] == req_snoop_age[mine*SNOOP_AGE_W+:SNOOP_AGE_W]) &&
+             ahead[other*NP+mine]);
+      end
+    end
+  end
+
+  // Grant one acquisition per cycle, oldest head first
+  // Ties go to the input that acquired least recently. A round robin pointer
+  // let an input that acquires in most cycles order a head that can ask only
+  // in rare cycles behind it every time, so the winner drops behind every
+  // other input and a head of one age loses at most once to each.
   reg [NP-1:0] acq_pick;
   always @(*) begin : pick_acquisition
     integer mine;
@@ -112,7 +134,7 @@ module ynk_vc_sw_alloc #(
     for (mine = 0; mine < NP; mine = mine + 1) begin
       acq_pick[mine] = req_acq[mine];
       for (other = 0; other < NP; other = other + 1) begin
-        if (req_acq[other] && ahead[other*NP+mine]) begin
+        if (req_acq[other] && older[other*NP+mine]) begin
           acq_pick[mine] = 1'b0;
         end
       end
@@ -150,9 +172,11 @@ module ynk_vc_sw_alloc #(
   end
 
   // Compare the keys once for every output
-  // The grade is compared only between two M_REQ requests, and M_REQ against
-  // M_RSP goes by the aged bit alone. An M_RSP head then waits for its turn
-  // beside the oldest M_REQ heads and is never held back by their grades.
+  // A grade is compared only between two requests of the graded class, and a
+  // graded request against another of the same network goes by the aged bit
+  // alone. An M_RSP head then waits for its turn beside the oldest M_REQ
+  // heads and is never held back by their grades, and likewise a C_REQ head
+  // beside old C_RSP heads.
   reg [NP*NP-1:0] outranks;
   reg same_high;
   reg low_wins;

@@ -43,6 +43,8 @@ module tb_alloc;
       .req_cls         (req_cls),
       .req_spec        (req_spec),
       .req_age         (req_age),
+      .req_crsp_age    ('0),
+      .req_snoop_age   ('0),
       .req_acq         (req_acq),
       .cancel          (cancel),
       .vc_busy         (vc_busy),
