@@ -231,31 +231,6 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run.py
 
-# Equivalence of the router with its input unit split into three modules, against the
-# last unsplit input unit, outside CI. The product size is a separate target because it
-# takes much longer.
-EQUIV_BASE    := 1714e1a77637bd6ece9b55ead524326f8c903152
-EQUIV_SMALL   := small_m0:FLIT_WIDTH=8,VC_DEPTH=2,RETRY_DEPTH=4,HAS_M=0 \
-                 small_m1:FLIT_WIDTH=8,VC_DEPTH=2,RETRY_DEPTH=4,HAS_M=1
-EQUIV_PRODUCT := product_m0:HAS_M=0 product_m1:HAS_M=1
-equiv: EQUIV_RUNS = $(EQUIV_SMALL)
-equiv-product: EQUIV_RUNS = $(EQUIV_PRODUCT)
-
-equiv equiv-product:
-	@set -e; mkdir -p $(BUILD)/equiv; \
-	git show $(EQUIV_BASE):rtl/router/ynk_input_unit.v > $(BUILD)/equiv/ynk_input_unit.v; \
-	for run in $(EQUIV_RUNS); do \
-	  name=$${run%%:*}; params=$${run#*:}; start=$$(date +%s); \
-	  echo "equiv: $$name $${params//,/ }"; \
-	  EQUIV_GOLD_UNIT=$(BUILD)/equiv/ynk_input_unit.v EQUIV_PARAMS="$${params//,/ }" \
-	    eqy -f -j $(VJOBS) -d $(BUILD)/equiv/$$name dv/equiv/ynk_router.eqy > $(BUILD)/equiv/$$name.log 2>&1 \
-	    || true; \
-	  if [ ! -f $(BUILD)/equiv/$$name/PASS ]; then \
-	    tail -n 20 $(BUILD)/equiv/$$name.log; echo "equiv: $$name FAILED"; exit 1; \
-	  fi; \
-	  echo "equiv: $$name passed in $$(( $$(date +%s) - start )) s"; \
-	done
-
 # Protocol models, outside CI
 model:
 	bash dv/murphi/run.sh

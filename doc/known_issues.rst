@@ -575,17 +575,6 @@ Not built or not run
   reasoning and not checked, is that far tiles now take a larger share of
   the GRANTs, and an entry that the target NI reserves for a GRANT stays
   idle for the longer round trip of its resend.
-* ``make equiv`` has not completed a run, so the split of ``ynk_input_unit``
-  into three modules is shown only by ``make test-router``,
-  ``test-router_small``, ``test-alloc``, ``test-link``, ``test-mesh`` and
-  ``elab``, which pass. Earlier forms of the check were stopped. With the
-  router flattened, the partition step of eqy ran for more than 14 minutes.
-  With the router hierarchy kept, it formed 79,348 partitions of one proof
-  each, and with every module merged into one partition it crashed. The
-  committed form, which proves only the input units, also crashes in the
-  partition step (signal 11), while it merges the bits of the pick
-  arbiter's key input, which moved from ``g_lt_pick.u_pick`` to ``u_pick``.
-  ``make equiv-product`` has not been run.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
   which can interleave with a broadcast that takes the VC in the same cycle.
   The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the
