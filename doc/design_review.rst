@@ -1,15 +1,13 @@
 Design review
 =============
 
-The plan was reviewed against the requirements by reviewers who had no part in
-it. They worked concrete cases through it and reported only faults they could
-show. Findings 1 to 16 come from the review of the plan and 17 to 22 from the
-review of its fixes. Finding 23 was found by the target NI testbench,
-findings 24 and 25 come from the review of the tree-routing change,
-finding 27 was found by the top-level fault tests, findings 28 to 32 come
-from the review of the change that builds every SA request from registers,
-and finding 33 was found by the 8x8 top-level memory tests. Every fix is in the specification, and each row names the
-test or run that shows it works. A test marked "not yet run" has not landed.
+The plan was reviewed before design work by reviewers who had no part in it
+and who worked concrete cases through it, and the fixed plan was reviewed
+again. Each later change to the
+architecture (tree routing, SA requests from registers and the snoop age
+order) was reviewed in the same way. Findings 23 and 27 were found by tests
+and changed the architecture, so they are kept here as well. Every fix is in
+the specification, and each row names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -26,9 +24,9 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        port the other holds.
      - serious
      - A broadcast head takes every output VC of its set in one cycle or none,
-       one broadcast per router per cycle, the input that acquired least
-       recently first. A head whose whole packet is in its VC may take its
-       ports in groups, each port with credits for the whole packet.
+       and one broadcast acquires per router per cycle. Once the whole packet
+       is in its VC, the head may take its ports in groups, each port with
+       credits for the whole packet.
      - top ``bcast_cross``, mesh ``broadcast_cross``,
        allocator ``broadcast_all_or_none``
    * - 2
@@ -53,8 +51,8 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - The router closes the partial packet with an error tail when the reset
        is asserted.
-     - top ``partial_pkt``, ``partial_pkt_open``, ``reset_ctrl_rsp`` (passes
-       at 2x2), router ``ni_reset_partial_packet``
+     - top ``partial_pkt``, ``partial_pkt_open``, ``reset_ctrl_rsp``,
+       router ``ni_reset_partial_packet_l``, ``_m``
    * - 5
      - After a tile NI reset the first new read gets the tag and generation of
        a lost read, whose late data completes it with OKAY. Snoop acks have
@@ -95,8 +93,8 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - Input arbitration moves to LT against registered state. The CRC check
        runs in SA beside output arbitration and cancels the grant.
-     - ``make synth-router-m1`` ran and does not meet 2.083 ns yet (known
-       issue)
+     - ``make synth-router-m1``, which does not meet 2.083 ns yet (see the
+       known issues)
    * - 10
      - Building the sideband word and its CRC after the grant makes the credit
        loop six cycles, or its wire cycle too long.
@@ -111,7 +109,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - Memory VCs win both arbiters over domain VCs, with a starvation bound
        for domain requests. Token buckets bound memory traffic.
-     - top ``isolation``, allocator
+     - top ``isolation`` (passes at 2x2, not resolved at 8x8), allocator
        ``network_priority_starvation_bound``
    * - 12
      - Fixed-size tables and 5-flit VCs put the 2x2 mesh with its NIs near
@@ -119,11 +117,9 @@ test or run that shows it works. A test marked "not yet run" has not landed.
      - serious
      - Buffer depths, entry counts and widths are parameters, and
        ``make pnr`` runs a reduced configuration under about 60,000 cells.
-     - ``make pnr`` hardens the six input units of the router (about 27,700
-       cells each at ``FLIT_WIDTH`` 192), the router around them (52,068),
-       the tile NI (48,391) and the target NI (32,421) as macros, and the
-       mesh glue synthesizes to 40,363 cells. No run has reached routing
-       (known issue)
+     - ``make pnr``, whose runs synthesize to under 60,000 cells each at
+       ``FLIT_WIDTH`` 192. Only the N input unit has been laid out (see the
+       known issues)
    * - 13
      - One bit error drops the bad flit and the ones behind it, each counted,
        so a healthy link at one error per 10,000 flits can be declared failed.
@@ -141,7 +137,7 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        not 40,000.
      - minor
      - Budget corrected.
-     - ``make synth-router-m1`` counts 58,444 flops with the M port
+     - ``make synth-router-m0`` and ``make synth-router-m1`` flop counts
    * - 16
      - Two tiles write one line. The plan did not say which wins.
      - minor
@@ -296,23 +292,54 @@ test or run that shows it works. A test marked "not yet run" has not landed.
        port and the head, tail and broadcast bits with their output flit.
      - router ``latency_l_to_output``, router checker ``a_l_bundle``,
        ``a_mp_bundle``, tile NI testbench bundle check, top ``lat_hop``,
-       ``lat_corner`` (49 of 50 cycles at 8x8 in ``make test-full-top``)
+       ``lat_corner``
    * - 33
-     - Every tile keeps line requests open at one controller. Round robin at
-       each hop halves the share of the controller port at every merge, so
-       a far tile of the 8x8 mesh gets about 1/124,000 of it, and its
-       requests reach the entry timeout and end with SLVERR.
+     - A whole snoop (H, D1, D2) with set {E, L} and room only on E. With
+       requests formed from the VC head and the flit behind it, E gets H
+       twice, and a credit for every grant tells upstream that three slots
+       are free while the snoop still fills them, so the next snoop
+       overflows the VC.
      - serious
-     - The tile NI stamps every M_REQ head with a coarse injection time,
-       every input grades the age of its M_REQ head from the router's own
-       copy of the time, and the output arbiters serve the older grade
-       first, in round robin within a grade. Grades are compared only
-       between M_REQ requests, so an M_RSP head takes its turn beside the
-       oldest requests and waits at most the age limit plus one packet of
-       every other input.
-     - allocator ``mreq_older_head_wins``,
-       ``mreq_equal_grades_round_robin``,
-       ``mrsp_head_takes_turns_with_graded_heads``, router
-       ``mreq_older_heads_first``, ``mreq_equal_grades_in_turn``,
-       ``mrsp_behind_old_requests``, top
-       ``mem_hot``, ``mem_far`` (4x4 run, not yet run at 8x8)
+     - The snoop VC keeps a read pointer of its own for the group under way
+       and forms its requests from it. Only the removal of a flit returns a
+       credit.
+     - router ``snoop_split_back_to_back``
+   * - 34
+     - Oldest first over all heads. At router A the old head P has sent E
+       and waits for N, while at router B the old head R has sent L and waits
+       for S. The younger heads Q and U could go at once but never win, and
+       they hold the credits that P and R wait for.
+     - serious
+     - Ages are compared only among the heads that can take a port in this
+       cycle.
+     - router ``snoop_age_blocked``, the broadcast deadlock checks of the
+       router proof
+   * - 35
+     - Whole-packet credits let a snoop VC pass at most 3 flits in 5 cycles,
+       so a tree leaf's link carrying 504 three-flit snoops needs about
+       2,520 cycles. Draining C_SNP at snoop saturation of a 64-member
+       partition alone exceeds the 2,000-cycle reconfiguration bound.
+     - serious
+     - The budget names the link as the bottleneck, and the specification
+       states the load under which the reconfiguration bound holds.
+     - top ``snoop_fair`` at 8x8 (``make test-full-top``), which reports
+       the longest snoop completion against the bound and fails at present
+       (see the known issues)
+   * - 36
+     - A group {E, L} has sent H and D1 on E when link N, still to do,
+       fails. Dropping the packet from its VC leaves the copy on E without
+       D2 or a tail, and the snoop VC of E stays owned.
+     - serious
+     - A failed or sinking port is struck from the packet's set, a copy it
+       had started is closed with an error tail, and the packet leaves its
+       VC once its last remaining copy has gone.
+     - router ``snoop_split_link_fail``, ``snoop_split_ni_reset``, top
+       ``snoop_split_fault``
+   * - 37
+     - The stamp wraps after 256 ticks (32,768 cycles), so a snoop stalled
+       that long grades as new and loses every acquisition under load.
+     - minor
+     - None. The wrap lies far past the snoop timeout and costs only order,
+       never a flit.
+     - router ``snoop_age_wrap``, where a wrapped head acquires once no
+       older head asks

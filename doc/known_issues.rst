@@ -1,226 +1,68 @@
 Known issues
 ============
 
-This is the one list of failing tests, missed targets and features that are
-not built yet. A failing test stays in its suite and is listed in
-``dv/known_failures.txt`` as well, so it is reported as a known failure and
-does not fail ``make test``. The list names the suite: ``top`` is the 2x2 top
-level in ``make test``, ``top8`` the 8x8 top level in ``make test-full`` and
-``formal`` the proofs of ``make formal``.
+This is the one list of failing tests, missed targets, features not yet built
+and weaknesses of the block. A failing test stays in its suite and is also
+listed in ``dv/known_failures.txt``, so its suite reports it as a known
+failure and still passes. Suites carry the names of that file: ``top8`` is the
+8x8 top level of ``make test-full-top`` and ``mesh8`` the 8x8 mesh testbench
+of ``make test-full-mesh``. Neither runs in CI.
 
 Failing tests
 -------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 10 20 70
 
-   * - Test
+   * - Suite
+     - Test
      - Reason
-   * - ``top8`` ``reconf_snoop_cross``
-     - The 8x8 run on 0cb4752 (``dv/tb/run.sh`` at 8x8 with the settings of
-       ``make test-full-top``) aborted the first repartition with snoops in
-       flight (8,416 errors). Snoops completed by the timeout with all 63
-       copies delivered. The missing acks were mostly those of tiles 0, 1, 6
-       and 7, with tiles 2, 5, 8, 9, 14 and 15 among them in some snoops.
-   * - ``top8`` ``reconf_snoop``
-     - The 8x8 runs on 1714e1a (``make test-full-top``) and on d8872f4
-       (``dv/tb/run.sh`` at 8x8, with the reconfiguration watcher of the
-       testbench) failed in the same way, with 291 and 540 errors. On
-       d8872f4 the sequence aborted. Of the 30 errors printed, 19 were snoops
-       completed by the timeout with all 63 copies delivered and 10 were
-       snoops completed at the abort before the acks of tiles 6, 7 or 15
-       had been sent, which fits acks held behind
-       snoop heads at the L inputs (``snoop_fair`` below).
-
-       In ``make test-full-top`` on d00c410 the test (12 snoops from every
-       tile at once, more fed behind them, then the repartition) aborted the
-       sequence after 1,729 cycles with 291 errors, and snoops that
-       tiles 21 to 46
-       issued at its start completed by the 4,096-cycle snoop timeout with
-       all 63 copies delivered. Every snoop crosses every link of the
-       spanning tree, so 768 snoops of one and two flits need over 1,100
-       cycles on each tree link at the least, and a broadcast takes its
-       whole set of outputs at once. The 8x8 run did not show whether the
-       acks or the broadcasts were late. On the 4x4 mesh the same kind of
-       timeout is shown by ``snoop_fair`` (see below), where the acks were
-       late, and that is the likely cause here. It has not been confirmed
-       on the 8x8 mesh. The test passes on the 2x2 and 4x4 meshes. The
-       router no longer holds acks behind a blocked snoop head, and the
-       test has not run at 8x8 since. The 8x8 run on 8133ab8, before that
-       change, again counted 540 errors. The 8x8 run on 44850b4, with split
-       broadcast acquisition, counted 695: the sequence aborted, and
-       snoops issued around cycle 4,060 had all 63 copies delivered but
-       waited for the acks of tiles 6 and 7 until cycles 8,700 to 9,200.
-       Where those acks waited has not been traced.
-   * - ``snoop_fair`` on the 4x4 mesh (a manual run of ``dv/tb/run.sh``)
-     - With every tile's snoop stream kept full and a 1,024-cycle snoop
-       timeout, 121 snoops timed out (214 errors). The router splits the set
-       of a snoop head that holds its whole packet, and a stored snoop head
-       enters the VC pick only when it can take a port, so acks no longer
-       wait behind a blocked snoop head. The snoops wait instead, and those
-       of tiles 7, 8, 10, 11, 12, 14 and 15 time out.
-
-       The results below are from ``MESH_X=4 MESH_Y=4 dv/tb/run.sh
-       snoop_fair`` (seed 1), and from the same binaries run with
-       ``+fair_timeout=256`` (a 4,096-cycle timeout). Whole is the RTL that
-       acquired every set whole, Split the first RTL with split sets and one
-       acquisition round robin, Aged the RTL that served aged snoop heads
-       first in a round robin of their own, and this RTL serves the input
-       that acquired least recently first. The first three
-       columns were measured before the M_REQ age grades were added. The
-       Aged RTL with the grades added gave the same 197 errors and 24,368
-       messages checked, so the grades do not change this test.
-
-       =============================== ====== ====== ====== ========
-       Measure                         Whole  Split  Aged   This RTL
-       =============================== ====== ====== ====== ========
-       errors                          7      164    197    214
-       snoops timed out                7      85     113    121
-       of these, issued by cycle 1,000 5      29     28     18
-       tile-cycles of acks refused     46,877 23,277 22,193 20,866
-       most acks waiting at one tile   111    50     47     48
-       messages checked                25,712 24,144 24,368 24,544
-       errors at a 4,096-cycle timeout 0      32     12     0
-       =============================== ====== ====== ====== ========
-
-       In the run with the 4,096-cycle timeout no snoop timed out, where 16
-       (Split) and 6 (Aged) snoops of tiles 7 to 15 did. The snoops of the
-       far tiles are now slow rather than stuck, but at the 1,024-cycle
-       timeout more of them time out.
-
-       A probe bound to every input unit of the 4x4 top level, kept outside
-       the repository and observing only, gave the same result on this RTL.
-       All 58 waits of a snoop VC front of 400 cycles or more were waits for
-       the S port, at routers (3, 3), (3, 2), (2, 3), (2, 2), (3, 1),
-       (0, 3) and (0, 2), and none was at (3, 0) or (2, 0). The longest was
-       1,617 cycles at the L input of (3, 3). In each wait the S port had
-       credits for a whole packet in 1 to 6 cycles, and the head lost one
-       acquisition (34 waits) or none (24) before it moved, within the bound
-       of the router chapter. Every router on the way south shares its S port
-       between its own tile and the snoops from the north, so the share of a
-       far tile halves at each hop and its snoops are slow. Ranking snoop
-       heads by the age of the snoop, as M_REQ heads are ranked by their
-       injection stamp, could remove that bias and has not been built.
-
-       The same probe traced the split sets RTL. The N
-       input of (3, 0) waited for the W port for 4,324 cycles and lost every
-       cycle in which the port had room to the L input, because the W input
-       acquired in almost every other cycle and left the one round robin
-       pointer just before L. The router chapter gives the bound that the
-       present acquisition order gives instead.
-
-       With whole sets the acks were late at the members. The NIs of the
-       top-row tiles refused acks in 6,011 to 6,611 of the 8,000 cycles, and
-       the C_RSP VC of the L inputs of tiles 12 to 15 lost the pick to a
-       snoop head without a request in 1,608 to 1,832 cycles.
-
-       Three other router changes were run against the test and withdrawn.
-       Making a snoop head eligible for the pick only when its whole
-       registered set had room gave 30 errors, with the first snoop of every
-       tile waiting for its set. Reserving the set of a snoop head that had
-       waited for the age limit stalled every snoop stream (252 messages
-       checked, 141 errors), because a head blocked by one router's
-       reservation can hold the credits that the neighbouring router's
-       reserving head waits for. Taking the set whole and splitting it only
-       after the age limit gave 182 errors and 96 timeouts.
-
-       On the 8x8 mesh (d8872f4, ``dv/tb/run.sh`` at 8x8) the test counted
-       1,191 errors, with up to 764 acks waiting at tile 63, and on 8133ab8
-       again 1,191. On 44850b4, with split broadcast acquisition, it counted
-       1,031, and the tile NIs of the top row still refused acks in 3,225 to
-       5,681 cycles, with up to 380 acks waiting at tile 62.
-   * - ``top8`` ``mem_far``
-     - The 8x8 run on 8133ab8 (``dv/tb/run.sh`` at 8x8 as ``make
-       test-full-top`` runs it), the first with the M_REQ age grades,
-       counted 128 errors, against 483 on d8872f4 before them. At the reset
-       quotas the 61 near tiles keeping 32 line requests open at controller
-       0 and the 3 far tiles keeping 16 completed 9,725 and 150 bursts, and
-       the longest wait from address to response was 19,808 cycles, over
-       the test's limit of 8,192 cycles (half the entry timeout), with no
-       error response. With the quota of 16 the controller completed 4,185
-       bursts in 34,264 cycles (0.12 per cycle, against 0.39 at the reset
-       quotas), 42 requests ended with SLVERR at the entry timeout and 86
-       grants were reclaimed. By Little's law about 1,950 open requests
-       served at 0.12 per cycle wait about 16,000 cycles, so at 8x8 the
-       requests this test keeps open exceed what a quota of 16 can serve
-       within the entry timeout. A rate of 0.12 per cycle fits 16 requests
-       over a round trip of about 130 cycles (calculated, not traced). The
-       part of the wait that the design adds beyond the load has not been
-       separated, and the test's load has not been set from the quota as
-       the limit of ``grant_late`` is. The test passes on the 2x2 and 4x4
-       meshes. The target NI tile pick and the router arbitration have
-       changed since 8133ab8 and have not run at 8x8.
-   * - ``top8`` ``isolation``
-     - The spread of the idle figure cannot be brought well below 1% within
-       the two hours that ``make test-full-top`` gives a test on the 8x8
-       mesh. The figure varies like a count of delivered messages, and the
-       first idle phase of each load now runs until its standard error is
-       0.18% (see the isolation window in the testbench chapter). With the
-       batch deviation of about 3.2% expected on 8x8 with coherence only,
-       that is about 320,000 cycles per phase, and the four phases of that
-       load alone take 9 to 14 hours at 25 to 40 cycles per second. The earlier
-       form, with 20,000-cycle windows, gave a change of 0.00% with
-       coherence only and an idle spread of 1.65% over seeds 1 to 3
-       (0.08284 to 0.08422 flits per tile per cycle). The new form has not
-       run on the 8x8 mesh. On the 4x4 mesh it gave an idle spread of 0.40%
-       with coherence only at 350,000 cycles, and with memory traffic a
-       change of +0.17% and a spread of 0.11% at 72,000 cycles (see the
-       isolation window in the testbench chapter).
-       The 8x8 runs of b1cca5a and of d00c410 (``make test-full-top``)
-       with seed 1 gave the same coherence figures and answered requests
-       with SLVERR from cycle 109,130 (reads and writes of tiles 6, 7, 13,
-       14 and 15 in the first run, reads of tile 15 in the second when this
-       was written), in the memory phase of partition 0 with partition 1
-       idle and no fault injected. A mechanism that fits was found in the target
-       NI and fixed. It has not been reproduced as an entry timeout on a
-       smaller mesh, and the 8x8 run has not been repeated, so it is not
-       shown that it was the cause. The target NI sent RETRY and
-       GRANT messages through one queue of four places, and a refusal took
-       every place that freed. While refused requests kept arriving faster
-       than the controller's responses left, no GRANT left, so no waiting
-       tile was served, nothing new was admitted past the waiting tiles,
-       and the held requests ran into the 16,384-cycle entry timeout. In
-       this test every tile of partition 0 goes on sending to every
-       controller, so refused requests keep arriving at a controller whose
-       earlier requests wait for a GRANT. The errors came within one scan
-       of the 64 entries, so the expired entries were first sent within a
-       few 16-cycle ticks of each other, which fits requests refused
-       together at the start of the phase. In ``mem_hot`` on the 4x4 mesh
-       before the fix a GRANT waited up to 238 cycles for a place, and the
-       tiles next to the controller completed up to nine times as many
-       bursts as the far ones. A GRANT now enters the queue ahead of the
-       next refusal. The xni test ``grant_flood``, with M_RSP credits back
-       at one flit in three cycles, saw its first GRANT 1,205 cycles after
-       the release before the fix, once every refused read had passed, and
-       81 cycles after it. ``mem_hot`` passed on the 4x4 mesh before the
-       fix, and it and the new ``mem_busy`` pass on the 2x2 and 4x4 meshes
-       after it (``MESH_X=4 MESH_Y=4 bash dv/tb/run.sh mem_busy mem_hot``,
-       seed 1), with no entry timeout logged. The longest wait from an
-       address handshake to its response was 6,519 cycles in ``mem_hot`` and
-       10,143 cycles in ``mem_busy`` (tile 12, far from the hot controller),
-       which includes the wait for earlier bursts of the same AXI ID. That
-       leaves less margin to the 16,384-cycle timeout than the bound in the
-       interface chapter suggests, and it has not been traced. ``mem_busy``
-       has not been run before the fix. On the 4x4 mesh after it, the
-       memory phases of ``isolation`` answered every burst without an error
-       (72,000 cycles each, see the isolation window in the testbench
-       chapter).
-   * - ``mesh8`` ``random``, ``noise``
-     - In ``make test-full-mesh`` on d00c410 the open-loop random test of
-       the 8x8 mesh testbench (72 endpoints, tiles and controllers, 0.3
-       flits per endpoint per cycle) accepted 0.2781 of 0.3000 over its
-       3,000-cycle window, with 554 flits left in the source queue of
-       endpoint 8, and 0.2782 with one word in 10,000 damaged over 10,000
-       cycles (1,531 flits at endpoint 8). Every flit was delivered intact
-       and in order, and the zero-load, stream and crossing-broadcast tests
-       passed (44 cycles corner to corner). The run on b1cca5a gave 0.2801
-       and 0.2785. In this mix the routers that also host a controller
-       endpoint offer 0.6 flits per cycle between them, and with XY routing
-       the edge-column links between rows 3 and 4 carry 0.78 flits per cycle
-       by calculation. Where the router saturates in this mix has not been
-       traced. The top-level ``uniform`` test, whose load is the
-       requirement's, is accepted in full at 8x8.
+   * - ``top8``
+     - ``reconf_snoop``
+     - The repartition with snoops in flight aborts (695 errors on 44850b4).
+       Snoops with all 63 copies delivered wait about 4,000 cycles for the
+       acks of tiles 6 and 7 and complete by the timeout, and where those
+       acks wait has not been traced.
+   * - ``top8``
+     - ``reconf_snoop_cross``
+     - The first repartition with snoops in flight aborts (8,416 errors on
+       0cb4752). Snoops with all 63 copies delivered complete by the
+       timeout, mostly missing the acks of tiles 0, 1, 6 and 7.
+   * - ``top8``
+     - ``snoop_fair``
+     - With every snoop stream full, snoops complete by the timeout (1,031
+       errors on 44850b4), and the tile NIs of the top row refuse acks in up
+       to 5,681 cycles of the run. The router shares each tree port in turn between
+       its own tile and the snoops passing through, so a far tile's share
+       halves at every hop. The snoop age order is meant to remove this.
+   * - ``top8``
+     - ``mem_far``
+     - The longest wait from address to response is 19,808 cycles (8133ab8),
+       over the test's limit of 8,192. By Little's law the 1,950 requests
+       that the test keeps open at 0.12 bursts per cycle wait about 16,000
+       cycles, so the load exceeds what a quota of 16 serves within the
+       entry timeout, and the test's load is being set from the quota.
+   * - ``top8``
+     - ``isolation``
+     - The 3% limit is not resolved at 8x8, because the idle figure of
+       partition 0 spread 1.65% over three seeds with 20,000-cycle windows,
+       and windows long enough to bring it well below 1% take 9 to 14 hours.
+       That run also answered requests near controller 4 with SLVERR without
+       a fault. A target NI fault that fits was fixed (a GRANT held behind
+       refusals), and the 8x8 run has not been repeated.
+   * - ``mesh8``
+     - ``random``
+     - Open-loop load of 0.3 flits per endpoint per cycle is accepted at
+       0.2781 (d00c410), with 554 flits queued at endpoint 8. The load adds
+       the eight controllers to the 64 tiles, which puts 0.78 flits per
+       cycle on the edge-column links between rows 3 and 4 by calculation,
+       and where the routers saturate has not been traced.
+   * - ``mesh8``
+     - ``noise``
+     - The same load with one word in 10,000 damaged is accepted at 0.2782,
+       with 1,531 flits queued at endpoint 8, for the reason above. Every
+       flit is delivered intact and in order.
 
 Missed targets
 --------------
@@ -230,365 +72,163 @@ Missed targets
    :widths: 30 70
 
    * - Target
-     - Status
-   * - Uniform random traffic at 0.3 flits per node per cycle accepted in
-       full, with one bit error per 10,000 flits
-     - Met on the 8x8 top level. Without bit errors ``make test-full``
-       on d00c410 (``uniform``) accepted 0.3000 of the 0.3000 offered over a
-       10,000-cycle window after 1,000 cycles of warm-up, with 1 flit left
-       waiting. With one error per 10,000 words ``make test-full-noise`` on
-       the earlier b1cca5a (``uniform_noise``) accepted 0.3000 with 1 flit
-       left waiting, and has not run on the current RTL. Not met by the
-       open-loop random test of the 8x8 mesh testbench, whose 72 endpoints
-       include the eight controllers (see ``mesh8`` above).
+     - Reason
    * - 480 MHz at the slow corner
-     - With the age grades of M_REQ heads, ``make synth-router-m1`` meets
-       the clock on register-to-register paths by +0.01 ns, short of the
-       0.15 ns wanted before placement, and misses it by 0.42 ns from
-       ports. Its worst register path starts at the L input's VC count and
-       runs through that input's request, an output arbiter and the N
-       input's credit return into the credit count of the N link receiver.
-       The worst port path is the same path started at ``s_l_valid`` with
-       the 625 ps port delay. With grades compared only between M_REQ
-       requests, the same target gave +0.02 ns and -0.35 ns, with the worst
-       register path again from the L input's VC count into a link
-       receiver's credit count, and the worst port path from
-       ``s_mp_valid``. Before the grades the same target gave
-       +0.07 ns and -0.36 ns, with the worst register path starting at an
-       M input's VC count. Those were the figures of the second attempt at
-       this RTL (see the implementation chapter). The
-       first attempt gave -0.62 ns and -0.54 ns (``make synth-router-m1``)
-       and -0.48 ns and -0.61 ns (``make synth-router-m0``), both on the
-       single gate that masked the own C bits for every input's route
-       compute. The second attempt gave +0.10 ns register to register and
-       -0.36 ns from ports without the M port (``make synth-router-m0``,
-       worst port path from ``s_l_valid``). The tile (``make synth-tile``) meets the clock by +0.03 ns register to
-       register and misses it by 0.40 ns from ``s_mp_valid``, the target
-       NI's input with the 625 ps port delay, on the current RTL. The tile NI (``make
-       synth-tile-ni``: +0.53 ns register to register, +0.25 ns from
-       ports), the target NI (``make synth-target-ni``: +0.17 ns and
-       +0.10 ns) and the configuration fabric (``make synth-cfg-fabric``:
-       +1.11 ns and +0.40 ns) meet the clock.
-   * - ``make pnr``
-     - Not run to the end. Of the ten runs only the input unit of the N
-       port has been laid out (``make pnr PNR_TOP=input_n`` on fc08a7d),
-       and it closes: worst setup slack +44 ps at WC, worst hold slack
-       +1 ps at BC, no DRC or antenna violation after detailed routing,
-       27,776 cells at 57.9% utilization (see the implementation chapter).
-       Its detailed routing alone took 1 hour 57 minutes on a loaded
-       machine, so the ten runs do not fit one working day here.
-       The other five input units, the router, both NIs and the mesh have
-       not been laid out. Every run takes ``FLIT_WIDTH`` 192, the narrowest
-       width that holds the memory header, and ``DATA_WIDTH`` 64. At that
-       width the whole router synthesizes to 225,625 cells (``make
-       synth-pnr-router``), so each of its six input units (about 27,000
-       cells each) is hardened as a macro of its own, and the router run
-       around them synthesizes to 52,068 cells. The tile NI (48,391 cells,
-       ``make synth-tile-ni-small``) and the target NI (32,720, ``make
-       synth-target-ni-small``) are under the 60,000-cell guide as they are,
-       and the mesh glue synthesizes to 40,363 cells with the blocks as
-       black boxes. The ``input_l``, ``tile_ni`` and ``target_ni`` runs
-       reached the end of the floorplan on an earlier RTL. The router and
-       mesh runs can go past synthesis only when the abstracts they read
-       exist, and their power grids (``syn/pnr/pdn_mesh.tcl`` at the mesh)
-       have not been run. Each input unit run meets the generic 30% port
-       budget against one neighbour latency for both corners (80 ps), while
-       the allocation path crosses the input unit macro twice in a cycle, so
-       the input unit runs can close and the router run still miss. Before
-       placement the whole router misses the clock at the slow corner by
-       0.24 ns from ports and meets it by +0.14 ns register to register. An
-       earlier flat router at ``FLIT_WIDTH`` 8 was stopped in hold repair
-       because its port minimum delays left out the neighbour's clock
-       insertion delay, which the SDC now states (see the Layout section of
-       the implementation chapter). ``make gate-pnr-router`` failed on one
-       netlist at 192, where bit 1 of the M input's VC 4 count stayed
-       unknown after reset in Icarus. Its D logic, with the reset folded in,
-       reduces to Q AND NOT Q under reset, which a SAT proof over the cell
-       functions shows to be 0, so the flop resets in silicon and the
-       unknown comes from one X reaching an AND by two paths. The VC counts
-       are now one vector, and every bit of them comes out with a
-       synchronous reset in the synthesis of ``input_n``. ``out_reg`` and
-       ``la_reg`` are still arrays and keep a folded reset, and ``make
-       gate-pnr-router`` has not been run on this RTL. The mesh places the
-       router with the M port at all four tiles, because the router without
-       it has no macro of its own.
-   * - Reconfiguration under load within 2,000 cycles
-     - Met on the 8x8 top level at the load the case's routes can carry.
-       In ``make test-full-top`` on 1714e1a, ``reconf_load`` committed 476
-       cycles after the command under the uniform load with memory traffic
-       from every tile and 536 cycles after it under the hot spot, both by
-       RECONF_CYCLES, with no flit lost, duplicated or delivered outside its
-       partition, and ``reconf_abort`` committed 958 cycles after its second
-       command. The uniform load is capped at 0.120 flits per tile per cycle
-       there, below the 0.3 of the requirements, because the checker's
-       busiest channel of the reset routes, (0,4) south, carries 4.136 flits
-       per cycle for every flit offered per tile, and the test asks at most
-       half of a link of it. On the 2x2 mesh the commits take 87 and 82
-       cycles and on the 4x4 mesh 171 and 175 (``MESH_X=4 MESH_Y=4
-       dv/tb/run.sh``, load capped at 0.264). If every class is saturated
-       toward one tile at once, no drain order fits in 2,000 cycles, and the
-       sequence aborts at its drain timeout.
-   * - CI within half an hour on two cores, and within the 60 minutes
-       that CI may take
-     - Not met. ``.ci/run`` on a clean clone of 8a38e8f, pinned to two
-       cores of a machine whose other six cores ran a layout and six 8x8
-       simulations, passed in 3,948 s (66 minutes). The estimate from the
-       processor time of each target is about 53 minutes, or 55 minutes
-       with 300 s more of proofs (README and ``doc/testbench.rst``), and no
-       idle two-core run has been made. ``.ci/run`` on 3222dd2, pinned to
-       four cores while 8x8 simulations ran on the other four, passed in
-       2,539 s with 8,516 s of processor time, which is at least 71 minutes
-       on two cores. The proofs, the testbenches of
-       the 2x2 top level and the 4x4 mesh, and the mutant copies take most
-       of it. The 2x2 mesh proof spends most of its time in Yosys preparing
-       its model (``doc/formal.rst``).
+     - The router with the M port meets the clock by +0.09 ns register to
+       register, short of the 0.15 ns wanted before placement, and misses it
+       by 0.29 ns from ports (``make synth-router-m1``). Its worst paths run
+       from an input's VC count or an input port, with the 625 ps port
+       delay, through the output arbiters into a link receiver's credit
+       count. The router without the M port (``make synth-router-m0``) and
+       the tile (``make synth-tile``) fall short in the same way.
+   * - ``make pnr`` to routed layout
+     - Only the input unit of the N port has been laid out, and it closes.
+       The other nine runs have not been completed, because the detailed
+       routing of one input unit took about two hours on the shared machine.
+   * - CI within half an hour on two cores
+     - ``.ci/run`` took 2,006 s on two cores (0cb4752). The 2x2 mesh proof,
+       the three builds of the 2x2 top level and the mutant copies take most
+       of it.
+   * - Isolation within 3% at 8x8
+     - Not resolved, see ``top8`` ``isolation`` above.
 
-Not built or not run
---------------------
+Not yet built
+-------------
 
-* A response cut by a controller reset on its way to the controller's own
-  tile completes with SLVERR, but its TRUNCATED event is counted in
-  EVENT_LOST of that node, and not logged, whenever the tile's router is
-  logging SINK events for requests it sinks during the reset.
-  ``reset_ctrl_rsp`` delays every read at the controller by 400 cycles, so
-  that no request is left in the network at the reset, and no test covers
-  the case with requests still arriving.
-* Both NIs at the reduced width (``DATA_WIDTH`` 64, ``FLIT_WIDTH`` 192) run
-  in their unit testbenches only (``make test-xni_narrow``, ``make
-  test-tni_narrow`` and ``make test-tni_axi_narrow``). The 2x2 top level has
-  not been elaborated at reduced widths, and its testbench and reference
-  model take the 64-byte line of ``YNK_LINE_BYTES``.
-* In the ``bypass_router_3_3`` case the domain network is split into two
-  partitions (rows 0 to 3 and 4 to 7), so that each partition meets the hole
-  at its edge.
-* The 48-tile partition of ``two_part`` cannot accept uniform traffic at 0.3
-  flits per member per cycle. Its turn-model routes (X first, Y first to SE)
-  would need 1.13 flits per cycle on the link east from (2,0), and 1.12 in
-  ``two_part_fused`` (``ynk_cfgcheck.py --uniform 0.3``), so it can take at most
-  about 0.26 flits per member per cycle. In ``isolation`` at 8x8 it took 0.08363
-  flits per tile per cycle alone with seed 1 (the run was stopped after that
-  phase). Up*/Down* routes (``ynk_cfggen.py --updown``) need 2.66 on the link
-  east from its root (2,2), and with them the partition measured 0.062. No
-  routing of that shape brings the four links between columns 3 and 4 below
-  0.82.
-* ``reconf_snoop_cross`` and ``mem_far`` have not run on the 8x8 mesh. The
-  snoop timeouts of the 8x8 runs have not been reproduced below 8x8, and the
-  SLVERR answers were reproduced by ``mem_far`` on the 4x4 mesh (failing
-  tests above). On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh``,
-  seed 1) ``reconf_snoop_cross`` passes with six commits within 418 to 643
-  cycles by RECONF_CYCLES, 739 snoops on exactly their old members and 229
-  on exactly their new ones, and 1,362 requests across the moving boundary,
-  416 delivered and 946 rejected, none on the wrong side of the commit. The
-  rejected requests overflowed the log by 80 records over its rounds, so
-  part of its log check saw only rejections. ``reconf_snoop``,
-  ``reconf_load``, ``reconf_abort``, ``reconf_exclude`` and ``reconf_bcast``
-  pass there with the watcher. Both new tests pass on the 2x2 mesh
-  (``MESH_X=2 MESH_Y=2 dv/tb/run.sh``, seed 1), and so do ``reconf_snoop``, ``reconf_load``,
-  ``reconf_abort``, ``reconf_exclude`` and ``reconf_bcast`` with the watcher
-  of the reconfiguration checks. There ``reconf_snoop_cross`` committed six
-  times within 103 to 167 cycles by RECONF_CYCLES, 687 snoops reached
-  exactly their old members and 57 exactly their new ones, and of 405
-  requests across the moving boundary 185 were delivered and 220 rejected,
-  none on the wrong side of the commit. ``mem_far`` gave a longest wait of
-  766 cycles at the reset quotas and 1,372 with the quota of 16, with 11
-  grant reclaims in the second phase, so a resend came later than
-  GRANT_TIMEOUT even on the 2x2 mesh, and every burst still ended OKAY. In
-  the last round of ``reconf_snoop_cross`` the rejected requests overflowed
-  the log by 40 records, so the log check of that round saw only the first
-  32.
-* An earlier form of both tests ran on the 4x4 mesh (``MESH_X=4 MESH_Y=4
-  dv/tb/run.sh``, seed 1). ``reconf_snoop_cross`` with four rounds and the
-  command 40 cycles after the snoops started committed after 615, 526, 522
-  and 467 cycles by RECONF_CYCLES, every snoop completed without the
-  timeout flag and after all its acks, 294 snoops reached exactly their old
-  members and 154 exactly their new ones, and of 452 requests across the
-  moving boundary 218 were delivered and 234 rejected, none late.
-  ``mem_far`` with one phase of 40,000 cycles at the reset quotas completed
-  16,212 bursts with OKAY (1,182 of them from the four far tiles), with a
-  longest wait of 4,268 cycles (4,077 at the far tile 15) and no grant
-  reclaim or other record in the log. That run also found that the timing
-  rule of the watcher, as first written, rejected snoops accepted before
-  the release and injected after it, and that a tile moved to a partition
-  in which it only sends was counted as idle. Both rules were corrected
-  before the 2x2 run.
-* The 8x8 top-level testbench and the 8x8 mesh testbench take tens of minutes
-  to build, so ``make test`` runs the top level on the 2x2 mesh and the mesh
-  tests on 4x4. ``make test-full`` runs both at 8x8 and is not part of CI.
-  The top-level test ``coherence`` loads an 8x8 configuration case and runs
-  only there. The other tests that load a case use ``two_rows_2x2`` on the
-  2x2 mesh.
-* The fault tests ``router_dead``, ``router_dead_edge``,
-  ``router_hb_stop``, ``link_fail_mid``, ``link_silent``, ``garbage``,
-  ``fuse_one``, ``fuse_two``, ``fuse_commit`` and ``fuse_part`` passed on the
-  8x8 top level in ``make test-full-top`` on d00c410, and ``fault_log``
-  passed when run from the same build.
-* The link pair's flit path (exactly once, in order, window and credits) is
-  proved for every depth only with the CRC model of ``doc/formal.rst``
-  (task ``kind``). With the real CRC the induction step was not decided
-  within 300 s, so with the real CRC these properties are bounded at depth
-  15 (task ``bmc``). From the RTL timing, a go-back-N replay of the full
-  four-entry retry buffer ends with its last flit accepted 8 cycles after
-  the damaged flit was on the wire, so depth 15 holds such a replay of flits
-  written from the first cycle after reset.
-* The router proof with NI resets (task ``ni_reset``) is bounded at depth
-  8. Without NI resets the router properties are proved for every depth by
-  k-induction at length 1 (task ``kind`` in ``make formal``), which took
-  the place of the bounded task ``bmc`` (depth 9). The proof uses the CRC
-  model, a fault-free east link and the reduced sizes of ``doc/formal.rst``,
-  and it leaves out the M, N, S and W ports beyond staying quiet, link
-  failure and drain exclusion. Every step failure on the way was a gap in
-  the harness invariants and none was a design fault. The state in which
-  the L output's VC of one class is owned by the L input whose VC of that
-  class is in drop mode is excluded by the proved owner invariant. The
-  check that nothing is handed to an NI in reset, and every property with
-  NI resets, still hold only to depth 8, because the induction invariants
-  have no form for NI resets yet (``doc/formal.rst``). The bounded task ``inv`` has not
-  been run with the invariants of the passing proof. With split broadcast
-  acquisition the task passes with invariants for the snoop branches to
-  do, the snoop read pointer, the snoop tail count and the acquisition
-  order. In the cover task ``split`` the solver reached a split
-  acquisition in step 5, but the run gave no verdict before it was
-  stopped while it wrote the trace, and ``make formal``, ``bmc`` and ``inv`` were not run on that
-  RTL.
-* The 2x2 mesh proof is bounded at depth 7, six cycles after reset. Frame 6
-  alone took 311 s in the pinned ``make formal`` run of ``doc/formal.rst``,
-  and frame 7 was stopped undecided after 19 minutes in an earlier run, so
-  depth 8 does not fit. Depth 7 covers a flit from an NI into its own
-  router and across one link receiver, not a second hop, a replay after
-  damage, or a whole packet at its destination. The mesh leaves out NI
-  resets, link failure and drain exclusion.
-* The 2x2 mesh proof takes longer on its own than the formal share of a
-  two-core CI run (about 15 minutes). In a ``make formal`` run pinned to two
-  cores it took 1,537 s and set the wall time (``doc/formal.rst``). It stays
-  in ``make formal`` and CI, because the requirements name it.
-* The router and mesh proofs and the link task ``kind`` use a CRC model that
-  gives every CRC its init value (``doc/formal.rst``). A mismatch between
-  the message bits that the transmitter and the receiver cover would pass
-  there, and only the link pair tasks ``bmc`` and ``progress``, which keep
-  the real CRC, would catch it.
-* The router delivers a C_REQ or C_RSP head at L of a tree-mode router even
-  when DST_M is set, because ``ynk_tree_route`` ignores DST_M. The tile NI
-  never sets DST_M on those classes, so the mesh proof assumes the same, and
-  no check in the router drops such a head.
-* The proofs leave out liveness beyond the two-cycle latency of a clean link
-  and the one-cycle departure of a granted head, the heartbeat flit, the
-  heartbeat timeout, the error-counter leak, link failure inside the router
-  and drain exclusion. The recovery bound after link damage is checked in
-  simulation only.
-* The 8x8 top-level build does not meet the aim of 15 minutes within 12 GB.
-  The latest two builds took 1,665 s with three compile jobs and 1,887 s
-  with four on a loaded machine, with a Verilator peak of 6.3 GB and compile
-  jobs of up to about 4 GB (see the testbench chapter), so ``make
-  test-full`` stays outside CI.
-  Verilator hierarchical blocks, which would cut it further, do not build
-  with the timed tasks of the testbench package.
-* ``make coverage`` measures the unit testbenches and the 2x2 top level, not
-  the 8x8 mesh.
-* ``make elab`` reads the router and the top level at 2x2, not at 8x8.
-  Yosys elaborates every instance as its own module, and the 8x8 mesh alone
-  ran for over ten minutes without finishing. The 2x2 top holds every module
-  kind and the same generate loops. ``make lint`` checks the 8x8 top.
-* The router's SA requests are built from registers. On that RTL ``make
-  test-top`` (46 tests, ``lat_hop`` 3.00 cycles per hop on both networks,
-  ``lat_corner`` 13 cycles against the scaled budget of 14), ``make
-  test-tni``, ``make test-xni``, ``make test-xni_small`` and the router
-  ``ni_reset`` proof passed. With the second timing attempt (own C-bit
-  copies per input unit, per-port drop checks of NI arrivals, the sideband
-  change word and the ST select loaded every cycle), ``make
-  test-router_small`` and ``make test-router`` (43 tests each), ``make
-  test-alloc`` (9 tests), ``make test-mesh`` (4x4, 3 cycles per hop, one VC
-  streaming 400 flits in 406 cycles on five credits, random and noise) and
-  ``make elab`` passed. ``make test-router`` and ``make test-alloc`` passed
-  on the first attempt as well. ``make test-top``, ``make test-top_noise``, the
-  other NI suites and the router proofs have not run on that RTL.
-* A tile whose GRANT round trip stays above 16 x GRANT_TIMEOUT (4,096 cycles
-  at reset) still loses every grant, because the grant life stops doubling
-  there. Its late resends are admitted only when the quota rule allows.
-* Since every reclaim raises the miss level, a far tile soon holds its grants
-  for its whole round trip instead of losing them, and each held grant counts
-  against the quota of its partition. In the xni test ``late_grant`` (``make
-  test-xni``) the four near tiles completed 515 requests in the window and the
-  slowest far tile 83, with 8 grants reclaimed and a longest wait of 1,590
-  cycles. The RTL that raised the level once per burst of reclaims gave 929,
-  117, 30 and 1,652 cycles. Its far tiles lost grants more often, and their
-  late resends were admitted past the waiting tiles, which freed quota
-  sooner. Both stay within the wait bound of the interface chapter, and the
-  8x8 tests ``grant_late``, ``mem_far`` and ``mem_hot`` have not been run on
-  this RTL.
-* The partition pick of the target NI also reads its last winner a cycle
-  late, and the partition of an offer is chosen two cycles before its GRANT,
-  so while two partitions wait the GRANTs go to them in pairs. A probe run of
-  the xni testbench (8 entries, two partitions with three refused reads each,
-  not in the suite) gave GRANTs to partitions 8, 8, 9, 9, 8, 9. The long-run
-  shares stay equal. Leaving the granted partition out of the next pick
-  would drop the next offer and move the partition, which spaces GRANTs four
-  cycles apart while partitions alternate, against two without it. Giving
-  the partition pick the pointer of the next cycle, as the tile pick is
-  given, would not be enough alone, because the partition of the first offer
-  after a GRANT is picked in the cycle of that GRANT. Neither change has been
-  made.
-* The target NI row of the implementation chapter (93,076 cells, +0.58 ns)
-  is from the RTL with 8 grant slots. The figures of the current RTL, with 64
-  slots, are in the timing section of the target NI chapter
-  (``make synth-target-ni``).
-* A controller that refuses nothing admits requests in their order of
-  arrival at its port. Before the age grades of M_REQ heads, the
-  round-robin arbiters of the mesh tilted that order toward the tiles near
-  it. In ``mem_hot`` on the 4x4 mesh before the GRANT fix, the tile on the
-  controller's router at (3,1) completed 2,333 bursts and tiles 12 and 13
-  at the far side 291 and 254. With the age grades the tiles completed 485
-  to 894 bursts each (seed 1). GRANTs still go round robin over tiles, not
-  over requests. With every tile of the 4x4 mesh keeping 16 line requests
-  open at controller 4 (an earlier form of ``grant_late``), no request was
-  refused and one of tile 13 waited 6,743 cycles, with the same figures
-  before and after the target NI changes, so that wait came from the mesh.
-  That load has not been run with the age grades.
-* The wait bound of an M_RSP head in the router chapter holds only while
-  that head requests its output in every cycle and no other input sends
-  M_RSP to the same output. A mesh input that also holds M_REQ flits picks
-  its two memory VCs in turn, and several response streams at one output
-  share it in round robin. No bound has been shown for those cases. Found by
-  reasoning, not tested.
-* An input registers the unicast drop decision of each VC head a cycle
-  before it uses it. When a neighbour's link fails, that neighbour's
-  exported C bits change at once, so one head can pass on the decision of
-  the cycle before. It then carries no lookahead port, or a U-turn, and the
-  next router drops and logs it instead of this one. A router in drain
-  exclude can also hold heads across a commit, and there one decision can
-  be a cycle old, on flits that the old bits routed anyway. Found by
-  reasoning, not tested.
-* ``mrsp_behind_mreq`` times the responses of one controller through an
-  output that line requests to a hot controller share, and passes on the
-  2x2 and 4x4 meshes (``MESH_X=4 MESH_Y=4 dv/tb/run.sh mrsp_behind_mreq``,
-  seed 1). On the 4x4 mesh the longest response took 17 cycles at the reset
-  quotas, 18 with only the tiles through the shared output sending and 14
-  with the quota of 4, against 11 at zero load and a limit of 109. The
-  requests through the shared output never filled it in every cycle in
-  those runs, so the test does not reach the router chapter's bound. It has
-  not run on the 8x8 mesh, where a long backlog could fill that output.
-* A stamp wraps after 32,768 cycles, so an M_REQ head that has been in the
-  network longer reads as young and falls to grade 0. Its tile NI entry has
-  timed out by then. Found by reasoning, not tested.
-* With the age grades, ``mem_hot`` on the 4x4 mesh (seed 1) completed 9.5%
-  fewer bursts than without them (11,043 against 12,200, see the router
-  chapter). The cause has not been traced. One possible cause, found by
-  reasoning and not checked, is that far tiles now take a larger share of
-  the GRANTs, and an entry that the target NI reserves for a GRANT stays
-  idle for the longer round trip of its resend.
-* The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
-  which can interleave with a broadcast that takes the VC in the same cycle.
-  The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the
-  block, and the router proof assumes BCAST on C_SNP.
-* Two mutants are waived rather than killed or proved, M40 and M66, because
-  each changes only the reset value of a register that is loaded before it
-  is read, and eqy cannot use reset values there (``doc/mutants.rst``).
-* ``make mutants`` does not fit its share of the two-core CI budget (about
-  10 to 12 minutes), by the processor times in ``doc/testbench.rst``. The
-  unit testbenches (``cfg``, ``router``, ``xni``, ``tni``, ``tni_axi``)
-  cannot run one named test, so their rows run the suite up to the test
-  that fails, and the cycle watchdog stays at four times the baseline.
-* The ``bcast`` test runs in Icarus Verilog, because only a simulator with
-  X values sees the adder tree of the member count read outside its array
-  (mutant M39). Verilator folds such an index back into the array without
-  a warning at run time, so the same kind of fault elsewhere in the RTL
-  would go unseen by the Verilator testbenches.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Reason
+   * - Snoop age order and C_RSP grades
+     - The router acquires broadcasts with the input that acquired least
+       recently first, and grades only M_REQ heads by age. The age order of
+       the router chapter is being added to the RTL.
+   * - Gate-level reset check of the layout netlists
+     - ``make gate-pnr-router`` failed on an earlier netlist, where one VC
+       count bit stayed unknown after reset in Icarus from an X that reaches
+       an AND by two paths. The counts are now one vector with a plain
+       synchronous reset, and the check has not been run again.
+
+Not run
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Reason
+   * - 8x8 tests in CI
+     - ``make test`` runs the top level at 2x2 and the mesh at 4x4, because
+       the 8x8 top-level testbench takes 28 to 37 minutes to build.
+       Verilator hierarchical blocks, which would shorten it, do not build
+       with the timed tasks of the testbench package.
+   * - 8x8 tests on the current RTL
+     - Most 8x8 top-level tests last passed on 554c109 (47 of 55), ``make
+       test-full-noise`` last ran on b1cca5a and ``make test-full-mesh`` on
+       d00c410, because the slower 8x8 tests take about an hour each.
+   * - Coverage and elaboration at 8x8
+     - ``make coverage`` measures the unit testbenches and the 2x2 top
+       level, and ``make elab`` reads the router and the 2x2 top level,
+       because Yosys did not finish the 8x8 mesh in ten minutes. The 2x2 top
+       level holds every module kind and generate branch, and ``make lint``
+       checks the 8x8 top level.
+   * - NIs at the reduced width of the layout in the top level
+     - Both NIs at ``DATA_WIDTH`` 64 and ``FLIT_WIDTH`` 192 run only in
+       their unit testbenches, because the top-level testbench and reference
+       model take the 64-byte line.
+   * - Unbounded proofs with the real CRC
+     - The link flit path is proved for every depth only with the CRC
+       model and is bounded at depth 15 with the real CRC, because the
+       induction step with the real CRC was not decided in 300 s. The router
+       and mesh proofs use the CRC model, so a mismatch between the bits
+       that transmitter and receiver cover is caught only by the link tasks
+       ``bmc`` and ``progress``.
+   * - Unbounded router proof with NI resets
+     - The router with NI resets is bounded at depth 8, because the
+       induction invariants have no form for NI resets yet.
+   * - Deep 2x2 mesh proof
+     - The mesh is bounded at depth 7, which reaches one link receiver but
+       not a second hop, a replay or a whole packet, because frame 7 was not
+       decided in 19 minutes.
+   * - Liveness, heartbeats and link failure in the proofs
+     - The proofs leave out liveness beyond the link latency and the
+       departure of a granted head, the heartbeat flit and timeout, the
+       error-counter leak, link failure inside the router and drain
+       exclusion, because each lies past the proved depths. The link's
+       recovery bound is checked in simulation only.
+   * - Controller reset with requests still arriving
+     - ``reset_ctrl_rsp`` holds the controller's reads for 400 cycles so
+       that no request is in the network at the reset. With requests still
+       arriving, the TRUNCATED event of a cut response to the controller's
+       own tile can be counted in EVENT_LOST instead of logged, while the
+       router logs SINK events, and no test covers that case.
+   * - Router response bound under load
+     - ``mrsp_behind_mreq`` passes at 2x2 and 4x4, but its requests never
+       keep the shared output busy in every cycle, so the test does not
+       reach the bound of the router chapter. It has not run at 8x8.
+   * - Throughput cost of the M_REQ age grades
+     - ``mem_hot`` on the 4x4 mesh completes 9.5% fewer bursts with the age
+       grades than without them, and the cause has not been traced.
+
+Limits and weaknesses
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Limit
+     - Reason
+   * - Reconfiguration bound under saturation
+     - The 2,000-cycle bound holds below snoop saturation of a 64-member
+       partition, and for one saturated class. With every class saturated
+       toward one tile no drain order fits, and the sequence aborts at its
+       drain timeout.
+   * - Load of the two-partition case
+     - The 48-tile partition of ``two_part`` cannot take 0.3 flits per
+       member per cycle, because its routes need 1.13 flits per cycle on the
+       link east from (2,0). It carries at most about 0.26, so
+       ``reconf_load`` at 8x8 is capped at 0.120 flits per tile per cycle.
+   * - M_RSP wait bound
+     - The bound of the router chapter holds only while the M_RSP head
+       requests its output in every cycle and no other input sends M_RSP to
+       that output. Found by reasoning, not tested.
+   * - Drop decision after a link failure
+     - An input uses a unicast drop decision registered a cycle earlier, so
+       when a neighbour's link fails one head can pass on the old decision
+       and is dropped at the next router instead. Found by reasoning, not
+       tested.
+   * - Wrapped M_REQ stamp
+     - A stamp wraps after 32,768 cycles, so an older M_REQ head falls to
+       grade 0, by which time its tile NI entry has timed out. Found by
+       reasoning, not tested.
+   * - C_SNP head without BCAST
+     - The router treats it as a unicast on the snoop VC, where it can
+       interleave with a broadcast. The tile NI sets BCAST on every C_SNP
+       flit, and the router proof assumes it.
+   * - DST_M on a tree-routed C_REQ or C_RSP
+     - ``ynk_tree_route`` ignores DST_M, so such a head is ejected at L.
+       The tile NI never sets DST_M on those classes, and no router check
+       drops it.
+   * - Slow GRANT round trip
+     - A tile whose GRANT round trip stays above 16 times GRANT_TIMEOUT
+       loses every grant, because the grant life stops doubling there. Its
+       late resends are admitted only when the quota allows.
+   * - Held grants of far tiles
+     - A far tile soon holds each grant for its whole round trip, and each
+       held grant counts against its partition's quota, so near tiles
+       complete more requests.
+   * - Target NI partition pick
+     - The pick reads its last winner a cycle late, so while two partitions
+       wait their GRANTs come in pairs. The long-run shares stay equal.
+   * - Out-of-range reads in Verilator
+     - Verilator folds an index outside an array back into it without a
+       warning, so only the Icarus test ``bcast`` sees such a read in the
+       member count, and the same fault elsewhere would go unseen.
+   * - Mutant rows of the unit testbenches
+     - The ``cfg``, ``router``, ``xni``, ``tni`` and ``tni_axi``
+       testbenches cannot run one named test, so each of their mutant rows
+       runs the suite up to the test that fails.
