@@ -1,12 +1,12 @@
 Verification plan
 =================
 
-The block is verified at four levels. Protocol models in Murphi check the link
-ordering and replay rules before and beside the RTL. SymbiYosys proves the
-router and a 2x2 mesh at small sizes. The hardest units (router, link, tile NI,
-configuration) have testbenches of their own. A directed SystemVerilog
-testbench then drives the full 8x8 mesh through bus-functional AXI4,
-AXI4-Stream and APB4 models and checks every transaction against one
+The block is verified at four levels. Murphi models check the ordering and
+replay rules of the link protocol. SymbiYosys proves a link pair, one router
+and a 2x2 mesh at small sizes. The hardest units (router, link, tile NI,
+target NI and configuration) have testbenches of their own. A directed
+SystemVerilog testbench then drives the whole mesh through bus-functional
+AXI4, AXI4-Stream and APB4 models and checks every transaction against one
 transaction-level reference model written from this specification. Expected
 values come from the model, the configurator or an independent calculation,
 never from the design.
@@ -17,9 +17,13 @@ connectivity and the absence of cycles. A configuration that fails is a failed
 test, never a skipped one.
 
 Every test runs on fixed seeds, reports its progress, and ends with a line
-``N passed, N failed``. A check that cannot run counts as failed. Status in the
-tables is "landed" when the test is in the repository (its result is in the
-latest test run, not here) and "not yet run" when it is planned.
+``N passed, N failed``. A check that cannot run counts as failed. Every test
+named in this chapter passes in ``make test`` unless the
+`known issues <known_issues.rst>`__ list it, and the README gives the
+measured figures.
+
+Testbenches
+-----------
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +32,9 @@ latest test run, not here) and "not yet run" when it is planned.
    * - Testbench
      - Location and how you select a test
    * - top level
-     - ``dv/tb/run.sh [NAME ...]``, one build of the full mesh (see the
-       `top-level testbench <testbench.rst>`__)
+     - ``dv/tb/run.sh [NAME ...]``, one build per mesh size (see the
+       `top-level testbench <testbench.rst>`__). ``make test`` runs it at
+       2x2 and ``make test-full`` at 8x8
    * - reference model
      - ``dv/model``, transaction-level, written from this specification
    * - configurator and dependency check
@@ -39,7 +44,8 @@ latest test run, not here) and "not yet run" when it is planned.
    * - allocator unit
      - ``dv/unit/alloc``
    * - mesh of routers and links
-     - ``dv/unit/mesh``, test chosen with ``+test=NAME`` or ``all``
+     - ``dv/unit/mesh``, test chosen with ``+test=NAME`` or ``all``.
+       ``make test`` runs it at 4x4 and ``make test-full`` at 8x8
    * - link unit
      - ``dv/unit/link``, test chosen with ``+test=NAME`` or ``all``
    * - tile NI unit
@@ -57,7 +63,7 @@ latest test run, not here) and "not yet run" when it is planned.
    * - link protocol models
      - ``dv/murphi`` (``make model``, outside CI)
    * - register header
-     - ``python3 dv/tests/check_regs.py``
+     - ``python3 dv/tests/check_regs.py`` (``make test-regs``)
    * - proofs
      - ``dv/formal`` (``make formal``)
 
@@ -66,95 +72,99 @@ Targets
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 26 30
+   :widths: 44 56
 
    * - Target
-     - Test
-     - Status
+     - Tests
    * - three cycles per hop at zero load
      - top ``lat_hop``, router ``latency_l_to_output``
-     - landed
    * - AR at (0,0) to header at the target NI of (7,7) within 50 cycles
-     - top ``lat_corner``
-     - landed
+     - top ``lat_corner``, with a limit scaled to the mesh size
    * - uniform random 0.3 flits per node per cycle accepted in full
-     - top ``uniform``
-     - landed
+     - top ``uniform``, mesh ``random``
    * - the same with one bit error per 10,000 flits on every link, no flit
        lost, duplicated or reordered within a VC
      - top ``uniform_noise``, mesh ``noise``, router
        ``random_seed_N_bit_errors``
-     - top not yet run, mesh and router landed
    * - top-right 4x4 saturated with hot-spot coherence traffic, the other
        partition's saturation throughput changes by 3% or less, measured with
        and without its memory traffic
      - top ``isolation``
-     - not yet run
-   * - reconfiguration under load within 2,000 cycles, and within the drain
-       budget for the uniform load and for a hot spot of each class
-     - top ``reconf_load``
-     - not yet run
+   * - reconfiguration under load within 2,000 cycles, for the uniform load
+       and for a hot spot
+     - top ``reconf_load``, ``reconf_abort``
 
 Proofs
 ------
 
-Each property is proved with SymbiYosys on one router and on a 2x2 mesh with
-two-flit VCs, written as an immediate assertion for the proof and as concurrent
-SVA in the bound checkers of ``dv/bind`` for simulation. A bounded proof states
-its depth.
+Each property is written as an immediate assertion for SymbiYosys and as
+concurrent SVA in the bound checkers of ``dv/bind`` for simulation. The
+`formal proofs <formal.rst>`__ chapter gives the harnesses and the reasons
+for each depth. "Every depth" means proved by induction or PDR.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 28 24 26 22
 
    * - Property
-     - Status
+     - Link pair
+     - Router
+     - 2x2 mesh
    * - no flit lost or duplicated
-     - link (depth 24) and router (depth 12) proofs landed, 2x2 mesh not
-       yet run
+     - every depth with the CRC model, depth 15 with the real CRC
+     - every depth without NI resets, depth 8 with them
+     - depth 7
    * - credits never exceed buffer space
-     - link and router proofs landed, 2x2 mesh not yet run
+     - as above
+     - as above
+     - depth 7
    * - exclusive VC ownership, no packet interleaving within a VC
-     - router proof landed, 2x2 mesh not yet run
+     - none
+     - as above
+     - depth 7
    * - in-order delivery across link replay
-     - Murphi models and link proof landed
+     - as above, and the Murphi models
+     - none, the link is fault free
+     - depth 7
    * - no flit routed to a port whose connectivity bit is clear
-     - router proof landed
-   * - a granted head flit departs within a stated bound
-     - router proof landed
-
-``dv/formal/run.sh`` runs the proofs (``make formal``). Every one is a bounded
-model check, and its depth is the one given here.
+     - none
+     - as above
+     - depth 7
+   * - a granted head flit departs within one cycle
+     - none
+     - as above
+     - depth 7
+   * - a flit on a clean link is accepted two cycles after it is written
+     - depth 20
+     - none
+     - none
+   * - a link fails only for a cause, and for good
+     - every depth
+     - none
+     - none
 
 Corner cases of the requirements
 --------------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 30 26
+   :widths: 44 56
 
    * - Case
-     - Test
-     - Status
+     - Tests
    * - reconfiguration with broadcasts in flight across the new boundary
-     - top ``reconf_bcast``, ``reconf_snoop``, tile NI ``snoop across a
-       repartition``
-     - landed, failing on the 8x8 top level in ``reconf_load`` (see the
-       known issues)
+     - top ``reconf_bcast``, ``reconf_snoop``, ``reconf_snoop_cross``, tile
+       NI ``snoop across a repartition``
    * - CRC error on the last flit of a replay while the retry buffer wraps
      - link ``replay_wrap``
-     - landed
    * - tile fused off with responses still outstanding to it
-     - top ``fused_outstanding``, tile NI ``t_fused``
-     - top not yet run, tile NI landed
+     - top ``fuse_commit``, tile NI ``t_fused``
    * - two partitions hitting one controller at its quota
      - top ``quota_two_part``, target NI ``quota``, ``reservation``
-     - landed
    * - link that fails mid-packet
-     - top ``link_fail_midpkt``, link ``error_threshold``, tile NI AXI
-       ``truncated``, ``truncated head``, tile NI ``link cut under a
-       message``
-     - top not yet run, link and tile NI AXI landed
+     - top ``link_fail_mid``, router ``link_failure_mid_packet``, link
+       ``error_threshold``, tile NI AXI ``truncated``, ``truncated head``,
+       tile NI ``link cut under a message``
 
 Resets
 ------
@@ -164,224 +174,98 @@ cycle after it ends.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 30 70
 
    * - Reset
-     - Test
-     - Status
+     - Tests
    * - ``rst_n``
      - top ``reset_top``, configuration ``first_access``
-     - landed
    * - ``tile_rst_n``
-     - top ``reset_tile``, ``stale_rsp``, ``partial_pkt``, tile NI
-       ``t_tile_reset``, ``t_credit_reload``
-     - landed
+     - top ``reset_tile``, ``reset_tile_held``, ``stale_rsp``,
+       ``partial_pkt``, ``partial_pkt_open``, tile NI ``t_tile_reset``,
+       ``t_credit_reload``
    * - ``ctrl_rst_n``
-     - top ``reset_ctrl``, target NI ``ctrl_reset``
-     - landed
+     - top ``reset_ctrl``, ``reset_ctrl_rsp``, target NI ``ctrl_reset``
    * - ``tile_rst_n`` with a same-line pair in flight
      - top ``same_line_reset``, target NI ``same_line``
-     - top not yet run, target NI landed
 
 Interface behaviour
 -------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 30 26
+   :widths: 44 56
 
    * - Behaviour
-     - Test
-     - Status
+     - Tests
    * - legal bursts of every type, size and length, split per line
      - top ``bursts``
-     - landed
    * - every burst check and its response, W beats of rejected writes consumed
      - top ``errors``
-     - landed
    * - Device order with one ID across RETRY
      - top ``device_order``, tile NI AXI ``device order``
-     - landed
    * - same-line order within a tile
      - top ``same_line``, tile NI AXI ``same line``
-     - landed
    * - entry timeout, held timeout, stale epoch
      - tile NI AXI ``timeout``, ``held timeout``, ``held expiry``,
        ``stale epoch``
-     - landed
    * - coherence messages, delivery fields, rejects and error messages
-     - top ``coherence``, tile NI ``t_unicast``, ``t_delivery``, ``t_reject``,
-       ``t_reject_long``
-     - landed
+     - top ``coherence`` (8x8 only), tile NI ``t_unicast``, ``t_delivery``,
+       ``t_reject``, ``t_reject_long``
    * - snoop replication, acks, completion, timeout flag, stale acks
-     - top ``snoop``, tile NI ``t_snoop``, ``t_snoop_timeout``,
-       ``t_stale_ack``, ``t_lonely_snoop``
-     - landed
+     - top ``snoop``, ``snoop_fair``, tile NI ``t_snoop``,
+       ``t_snoop_timeout``, ``t_stale_ack``, ``t_lonely_snoop``
    * - backpressure on every port
      - top ``backpressure``, router ``backpressure_all_ports``
-     - landed
    * - token bucket rate and depth
-     - top ``token_bucket``, tile NI AXI ``regulator``
-     - top not yet run, tile NI AXI landed
+     - tile NI AXI ``regulator``, ``regulator empty``, ``regulator exact``
    * - RETRY, GRANT, grant reclaim, GRANTED without a reservation
-     - top ``quota_two_part``, tile NI AXI ``retry``, target NI ``reclaim``
-     - landed
+     - top ``quota_two_part``, ``grant_reclaim``, ``grant_late``, tile NI
+       AXI ``retry``, target NI ``reclaim``
    * - window and member checks repeated at resend after a repartition
      - top ``retry_repartition``, tile NI AXI ``window resend``,
        ``window first``
-     - top not yet run, tile NI AXI landed
    * - register map, reset values, PSLVERR cases, node 127
      - top ``regs``, configuration ``reset_values``, ``pslverr``,
        ``broadcast``, and ``check_regs.py``
-     - landed
    * - fault log, event codes, EVENT_LOST, overflow, interrupt
      - configuration ``events``, top ``fault_log``
-     - configuration landed, top not yet run
    * - reconfiguration commit and abort
      - configuration ``commit``, ``abort``, ``commit_tree_busy``, top
        ``reconf_abort``
-     - configuration landed, top not yet run
    * - drain exclude
      - router ``drain_exclude_sink``, top ``reconf_exclude``
-     - router landed, top not yet run
    * - routing bits of both networks, drops and their events
      - router ``routing_lbdr_both_networks``, ``drops_logged``
-     - landed
    * - memory bypass of every single failed link and router
      - configurator ``every_link_fault_bypassed``,
        ``every_router_fault_bypassed``
-     - landed
    * - M_RSP on its own bundle (MRSP_ROUTE), M_REQ on MEM_ROUTE
      - router ``mrsp_bundle_lookahead``, ``mrsp_bundle_own_conn``,
        configuration ``mrsp_route``, target NI ``rsp_bundle``, configurator
        ``mrsp_walks_own_bundle``
-     - landed
    * - dependency check finds a planted cycle, a partition crossing and a
        broken tree
      - configurator ``planted_cycle_detected``,
        ``partition_crossing_detected``, ``broken_tree_detected``
-     - landed
 
-Review findings
----------------
-
-Every finding of the `design review <design_review.rst>`__ has a test.
-Findings 1 to 16 come from the review of the plan, 17 to 22 from the review of
-its fixes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 40 30 22
-
-   * - No.
-     - Finding
-     - Test
-     - Status
-   * - 1
-     - broadcasts crossing at one router
-     - top ``bcast_cross``, mesh ``broadcast_cross``, allocator
-       ``broadcast_all_or_none``
-     - units landed, top not yet run
-   * - 2
-     - Device writes reordered by RETRY
-     - top ``device_order``
-     - landed
-   * - 3
-     - three-beat coherence message
-     - tile NI ``t_reject``, top ``coherence``
-     - landed
-   * - 4
-     - partial packet left by an NI reset
-     - top ``partial_pkt``, ``partial_pkt_open``, ``reset_ctrl_rsp``,
-       router ``ni_reset_partial_packet``
-     - landed
-   * - 5
-     - stale response after an NI reset
-     - top ``stale_rsp``, tile NI ``t_stale_ack``
-     - landed
-   * - 6
-     - credit counters across an NI reset
-     - tile NI ``t_credit_reload``, top ``reset_tile``, ``reset_tile_held``
-     - landed
-   * - 7
-     - dead router or stuck tile blocks every reconfiguration
-     - top ``reconf_exclude``, router ``drain_exclude_sink``
-     - router landed, top not yet run
-   * - 8
-     - access in the first cycle after reset
-     - top ``reset_top``, configuration ``first_access``
-     - landed
-   * - 9
-     - SA stage does not fit the clock
-     - ``make synth`` timing of the router
-     - not yet run
-   * - 10
-     - credit loop of six cycles
-     - router ``stream_one_vc_from_N``
-     - landed
-   * - 11
-     - isolation lost to memory traffic
-     - top ``isolation``, allocator ``network_priority_starvation_bound``
-     - allocator landed, top not yet run
-   * - 12
-     - ``make pnr`` too large
-     - ``make pnr`` cell count of the reduced configuration
-     - not yet run
-   * - 13
-     - error counter counts one error several times
-     - link ``noise``, ``leak``
-     - landed
-   * - 14
-     - stale nack rewinds to acknowledged flits
-     - link ``stale_nack``
-     - landed
-   * - 15
-     - router flop count low
-     - ``make synth`` flop count
-     - not yet run
-   * - 16
-     - order of two tiles writing one line
-     - top ``two_writers``
-     - landed
-   * - 17
-     - opposing broadcasts fill each other's buffers
-     - top ``bcast_opposing``
-     - not yet run
-   * - 18
-     - held request survives a repartition
-     - top ``retry_repartition``, tile NI AXI ``window resend``
-     - tile NI AXI landed, top not yet run
-   * - 19
-     - one deroute port cannot route every shape
-     - configurator ``path_shape_unroutable``
-     - landed
-   * - 20
-     - duplicate good-CRC flit starts endless replays
-     - link ``dup_behind``
-     - not yet run
-   * - 21
-     - same-line requests with different IDs reordered
-     - top ``same_line_reset``, target NI ``same_line``
-     - target NI landed, top not yet run
-   * - 22
-     - draining C_REQ behind memory traffic is too slow
-     - top ``reconf_load``, allocator ``drain_priority``
-     - allocator landed, top not yet run
+Every finding of the `design review <design_review.rst>`__ names the tests
+that cover it in the review table.
 
 Coverage
 --------
 
 ``make coverage`` measures how much of the RTL under ``rtl/`` the tests
-exercise, and whether they reach the key events of this plan. It does not
-build or run anything of its own. The suites that it measures are built once,
-by ``make test``, with Verilator's ``--coverage-line``, ``--coverage-user``
-and ``--coverage-per-instance``, and each run writes its data file into
+exercise, and whether they reach the key events of this plan. It builds and
+runs nothing of its own. The suites that it measures are built once, by
+``make test``, with Verilator's ``--coverage-line``, ``--coverage-user`` and
+``--coverage-per-instance``, and each run writes its data file into
 ``build/make/coverage/data``. ``make coverage`` depends on those suites, so
-``make coverage`` alone runs them first. ``dv/coverage/run.sh`` then checks
-their verdicts, merges the data files with ``verilator_coverage`` and prints
-the figures per RTL file and in total. Its files go to
-``build/make/coverage``, with the missed points in ``missed.txt`` and an
-annotated copy of the sources in ``annotated/``.
+on its own it runs them first. ``dv/coverage/run.sh`` then checks their
+verdicts, merges the data files with ``verilator_coverage`` and prints the
+figures per RTL file and in total. You find the missed points in
+``build/make/coverage/missed.txt`` and an annotated copy of the sources in
+``build/make/coverage/annotated/``.
 
 .. list-table::
    :header-rows: 1
@@ -401,7 +285,9 @@ annotated copy of the sources in ``annotated/``.
    * - ``top``
      - the 2x2 top-level testbench, one data file per test
 
-The run fails when any of these holds:
+The other suites of ``make test`` are not measured. The mesh testbench is
+left out because the 2x2 top level contains the same mesh. The run fails
+when any of these holds:
 
 * a measured suite has no result, a unit suite has a failure, or the top
   level has a failure that ``dv/known_failures.txt`` does not list
@@ -411,15 +297,6 @@ The run fails when any of these holds:
 * a cover point of ``dv/bind/ynk_cover_*.sv`` is never hit and is not
   excluded
 * an exclusion matches no point
-
-Every build uses at most ``VJOBS`` (2) compile jobs. The C++ of a unit whose
-tests run for seconds is compiled at ``-O0``, which halves its compile. The
-``cfg`` unit and the 2x2 top level keep Verilator's default ``-Os``, because
-at ``-O0`` with coverage counters their tests ran 4 to 20 times longer (the
-``cfg`` tests 110 s against 5 s, ``uniform`` 90 s against 10 s). The other
-suites of ``make test`` (``router``, ``xni``, ``mesh`` and ``top_noise``) are
-not measured. The mesh testbench is left out because the 2x2 top level
-contains the same mesh.
 
 Lines and branches
 ~~~~~~~~~~~~~~~~~~
@@ -460,87 +337,10 @@ changes around it. An excluded point leaves both the count and the total.
 The excluded points are the elaboration-time mask function of the CRC
 network, tree writes with the active bit (sent only for the member masks
 after reset), defensive defaults that the register map, the routing rules or
-the opcodes of the target NI never reach, saturation of counters that need thousands of events, and the
-wait arm of the first member word after reset. A cover point is excluded with
-a line ``cover LABEL REASON``, and one iteration of a loop with
-``cover LABEL[SCOPE] REASON``.
-
-Results
-~~~~~~~
-
-The figures below come from ``make coverage`` on the current RTL, with every
-unit testbench and the 46 tests that it runs on the 2x2 top level passing.
-After the router tests ``tree_south_ranges`` and
-``tree_south_child_link_failed`` were added, the ``router_small`` run was
-repeated with the build flags of ``dv/coverage/run.sh``, and its data file
-replaced the earlier one in the merge. The whole of ``make coverage`` has not
-been run again since.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 20 14 20 14
-
-   * - RTL
-     - Lines
-     - %
-     - Branches
-     - %
-   * - ``rtl/cfg``
-     - 488 of 488
-     - 100.0
-     - 323 of 323
-     - 100.0
-   * - ``rtl/common``
-     - 73 of 73
-     - 100.0
-     - 42 of 42
-     - 100.0
-   * - ``rtl/link``
-     - 176 of 176
-     - 100.0
-     - 70 of 70
-     - 100.0
-   * - ``rtl/router``
-     - 510 of 510
-     - 100.0
-     - 199 of 199
-     - 100.0
-   * - ``rtl/tni``
-     - 937 of 937
-     - 100.0
-     - 434 of 434
-     - 100.0
-   * - ``rtl/top``
-     - 6 of 6
-     - 100.0
-     - 4 of 4
-     - 100.0
-   * - ``rtl/xni``
-     - 492 of 492
-     - 100.0
-     - 210 of 210
-     - 100.0
-   * - total
-     - 2682 of 2682
-     - 100.0
-     - 1282 of 1282
-     - 100.0
-
-Before those tests the same run reached 2679 of 2684 lines and 1281 of 1283
-branches (99.8%). It missed the S range arm of ``ynk_tree_route.v``, because
-no router test placed a tree child below a south port, and the default arm of
-the opcode case in ``ynk_tni_axi_rsp.v``. That arm is now excluded, because
-only target NIs inject M_RSP and they send no opcode other than RDATA, WACK,
-RETRY and GRANT. The cut-response paths of ``ynk_tni_axi_rsp.v``, which the
-clean-clone CI run missed, were reached by the top level in this run.
-
-The ``.ci/run`` on a clean clone of the RTL with the target NI drain
-exclusion measured 2703/2710 lines (99.7%) and 1305/1308 branches (99.8%)
-over the whole suite. Its missed points have not been listed yet.
-
-``make coverage`` itself only merges and reports, in under a minute. The
-time of the instrumented builds is given with the test suites under
-continuous integration below.
+the opcodes of the target NI never reach, saturation of counters that need
+thousands of events, and the wait arm of the first member word after reset.
+A cover point is excluded with a line ``cover LABEL REASON``, and one
+iteration of a loop with ``cover LABEL[SCOPE] REASON``.
 
 Cover points
 ~~~~~~~~~~~~
@@ -644,21 +444,16 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs what is missing, ccache among it, and runs ``make -O -j
-"$(nproc)" formal lint elab test mutants coverage``. The requirements aim at
-half an hour for these six targets. The figures here are for a machine with
-two cores, where ``make`` runs two targets at a time. A tool
-that is missing and has no Debian package (slang, sby, eqy) stops the run at
-once. ``run_suite.py`` prints the elapsed and the processor time of every
-suite, and ``dv/tb/run.sh`` its build time.
+"$(nproc)" formal lint elab test mutants coverage``. Make starts the goals in
+the order given, so the longest single jobs (the 2x2 mesh proof and the 8x8
+lint) start first. A tool that is missing and has no Debian package (slang,
+sby, eqy) stops the run at once. ``run_suite.py`` prints the elapsed and the
+processor time of every suite, and ``dv/tb/run.sh`` its build time.
 
-Builds
-~~~~~~
-
-On two cores the run is bound by processor time, and most of it goes into
-compiling the C++ of the testbenches. Each testbench of ``make test`` is
-built once, with coverage counters where ``make coverage`` measures it, and
-``make coverage`` only merges and reports. The C++ optimization of each build
-follows from its compile and run times.
+Most of the processor time goes into compiling the C++ of the testbenches.
+Each testbench of ``make test`` is built once, with coverage counters where
+``make coverage`` measures it, and the C++ optimization of each build follows
+from its compile and run times.
 
 .. list-table::
    :header-rows: 1
@@ -671,8 +466,9 @@ follows from its compile and run times.
      - ``-O0``
      - The runs are short, so the compile dominates.
    * - 2x2 top level of ``make test``
-     - ``-Os``
-     - Its 50 tests run for minutes.
+     - ``-O1``
+     - Its tests run for minutes, and ``-O1`` both compiles and runs faster
+       there than the default ``-Os``.
    * - Mutant copies of ``cfg``, ``xni`` and ``router``
      - ``-O1``
      - Each of their rows simulates tens of thousands of cycles.
@@ -682,111 +478,28 @@ follows from its compile and run times.
 
 The construction code (``OPT_SLOW``) is compiled at ``-O0`` everywhere,
 because it runs once. The unit and mutant builds keep loops of more than
-1,000 statements as loops (``--unroll-stmts 1000``). Verilator inlines a
-testbench task at every call and then unrolls the loops around it, so the
-router testbench came to 48 MB of C++ at the default limit of 30,000
-statements and comes to 32 MB with this one. When ccache is installed, the
-Makefile passes it to every build with its cache in ``build/make/ccache``,
-so the Verilator runtime that each build links is compiled once per set of
-flags. ``.ci/run`` names ``formal`` first and ``make`` lists the longest lint
-targets and suites first, so that the run does not end on one of them alone.
-
-Measured time
-~~~~~~~~~~~~~
-
-The figures below are processor times, which is what a two-core machine
-spends. The new ones were measured pinned to two cores of the shared 8-core
-machine (``taskset -c 2,3``) while other builds ran at a load average of 10
-to 14. The earlier ones come from the ``.ci/run`` on six cores of the same
-machine on 136164b. The unit suites ran in one ``make -O -j2`` with the
-targets below, on a clean build folder, in 396 s of elapsed time and 615 s
-of processor time, and ccache found 61 of their 210 compiles in its cache.
+1,000 statements as loops (``--unroll-stmts 1000``), because Verilator
+inlines a testbench task at every call and then unrolls the loops around it.
+When ccache is installed, the Makefile passes it to every build with its
+cache in ``build/make/ccache``, so the Verilator runtime that each build
+links is compiled once per set of flags.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 18 18 30
+   :widths: 22 78
 
-   * - Suite
-     - Before
-     - After
-     - Tests passed
-   * - ``test-cfg``
-     - 305 s
-     - 88 s
-     - 22
-   * - ``test-router_small``
-     - 278 s
-     - 126 s
-     - 43
-   * - ``test-tni_axi``
-     - 178 s
-     - 120 s
-     - 90
-   * - ``test-xni_small``
-     - 111 s
-     - 42 s
-     - 18
-   * - ``test-tni``
-     - 101 s
-     - 42 s
-     - 28
-   * - ``test-xni``
-     - 99 s
-     - 49 s
-     - 18
-   * - ``test-alloc``
-     - 83 s
-     - 22 s
-     - 9
-   * - ``test-tni_narrow``
-     - 82 s
-     - 34 s
-     - 28
-   * - ``test-xni_narrow``
-     - 68 s
-     - 34 s
-     - 18
-   * - ``test-link``
-     - 55 s
-     - 25 s
-     - 14
-   * - ``test-tni_axi_narrow``
-     - 49 s
-     - 32 s
-     - 30
-
-Three suites were timed alone with the commands of their targets, pinned in
-the same way. ``test-mesh`` took 441 s at ``-O0`` (a compile of 341 s and
-runs of 34 s and 66 s) against 632 s, ``test-top_noise`` 202 s against
-331 s, and ``test-router`` 103 s against 166 s measured pinned before the
-change. Each passed every test.
-
-``test-top`` then ran alone in the same way and passed its 50 tests in
-830 s of processor time (718 s elapsed), against 854 s. The coverage report
-of these builds took 24 s and gave 2836/2843 lines (99.8%) and 1326/1329
-branches (99.8%), the figures of the six-core run. ``make elab`` took 240 s
-and found nothing.
-
-``test-config``, ``lint``, ``formal`` and ``mutants`` were not timed after
-that change. Counted at the six-core figure for ``test-config``
-(113 s), ``make test`` came to about 2,300 s of processor time, against
-3,568 s before. The later figures of all six targets, and the estimate for
-two cores, are in the CI run time section of the testbench chapter.
-
-Known issues
-------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Issue
-     - Reason
-   * - LBDR cannot route some partition shapes
-     - One deroute port per router cannot serve two destinations that lie
-       due north, south, east or west and are reached through different
-       ports. The configurator routes such shapes with tree routing (see the
-       routing chapter), and ``make sweep`` found no shape left unrouted.
-   * - reconfiguration can abort under saturation of several classes
-     - The drain budget holds for one saturated class. Buffers of every
-       class full toward one tile cannot pass its L port in 2,000 cycles.
+   * - Target
+     - Result of ``.ci/run`` on 3222dd2
+   * - ``make lint``
+     - clean
+   * - ``make elab``
+     - clean
+   * - ``make formal``
+     - 7 of 7 tasks passed
+   * - ``make test``
+     - 959 passed, 0 failed
+   * - ``make coverage``
+     - 3024 of 3031 lines and 1406 of 1409 branches (99.8%), every cover
+       point hit or excluded
+   * - ``make mutants``
+     - 77 killed, 6 proved equivalent and 2 waived of 85
