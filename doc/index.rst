@@ -2,10 +2,10 @@ Yankton-NoC
 ===========
 
 Yankton-NoC is a partitioned 8x8 mesh network on chip for a 64-tile cloud
-processor, written in Verilog-2005 for ASAP7 at 480 MHz. This specification
-describes what you see at its ports and registers, how it routes, repartitions
-and recovers from faults, and how it is verified. The unit chapters describe
-the RTL of each unit.
+processor, written in Verilog-2005 for ASAP7 at 480 MHz. The specification
+chapters describe what you see at its ports and registers and how the block
+routes, repartitions and recovers from faults. The unit chapters describe the
+RTL of each unit, and the verification chapters how it is checked.
 
 Specification
 -------------
@@ -28,8 +28,6 @@ Units
 * `Configuration <config.rst>`__
 * `Configurator <configurator.rst>`__
 * `Implementation <implementation.rst>`__
-* `Formal proofs <formal.rst>`__
-* `Mutants <mutants.rst>`__
 
 Verification
 ------------

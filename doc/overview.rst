@@ -7,14 +7,16 @@ tile, with 256-bit links. A tile network interface (tile NI) at every router
 turns the tile's AXI4 and AXI4-Stream traffic into packets, and a target
 network interface (target NI) at eight edge routers turns packets into AXI4
 bursts for its controller. One clock (480 MHz) and one synchronous reset drive
-the whole block, and an APB4 port reaches its configuration and fault log.
+the whole block, and you reach its configuration and fault log through an
+APB4 port.
 
 The mesh can be split into up to 16 partitions of any connected shape, one per
-tenant. Coherence traffic never leaves its partition, snoops reach exactly the
-members of the snooper's partition, and one tenant's congestion does not slow
-another. Every partition shares the controllers, with per-partition quotas and
-token buckets. Firmware can repartition the mesh under load, and the network
-keeps working around one dead link or router and around fused-off tiles.
+tenant. Coherence traffic never leaves its partition, snoops reach the members
+of the snooper's partition and no other tile, and one tenant's congestion does
+not slow another. Every partition shares the controllers, with per-partition
+quotas and token buckets. Your firmware can repartition the mesh under load,
+and the network keeps working around one dead link or router and around
+fused-off tiles.
 
 Topology
 --------
@@ -111,6 +113,9 @@ A hop takes three cycles at zero load.
 Each input port has five VC FIFOs of five flits. The allocator is separable
 and input first, with round-robin arbiters and age escalation (ARB_CFG),
 speculative switch requests for heads, and one grant per output per cycle.
+A snoop broadcast takes each port of its tree with credits for the whole
+packet, and one broadcast acquires per router per cycle, the oldest snoop
+head among those that can take a port in that cycle first.
 Credits return at the downstream grant, so the credit loop is five cycles and
 a VC streams at full rate. The L and M ports have no link stage and no CRC.
 
@@ -167,14 +172,18 @@ Budgets
      - about 48,000 (5 ports) and 55,000 (6 ports)
    * - reconfiguration under load, worst case of the drain budget
      - 1,875 of the 2,000 cycles allowed
+   * - snoops at saturation of a 64-member partition, busiest tree link
+     - about 2,520 cycles, within the 4,096-cycle reset snoop timeout
 
 The SA and LT stages and the upstream sideband path are the ones to watch in
-``make synth``. VC depth, retry depth, NI entries, ``FLIT_WIDTH``,
+``make synth``. The reconfiguration bound holds below snoop saturation of a
+64-member partition, because draining C_SNP at saturation alone takes longer
+than 2,000 cycles. VC depth, retry depth, NI entries, ``FLIT_WIDTH``,
 ``DATA_WIDTH`` and ``ADDR_WIDTH`` are parameters, so the proofs use two-flit
 VCs and ``make pnr`` runs a reduced configuration.
 
-Not included
-------------
+Later work
+----------
 
 Clock-domain crossing in the NIs, adaptive routing with an escape VC,
 end-to-end data protection, per-partition performance counters with a trace
