@@ -138,9 +138,6 @@ A row is removed only when its mutant does not build or its line is gone, and
 the ids of removed rows are not reused. When an edit above a row moves its
 line, ``run.py`` finds the old text on exactly one other line of the file and
 mutates that line. The line column is brought up to date after RTL changes.
-After the router began to build its SA requests from registers, the rows
-M06 to M08, M13, M15, M20, M67, M68 and M78 had moved by one to ten lines
-with their text unchanged, and they were re-pointed. No row's line was gone.
 
 Running mutants
 ---------------
@@ -256,14 +253,10 @@ PLACE``, which changes nothing but the status column.
 Results
 -------
 
-Every place is active, and ``make mutants`` runs all 85 rows. Its timed run
-(below) killed 77, proved 6 equivalent (M26, M50, M79, M81, M83 and M84) and
-counted the 2 waived rows M40 and M66, with no survivor, no build failure
-and no row without a verdict, and printed ``83 passed, 0 failed``. The xni
-testbench then moved its GRANT reclaim check to the end of each test, and
-``run.py --ids M66 M67`` on that form passed the baseline with
-``grant_queue_full`` as its only known failure, killed M67 and counted M66
-as waived.
+Every place is active, and ``make mutants`` runs all 85 rows. In the CI run
+on 3222dd2 it killed 77, proved 6 equivalent (M26, M50, M79, M81, M83 and
+M84) and counted the 2 waived rows M40 and M66, with no survivor, no build
+failure and no row without a verdict.
 
 .. list-table::
    :header-rows: 1
@@ -321,12 +314,11 @@ as waived.
 Run time
 --------
 
-``make mutants`` shares the CI run with five other targets, for which the
-requirements aim at half an hour. Pinned to two cores with ``taskset -c 0,1
-make mutants`` on an 8-core machine whose load average was 9 to 14 from
-other builds, which were not kept off those two cores, the run took 1,366 s
-in ``run.py`` and 22 min 46 s in all, with 35 min 4 s of user time. The
-user time alone comes to about 17.5 minutes on two cores.
+``make mutants`` shares the CI run with five other targets. The table below
+splits a run pinned to two cores (``taskset -c 0,1 make mutants``) on a
+shared machine, which took 1,366 s in ``run.py`` and 22 min 46 s in all,
+with 35 min 4 s of user time. A unit test stops at its first failure, a row
+with an eqy script is proved without its test, and eqy runs on one job.
 
 .. list-table::
    :header-rows: 1
@@ -352,34 +344,15 @@ user time alone comes to about 17.5 minutes on two cores.
        xni 214 s with the separate build of M68, tni_axi 169 s with M26,
        link 40 s, tni 5 s
 
-The figure was measured after three changes to ``run.py``. A unit test
-stops at its first failure, a row with an eqy script is proved without its
-test, and eqy runs on one job. The run before those changes, with two jobs
-and no pinning on the same machine, took 1,128 s, with the xni rows left
-without a verdict by a testbench error since fixed and the proof of M50
-stopped by hand.
-
-Three later changes to the builds aim at the two largest parts of the table.
-The ``cfg`` and ``xni`` copies are compiled at ``-O1``, every copy keeps
-loops of more than 1,000 statements rolled, and ``make mutants`` passes
-ccache to the builds. The unit testbenches were timed pinned to two cores
-with the same options as the copies but without the mutant switches. The
-``cfg`` suite ran in 8 s at ``-O1`` and 27 s at ``-O0``, for a compile of
-153 s and 75 s of processor time, so a ``cfg`` row that runs the suite up to
-a failure takes about a third of its former time. The router testbench
-compiled in 93 s instead of 158 s and ran in 9.5 s instead of 7.5 s.
-
-Two later changes aim at the longest rows. The router copy is compiled at
-``-O1`` as well, because its tree-routing rows (M31 to M35) run 26 router
-tests before the one that fails. The top rows M76, M78 and M86 name the
-test that kills them, which runs first, so M76 no longer runs five tests
-before ``grant_reclaim``. The times of the whole run and of these rows,
-before and after the two changes, are in the CI run time section of the
-testbench chapter.
+Since that run the ``cfg``, ``xni`` and ``router`` copies are compiled at
+``-O1``, every copy keeps loops of more than 1,000 statements rolled, ccache
+serves the builds, and the top rows M76, M78 and M86 run the test that kills
+them first. The testbench chapter gives the run time of ``make mutants`` in
+CI.
 
 The ``cfg``, ``router``, ``xni``, ``tni`` and ``tni_axi`` testbenches cannot
-yet run one named test, so their rows cannot run only the test that kills
-them, and the cycle watchdog was left at four times the baseline.
+run one named test, so their rows run the suite up to the test that fails,
+and the cycle watchdog stays at four times the baseline.
 
 Tests for the former survivors
 ------------------------------
