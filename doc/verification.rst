@@ -18,9 +18,10 @@ test, never a skipped one.
 
 Every test runs on fixed seeds, reports its progress, and ends with a line
 ``N passed, N failed``. A check that cannot run counts as failed. Every test
-named in this chapter passes in ``make test`` unless the
-`known issues <known_issues.rst>`__ list it, and the README gives the
-measured figures.
+named in this chapter runs in ``make test`` and passes there unless the
+`known issues <known_issues.rst>`__ list it. The top-level test
+``coherence`` loads an 8x8 case and runs only in ``make test-full-top``. The
+README gives the measured figures.
 
 Testbenches
 -----------
