@@ -33,16 +33,18 @@ Failing tests
      - ``snoop_fair``
      - With every snoop stream full, snoops complete by the timeout (1,031
        errors on 44850b4), and the tile NIs of the top row refuse acks in up
-       to 5,681 cycles of the run. The router shares each tree port in turn between
-       its own tile and the snoops passing through, so a far tile's share
-       halves at every hop. The snoop age order is meant to remove this.
+       to 5,681 cycles of the run. The router shares each tree port in turn
+       between its own tile and the snoops passing through, so a far tile's
+       share halves at every hop. The snoop age order is meant to remove
+       this.
    * - ``top8``
      - ``mem_far``
      - The longest wait from address to response is 19,808 cycles (8133ab8),
        over the test's limit of 8,192. By Little's law the 1,950 requests
        that the test keeps open at 0.12 bursts per cycle wait about 16,000
-       cycles, so the load exceeds what a quota of 16 serves within the
-       entry timeout, and the test's load is being set from the quota.
+       cycles, so the test's load exceeds what a quota of 16 serves within
+       the entry timeout. The part of the wait that the design adds has not
+       been separated.
    * - ``top8``
      - ``isolation``
      - The 3% limit is not resolved at 8x8, because the idle figure of
@@ -108,8 +110,9 @@ Not yet built
    * - Gate-level reset check of the layout netlists
      - ``make gate-pnr-router`` failed on an earlier netlist, where one VC
        count bit stayed unknown after reset in Icarus from an X that reaches
-       an AND by two paths. The counts are now one vector with a plain
-       synchronous reset, and the check has not been run again.
+       an AND by two paths. The counts are now one vector, which synthesizes
+       with a plain synchronous reset, while ``out_reg`` and ``la_reg`` keep
+       a folded one, and the check has not been run again.
 
 Not run
 -------
@@ -131,10 +134,10 @@ Not run
        d00c410, because the slower 8x8 tests take about an hour each.
    * - Coverage and elaboration at 8x8
      - ``make coverage`` measures the unit testbenches and the 2x2 top
-       level, and ``make elab`` reads the router and the 2x2 top level,
-       because Yosys did not finish the 8x8 mesh in ten minutes. The 2x2 top
-       level holds every module kind and generate branch, and ``make lint``
-       checks the 8x8 top level.
+       level, because the 8x8 testbenches are not built in CI. ``make elab``
+       reads the router and the 2x2 top level, because Yosys did not finish
+       the 8x8 mesh in ten minutes. The 2x2 top level holds every module kind
+       and generate branch, and ``make lint`` checks the 8x8 top level.
    * - NIs at the reduced width of the layout in the top level
      - Both NIs at ``DATA_WIDTH`` 64 and ``FLIT_WIDTH`` 192 run only in
        their unit testbenches, because the top-level testbench and reference
