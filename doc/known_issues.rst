@@ -35,8 +35,8 @@ Failing tests
        errors on 44850b4), and the tile NIs of the top row refuse acks in up
        to 5,681 cycles of the run. The router shares each tree port in turn
        between its own tile and the snoops passing through, so a far tile's
-       share halves at every hop. The snoop age order is meant to remove
-       this.
+       share halves at every hop. The 8x8 run has not been repeated since
+       snoops acquire by age.
    * - ``top8``
      - ``mem_far``
      - The longest wait from address to response is 19,808 cycles (8133ab8),
@@ -103,10 +103,6 @@ Not yet built
 
    * - Feature
      - Reason
-   * - Snoop age order and C_RSP grades
-     - The router acquires broadcasts with the input that acquired least
-       recently first, and grades only M_REQ heads by age. The age order of
-       the router chapter is being added to the RTL.
    * - Gate-level reset check of the layout netlists
      - ``make gate-pnr-router`` failed on an earlier netlist, where one VC
        count bit stayed unknown after reset in Icarus from an X that reaches
