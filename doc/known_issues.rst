@@ -37,6 +37,12 @@ Failing tests
        between its own tile and the snoops passing through, so a far tile's
        share halves at every hop. The 8x8 run has not been repeated since
        snoops acquire by age.
+   * - ``top``
+     - ``snoop_fair``
+     - The longest snoop completion is 163 cycles against the bound of 150
+       cycles on the 2x2 mesh, with 13 of 1,972 snoops above it, none of
+       them timed out (aba173b, seed 1). Where the extra cycles are spent
+       has not been traced.
    * - ``top8``
      - ``mem_far``
      - The longest wait from address to response is 19,808 cycles (8133ab8),

@@ -842,7 +842,10 @@ that the commit moves. ``reconf_snoop_cross`` does both. A snoop accepted in
 the few cycles between the STATUS read that shows a commit and the test's
 update of the register model can reach its old members without an error,
 because the watcher then cannot tell it from one accepted before the
-command.
+command. For the same reason an ack accepted while a commit may be under way
+is allowed to be forwarded or rejected when the old and the new membership
+disagree about its snooper, because the NI checks it against the membership
+that is active when it is injected.
 
 Snoop completion bound
 ----------------------

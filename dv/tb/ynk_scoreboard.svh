@@ -428,6 +428,21 @@ class scoreboard;
     end
     lost_snoops++;
     lapsed.push_back(record);
+
+    // Check that the fault took a copy or an ack. An ack that reached the snooper's NI 16
+    // cycles before the completion was counted in time.
+    begin
+      int whole_acked = 0;
+      foreach (record.receivers[index]) begin
+        int member = record.receivers[index];
+        if (record.got.exists(member) && !record.cut.exists(member) &&
+            ack_reached(record, member, record.done_at - 16))
+          whole_acked++;
+      end
+      if (whole_acked == record.receivers.size())
+        error($sformatf("snoop TID %0h of tile %0d timed out with every copy whole and every ack at its NI",
+                        record.msg.tid, record.msg.src));
+    end
     foreach (expect_snoop[key]) begin
       for (int index = expect_snoop[key].size() - 1; index >= 0; index--)
         if (expect_snoop[key][index] == record) expect_snoop[key].delete(index);
@@ -506,6 +521,18 @@ class scoreboard;
     end
   endfunction
 
+  // A member's ack was handed to the snooper's NI after the copy and before a cycle
+  function bit ack_reached(snoop_record record, int member, longint limit);
+    longint offset = ynk_tb_cycle - ynk_fault_pkg::cycle;
+    int key;
+    if (record.tag < 0 || !record.delivered_at.exists(member)) return 0;
+    key = ynk_fault_pkg::ack_key(model.tile_y(record.msg.src) * 8 + model.tile_x(record.msg.src),
+                                 model.tile_y(member) * 8 + model.tile_x(member), record.tag);
+    if (!ynk_fault_pkg::ack_seen.exists(key)) return 0;
+    return ynk_fault_pkg::ack_seen[key] + offset >= record.delivered_at[member] &&
+        ynk_fault_pkg::ack_seen[key] + offset < limit;
+  endfunction
+
   // Where every ack that has not reached the snooper's NI waits
   function void trace_missing(snoop_record record, string what);
     int members[$];
@@ -514,20 +541,12 @@ class scoreboard;
                         "ack queued in the tile's stream master",
                         "ack offered with TREADY low", "ack accepted by the NI, not seen at the source"};
     int counts[4];
-    longint offset = ynk_tb_cycle - ynk_fault_pkg::cycle;
     members_of_record(record, members);
     foreach (members[index]) begin
       int member = members[index];
-      int key = ynk_fault_pkg::ack_key(
-          record.msg.src / model.mesh_x * 8 + record.msg.src % model.mesh_x,
-          member / model.mesh_x * 8 + member % model.mesh_x,
-          record.tag
-      );
       axis_master port = ack_port[member];
       int place = -1;
-      if (record.got.exists(member) && ynk_fault_pkg::ack_seen.exists(key) &&
-          ynk_fault_pkg::ack_seen[key] + offset >= record.delivered_at[member])
-        continue;
+      if (ack_reached(record, member, ynk_tb_cycle + 1)) continue;
       if (!record.got.exists(member)) begin
         waits[0] = {waits[0], $sformatf(" %0d", member)};
         counts[0]++;
