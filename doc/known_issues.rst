@@ -41,8 +41,14 @@ Failing tests
      - ``snoop_fair``
      - The longest snoop completion is 163 cycles against the bound of 150
        cycles on the 2x2 mesh, with 13 of 1,972 snoops above it, none of
-       them timed out (aba173b, seed 1). Where the extra cycles are spent
-       has not been traced.
+       them timed out (aba173b, seed 1). On the 4x4 mesh (``MESH_X=4
+       MESH_Y=4 dv/tb/run.sh snoop_fair``) the longest is 1,381 cycles
+       against 654, with 517 of 1,521 snoops above the bound and one
+       completed by the timeout with all 15 copies delivered. The tile NI
+       of tile 1 refused acks in 4,321 of the 8,000 cycles. The tiles of
+       column 2 complete 103 to 157 snoops in the window and the others 53
+       to 84, which still meets the share check. Where the extra cycles
+       are spent has not been traced.
    * - ``top8``
      - ``mem_far``
      - The longest wait from address to response is 19,808 cycles (8133ab8),
@@ -170,6 +176,9 @@ Not run
        arriving, the TRUNCATED event of a cut response to the controller's
        own tile can be counted in EVENT_LOST instead of logged, while the
        router logs SINK events, and no test covers that case.
+   * - ``snoop_split_fault`` and the ``snoop_fair`` checks at 8x8
+     - Both have run on the 2x2 and 4x4 meshes only. The 8x8 case
+       ``bypass_link_3_3_3_4`` has passed the configuration checker.
    * - Router response bound under load
      - ``mrsp_behind_mreq`` passes at 2x2 and 4x4, but its requests never
        keep the shared output busy in every cycle, so the test does not

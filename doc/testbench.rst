@@ -885,10 +885,11 @@ unless the router is the source.
 Ack tracing
 -----------
 
-In ``reconf_snoop`` and ``reconf_snoop_cross`` the scoreboard traces the
-acks of every snoop that completes with the timeout flag, and of every snoop
-still open after a drain. For each member whose ack has not reached the
-snooper's NI it prints where the snoop or the ack waits:
+In ``snoop_fair``, ``reconf_snoop`` and ``reconf_snoop_cross`` the
+scoreboard traces the acks of the first 20 snoops that complete with the
+timeout flag, and of up to 8 snoops still open after a drain. For each
+member whose ack has not reached the snooper's NI it prints where the snoop
+or the ack waits:
 
 * the copy has not been delivered to the member,
 * the ack is queued in the tile's stream master behind other messages,

@@ -128,6 +128,7 @@
     e.knobs(0, ready_gap, 0, 4);
     e.sb.keep_snoops = 1;
     e.sb.done_snoops.delete();
+    start_ack_trace();
 
     // Shorten the snoop timeout on small meshes
     if (timeout != 0) begin
@@ -167,6 +168,7 @@
     end
     window_end = ynk_tb_cycle;
     e.drain(20000);
+    trace_open_snoops("open");
     e.sb.keep_snoops = 0;
     $display("[%0d] %0d messages checked in %0d cycles", ynk_tb_cycle, e.sb.msgs_checked,
              ynk_tb_cycle - start);
