@@ -821,8 +821,8 @@ bits are zero and receivers ignore them.
      - 63:56
      - Network time when the tile NI loaded the request for injection, in
        ticks of 128 cycles counted from the end of ``rst_n`` and taken
-       modulo 256. Routers rank M_REQ heads by it (see the router chapter).
-       Zero in M_RSP headers.
+       modulo 256. Routers grade M_REQ heads by it (see the router
+       chapter). Zero in M_RSP headers.
    * - ADDR
      - 127:64
      - Address of the first beat of this packet, zero-extended.
@@ -912,6 +912,11 @@ Header payload of coherence packets
    * - TDEST
      - 53:48
      - TDEST of the first beat.
+   * - STAMP
+     - 63:56
+     - Network time in the cycle in which the tile NI loads the header flit
+       for injection, in ticks as in the memory header. Routers order snoop
+       acquisitions and grade C_RSP heads by it (see the router chapter).
    * - KEEP0, KEEP1
      - 95:64, 127:96
      - TKEEP of data beats 0 and 1, zero when absent.

@@ -199,9 +199,17 @@ most 63 links and 63 tile inputs. With 5 flits per VC and up to 2 flits of a
 started packet still in each NI, that is 126 × 5 + 63 × 2 = 756 domain flits
 into a tile's L port, 127 × 5 + 64 × 2 = 763 M_REQ flits into a controller's M
 port (every tile sends to it), and 71 × 5 + 8 × 2 = 371 M_RSP flits into a
-tile's L port (eight target NIs). A snoop drains at 3 flits every 5 cycles,
-because a broadcast head waits for credits for a whole packet on every port and
-the credit loop is 5 cycles, so 756 snoop flits take 1,260 cycles.
+tile's L port (eight target NIs).
+
+Snoops are counted differently, because a broadcast unit holds up to 8 snoops
+in flight and every snoop must reach every member. A member at a leaf of the
+spanning tree receives every snoop of the other members through its one tree
+link. A snoop takes a port only with credits for its whole packet and the
+credit loop is 5 cycles, so that link passes one three-flit snoop every 5
+cycles. With *n* snoops in flight per member in a partition of *m* members,
+the step drains in 5 × (*m* - 1) × *n* cycles plus the overheads. The table
+takes 4 snoops per member in a 64-member partition, 63 × 4 = 252 snoops in
+1,260 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -247,7 +255,7 @@ one saturated step gives the totals below, all within the 2,000 cycles.
      - Total (cycles)
    * - C_REQ
      - 1,371
-   * - C_SNP
+   * - C_SNP, 4 snoops in flight per member of 64
      - 1,875
    * - M_REQ
      - 1,378
@@ -259,6 +267,31 @@ one saturated step gives the totals below, all within the 2,000 cycles.
 DRAIN_TIMEOUT resets to 1,536 cycles, 87 cycles above the longest step of the
 table (a saturated snoop step), so the sequence commits at every load above
 without a change by firmware.
+
+Snoop load
+~~~~~~~~~~
+
+The snoop step is the one that limits the load. It takes 5 × (*m* - 1) × *n*
++ 189 cycles (44 + 24 + 32 + 89 as in the table), and two limits apply:
+
+* The step must finish within the reset DRAIN_TIMEOUT of 1,536 cycles, so
+  (*m* - 1) × *n* must be at most 269.
+* The sequence must finish within 2,000 cycles, 660 - 234 = 426 of which go to
+  the other steps, so the step may take 1,574 cycles and (*m* - 1) × *n* may be
+  at most 277.
+
+The 2,000-cycle figure therefore holds while (*m* - 1) × *n* is at most 269
+snoops. That allows 4 snoops in flight per member in a 64-member partition,
+and the full 8 in a partition of up to 34 members. At snoop saturation of a
+64-member partition (every tile keeps 8 snoops in flight) the leaf link alone
+needs 63 × 8 × 5 = 2,520 cycles, the step takes about 2,709 cycles and
+aborts at the reset DRAIN_TIMEOUT. With a longer DRAIN_TIMEOUT the sequence
+would take about 3,135 cycles. These are upper estimates, because they count
+every snoop in flight as still on its way to the leaf.
+
+To reconfigure a large partition under heavy snoop traffic, lower the snoop
+load before you write RECONF_CMD, or start the sequence again after an
+abort.
 
 The requirements name two loads. Under uniform random traffic at 0.3 flits per
 node per cycle no domain class converges on one port, but the memory requests

@@ -7,7 +7,7 @@ controller, the target NI port (M). Each input port has one virtual channel
 (VC) per message class, so a router has five VCs per port. A flit takes three
 cycles per hop at zero load: link traversal (LT), allocation (SA) and switch
 traversal (ST). The only payload field that the router reads is the
-injection stamp of an M_REQ head.
+injection stamp (STAMP) of M_REQ, C_SNP and C_RSP heads.
 
 Parameters
 ----------
@@ -203,8 +203,8 @@ drain                            the class is set in ``cfg_drain_prio``
 starving domain                  a domain-network VC has waited for the starvation bound
 memory                           the class is M_REQ or M_RSP
 non-speculative                  the flit is not a head (output arbiters only)
-grade (3 bits)                   age grade of an M_REQ request (output arbiters only),
-                                 compared only between two M_REQ requests
+grade (3 bits)                   age grade of an M_REQ or C_RSP request (output arbiters
+                                 only), compared only between two requests of one class
 aged                             the VC has waited for the age limit
 ================================ =======================================================
 
@@ -213,33 +213,35 @@ is cleared by a grant, so a starving domain request wins once and then falls
 back below memory traffic. The age limit and the starvation bound come from
 ARB_CFG through ``cfg_link``.
 
-Age of memory requests
-~~~~~~~~~~~~~~~~~~~~~~
+Age grades
+~~~~~~~~~~
 
-Round robin at every hop is not fair to memory requests that merge on their
-way to one controller. Each merge halves the share of the traffic that
-arrives from farther away, so with XY routes the share of a tile falls
-with its distance from the controller. On the 8x8 mesh tile 56 would get
-1/124,416 of the M port of controller 4 at (7,1), and its requests would
-wait past the tile NI's entry timeout while the controller serves others.
-The router therefore ranks M_REQ heads by the time they have spent in the
-network, so that an old request goes ahead of younger ones at every hop.
+Round robin at every hop is not fair to traffic that merges on its way to
+one port. Each merge halves the share of the traffic that arrives from
+farther away. On the 8x8 mesh with XY routes, tile 56 would get 1/124,416 of
+the M port of controller 4 at (7,1), and its requests would wait past the
+tile NI's entry timeout while the controller serves others. Snoop acks meet
+the same pattern (a parking lot) along a busy row. Under snoop saturation the
+acks of the tiles at the ends of the spanning-tree trunk would arrive
+thousands of cycles late. The router therefore grades M_REQ and C_RSP heads
+by the time they have spent in the network, so that an old head goes ahead
+of younger ones of its class at every hop.
 
-The tile NI writes the network time into the STAMP field (bits 63:56) of
-every M_REQ header when it loads the request for injection. A tick is 128
-cycles, and the stamp is the tick count modulo 256, so it wraps after
-32,768 cycles, twice the tile NI's entry timeout. Every router counts
+The tile NI writes the network time into the STAMP field (payload bits 63:56)
+of every M_REQ and coherence header when it loads the head for injection. A
+tick is 128 cycles, and the stamp is the tick count modulo 256, so it wraps
+after 32,768 cycles, twice the tile NI's entry timeout. Every router counts
 cycles from the end of ``rst_n`` and passes the tick to its tile NI on
 ``net_tick``. The NI has no counter of its own, and a reset of the NI alone
 does not touch the count, so all stamps and all routers agree without a wire
-across the mesh. A resend under a GRANT is stamped 128 ticks back, which gives
-it the top grade, because the entry that the target NI reserved for it
+across the mesh. A resend under a GRANT is stamped 128 ticks back, which
+gives it the top grade, because the entry that the target NI reserved for it
 lapses after GRANT_TIMEOUT.
 
-Each input registers, in every cycle, the grade of the head of its M_REQ
-VC (or of the M_REQ flit arriving into the empty VC). The age is the
-current tick minus the stamp, modulo 256, and the grade rises by one for
-each doubling of it:
+Each input registers, in every cycle, the grade of the head of its M_REQ VC
+and of its C_RSP VC (or of the flit arriving into the empty VC). The age is
+the current tick minus the stamp, modulo 256, and the grade rises by one for
+each doubling of it.
 
 ===== ===================== ==========================
 Grade Age in ticks          Age in cycles (about)
@@ -254,144 +256,52 @@ Grade Age in ticks          Age in cycles (about)
 7     64 to 255             8,192 and over
 ===== ===================== ==========================
 
-A request therefore goes ahead of every request less than about half its
-age, and requests of one grade take turns. The doubling grades need no
-setting, and with three bits they order waits from a few hundred cycles up
-to the entry timeout on every mesh size. The drain and non-speculative bits
-stay above the grade. A head that outranked the body of the packet owning
-its output VC would win its arbiter in every cycle without the grant
-counting, and the body would never leave.
+A head therefore goes ahead of every head of its class that is less than
+about half its age, and heads of one grade take turns. The doubling grades
+need no setting, and with three bits they order waits from a few hundred
+cycles up to the entry timeout on every mesh size. The output arbiters compare
+grades only between two M_REQ requests or between two C_RSP requests. The
+drain and non-speculative bits stay above the grade. A head that outranked
+the body of the packet owning its output VC would win its arbiter in every
+cycle without the grant counting, and the body would never leave.
 
 The grade is registered from the head of the cycle before, so it is one
-cycle late after a pop or after an arrival into an empty VC. It only
-orders heads and never decides a credit, an owner or a retry entry, so a
-late grade costs at most one cycle of order. A body flit of M_REQ can carry
-the grade of its head for one cycle, which matters only against another
-M_REQ request. The allocator ANDs the grade with the M_REQ class, at the
-same depth as the memory bit.
-
-Responses beside old requests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The output arbiters compare grades only between two M_REQ requests. When an
-M_REQ request meets an M_RSP request of the same rank above the grade, only
-the aged bit decides, and requests with equal aged bits take turns. An old
-request never holds back a response by its grade, and requests keep their
-turns beside a stream of responses.
-
-Take an M_RSP head that requests an output in every cycle, with no other
-input sending M_RSP to that output, no drain priority and no starving
-domain request there. Until its VC is aged, aged requests can go first, which
-is at most L grants, where L is the age limit in ARB_CFG. From then on only
-body flits outrank it, and it ties with the oldest M_REQ heads. The round
-robin lets every other input send at most one packet ahead of it, so the
-response head is granted after at most L + 3(N - 1) grants to other inputs,
-where N is the number of ports and 3 flits is the longest packet. At the
-reset age limit of 64 that is 79 grants at a router
-with an M port and 76 at a router without one. M_RSP heads of several
-inputs share an output in round robin, aged ones first, as any class does.
-The router test ``mrsp_behind_old_requests`` checks the bound.
-
-The table compares the top-level memory tests on the 4x4 mesh before and
-after this rule, from one run each of ``MESH_X=4 MESH_Y=4 dv/tb/run.sh
-mem_hot mem_busy mem_far grant_late`` with seed 1. It gives the bursts
-checked and the longest wait from address to response that the tests
-print. The results of ``mem_hot``, ``mem_far`` and ``grant_late`` did not
-change, which fits their XY routes, on which the requests and responses of
-one controller never share an output.
-
-======================== ============ ============ ============ ============
-Test                     Bursts       Bursts       Longest      Longest
-                         before       after        before       after
-======================== ============ ============ ============ ============
-mem_hot                  11,039       11,039       2,732        2,732
-mem_busy                 11,111       11,100       2,430        1,931
-mem_far, reset quotas    8,048        8,048        2,103        2,103
-mem_far, quota of 16     3,575        3,575        4,982        4,982
-grant_late               1,074        1,074        2,518        2,518
-======================== ============ ============ ============ ============
+cycle late after a pop or after an arrival into an empty VC. It only orders
+heads and never decides a credit, an owner or a retry entry, so a late grade
+costs at most one cycle of order. A body flit can carry the grade of its head
+for one cycle, which matters only against another request of its class. The
+allocator ANDs the grade with the class, at the same depth as the memory bit.
 
 The stamp is in the payload and not in the router's control fields. A
 control field of 8 bits would widen every link flit, VC buffer slot,
 retry-buffer entry and output register, about 1,300 flops per router, and
-would change the CRC-16 matrix. Reading it from the payload costs one
-8-bit read of the M_REQ VC head, a subtraction and the grade encoder per
-input. A build whose ``FLIT_WIDTH`` is below 64 has no stamp (the router
-proofs run at 4), and every grade there is 0.
+would change the CRC-16 matrix. Reading it from the payload costs one 8-bit
+read of each graded VC head, a subtraction and the grade encoder per input. A
+build whose ``FLIT_WIDTH`` is below 64 has no stamp (the router proofs run at
+4), and every grade and every snoop age there is 0.
 
-The table gives the bursts that each tile of the 4x4 mesh completed in
-``mem_hot`` (controller 2 at (3,1)) and ``mem_far`` (controller 0 at
-(0,1), both phases) on the RTL before the age grades and with them, from
-one run of ``MESH_X=4 MESH_Y=4 dv/tb/run.sh mem_hot mem_far grant_late``
-with seed 1 each. The counts were taken by a probe on the tile NIs' AXI ports that is
-not part of the repository.
+Ungraded heads beside graded ones
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-======== ========== ========== ========== ==========
-Tile     mem_hot    mem_hot    mem_far    mem_far
-         before     after      before     after
-======== ========== ========== ========== ==========
-0 (0,0)  330        788        1,192      781
-1 (1,0)  328        666        704        764
-2 (2,0)  693        744        482        736
-3 (3,0)  1,467      852        423        771
-4 (0,1)  636        871        2,433      786
-5 (1,1)  660        720        1,153      801
-6 (2,1)  1,443      843        683        772
-7 (3,1)  3,437      894        644        1,002
-8 (0,2)  257        644        993        706
-9 (1,2)  266        543        589        694
-10 (2,2) 528        615        437        672
-11 (3,2) 1,106      693        397        723
-12 (0,3) 127        559        620        695
-13 (1,3) 138        485        447        637
-14 (2,3) 262        538        319        525
-15 (3,3) 522        588        315        592
-======== ========== ========== ========== ==========
-All      12,200     11,043     11,831     11,657
-======== ========== ========== ========== ==========
+When a graded request meets a request of another class with the same rank
+above the grade, only the aged bit decides, and requests with equal aged bits
+take turns. An old M_REQ head never holds back an M_RSP head by its grade, and
+an old C_RSP head never holds back a C_REQ head, so every class keeps its
+turns beside a stream of graded heads.
 
-The next table gives the mean and the longest wait of each tile in
-``mem_hot``, in cycles from the address handshake to the last R beat or the
-B response, from the same probe and runs.
-
-======== ========== ========== ========== ==========
-Tile     Mean wait  Mean wait  Longest    Longest
-         before     after      before     after
-======== ========== ========== ========== ==========
-0 (0,0)  1,961      822        3,545      2,024
-1 (1,0)  1,974      974        3,079      2,002
-2 (2,0)  931        874        1,763      1,894
-3 (3,0)  436        761        846        2,003
-4 (0,1)  1,015      744        1,677      1,840
-5 (1,1)  976        902        1,859      1,736
-6 (2,1)  443        770        1,027      1,897
-7 (3,1)  184        724        370        1,797
-8 (0,2)  2,522      1,001      5,121      2,244
-9 (1,2)  2,439      1,195      4,445      2,400
-10 (2,2) 1,220      1,049      2,368      2,152
-11 (3,2) 580        935        1,277      2,056
-12 (0,3) 5,122      1,159      7,981      2,356
-13 (1,3) 4,718      1,334      8,829      2,427
-14 (2,3) 2,475      1,199      4,631      2,211
-15 (3,3) 1,240      1,100      2,409      2,352
-======== ========== ========== ========== ==========
-
-================================ ================= =================
-Longest wait, cycles (tile)      Before            After
-================================ ================= =================
-``mem_hot``                      8,829 (13)        2,427 (13)
-``mem_far``, reset quotas        4,377 (15)        2,365 (13)
-``mem_far``, quota of 16         4,798 (13)        4,682 (7)
-``grant_late``                   2,962 (10)        2,112 (8)
-================================ ================= =================
-
-In ``mem_hot`` the tiles completed between 0.70 and 1.30 times the mean
-with the grades, against 0.17 to 4.51 times without. The total fell by 9.5%
-(11,043 bursts in 41,098 cycles against 12,200 in 40,795), and writes made
-33% of the bursts against 29%. The cause of the lower total has not been
-traced. With the quota of 16 the target NI refuses without a break, and its
-GRANTs set the order, so the grades change little there. The 8x8 mesh has
-not been run with the grades.
+Take an ungraded head (M_RSP beside M_REQ, or C_REQ beside C_RSP) that
+requests an output in every cycle, with no other input sending its class to
+that output, no drain priority and no starving domain request there. Until
+its VC is aged, aged requests can go first, which is at most L grants, where L
+is the age limit in ARB_CFG. From then on only body flits outrank it, and it
+ties with the oldest graded heads. The round robin lets every other input send
+at most one packet ahead of it, so the head is granted after at most
+L + 3(N - 1) grants to other inputs, where N is the number of ports and
+3 flits is the longest packet. At the reset age limit of 64 that is 79 grants
+at a router with an M port and 76 at a router without one. Heads of one class
+from several inputs share an output in round robin, aged ones first, as any
+class does. The router test ``mrsp_behind_old_requests`` checks the bound for
+M_RSP.
 
 Request registers
 ~~~~~~~~~~~~~~~~~
@@ -451,17 +361,17 @@ PART_DROP event. A snoop with an empty set is consumed without an event.
 
 Each port of the set is a branch of the broadcast. A head takes the snoop VC
 of a port for its branch only when that VC is free and has credits for a whole
-packet (three flits, or ``VC_DEPTH`` if smaller). One broadcast takes ports
-per router per cycle, and the input that acquired least recently goes first.
-A head takes its ports in one of two ways.
+packet (three flits, or ``VC_DEPTH`` if smaller). A head takes its ports in
+one of two ways.
 
 * When the whole packet is in its VC (its tail has been written), the head
   takes every remaining port of its set that has room, even if others have
   none. The ports taken in one cycle form a group, and the group sends the
   packet with one copy per port as the ports grant. While ports of the set are
-  still left, the group reads the packet from the VC without removing it, and
-  the head then waits for the rest. The last group removes each flit once all
-  its copies have gone, and only then do the credits go upstream.
+  still left, the group reads the packet from the VC through the snoop VC's
+  own read pointer, without removing it, and the head then waits for the rest.
+  The last group removes each flit once all its copies have gone, and only a
+  removal returns a credit upstream.
 * Otherwise the head takes the snoop VC of every port in its set in one
   cycle, or none of them. This holds for a snoop head that arrives into an
   empty VC, for a head whose body is still on its way, and for every snoop
@@ -475,6 +385,49 @@ whose set has become empty is picked so that it can be consumed. Acks (C_RSP)
 and every other VC of the input therefore never wait behind a snoop head that
 cannot move.
 
+The set that a head acquires is the registered one. In SA it is masked with
+the live C bits, so a link that fails in the cycle before is left out as
+route compute would leave it out. A body takes its ports from the registered
+pending set. A snoop head has no registered set in two cases, and then it
+acquires one cycle later, from its VC:
+
+* it arrives from the tile NI or the target NI into an empty snoop VC;
+* it follows, in its VC, a flit that was popped in the cycle before.
+
+A port that fails, or starts sinking, while it is in a group or still to do
+is struck from the set. A copy that it had started is closed with an error
+tail, so the packet still leaves its VC once its last remaining copy has
+gone.
+
+Acquisition order
+~~~~~~~~~~~~~~~~~
+
+One broadcast acquires per router per cycle. The heads that can take a port
+in this cycle ask (a head whose packet is whole and has a group with room, or
+a head with room on its whole set before its tail is in). Among them the
+input whose snoop head is oldest acquires. The age is the current tick minus
+the snoop's STAMP, modulo 256, in ticks and capped at 63. Ties go to the input
+that acquired least recently, and the winner then goes behind every other
+input.
+
+The age is registered from the head of the cycle before, so it is one cycle
+late after a pop or after an arrival into an empty VC. It only orders
+acquisitions and never decides a credit or an owner. A head that cannot take
+a port in this cycle never asks, so it never blocks a younger head that can
+(review finding 34). Comparing all heads instead would deadlock two routers on
+a tree edge, each with an old head waiting for credits that a younger head
+at the other router holds.
+
+Age order gives a far tile's snoops the same share of a shared tree port as
+the local tile's. An order kept per router halves a tile's share at every hop
+on the way through a busy tree, so under a snoop burst the far tiles' snoops
+would run into their timeout.
+
+A stamp wraps after 256 ticks (32,768 cycles, far past the reset snoop
+timeout). A snoop stalled that long grades as young and loses to older heads,
+but it still acquires once no older head asks (review finding 37). The wrap
+costs order, never a flit.
+
 Freedom from deadlock
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -482,10 +435,11 @@ Broadcasts stay free of deadlock for the reasons below.
 
 * Every port is taken with a free snoop VC and credits for the whole packet
   (review finding 17), so a branch, or a set taken whole, never waits for
-  another port once it holds its own. A group sends a packet that is already in its VC. A set taken whole
-  sends flits that the upstream router sends in turn, and that router holds
-  credits for the whole packet by the same rule. A snoop VC owned on an output
-  is therefore freed by its tail after output arbitration alone.
+  another port once it holds its own. A group sends a packet that is already
+  in its VC. A set taken whole sends flits that the upstream router sends in
+  turn, and that router holds credits for the whole packet by the same rule. A
+  snoop VC owned on an output is therefore freed by its tail after output
+  arbitration alone.
 * A head that waits holds no output VC and no credit. It waits for the snoop
   VC and the credits of the ports that it still needs. The credits of a port
   come back when the head in the snoop VC at the next router moves on, and that
@@ -497,7 +451,7 @@ Broadcasts stay free of deadlock for the reasons below.
   always drains its L output.
 
 None of this depends on the order in which heads acquire, because a head
-that waits holds nothing.
+that waits holds nothing and only heads that can take a port ask.
 
 A branch starts on its own only when the whole packet is in its VC. Without
 that rule a started branch would wait for body flits that cannot enter the VC
@@ -511,50 +465,53 @@ port they came in on. Two neighbouring routers could then each hold a
 reservation that waits for credits held by the head that the other router
 blocks.
 
-Wait bound
-~~~~~~~~~~
-
-The allocator keeps the inputs in the order of their last acquisition. When
-several heads ask in one cycle, the one whose input acquired least recently
-wins, and its input then goes behind every other input. The order of two
-inputs changes only when one of them wins, so a head that loses to another
-input stays ahead of that input until it has won itself. A head that asks to
-acquire therefore loses at most one acquisition to each other input of its
-router, and it wins at its fifth ask at the latest at a router without the M
-port and at its sixth with it. A cancelled acquisition (a bad CRC-16 or a
-drop at the winning input) leaves the order as it was, and such a loss is not
-counted.
-
-A head asks in every cycle in which one of the ports it still needs has room
-and its input picked the snoop VC in the cycle before. A port has room once
-its present snoop packet has left (three flits at most, already credited) and
-the credits for a whole packet have come back. When a winner takes the port
-that the head waits for, the head waits for room again, but the winner is
-then behind it. The bound is in asks and not in cycles, for two reasons:
-
-* credits come back only as fast as the snoop VC of the next router moves on;
-* the VC pick of the input serves the memory VCs first until a domain VC
-  starves, and among equal ranks it is a round robin, so a cycle with room
-  is not always a cycle in which the snoop VC is picked.
-
-A single round robin pointer, shared by all outputs, gave no bound. An input
-that acquired in most cycles moved the pointer to the same place before each
-rare cycle in which a port had room, and the head that needed that port lost
-every such cycle to the same other input. In ``snoop_fair`` on the 4x4 mesh
-this held the N input of router (3, 0) for 4,324 cycles.
-
 At ``VC_DEPTH`` = 2 a three-flit snoop cannot be held whole, so it is taken
 with its whole set, and a head that waits for its whole set has no bound. At
 the product size every snoop fits in its VC.
 
-The set that a head acquires is the registered one. In SA it is masked with
-the live C bits, so a link that fails in the cycle before is left out as
-route compute would leave it out. A body takes its ports from the registered
-pending set. A snoop head has no registered set in two cases, and then it
-acquires one cycle later, from its VC:
+Wait bound
+~~~~~~~~~~
 
-* it arrives from the tile NI or the target NI into an empty snoop VC;
-* it follows, in its VC, a flit that was popped in the cycle before.
+A port passes at most one three-flit snoop every 5 cycles. A snoop takes the
+port only with credits for its whole packet, and the credit loop is 5 cycles
+long, so the snoop VC of a link passes at most 3 flits in 5 cycles.
+
+Under age order a snoop head waits behind at most the snoops issued before it
+that share its port. In a partition of *m* members each tile NI has at most
+8 snoops in flight, so at most (*m* - 1) x 8 snoops are ahead of it at a tree
+port. Each holds the port's snoop VC for at most 5 cycles, so the head waits
+at most (*m* - 1) x 40 cycles, 2,520 cycles at 64 members. The figure is an
+estimate, for three reasons:
+
+* Ages are counted in ticks of 128 cycles, so snoops issued in the same tick
+  tie and take turns in least-recently-acquired order.
+* A younger head that can take a port acquires ahead of an older head that
+  cannot, and it can take a port that the older head will need later.
+* The VC pick of the input serves the memory VCs first until a domain VC
+  starves, so a cycle with room is not always a cycle in which the snoop VC
+  asks.
+
+Take a 64-member partition in which every tile keeps its eight snoops in
+flight, each snoop three flits long. The worst-case completion of a snoop,
+also an estimate, is made up as follows.
+
+=============================================== ============ =================================
+Part                                            Cycles       Arithmetic
+=============================================== ============ =================================
+tree leaf link, the busiest snoop port          2,520        63 x 8 snoops x 5 cycles
+path of the last copy at zero load              44           15 routers x 2 + 14 links x 1
+ack by the tile                                 32           as in the reconfiguration budget
+ack back to the snooper                         89           44 at zero load + 45 flits ahead
+total                                           2,685
+=============================================== ============ =================================
+
+Every L output also ejects each snoop once, 63 x 8 x 3 = 1,512 flits, plus
+the 8 x 63 = 504 acks of its own tile's snoops, about 2,020 cycles at one flit
+per cycle. That work overlaps with the leaf link's and is smaller, so it does
+not set the time. The reset snoop timeout of 4,096 cycles covers the total of
+2,685 cycles with a margin of 1,411 cycles, about a third of the timeout.
+Without age order the far tiles' snoops would lose their share at every hop
+and exceed the timeout.
 
 Output unit and crossbar
 ------------------------
@@ -603,7 +560,9 @@ When ``l_ni_reset`` rises, the router behaves as follows:
 * The credit counters toward the NI are held at ``VC_DEPTH``.
 * The L output becomes a sink. Every flit granted to it is dropped without
   using a credit, and each head logs YNK_EVT_SINK. A packet already under way
-  to L finishes into the sink, which releases its VC owner. An output VC
+  to L finishes into the sink, which releases its VC owner. The owners are
+  not cleared at once, because a second packet could then interleave with
+  one whose flits are still on the way. An output VC
   that was owned when the sink began keeps sinking after the sink ends,
   until the tail of that packet has gone. A head granted while the sink is
   off, including in the first cycle after the reset, is delivered whole.
@@ -670,28 +629,6 @@ cycle after a grant. The age and starvation bits of the allocator compare
 the registered wait count and its increment with their limits, and the grant
 only picks one of the results.
 
-Differences from the plan
--------------------------
-
-* The L and M inputs register their pick a cycle early like the mesh inputs,
-  but they fall back to the arriving flit's class in SA, because they have no
-  LT stage.
-* A snoop head from an NI into an empty snoop VC, or behind a flit popped in
-  the cycle before, acquires one cycle later than the plan allows, because
-  its broadcast set is not registered yet.
-* A broadcast head whose packet is all in its VC takes the ports of its set
-  that have room and leaves the rest for later, where the plan takes the
-  whole set in one cycle. The plan's rule holds
-  the other VCs of the input and lets a large set wait without bound, as the
-  Broadcasts section explains.
-* The broadcast acquisition of a router goes to the input that acquired
-  least recently, where the plan uses a round robin over the inputs. With
-  one round robin pointer for every output, a head that could ask only in
-  rare cycles lost each of them, as the Broadcasts section explains.
-* On an NI reset the output VC owners are released by the sink as the owning
-  packets finish, not cleared at once. Clearing an owner while its packet
-  still has flits on the way would let a second packet interleave with it.
-
 Verification
 ------------
 
@@ -716,10 +653,10 @@ tests for fairness, age escalation, M_REQ grades, an M_RSP head beside
 graded heads, speculative cancel, network
 priority and its starvation bound, drain priority and all-or-none
 acquisition. In ``broadcast_rare_asker`` inputs 0 and 4 ask to acquire only
-in every seventh cycle, beside input 1 that asks in every cycle, and no input
+in every seventh cycle, beside input 1 that asks in every cycle, all with
+snoop heads of one age, and no input
 may lose more acquisitions in a row than the router has other inputs (five in
-the testbench's six-port allocator). Run against the earlier round robin
-acquisition, the test fails with one input losing 20 in a row.
+the testbench's six-port allocator).
 
 ``dv/unit/router`` drives every port of an HAS_M router at (3, 3). Real link
 transmitters and receivers stand in for the neighbours' ends of the links.

@@ -90,7 +90,7 @@ Every stream port set ``s_<c>_*`` and ``m_<c>_*`` exists for ``c`` in
      - in
      - 8
      - Network time of the own router in ticks of 128 cycles, written into
-       the STAMP field of every M_REQ head
+       the STAMP field of every M_REQ and coherence head
    * - ``cfg_route``
      - in
      - 112
@@ -244,6 +244,9 @@ definitions (``YNK_HC_*``).
      - TID of the first beat, or the snoop tag for C_SNP
    * - TUSER, TDEST
      - As sent on the first beat
+   * - STAMP
+     - ``net_tick`` in the cycle in which the head is loaded into the
+       injection output register
    * - KEEP0, KEEP1
      - TKEEP of the first and second data beat, zero when absent
    * - SNP_TAG
@@ -262,6 +265,8 @@ Under tree routing the destination's number is not registered. It is looked
 up in the node's active table, and the first-hop port computed from it, in
 the cycle the head is loaded into the injection output register, so a message
 held across a renumbering leaves with its new number.
+The stamp is taken in the same cycle, so a message held by a stop or by
+back-pressure ages only from the cycle in which it enters the network.
 A data flit carries its beat's TDATA in payload bits [DATA_WIDTH-1:0].
 
 Receiving coherence messages
