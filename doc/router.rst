@@ -124,16 +124,6 @@ per VC head, one for the flit behind the pick, one for the picked head, and
 one for the arrival on a mesh input or one per output port on the L and M
 inputs. The head of the snoop VC also gives the registered broadcast set.
 
-``make equiv`` checks with eqy that the split changed nothing. The gold side
-reads the last unsplit ``ynk_input_unit`` from the repository history and
-every other file from the working tree. Each input unit is compared as one
-module with its registers paired by name, and the modules that both sides
-read from the same files are left out as black boxes. The check runs at
-``FLIT_WIDTH`` = 8, ``VC_DEPTH`` = 2 and ``RETRY_DEPTH`` = 4, with and
-without the M port, and ``make equiv-product`` runs it at the product size.
-Neither target is part of CI, and neither has yet completed a run (see the
-known issues).
-
 ================ =====================================================================
 Mode             Meaning
 ================ =====================================================================
@@ -664,18 +654,9 @@ The testbench computes the expected port, lookahead port and copies with its
 own LBDR model and checks each flit, the absence of interleaving, credits
 and events.
 
-Run the tests from the repository root:
-
-.. code-block:: sh
-
-   verilator --binary --timing --assert -j 2 --top-module tb_alloc \
-       -f dv/unit/alloc/tb_alloc.f -Mdir build/alloc -o tb_alloc
-   build/alloc/tb_alloc
-   verilator --binary --timing --assert -j 2 --top-module tb_router \
-       -f dv/unit/router/tb_router.f -Mdir build/router -o tb_router
-   build/router/tb_router
-
-Add ``-GVC_DEPTH=2 -GFW=64`` to the router build to run the proof size.
+You run the allocator tests with ``make test-alloc`` and the router tests with
+``make test-router`` (product size) and ``make test-router_small``
+(``VC_DEPTH`` = 2, the proof size).
 
 =================================== ==================================================================
 Router test                         What it shows
@@ -713,12 +694,23 @@ mrsp_behind_old_requests            single-flit M_REQ heads 40 ticks old from N,
 random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit errors on all links
 =================================== ==================================================================
 
-The suite has 47 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
-and at the product size (``make test-router``). Every test passes at both
-sizes. In ``ack_behind_blocked_snoop`` the 60 acks left in 68 cycles at the
-product size and in 181 cycles at ``VC_DEPTH`` = 2. On the 4x4 mesh of
-``make test-mesh``, ``snoop_flood`` delivered every copy of 256 snoops within
-770 cycles.
-The link failure test checks the end state (credits, idle, assertions) and
-the traffic that follows, but it does not yet compare the truncated packets
-flit by flit.
+Every router test runs at both sizes. The link failure test checks the end
+state (credits, idle, assertions) and the traffic that follows, but it does
+not compare the truncated packets flit by flit.
+
+====================================================== =============== ============================
+Result                                                 Figure          Measured by
+====================================================== =============== ============================
+``ack_behind_blocked_snoop``, 60 acks leave within     68 cycles       ``make test-router``
+``ack_behind_blocked_snoop``, 60 acks leave within     181 cycles      ``make test-router_small``
+``snoop_flood`` on the 4x4 mesh, every copy of 256     770 cycles      ``make test-mesh``
+snoops delivered within
+====================================================== =============== ============================
+
+``make equiv`` checks with eqy that the split of the input unit into
+``ynk_input_unit``, ``ynk_input_buffer`` and ``ynk_input_route`` kept its
+logic. It compares each input unit with the unsplit version from the
+repository history, registers paired by name, at ``FLIT_WIDTH`` = 8,
+``VC_DEPTH`` = 2 and ``RETRY_DEPTH`` = 4, with and without the M port.
+``make equiv-product`` runs it at the product size. Neither target is part of
+CI, and neither has completed a run (see the known issues).
