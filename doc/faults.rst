@@ -159,21 +159,7 @@ The link layer's own testbench covers bit errors, replays and the failure
 rules of one link (see the link chapter). The top-level tests below cover
 every behaviour of this chapter through the ports of ``ynk_noc_top``, with the
 reference model and scoreboard checking each transaction. They run on the 2x2
-mesh in ``make test`` and on the 8x8 mesh in ``make test-full``. Every one
-has been run on the 2x2 mesh, and ``fuse_part``, ``fuse_commit`` and
-``fault_log`` also on the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh``). There
-``fuse_commit`` found 4 ``SINK`` records and no lost event 168 cycles after it
-released the reads, ``fault_log`` read 32, 8 and 0, and ``fuse_part`` found 4
-``MSG_REJECT`` records and 2 lost events for its 6 rejected messages. On the
-8x8 mesh (``make test-full-top`` on d00c410) ``router_dead``,
-``router_dead_edge``, ``router_hb_stop``, ``link_fail_mid``,
-``link_silent``, ``garbage``, ``fuse_one``, ``fuse_two``, ``fuse_commit``,
-``fuse_part`` and ``reconf_exclude`` passed, and ``fault_log`` passed when
-run from the same build. The router death raised the interrupt 242 cycles
-after it at (3,3) and 250 at (7,5), and the bypass committed 18,053 and
-18,051 cycles after it, most of them the APB writes of the bypass case. The
-damaged link raised it 46 cycles after the damage began and the silent one
-271, and their bypass committed 2,217 and 2,469 cycles after it.
+mesh in ``make test`` and on the 8x8 mesh in ``make test-full``.
 
 Faults are injected by the testbench, never by the design. The bound module
 ``ynk_fault_inject`` (``dv/tb/ynk_fault_inject.sv``) forces the link channels
@@ -301,69 +287,96 @@ at the top of that file.
 A CRC error on the last flit of a replay while the retry buffer wraps is
 covered by the link test ``replay_wrap``.
 
-The 2x2 runs of ``make test-top`` (seed 1) gave these figures. Times are
-counted from the cycle at which the testbench stops the router or starts to
-damage the link. The time to the first ``LINK_FAIL`` record is taken from the
-record's timestamp, and the time to the commit includes the APB writes that
-load the bypass case.
-
-On the 8x8 mesh (``make test-full-top``, seed 1, on the RTL before the target
-NI drain exclusion) ``router_dead`` passes. Router (3,3) stopped under load,
-the interrupt came 242 cycles later, and the bypass committed 18,053 cycles
-after the death, of which 17,175 went to the 1,890 APB writes of
-``bypass_router_3_3`` and 143 to the sequence by RECONF_CYCLES. 19,035 bursts
-and 19,921 messages were checked. ``router_hb_stop`` passes with the same
-interrupt time and a commit 18,032 cycles after the heartbeat stopped (124
-cycles by RECONF_CYCLES). ``link_fail_mid`` and ``link_silent`` failed there
-before the tile NI fix described in the known issues and have not been run
-there since, and the other fault tests had no 8x8 verdict when this was
-written.
+The table gives the figures of seed 1 on the 2x2 mesh (``make test-top``)
+and on the 8x8 mesh (``make test-full-top``), where every test of the table
+above passed. Times are counted from the cycle at which the testbench stops
+the router or starts to damage the link. The time to the first ``LINK_FAIL``
+record is taken from the record's timestamp, and the time to the commit
+includes the APB writes that load the bypass case. On the 8x8 mesh these
+writes take most of the time to the commit (1,890 writes for
+``bypass_router_3_3``), and in ``router_dead`` the sequence itself took 143
+cycles by RECONF_CYCLES.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 44 24 16 16
 
    * - Measurement
      - Test
      - 2x2 mesh
+     - 8x8 mesh
    * - Router death to the interrupt, cycles
-     - ``router_dead``, ``router_hb_stop``
-     - 270, 270
+     - ``router_dead``
+     - 270
+     - 242
    * - Router death to the committed bypass, cycles
-     - ``router_dead``, ``router_hb_stop``
-     - 1,032, 1,032
+     - ``router_dead``
+     - 1,032
+     - 18,053
+   * - Heartbeat stop to the interrupt and to the committed bypass, cycles
+     - ``router_hb_stop``
+     - 270, 1,032
+     - passes
    * - Router death inside a write at its target NI to the interrupt, cycles
      - ``router_dead_edge``
      - 267
+     - 250
    * - Router death inside a write at its target NI to the committed bypass,
        cycles
      - ``router_dead_edge``
      - 1,059
+     - 18,051
    * - Link damage to the first ``LINK_FAIL`` record, cycles
      - ``link_fail_mid``, ``link_silent``
      - 42, 268
+     - 
    * - Link damage to the interrupt, cycles
      - ``link_fail_mid``, ``link_silent``
      - 45, 271
+     - 46, 271
    * - Link damage to the committed bypass, cycles
      - ``link_fail_mid``, ``link_silent``
      - 790, 1,022
+     - 2,217, 2,469
    * - Illegal bursts answered with an error response
      - ``garbage``
      - 42 of 42
+     - passes
    * - Bad messages rejected, with their records
      - ``garbage``
      - 13, with 5 ``MSG_REJECT`` records and 8 counted in EVENT_LOST
+     - passes
    * - Forged acks, with their records
      - ``garbage``
      - 2, with 1 ``STALE_ACK`` record and 1 counted in EVENT_LOST
+     - passes
    * - LOG_COUNT, LOG_OVERFLOW and EVENT_LOST after 40 events
      - ``fault_log``
      - 32, 8, 0
+     - passes
    * - Responses to a tile made transit only, logged as ``SINK``
      - ``fuse_commit``
      - 4 of 4
+     - passes
    * - Load accepted with one and with two tiles fused, flits per live
        node per cycle
      - ``fuse_one``, ``fuse_two``
      - 0.300, 0.300
+     - passes
+
+``fuse_part``, ``fuse_commit`` and ``fault_log`` also pass on the 4x4 mesh,
+which you build with ``MESH_X=4 MESH_Y=4 bash dv/tb/run.sh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - 4x4 measurement
+     - Figure
+   * - ``fuse_commit``, ``SINK`` records and lost events
+     - 4 and 0, 168 cycles after the reads were released
+   * - ``fault_log``, LOG_COUNT, LOG_OVERFLOW and EVENT_LOST
+     - 32, 8, 0
+   * - ``fuse_part``, ``MSG_REJECT`` records and lost events for 6 rejected
+       messages
+     - 4 and 2
