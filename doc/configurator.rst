@@ -312,17 +312,14 @@ First 100 random partitionings with each fault     17600  14893   2464  2707    
 =================================================  =====  ======  ====  ============  ==========  ========
 
 The figures come from ``make sweep VJOBS=2``, which runs ``python3
-dv/config/ynk_sweep.py --jobs 2``. It took 30 minutes of wall-clock time on
-a shared 8-core machine whose load average stayed between 12 and 25, and the
-Time column gives each part's share. The Tree column counts partitions on
-tree routing. In the named shapes these are the snake, the 13-tile path with
-its 51-tile complement, and the path again beside the 19 tiles round it
-(``path13_split``). In the last row it counts the cases whose rebuilt
-partition is on tree routing. No configuration was left unrouted. Every
-partition of the named shapes that is not on tree routing takes a turn model.
-A second run gave the same counts in 44 minutes, with the load average above
-20 for most of it, and 28 minutes of processor time against the first run's
-34.
+dv/config/ynk_sweep.py --jobs 2``. The run takes about half an hour on a
+shared 8-core machine, and the Time column gives each part's share. The Tree
+column counts partitions on tree routing. In the named shapes these are the
+snake, the 13-tile path with its 51-tile complement, and the path again
+beside the 19 tiles round it (``path13_split``). In the last row it counts the
+cases whose rebuilt partition is on tree routing. No configuration is left
+unrouted, and every partition of the named shapes that is not on tree
+routing takes a turn model.
 
 The full sweep is too long for CI, so ``make test-config`` runs a reduced
 sweep with the same seed: the first 20 random partitionings, and the first of
@@ -412,9 +409,9 @@ side of the failed row is then reached from above and from below and would
 need two deroute ports. The first ring whose walk routes every pair with no
 dependency cycle is returned, and the checker confirms it as before.
 
-The ring adds only the routers (1,1) and (6,1) to the faults that the
-shared memory bundle bypasses. In the other 22 cases the two rings close a
-ring of dependencies in M_RSP round the failed router.
+The rings bypass the routers (1,1) and (6,1), which the search leaves. For
+the other 22 faults both rings close a ring of dependencies in M_RSP round
+the failed router.
 
 One bundle per memory class
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

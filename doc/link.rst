@@ -361,43 +361,53 @@ mesh random                 open-loop random traffic with snoops, 0.3 flits per 
 mesh noise                  the same with one damaged word in 10,000 on every link (plusargs)
 =========================== ===================================================================
 
-You build and run the link tests from the repository root with::
-
-    verilator --binary --timing --assert -Wno-fatal -j 2 --top-module tb_link \
-        -f dv/unit/link/tb_link.f -Mdir build/tb_link -o tb_link
-    build/tb_link/tb_link +verilator+seed+1
-
-and the mesh tests the same way with ``dv/unit/mesh/tb_mesh.f``,
-``--top-module tb_mesh`` and ``-GMESH_X=4 -GMESH_Y=4`` (``-CFLAGS -O1``
-shortens the C++ compile). The mesh binary takes ``+test=NAME``, and
-``+test=noise`` with ``+ynk_flit_err=10000 +ynk_sb_err=10000`` runs the
-noisy mesh. Each run
-prints ``PASS`` or ``FAIL`` per test and ends with ``N passed, N failed``.
+You run the link tests with ``make test-link`` and the mesh tests on the 4x4
+mesh with ``make test-mesh``, which also runs the noisy mesh
+(``+test=noise +ynk_flit_err=10000 +ynk_sb_err=10000``). ``make
+test-full-mesh`` runs both on the 8x8 mesh. The mesh binary takes
+``+test=NAME`` to run one test. Each run prints ``PASS`` or ``FAIL`` per test
+and ends with ``N passed, N failed``.
 
 Results
 -------
 
-These runs were made with Verilator 5.052. The link tests ran on seeds 1, 2
-and 3, the mesh tests on seed 1, and ``+test=noise`` on seeds 1 and 2.
+The link tests ran on seeds 1, 2 and 3, the mesh tests on seed 1, and the
+noisy mesh on seeds 1 and 2, all with Verilator 5.052.
 
-============================== ======================================================================
-Run                            Result
-============================== ======================================================================
-link, 12 tests                 12 passed on every seed
-mesh 8x8, 4 tests              4 passed
-mesh 8x8 zero_load             3h + 2 cycles for h = 1 to 14, so 3 cycles per hop and 44 corner to corner
-mesh 8x8 stream                400 flits of one VC over one hop in 406 cycles
-mesh 8x8 random                48,423 flits delivered of 48,423 expected, snoops included
-mesh 8x8 noise, 1 in 10,000    61 flits and 227 sideband words damaged (seed 1), every flit delivered
-mesh 4x4 noise, 1 in 1,000     145 flits and 502 sideband words damaged (seed 1), every flit delivered
-============================== ======================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 24 48 28
+
+   * - Run
+     - Result
+     - Measured by
+   * - link, 12 tests
+     - 12 passed on every seed
+     - ``make test-link``
+   * - mesh 8x8, 4 tests
+     - 4 passed
+     - ``make test-full-mesh``
+   * - mesh 8x8 zero_load
+     - 3h + 2 cycles for h = 1 to 14, so 3 cycles per hop and 44 corner to corner
+     - ``make test-full-mesh``
+   * - mesh 8x8 stream
+     - 400 flits of one VC over one hop in 406 cycles
+     - ``make test-full-mesh``
+   * - mesh 8x8 random
+     - 48,423 flits delivered of 48,423 expected, snoops included
+     - ``make test-full-mesh``
+   * - mesh 8x8 noise, 1 in 10,000
+     - 61 flits and 227 sideband words damaged (seed 1), every flit delivered
+     - ``make test-full-mesh``
+   * - mesh 4x4 noise, 1 in 1,000
+     - 145 flits and 502 sideband words damaged (seed 1), every flit delivered
+     - the 4x4 ``tb_mesh`` with ``+test=noise +ynk_flit_err=1000 +ynk_sb_err=1000``
 
 The latency is counted from the cycle in which a flit sits in the source
 NI's output register to the cycle in which it sits in the destination NI's
-input register, so the 14 hops from (0,0) to (7,7) take 44 cycles, the
-architecture's budget.
+input register, so the 14 hops from (0,0) to (7,7) take 44 cycles.
 
 Verilator emits separate code for each router instance, so the 8x8 model is
-about 240 MB of C++ and took 26 minutes to compile with two jobs and
+about 240 MB of C++ and takes about 26 minutes to compile with two jobs and
 ``-CFLAGS -O1``. The 4x4 model compiles in about six minutes and runs the
 same tests.

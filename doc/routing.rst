@@ -372,14 +372,10 @@ A message from (1,2) to (1,4) carries number 8. It climbs through (0,2),
 through (2,0), the column x = 3 and (2,4) to (1,4).
 
 The top-level tests of tree routing are described in the testbench chapter.
-On the 2x2 mesh (``make test-top``, seed 1) every one of them passes, with
-every message delivered once at its own destination and no drop logged. Every
-commit of ``tree_repart`` and ``tree_renumber`` took 74 cycles by
-RECONF_CYCLES. On the 8x8 mesh (``make test-full-top``, seed 1, on the RTL
-before the target NI drain exclusion, which tree routing does not use)
-every one of them passes. The commits of ``tree_repart`` took 74, 85 and 94
-cycles, and those of ``tree_renumber`` 74, 277 and 315 cycles, the last two
-with 711 and 1,233 C_REQ messages waiting in the NIs.
+The table gives their results for seed 1 on the 2x2 mesh (``make test-top``)
+and the 8x8 mesh (``make test-full-top``). In every test each message is
+delivered once at its own destination, and no drop is logged. The commit
+times are read from RECONF_CYCLES.
 
 .. list-table::
    :header-rows: 1
@@ -403,3 +399,10 @@ with 711 and 1,233 C_REQ messages waiting in the NIs.
    * - ``tree_tile_reset``
      - pass, 13 messages
      - pass, 28 messages
+   * - ``tree_repart``, cycles per commit
+     - 74 each
+     - 74, 85 and 94
+   * - ``tree_renumber``, cycles per commit
+     - 74 each
+     - 74, 277 and 315, the last two with 711 and 1,233 C_REQ messages
+       waiting in the NIs
