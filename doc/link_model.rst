@@ -107,7 +107,7 @@ Cycle  Transmitter                                      Receiver
 =====  ===============================================  ========================
 
 The entry released in cycle 5 shows in ``tx_free`` from cycle 6, so the ack
-loop is the architecture's five cycles. The retry buffer table (eight entries,
+loop is five cycles. The retry buffer table (eight entries,
 4-bit sequence numbers) and the credit counter are modelled in full. The ack
 timeout is 8 cycles. The model covers a replay while new flits join the tail
 and the buffer wraps, and a CRC error on the last flit of such a replay (a
@@ -139,8 +139,8 @@ The models are reduced. You should know what they do not show:
 Decisions
 ---------
 
-The architecture leaves these points open. The models use the choices below,
-and the RTL must make the same ones.
+The models settle the points below, and the RTL must make the same
+choices.
 
 #. A received good flit is classified by ``(seq - expected) mod 16``: zero is
    the expected flit, 1 to 7 is a gap, and 8 to 15 is a duplicate, which is
@@ -222,6 +222,6 @@ Model                         States       Time         Result
 ``ynk_link_pipe.m``           1,390,951    47 s         pass
 ============================  ===========  ===========  ======
 
-These figures were produced by ``dv/murphi/run.sh`` with rumur 2025.02.02,
-with two verifier threads. The times include the liveness check.
-Before each fix, the model failed as described in its counterexample.
+The figures come from ``make model`` (``dv/murphi/run.sh``) with rumur
+2025.02.02 and two verifier threads. The times include the liveness
+check.
