@@ -410,7 +410,7 @@ match is therefore registered with the header, the next grant of a tile is
 promoted from the registered release, and the miss level is raised from the
 registered reclaim, as described above. You time the unit with
 ``make synth-target-ni`` (full size, CTRL_INDEX 0, slow corner, before
-placement). On the current RTL it gives the following figures.
+placement). It gives the following figures.
 
 .. list-table::
    :header-rows: 1
@@ -429,8 +429,8 @@ placement). On the current RTL it gives the following figures.
 
 The worst register path runs through the promotion of the next grant into
 the resend lookup and the partition counts. The paths from ``hdr_src_x_reg``
-and ``hdr_src_y_reg`` and into ``u_grant/miss_level_reg`` have not been
-reported separately on this RTL.
+and ``hdr_src_y_reg`` and into ``u_grant/miss_level_reg`` are not reported
+separately.
 
 The port path includes the 625 ps input delay of ``cfg_quota``.
 

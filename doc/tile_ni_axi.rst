@@ -238,7 +238,7 @@ Injection stamp
 
 Every M_REQ header carries in STAMP the network time at which the packet was
 loaded into the output register, in ticks of 128 cycles modulo 256. The
-routers rank M_REQ heads by the age that the stamp gives (see the router
+routers grade M_REQ heads by the age that the stamp gives (see the router
 chapter). The tick is the ``net_tick`` input of the tile NI, which its router
 counts from the end of ``rst_n``. It equals the tick in every other router, and
 a tile reset does not make the requests look older or younger. A resend with GRANTED = 1
