@@ -10,8 +10,7 @@ controller, the trees and the target NI nodes, and each router and tile NI
 node sits in its tile (``ynk_tile``) next to the router and NI it configures.
 ``ynk_cfg_fabric`` puts the tree and all the tile nodes together for the unit
 testbench and for synthesis of the configuration system alone. The register map
-and the event codes are given in the interface chapter. This chapter explains
-how the blocks use them.
+and the event codes are given in the interface chapter.
 
 Structure
 ---------
@@ -218,10 +217,7 @@ not from the RTL. The bound checker ``ynk_cfg_chk`` asserts the APB protocol,
 the start-up timing, one tree operation at a time, stop bits that only
 accumulate during a sequence, and the log bound.
 
-.. code-block:: sh
-
-   verilator --binary --timing --assert -Wno-fatal -j 2 -f dv/unit/cfg/tb_cfg.f \
-     --top-module tb_cfg -Mdir build/cfg -o tb_cfg && build/cfg/tb_cfg
+You run it with ``make test-cfg``.
 
 .. list-table::
    :header-rows: 1
@@ -279,5 +275,5 @@ accumulate during a sequence, and the log bound.
      - WIN_LIMIT_HI and WIN_LIMIT_LO written one at a time keep each other
      - pass
 
-The target NI node does not see its target NI's reset, so STATUS bit 4 of a
-target NI node reads 0. The fabric needs an input for it.
+The fabric has no input for a target NI's reset, so STATUS bit 4 of a target
+NI node reads 0.

@@ -4,9 +4,8 @@ Tile network interface
 The tile network interface (tile NI, ``ynk_tile_ni``) connects one tile to the
 L port of its router. It contains the AXI side (``ynk_tni_axi``), three
 coherence stream ingresses, three stream egresses, the broadcast and
-acknowledgement unit, the injection stage and the eject buffers. This chapter
-covers the wrapper, the stream side and the broadcast unit. The AXI side is
-described in the chapter "Tile NI, AXI side".
+acknowledgement unit, the injection stage and the eject buffers. The AXI side
+is described in the chapter "Tile NI, AXI side".
 
 .. code-block:: text
 
@@ -542,23 +541,13 @@ field layouts and the LBDR equations, not from the RTL. The bound checker
 ``ynk_tile_ni_chk`` runs in every test, and the event fields are checked for
 one rejection of each kind, a stale ack and a truncation.
 
-Build and run it from the repository root:
-
-.. code-block:: sh
-
-   verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-       -f dv/unit/tni/ynk_tile_ni_tb.f --top-module ynk_tile_ni_tb \
-       -Mdir build/tni/obj -o tni_tb
-   build/tni/obj/tni_tb
-
-The same tests pass when every flop starts from a random value. Build with
-``--x-assign unique --x-initial unique`` and run with
-``+verilator+rand+reset+2``.
-
-``make test-tni`` builds and runs it at full size, and ``make
+You run it with ``make test-tni`` at full size and with ``make
 test-tni_narrow`` at DATA_WIDTH 64 and FLIT_WIDTH 192 (defines
 ``TB_DATA_WIDTH`` and ``TB_FLIT_WIDTH``), where each beat has 8 TKEEP bits.
-The random start has been run at full size only.
+
+At full size the same tests also pass when every flop starts from a random
+value. Build with ``--x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2``. The narrow build has not been run that way.
 
 .. list-table:: Tests
    :header-rows: 1
