@@ -1350,6 +1350,10 @@ Where requests meet
      - Delivered in the order sent. A snoop reaches every member in the
        order its source sent it. Messages of different classes, or from
        different sources, arrive in any order.
+   * - Snoops from several tiles that need one tree port of a router.
+     - Order free. The router lets the snoop with the oldest stamp take the
+       port first, among those that can take a port in that cycle, so a
+       far tile's snoops get the same share of the port as a near tile's.
    * - A request and a reconfiguration.
      - Requests are held at packet boundaries while the sequence runs.
        Window, controller enable and member checks are repeated at every
