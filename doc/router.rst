@@ -485,15 +485,15 @@ Take a 64-member partition in which every tile keeps its eight snoops in
 flight, each snoop three flits long. The worst-case completion of a snoop,
 also an estimate, is made up as follows.
 
-=============================================== ============ =================================
+=============================================== ============ ==========================================
 Part                                            Cycles       Arithmetic
-=============================================== ============ =================================
+=============================================== ============ ==========================================
 tree leaf link, the busiest snoop port          2,520        63 x 8 snoops x 5 cycles
 path of the last copy at zero load              44           15 routers x 2 + 14 links x 1
-ack by the tile                                 32           as in the reconfiguration budget
+ack by the tile                                 32           assumed, as in the reconfiguration budget
 ack back to the snooper                         89           44 at zero load + 45 flits ahead
 total                                           2,685
-=============================================== ============ =================================
+=============================================== ============ ==========================================
 
 Every L output also ejects each snoop once, 63 x 8 x 3 = 1,512 flits, plus
 the 8 x 63 = 504 acks of its own tile's snoops, about 2,020 cycles at one flit
