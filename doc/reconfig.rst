@@ -265,8 +265,8 @@ one saturated step gives the totals below, all within the 2,000 cycles.
      - 986
 
 DRAIN_TIMEOUT resets to 1,536 cycles, 87 cycles above the longest step of the
-table (a saturated snoop step), so the sequence commits at every load above
-without a change by firmware.
+table (a saturated snoop step), so the sequence commits at every load of the
+tables above without a change by firmware.
 
 Snoop load
 ~~~~~~~~~~
