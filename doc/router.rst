@@ -589,7 +589,9 @@ event, and neither is on the grant path.
 
 The ports that a snoop head asks to take are chosen from registers in the
 same way: the set still to do, the registered credit and owner state of each
-port and the count of tails in the snoop VC.
+port and the count of tails in the snoop VC. The acquisition compares only the
+registered 6-bit snoop ages of the asking inputs, which adds one AND-OR level
+to the least-recently-acquired pick.
 
 The drop decision of an NI flit that arrives into an empty VC is the one
 drop that cannot be registered, because the NI flit reaches the router only
