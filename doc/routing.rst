@@ -196,15 +196,14 @@ exported member bit is set and the router is not the snoop's source. A copy is
 not made toward a router of another partition or through a port whose DOM C bit
 is clear, and the drop is logged as for a unicast.
 
-A broadcast head acquires the C_SNP output VC of every port in its set in one
-cycle or none of them, and only when every port in the set has credits for a
-whole packet (``YNK_MAX_PKT_FLITS``, or ``VC_DEPTH`` if smaller). One broadcast
-per router acquires per cycle, round robin over the inputs. Each copy then
-departs when its port grants, and the input slot is freed when the last copy
-has left. Partial acquisition would let two broadcasts that cross at one
-router each hold a port that the other needs, and acquiring without room for
-the whole packet lets two opposing broadcasts at adjacent routers each fill
-the other's buffer, so both rules are needed to avoid deadlock.
+A broadcast head takes the C_SNP output VC of a port only when that VC is
+free and has credits for a whole packet (``YNK_MAX_PKT_FLITS``, or
+``VC_DEPTH`` if smaller). Once the whole packet is in its input VC, the head
+takes the ports of its set that have room and takes the others later. Before
+that it takes every port of its set in one cycle or none of them. One
+broadcast acquires per router per cycle, the one with the oldest snoop first.
+The input slot is freed when the last copy has left. The router chapter gives
+the acquisition rules in full and the reasons they avoid deadlock.
 
 Configurations
 --------------
