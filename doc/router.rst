@@ -276,8 +276,8 @@ Ungraded heads beside graded ones
 When a graded request meets a request of another class with the same rank
 above the grade, only the aged bit decides, and requests with equal aged bits
 take turns. An old M_REQ head never holds back an M_RSP head by its grade, and
-an old C_RSP head never holds back a C_REQ head, so every class keeps its
-turns beside a stream of graded heads.
+an old C_RSP head never holds back a C_REQ or C_SNP head, so every class keeps
+its turns beside a stream of graded heads.
 
 Take an ungraded head (M_RSP beside M_REQ, or C_REQ beside C_RSP) that
 requests an output in every cycle, with no other input sending its class to
