@@ -534,8 +534,11 @@ real AXI side. A flit-level router model on the L port holds the NI's
 injected flits in VC_DEPTH-deep VCs, returns credits as it drains them and
 reports ``rtr_rx_empty``, and it sends packets to the NI against its own
 credit counters. It drives ``net_tick`` from a counter of its own that, like
-the router's, starts at the end of ``rst_n``. Bus-functional models drive the three slave streams and take
-the three master streams with random back-pressure. Expected flits, beats and
+the router's, starts at the end of ``rst_n``, and it checks the STAMP of every
+coherence head against that count. The head reaches the model at most two
+cycles after it is loaded, so the stamp must be the tick of the present cycle
+or of two cycles before. Bus-functional models drive the three slave streams
+and take the three master streams with random back-pressure. Expected flits, beats and
 local messages come from reference functions in the testbench that follow the
 field layouts and the LBDR equations, not from the RTL. The bound checker
 ``ynk_tile_ni_chk`` runs in every test, and the event fields are checked for
