@@ -186,6 +186,8 @@ load. The budget below is a worst case under these assumptions:
   VC holds at most one packet (3 flits) ahead of their last flit.
 * Links see bit errors at the rate of the requirements (one per 10,000
   flits).
+* The snoops in flight stay within the snoop load given at the end of this
+  section.
 
 The figures use D = 44 cycles, the zero-load time from the farthest source to
 a destination port (15 routers at 2 cycles and 14 links at 1), and an overhead
