@@ -187,7 +187,7 @@ load. The budget below is a worst case under these assumptions:
 * Links see bit errors at the rate of the requirements (one per 10,000
   flits).
 * The snoops in flight stay within the snoop load given at the end of this
-  section.
+  chapter.
 
 The figures use D = 44 cycles, the zero-load time from the farthest source to
 a destination port (15 routers at 2 cycles and 14 links at 1), and an overhead
@@ -270,31 +270,6 @@ DRAIN_TIMEOUT resets to 1,536 cycles, 87 cycles above the longest step of the
 table (a saturated snoop step), so the sequence commits at every load of the
 tables above without a change by firmware.
 
-Snoop load
-~~~~~~~~~~
-
-The snoop step is the one that limits the load. It takes 5 × (*m* - 1) × *n*
-+ 189 cycles (44 + 24 + 32 + 89 as in the table), and two limits apply:
-
-* The step must finish within the reset DRAIN_TIMEOUT of 1,536 cycles, so
-  (*m* - 1) × *n* must be at most 269.
-* The sequence must finish within 2,000 cycles, 660 - 234 = 426 of which go to
-  the other steps, so the step may take 1,574 cycles and (*m* - 1) × *n* may be
-  at most 277.
-
-The 2,000-cycle figure therefore holds while (*m* - 1) × *n* is at most 269
-snoops. That allows 4 snoops in flight per member in a 64-member partition,
-and the full 8 in a partition of up to 34 members. At snoop saturation of a
-64-member partition (every tile keeps 8 snoops in flight) the leaf link alone
-needs 63 × 8 × 5 = 2,520 cycles, the step takes about 2,709 cycles and
-aborts at the reset DRAIN_TIMEOUT. With a longer DRAIN_TIMEOUT the sequence
-would take about 3,135 cycles. These are upper estimates, because they count
-every snoop in flight as still on its way to the leaf.
-
-To reconfigure a large partition under heavy snoop traffic, lower the snoop
-load before you write RECONF_CMD, or start the sequence again after an
-abort.
-
 The requirements name two loads. Under uniform random traffic at 0.3 flits per
 node per cycle no domain class converges on one port, but the memory requests
 of every tile converge on eight controller ports, so the M_REQ step is taken
@@ -338,3 +313,28 @@ configuration checker gives the busiest link of a case under uniform load
 These figures are a budget that the reconfiguration-under-load test must
 confirm by reading RECONF_CYCLES. The top-level test ``reconf_load`` does so,
 and its figures are among the measured results of the testbench chapter.
+
+Snoop load
+~~~~~~~~~~
+
+The snoop step is the one that limits the load. It takes 5 × (*m* - 1) × *n*
++ 189 cycles (44 + 24 + 32 + 89 as in the table), and two limits apply:
+
+* The step must finish within the reset DRAIN_TIMEOUT of 1,536 cycles, so
+  (*m* - 1) × *n* must be at most 269.
+* The sequence must finish within 2,000 cycles, 660 - 234 = 426 of which go to
+  the other steps, so the step may take 1,574 cycles and (*m* - 1) × *n* may be
+  at most 277.
+
+The 2,000-cycle figure therefore holds while (*m* - 1) × *n* is at most 269
+snoops. That allows 4 snoops in flight per member in a 64-member partition,
+and the full 8 in a partition of up to 34 members. At snoop saturation of a
+64-member partition (every tile keeps 8 snoops in flight) the leaf link alone
+needs 63 × 8 × 5 = 2,520 cycles, the step takes about 2,709 cycles and
+aborts at the reset DRAIN_TIMEOUT. With a longer DRAIN_TIMEOUT the sequence
+would take about 3,135 cycles. These are upper estimates, because they count
+every snoop in flight as still on its way to the leaf.
+
+To reconfigure a large partition under heavy snoop traffic, lower the snoop
+load before you write RECONF_CMD, or start the sequence again after an
+abort.
