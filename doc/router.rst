@@ -645,10 +645,11 @@ tests for fairness, age escalation, M_REQ grades, an M_RSP head beside
 graded heads, speculative cancel, network
 priority and its starvation bound, drain priority and all-or-none
 acquisition. In ``broadcast_rare_asker`` inputs 0 and 4 ask to acquire only
-in every seventh cycle, beside input 1 that asks in every cycle, all with
-snoop heads of one age, and no input
+in every seventh cycle, beside input 1 that asks in every cycle, and no input
 may lose more acquisitions in a row than the router has other inputs (five in
-the testbench's six-port allocator).
+the testbench's six-port allocator). The testbench drives every snoop age and
+every C_RSP grade at 0, so it checks the least-recently-acquired tie rule but
+not the age order or the C_RSP grade.
 
 ``dv/unit/router`` drives every port of an HAS_M router at (3, 3). Real link
 transmitters and receivers stand in for the neighbours' ends of the links.
