@@ -706,7 +706,7 @@ Result                                                 Figure          Measured 
 ====================================================== =============== ============================
 ``ack_behind_blocked_snoop``, 60 acks leave within     68 cycles       ``make test-router``
 ``ack_behind_blocked_snoop``, 60 acks leave within     181 cycles      ``make test-router_small``
-``snoop_flood`` on the 4x4 mesh, every copy of 256     770 cycles      ``make test-mesh``
+``snoop_flood`` on the 4x4 mesh, every copy of 256     769 cycles      ``make test-mesh``
 snoops delivered within
 ====================================================== =============== ============================
 
