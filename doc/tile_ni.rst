@@ -4,9 +4,8 @@ Tile network interface
 The tile network interface (tile NI, ``ynk_tile_ni``) connects one tile to the
 L port of its router. It contains the AXI side (``ynk_tni_axi``), three
 coherence stream ingresses, three stream egresses, the broadcast and
-acknowledgement unit, the injection stage and the eject buffers. This chapter
-covers the wrapper, the stream side and the broadcast unit. The AXI side is
-described in the chapter "Tile NI, AXI side".
+acknowledgement unit, the injection stage and the eject buffers. The AXI side
+is described in the chapter "Tile NI, AXI side".
 
 .. code-block:: text
 
@@ -90,7 +89,7 @@ Every stream port set ``s_<c>_*`` and ``m_<c>_*`` exists for ``c`` in
      - in
      - 8
      - Network time of the own router in ticks of 128 cycles, written into
-       the STAMP field of every M_REQ head
+       the STAMP field of every M_REQ and coherence head
    * - ``cfg_route``
      - in
      - 112
@@ -244,6 +243,9 @@ definitions (``YNK_HC_*``).
      - TID of the first beat, or the snoop tag for C_SNP
    * - TUSER, TDEST
      - As sent on the first beat
+   * - STAMP
+     - ``net_tick`` in the cycle in which the head is loaded into the
+       injection output register
    * - KEEP0, KEEP1
      - TKEEP of the first and second data beat, zero when absent
    * - SNP_TAG
@@ -262,6 +264,8 @@ Under tree routing the destination's number is not registered. It is looked
 up in the node's active table, and the first-hop port computed from it, in
 the cycle the head is loaded into the injection output register, so a message
 held across a renumbering leaves with its new number.
+The stamp is taken in the same cycle, so a message held by a stop or by
+back-pressure ages only from the cycle in which it enters the network.
 A data flit carries its beat's TDATA in payload bits [DATA_WIDTH-1:0].
 
 Receiving coherence messages
@@ -530,30 +534,23 @@ real AXI side. A flit-level router model on the L port holds the NI's
 injected flits in VC_DEPTH-deep VCs, returns credits as it drains them and
 reports ``rtr_rx_empty``, and it sends packets to the NI against its own
 credit counters. It drives ``net_tick`` from a counter of its own that, like
-the router's, starts at the end of ``rst_n``. Bus-functional models drive the three slave streams and take
-the three master streams with random back-pressure. Expected flits, beats and
+the router's, starts at the end of ``rst_n``, and it checks the STAMP of every
+coherence head against that count. The head reaches the model at most two
+cycles after it is loaded, so the stamp must be the tick of the present cycle
+or of two cycles before. Bus-functional models drive the three slave streams
+and take the three master streams with random back-pressure. Expected flits, beats and
 local messages come from reference functions in the testbench that follow the
 field layouts and the LBDR equations, not from the RTL. The bound checker
 ``ynk_tile_ni_chk`` runs in every test, and the event fields are checked for
 one rejection of each kind, a stale ack and a truncation.
 
-Build and run it from the repository root:
-
-.. code-block:: sh
-
-   verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-       -f dv/unit/tni/ynk_tile_ni_tb.f --top-module ynk_tile_ni_tb \
-       -Mdir build/tni/obj -o tni_tb
-   build/tni/obj/tni_tb
-
-The same tests pass when every flop starts from a random value. Build with
-``--x-assign unique --x-initial unique`` and run with
-``+verilator+rand+reset+2``.
-
-``make test-tni`` builds and runs it at full size, and ``make
+You run it with ``make test-tni`` at full size and with ``make
 test-tni_narrow`` at DATA_WIDTH 64 and FLIT_WIDTH 192 (defines
 ``TB_DATA_WIDTH`` and ``TB_FLIT_WIDTH``), where each beat has 8 TKEEP bits.
-The random start has been run at full size only.
+
+At full size the same tests also pass when every flop starts from a random
+value. Build with ``--x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2``. The narrow build has not been run that way.
 
 .. list-table:: Tests
    :header-rows: 1
