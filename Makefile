@@ -121,10 +121,14 @@ test-link:
 # runs lose. The 8x8 mesh is in test-full because of its build time.
 MESH_RUN = $(VERILATOR) $(SIM_FLAGS) -fno-inline -f dv/unit/mesh/tb_mesh.f --top-module tb_mesh
 
+# The random load of the mesh testbench is capped by the busiest channel of its routes
+MESH_PEAK = $(PYTHON) dv/config/ynk_cfgcheck.py --mesh-bench
+
 test-mesh:
-	@$(SUITE) mesh -- bash -c "$(MESH_RUN) $(addprefix -MAKEFLAGS ,$(QUICK_OPT)) -GMESH_X=4 -GMESH_Y=4 -Mdir $(BUILD)/mesh4 -o tb_mesh \
-	  > $(BUILD)/mesh4.log 2>&1 && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 \
-	  && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000"
+	@$(SUITE) mesh -- bash -c "peak=\$$($(MESH_PEAK) 4x4) && echo \"busiest channel \$$peak\" \
+	  && $(MESH_RUN) $(addprefix -MAKEFLAGS ,$(QUICK_OPT)) -GMESH_X=4 -GMESH_Y=4 -Mdir $(BUILD)/mesh4 -o tb_mesh \
+	  > $(BUILD)/mesh4.log 2>&1 && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 \$$peak \
+	  && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000 \$$peak"
 
 test-cfg:
 	@rm -f $(COVER_DATA)/cfg.dat
@@ -200,9 +204,10 @@ test-full:
 	@$(PYTHON) dv/test_summary.py mesh8 top8 top8_noise
 
 test-full-mesh:
-	@$(SUITE) mesh8 -- bash -c "$(MESH_RUN) -Mdir $(BUILD)/mesh8 -o tb_mesh > $(BUILD)/mesh8.log 2>&1 \
-	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 \
-	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000"
+	@$(SUITE) mesh8 -- bash -c "peak=\$$($(MESH_PEAK) 8x8) && echo \"busiest channel \$$peak\" \
+	  && $(MESH_RUN) -Mdir $(BUILD)/mesh8 -o tb_mesh > $(BUILD)/mesh8.log 2>&1 \
+	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 \$$peak \
+	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000 \$$peak"
 
 test-full-top:
 	@$(SUITE) top8 -- env MESH_X=8 MESH_Y=8 KNOWN_SUITE=top8 JOBS=$(VJOBS) TEST_JOBS=$(TJOBS) \

@@ -346,6 +346,24 @@ def mixed_load_of_xy():
 
 
 @test
+def mesh_bench_load_of_xy():
+    # Under XY, link (0,3) N carries unicasts from the 32 tiles of rows 0 to 3 to the 4 tiles
+    # above it in column 0, their line requests to controllers 2 and 3, the responses of the
+    # 4 controllers of rows 1 and 3 to those 4 tiles, and the snoops of the 60 tiles below
+    # that tree edge
+    mesh = Mesh(8, 8)
+    snoop = 1.0 / 512
+    router, port, flits = ynk_cfgcheck.heaviest(
+        ynk_cfgcheck.endpoint_load(mesh, reset_config(mesh), 1.0, 1.0 / 32, snoop))
+    expected = (32 * 4 * (1 - snoop) * 31 / 32 / 63 + 32 * 2 * (1 - snoop) / 32 / 8
+                + 4 * 4 / 64 + 60 * snoop)
+    assert (mesh.coord(router), port) == ((0, 3), PORT_N), (mesh.coord(router), port)
+    assert abs(flits - expected) < 1e-9, (flits, expected)
+    assert ynk_cfgcheck.mesh_bench_peak(8, 8) == "+peak_link=%d +peak_at=(0,3)N" % round(
+        1000 * expected)
+
+
+@test
 def quadrants_take_xy():
     # In a 4x4 partition under XY, link (1,0) E carries the 2 sources west of it in row 0
     # to the 8 members east of it

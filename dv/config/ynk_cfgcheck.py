@@ -544,6 +544,67 @@ def mix_load(mesh, config, rate, memory_share=0.0):
     return load
 
 
+def endpoint_load(mesh, config, rate, memory_share, snoop_share):
+    """Flits per cycle on every channel, as {(router, port): flits}, when every tile and every
+    controller offers rate flits per cycle, as the mesh testbench does. A tile sends a
+    snoop_share of its flits as broadcasts on the spanning tree, a memory_share of the rest
+    to uniformly random controllers on M_REQ, and the rest to uniformly random other tiles.
+    A controller sends all of its flits to uniformly random tiles on M_RSP."""
+    checker = Checker(mesh, config)
+    hosts = mesh.controllers()
+    tiles = range(mesh.tiles)
+    load = {}
+
+    def add(channel, flits):
+        load[channel] = load.get(channel, 0.0) + flits
+
+    def follow(bundles, source, inject, dest, dst_m, flits, part=None):
+        add((source, inject), flits)
+        for hop in checker.route(bundles, source, dest, dst_m, part):
+            add(hop, flits)
+        add((dest, M if dst_m else L), flits)
+
+    # Replicate each snoop flit once on every tree channel away from its source
+    def spread(source, flits):
+        add((source, L_IN), flits)
+        pending = [(source, None)]
+        while pending:
+            here, in_port = pending.pop()
+            if here != source:
+                add((here, L), flits)
+            for port in MESH:
+                if (config.tree[here] >> port) & 1 and port != in_port:
+                    add((here, port), flits)
+                    pending.append((checker.step(here, port), REVERSE[port]))
+
+    unicast = rate * (1.0 - snoop_share)
+    for source in tiles:
+        part = config.part[source]
+        spread(source, rate * snoop_share)
+        for host in hosts:
+            follow(config.mem_route, source, L_IN, host, 1, unicast * memory_share / len(hosts))
+        for dest in tiles:
+            if dest != source:
+                follow(config.dom_route, source, L_IN, dest, 0,
+                       unicast * (1.0 - memory_share) / (mesh.tiles - 1), part)
+    for host in hosts:
+        for dest in tiles:
+            follow(config.mrsp_route, host, M_IN, dest, 0, rate / mesh.tiles)
+    return load
+
+
+def mesh_bench_peak(size_x, size_y):
+    """Busiest channel of the mesh testbench's random load on the reset routes, as the
+    plusargs that the testbench takes, in thousandths of a flit per cycle per flit offered."""
+    mesh = Mesh(size_x, size_y)
+    config = reset_config(mesh)
+    load = endpoint_load(mesh, config, 1.0, 1.0 / 32, 1.0 / (8 * mesh.tiles))
+    router, port, flits = heaviest(load)
+    x, y = mesh.coord(router)
+    return "+peak_link=%d +peak_at=(%d,%d)%s" % (round(1000 * flits), x, y,
+                                                 NAME[port].replace(" ", "_"))
+
+
 def heaviest(load):
     """Busiest channel of a load map, as (router, port, flits)."""
     (router, port), flits = max(load.items(), key=lambda item: (item[1], -item[0][0], -item[0][1]))
@@ -552,7 +613,7 @@ def heaviest(load):
 
 def main():
     parser = argparse.ArgumentParser(description="Check the routing configuration of APB sequences.")
-    parser.add_argument("files", nargs="+", help="APB write sequences (.apb)")
+    parser.add_argument("files", nargs="*", help="APB write sequences (.apb)")
     parser.add_argument("--max-errors", type=int, default=20)
     parser.add_argument("--uniform", type=float, metavar="RATE",
                         help="also print the heaviest domain link of each partition under "
@@ -560,7 +621,16 @@ def main():
     parser.add_argument("--memory", type=float, metavar="PERCENT",
                         help="with --uniform, also print the busiest channel of the mesh when "
                              "PERCENT of those flits are line requests to the controllers")
+    parser.add_argument("--mesh-bench", metavar="XxY",
+                        help="print the busiest channel of the mesh testbench's random load "
+                             "on the reset routes of an XxY mesh, as its plusargs")
     args = parser.parse_args()
+    if args.mesh_bench:
+        size_x, size_y = (int(size) for size in args.mesh_bench.split("x"))
+        print(mesh_bench_peak(size_x, size_y))
+        return 0
+    if not args.files:
+        parser.error("no APB write sequences named")
     passed = failed = 0
     for path in args.files:
         print("checking %s" % path)

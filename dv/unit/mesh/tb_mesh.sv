@@ -571,18 +571,38 @@ module tb_mesh #(
   // flits at the end of the window, as in the top-level load tests.
   localparam int BACKLOG_LIMIT = 16;
 
+  // Fraction of a link that the busiest channel may carry at the offered load
+  localparam int LINK_MARGIN_PER_MILLE = 500;
+
   task automatic test_random(string name, int cycles, bit with_bcast, bit need_noise);
     int start = errors;
     int warmup = 1000;
-    int per_mille = 300;
+    int target = 300;
+    int per_mille;
+    int peak = 0;
+    int cap;
+    string peak_at = "unnamed";
     int sampled_max = 0;
     int backlog;
     int endpoint;
     real offered;
     real accepted;
     real delivered;
-    void'($value$plusargs("load_rate=%d", per_mille));
+    void'($value$plusargs("load_rate=%d", target));
     void'($value$plusargs("load_window=%d", cycles));
+    void'($value$plusargs("peak_at=%s", peak_at));
+
+    // Cap the load by the busiest channel that the configuration checker found
+    if (!$value$plusargs("peak_link=%d", peak) || peak <= 0) begin
+      error("no +peak_link from the configuration checker (dv/config/ynk_cfgcheck.py --mesh-bench)");
+      finish_test(name, start);
+      return;
+    end
+    cap = (LINK_MARGIN_PER_MILLE * 1000) / peak;
+    per_mille = (target < cap) ? target : cap;
+    $display("test %s: busiest channel %s carries %0d.%03d flits per cycle per flit offered, so %0d.%03d of a link allows %0d.%03d",
+             name, peak_at, peak / 1000, peak % 1000, LINK_MARGIN_PER_MILLE / 1000,
+             LINK_MARGIN_PER_MILLE % 1000, cap / 1000, cap % 1000);
     $display("test %s: %0d.%03d flits per endpoint per cycle offered open loop, %0d endpoints,",
              name, per_mille / 1000, per_mille % 1000, E);
     $display("  %0d cycles of warm-up and %0d measured, snoops %0d", warmup, cycles, with_bcast);
@@ -618,8 +638,9 @@ module tb_mesh #(
              accepted, delivered);
     $display("  source queues at the end %0d flits at most (endpoint %0d), %0d sampled, limit %0d",
              backlog, endpoint, sampled_max, BACKLOG_LIMIT);
-    if (per_mille == 300 && offered < 0.3 - 3.0 / cycles)
-      error($sformatf("offered load %.4f below 0.3", offered));
+    if (offered < per_mille / 1000.0 - 3.0 / cycles)
+      error($sformatf("offered load %.4f below %0d.%03d", offered, per_mille / 1000,
+                      per_mille % 1000));
     if (window_accepted + E * BACKLOG_LIMIT < window_offered)
       error($sformatf("%0d flits accepted of %0d offered", window_accepted, window_offered));
     if (backlog > BACKLOG_LIMIT)
