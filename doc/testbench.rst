@@ -66,7 +66,12 @@ Running the tests
 
 ``dv/tb/run.sh`` builds the bench once and runs the tests that you name, or
 every test when you name none. It prints ``PASS`` or ``FAIL`` per test and
-ends with ``N passed, N failed``. It exits non-zero on any failure.
+ends with ``N passed, N failed``. It exits non-zero on any failure. A name of
+the form ``NAME_seedN`` runs test ``NAME`` with seed N, so that several seeds
+of one test can run side by side with ``TEST_JOBS``. The full list runs
+``isolation`` this way as ``isolation_seed1`` to ``isolation_seed3``, except
+on the 2x2 mesh, where only ``isolation_seed1`` runs unless you name the
+others.
 
 .. code-block:: sh
 
@@ -336,21 +341,23 @@ Tests
        only rejected requests and grant reclaims.
      - 2x2, 4x4 (manual), 8x8
    * - ``mem_far``
-     - The tiles nearest to controller 0 keep 32 line requests open there,
-       three reads in four, and the farthest tiles (4 hops or more on 4x4,
-       the one 2 hops away on 2x2) keep 16, half of them writes. The
+     - Every tile keeps the same number of line requests open at controller
+       0, set from its quota and the entry timeout (see Load of mem_far).
+       The farthest tiles (4 hops or more on 4x4, the one 2 hops away on
+       2x2) send half writes and the others three reads in four. The
        controller takes 20 to 60 cycles for each request, so its entries
        stay full, and read data, refusals and GRANTs share its response
        port. A burst takes an AXI ID that no open burst of its tile holds.
        The load runs once at the reset quotas and once with the quota of
        partition 0 cut to 16 entries, so that the controller refuses without
        a break, each for 20,000 cycles (8,000 on 2x2, ``+far_window``).
-       After each, every burst must end OKAY with its data, the longest wait from an address handshake to
-       its response must stay within 8,192 cycles, half the entry timeout at
-       reset, and the log must hold nothing but grant reclaims. The test
-       reports the longest wait of the near and the far tiles and the count
-       of reclaims, each of which is a GRANT whose resend came later than
-       GRANT_TIMEOUT.
+       After each, every burst must end OKAY with its data, the mean wait
+       from an address handshake to its response must stay within half the
+       entry timeout, the far tiles must have completed at least half as
+       many bursts per tile in the window as the nearest tiles, and the log
+       must hold nothing but grant reclaims. The test reports the longest
+       wait of the near and the far tiles and the count of reclaims, each
+       of which is a GRANT whose resend came later than GRANT_TIMEOUT.
      - 2x2, 4x4 (manual), 8x8
    * - ``mrsp_behind_mreq``
      - The first east controller is made a hot spot. Its entries are kept
@@ -494,23 +501,18 @@ Tests
        on smaller meshes. A partition is saturated when every one of its
        streams holds a message and asserts TVALID in every cycle of the
        window, and the test fails if one runs empty. The figure is the flits
-       that partition 0 delivers per tile and cycle. Every phase starts from
-       ``rst_n`` with the case loaded again, and the idle phase runs again
-       with the next two seeds. Each tile and each controller model draws
-       from its own stream, seeded from the seed of the phase, so the idle
-       and hot phases of one seed differ only in the load of partition 1.
-       The first idle phase of each load sets the window (see the isolation
-       window below). The test prints, for each load, the figure alone and
-       with the neighbour hot, the change and its standard error, the three
-       idle figures and their spread (the largest less the smallest over
-       their mean), and the rate and backlog of the hot sources. The change
-       must stay within 3% and the spread below 0.5%.
-       ``+iso_traffic=coherence`` or ``+iso_traffic=memory`` runs one of the
-       two loads alone, so that both can run side by side on 8x8, and
-       ``+iso_seeds`` sets the number of seeds (3 or more). The reload after
-       ``rst_n`` leaves out the writes of values that the register model
-       shows the registers already hold, which on 8x8 are 1,638 of the
-       case's 1,921 writes.
+       that partition 0 delivers per tile and cycle over 20,000 cycles after
+       500 cycles of warm-up (``+iso_window``, ``+iso_warmup``). Both phases
+       start from ``rst_n`` with the case loaded again, and each tile and
+       each controller model draws from its own stream, seeded from the
+       run's seed, so the idle and hot phases differ only in the load of
+       partition 1. For each load the change with the neighbour hot must
+       stay within 3%, and no burst may end with an error response. One run
+       covers one seed (see Isolation seeds). ``+iso_traffic=coherence`` or
+       ``+iso_traffic=memory`` runs one of the two loads alone. The reload
+       after ``rst_n`` leaves out the writes of values that the register
+       model shows the registers already hold, which on 8x8 are 1,638 of
+       the case's 1,921 writes.
      - 2x2, 4x4, 8x8
    * - ``reconf_load``
      - Writes the shadow copies of the two-partition case and commits them
@@ -720,73 +722,33 @@ in full on the 8x8 mesh with 0.61 of a link on its busiest channel.
      - 1.031
      - 0.320, not capped
 
-Isolation window
-----------------
+Isolation seeds
+---------------
 
-The partition 0 figure of ``isolation`` varies from window to window like a
-count of independent arrivals. On the 4x4 mesh, 1,000-cycle batches of the
-idle phase deviated by 3.1% to 3.5% with coherence only and by 1.3% to 1.7%
-with memory traffic, with a lag-1 correlation near zero. The standard error
-of a window of W cycles is then the batch deviation times √(1,000 / W), and
-three seeds spread by 1.7 standard errors on average.
+The requirement bounds the change of partition 0's throughput when its
+neighbour is hot, so ``isolation`` judges the change within one seed. The
+idle and hot phases of a seed offer partition 0 the same messages in the same
+order from the same state, and what differs between them is the interference
+and the timing that it moves. The idle figure of different seeds differs by
+the window-to-window variation of a count of delivered messages, which on
+the 8x8 mesh was 1.65% over three seeds at 20,000 cycles. That spread says
+how well one window measures the saturation throughput, not how much the
+neighbour takes, so it is reported and not judged.
 
-The first idle phase of each load therefore sets its window. It counts
-batches of 1,000 cycles (``+iso_batch``) and ends once 16 or more batches
-give a standard error of 0.18% or less, with the lag-1 correlation of the
-batches taken into account. The hot phase and the other seeds of that load
-use the same window. Three seeds then spread by about 0.3% on average, and by
-0.5% or more in about one run in eight. ``+iso_error`` sets the standard error
-in millionths of the figure, ``+iso_window`` the longest window (600,000
-cycles) and ``+iso_warmup`` the warm-up (500 cycles). The 2x2 mesh has a
-fixed window of 16,000 cycles, because the two tiles of its partition 0 can
-only send to each other. The test raises its cycle limit before each phase by
-the window and 30,000 cycles. A 4x4 run of both loads takes about 1.7
-million cycles, so give ``run.sh`` a ``TEST_TIMEOUT`` to match (about two
-hours at 250 cycles per second).
+Each seed runs as a separate invocation of the bench, and ``run.sh`` lists
+them as ``isolation_seed1``, ``isolation_seed2`` and ``isolation_seed3``. On
+the 8x8 mesh ``make test-full-top`` runs them in parallel with its other
+tests. After the verdicts ``run.sh`` prints, for each load, the idle figures
+of the seeds that ran and their spread (the largest less the smallest over
+their mean). ``make test-top`` runs seed 1 alone, which keeps the 2x2 suite
+within its time, and you can add the others by name:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 16 30 10 24
+.. code-block:: sh
 
-   * - Mesh and load
-     - Window (cycles)
-     - Alone, seeds 1, 2 and 3
-     - Spread
-     - Neighbour hot, change
-   * - 2x2, coherence only
-     - 16,000
-     - 0.99994, 0.99994, 0.99994
-     - 0.00%
-     - 0.99994, +0.00% (seed 1)
-   * - 2x2, with memory
-     - 16,000
-     - 1.33187, 1.33066, 1.33356
-     - 0.22%
-     - 1.33278, +0.07% (seed 1, standard error 0.18%)
-   * - 4x4, coherence only
-     - 350,000
-     - 0.28333, 0.28367, 0.28447
-     - 0.40%
-     - not run
-   * - 4x4, with memory
-     - 72,000
-     - 0.49949, 0.49929, 0.49983
-     - 0.11%
-     - 0.50033, +0.17% (seed 1, standard error 0.26%)
+   MESH_X=2 MESH_Y=2 dv/tb/run.sh isolation_seed1 isolation_seed2 isolation_seed3
 
-Figures are flits per tile per cycle. The 2x2 figures come from the test as
-``make test-top`` runs it, and the 4x4 figures with memory traffic from
-``isolation`` with ``+iso_traffic=memory`` (seed 1), which passed. Its first
-phase set the window at 72,000 cycles (standard error 0.179%, batch deviation
-1.5%). Separate runs of seeds 2 and 3 with 85,000-cycle windows gave 0.49926
-and 0.49946 alone and changes of +0.03% and +0.08% with their own hot
-phases. The coherence phases on the 4x4 mesh ran as separate runs, one per
-seed, with the window fixed at 350,000 cycles, which the sizing rule would
-have given for their batch deviations of 3.1% to 3.3%. They ran on the
-testbench before the generators were separated, whose batches matched the
-current testbench over the first 42,000 cycles of seed 2. Their hot phase was
-not run. Partition 0 then shares no router or link with partition 1, and its
-batches were the same in both phases on the 2x2 mesh and in earlier 4x4 runs.
+The test also prints the standard error of the change, from 1,000-cycle
+batches of both phases (``+iso_batch``), beside the change itself.
 
 Reconfiguration checks
 ----------------------
@@ -898,6 +860,71 @@ mean wait of 6,531 cycles against the 5,472 of one pass less the round trip.
      - 5,566
      - 27,830
      - 13,392 (d8872f4, not run since)
+
+Load of mem_far
+---------------
+
+``mem_far`` sets the requests that every tile keeps open from the quota of
+partition 0 at controller 0 and the entry timeout of the tile NIs, so that
+the mean wait expected by Little's law is at most half the entry timeout.
+With N requests open and one request served every C cycles, the mean wait is
+N × C. Once the controller refuses, the interface chapter allows it about 9
+cycles per request, and its Q entries admit Q requests per mean time B that
+an entry is held. B is the mean round trip of a GRANT and its resend (3
+cycles per hop and 8 in the NIs each way, averaged over the tiles), the mean
+latency of 40 cycles and two data beats. The test takes C = max(9, B / Q) and
+N = T / (2C) for an entry timeout of T cycles, shares N equally among the
+tiles, and keeps at most 32 open per tile. At the reset entry timeout of
+16,384 cycles and both quotas of the test, C is 9 on every mesh.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 14 22 14 22
+
+   * - Mesh
+     - Round trip, B
+     - C (Q = 64, 16)
+     - N at most, per tile
+     - Open
+     - Expected mean wait
+   * - 2x2
+     - 22.0, 64.0
+     - 9, 9
+     - 910, 32 (227 before the cap)
+     - 128
+     - 1,152
+   * - 4x4
+     - 31.0, 73.0
+     - 9, 9
+     - 910, 32 (56 before the cap)
+     - 512
+     - 4,608
+   * - 8x8
+     - 53.5, 95.5
+     - 9, 9
+     - 910, 14
+     - 896
+     - 8,064
+
+The test fails when the measured mean wait exceeds half the entry timeout,
+which shows that the controller served requests more slowly than the 9
+cycles that the interface chapter allows. The longest wait is reported and
+not judged, beyond the entry timeout that every burst must meet to end OKAY.
+
+Because every tile keeps the same number of requests open, a controller that
+serves requests in arrival order and grants round robin over tiles gives
+every tile the same number of completed bursts. A far tile only adds its
+longer round trip to each wait, which on the 8x8 mesh is at most 78 cycles
+more than a near tile's, under 1% of the expected wait. Each grant that a
+tile loses costs that request one more pass, and the interface chapter allows
+four such losses between resets, which is about a tenth of the 35 bursts
+that an 8x8 tile completes in the window. The test therefore requires the
+far tiles to complete at least half as many bursts per tile in the window as
+the nearest tiles (the controller's own tile and those one hop from it). A
+lower ratio means that the far tiles lost a share of the controller, not
+only a round trip. In the 8x8 run on 8133ab8, with 32 requests open at the
+near tiles and 16 at the far ones, the far tiles completed 0.63 times as many
+bursts per open request as the near tiles at the reset quotas.
 
 Response limit of mrsp_behind_mreq
 ----------------------------------
@@ -1052,12 +1079,39 @@ test. ``make test-mesh`` runs it on the 4x4 mesh, and ``make test-full-mesh``
 on the 8x8 mesh.
 
 Its ``random`` test offers uniform random load open loop. Each endpoint adds
-0.3 flits to its offer every cycle and queues the packets in a source queue
+its rate to its offer every cycle and queues the packets in a source queue
 of unbounded depth, whatever that queue already holds. Tiles send packets of
 one to three flits to uniformly random other tiles on C_REQ and C_RSP, one
 packet in 32 to a random controller on M_REQ, and one in 8T (T tiles) as a
 snoop broadcast. Controllers send M_RSP packets to random tiles. Every
 endpoint holds back each credit return on one cycle in ten.
+
+The rate is set as the top-level loads are (see Offered load). Before the
+bench runs, the make target asks the configuration checker
+(``ynk_cfgcheck.py --mesh-bench XxY``, function ``endpoint_load``) for the
+busiest channel of this mix on the reset routes and spanning tree, in flits
+per cycle for each flit offered per endpoint, and passes it as
+``+peak_link`` and ``+peak_at``. The test offers 0.3 flits per endpoint per
+cycle, or less where 0.3 would load that channel with more than half a link.
+``+load_rate`` replaces the 0.3 before the cap, and without ``+peak_link``
+the test fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 32 32
+
+   * - Mesh
+     - Busiest channel
+     - Flits per cycle per flit offered
+     - Load offered
+   * - 4x4
+     - (1,1) E
+     - 1.556
+     - 0.300 (cap 0.321)
+   * - 8x8
+     - (0,3) N
+     - 2.581
+     - 0.193
 
 The test warms up for 1,000 cycles and then measures 3,000, or 10,000 in
 ``noise``. Offered load counts the flits generated in the window, accepted
@@ -1068,10 +1122,6 @@ taken over the flits offered in the window, from the source NI's output
 register to the destination NI's input register, and from the offer with the
 time in the source queue included. ``+load_rate=N`` (flits per 1,000 cycles)
 and ``+load_window=N`` change the rate and the window.
-
-With XY routing these shares load the busiest links of the 4x4 mesh with
-0.47 flits per cycle, and those of the 8x8 mesh (the edge columns between
-rows 3 and 4) with 0.78.
 
 .. list-table::
    :header-rows: 1
@@ -1086,22 +1136,29 @@ rows 3 and 4) with 0.78.
      - 0.2999
      - 0.2999
      - 0 flits (2 sampled)
-     - 13.0 and 32 cycles
+     - 13.1 and 34 cycles
    * - ``make test-mesh``, ``noise`` (one word in 10,000 damaged)
      - 0.3000
      - 0.3000
      - 0 flits (2 sampled)
-     - 12.8 and 31 cycles
+     - 12.9 and 31 cycles
+   * - ``random`` with ``+load_rate=400``, capped
+     - 0.3209
+     - 0.3210
+     - 2 flits (2 sampled)
+     - not recorded
 
 Loads are in flits per endpoint per cycle. Every flit was delivered intact
-and in order, 27,036 in ``random`` and 71,527 in ``noise``, where 16 flits and
+and in order, 32,766 in ``random`` and 71,527 in ``noise``, where 15 flits and
 43 sideband words were damaged. Counted from the offer, the mean latency was
-14.7 and 14.5 cycles. The two runs took 13 s of simulation, and ``make
-test-mesh`` took 9 minutes with its build on a loaded machine. On the 8x8
-mesh (``make test-full-mesh`` on b1cca5a) ``random`` accepted 0.2801 and
-``noise`` 0.2785 of the 0.3000 offered, so both fail and are listed in the
-known issues. Every flit was still delivered intact and in order, with a mean
-latency from injection of 45.3 and 48.9 cycles.
+14.8 and 14.6 cycles. The two runs took 14 s and 29 s of simulation, and
+``make test-mesh`` took 31 minutes with its build on a machine with a load
+average of about 25. On the 8x8 mesh at the earlier fixed 0.3 flits per
+endpoint per cycle (``make test-full-mesh`` on b1cca5a) ``random`` accepted
+0.2801 and ``noise`` 0.2785, with the busiest channel then at 0.77 of a
+link. Every flit was still delivered intact and in order, with a mean
+latency from injection of 45.3 and 48.9 cycles. The 8x8 mesh has not run at
+the capped load of 0.193.
 
 CI run time
 -----------

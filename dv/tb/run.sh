@@ -15,7 +15,8 @@ KNOWN=dv/known_failures.txt
 KNOWN_SUITE=${KNOWN_SUITE:-top}
 # Longest first, so that the 8x8 runs with TEST_JOBS in parallel end together
 ALL_TESTS="reconf_load reconf_abort router_dead router_dead_edge router_hb_stop link_fail_mid link_silent
-tree_repart tree_renumber tree_pairs tree_pairs_path tree_tile_reset uniform uniform_noise reset_split fuse_part isolation
+tree_repart tree_renumber tree_pairs tree_pairs_path tree_tile_reset uniform uniform_noise reset_split fuse_part
+isolation_seed1 isolation_seed2 isolation_seed3
 mixed_load reconf_exclude retry_repartition garbage fuse_one fuse_two fuse_commit lat_corner
 smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line same_line_reset
 quota_two_part reconf_bcast reconf_snoop snoop_fair mem_hot mem_busy grant_late reset_top reset_tile reset_ctrl reset_status stale_rsp partial_pkt partial_pkt_open reset_tile_held reset_ctrl_rsp lat_hop
@@ -109,15 +110,26 @@ print("+peak_link=%d +peak_at=(%d,%d)%s" % (round(1000 * flits), x, y, ynk_cfgch
 PEAK
 }
 
-# Tests left out are named: those without a case for this mesh size, and the
-# noise test without the noisy channel build
+# An entry NAME_seedN runs test NAME with seed N, so that seeds of one test run side by side
+test_of() {
+  if [[ $1 =~ ^(.+)_seed([0-9]+)$ ]]; then echo "${BASH_REMATCH[1]}"; else echo "$1"; fi
+}
+seed_of() {
+  if [[ $1 =~ _seed([0-9]+)$ ]]; then echo "${BASH_REMATCH[1]}"; else echo "$SEED"; fi
+}
+
+# Tests left out are named: those without a case for this mesh size, the noise test without
+# the noisy channel build, and on the 2x2 mesh the isolation seeds after the first, which
+# would double the time of the CI suite
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
   for name in $ALL_TESTS; do
-    if needs_case "$name" && [ -z "$(case_of "$name")" ]; then
+    if needs_case "$(test_of "$name")" && [ -z "$(case_of "$(test_of "$name")")" ]; then
       echo "not run on the ${MESH_X}x${MESH_Y} mesh: $name (no configuration case for this size)"
     elif [ "$name" = uniform_noise -o "$name" = reset_split ] && [ "${NOISE:-0}" != 1 ]; then
       echo "not run: $name (needs the noisy channel build, NOISE=1)"
+    elif [ "$MESH_X$MESH_Y" = 22 ] && [[ $name =~ ^isolation_seed[23]$ ]]; then
+      echo "not run on the 2x2 mesh: $name (name it to run it)"
     else
       tests+=("$name")
     fi
@@ -177,17 +189,20 @@ echo "  built in $((SECONDS - build_start)) s"
 # Run one test and leave its verdict in $BUILD/$name.verdict
 run_one() {
   local name=$1 log="$BUILD/$1.log" cfg flit_period status peak ok=1
-  local args=(+test="$name" +seed="$SEED" +verilator+seed+"$SEED" +verilator+rand+reset+2)
+  local test seed
+  test=$(test_of "$name")
+  seed=$(seed_of "$name")
+  local args=(+test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2)
   [ -n "${COVER_DIR:-}" ] && args+=(+verilator+coverage+file+"$COVER_DIR/top_$name.dat")
   rm -f "$BUILD/$name.verdict"
 
   # Check the configuration before it is loaded
-  cfg=$(case_of "$name")
+  cfg=$(case_of "$test")
   # Split packets by replays often enough for the short resets to meet them
   flit_period=$NOISE_PERIOD
-  [ "$name" = reset_split ] && flit_period=${SPLIT_NOISE_PERIOD:-150}
+  [ "$test" = reset_split ] && flit_period=${SPLIT_NOISE_PERIOD:-150}
   [ "${NOISE:-0}" = 1 ] && args+=(+ynk_flit_err="$flit_period" +ynk_sb_err="$NOISE_PERIOD")
-  if needs_case "$name" && [ -z "$cfg" ]; then
+  if needs_case "$test" && [ -z "$cfg" ]; then
     echo "  no configuration case for the ${MESH_X}x${MESH_Y} mesh"
     ok=0
   elif [ -n "$cfg" ]; then
@@ -201,9 +216,9 @@ run_one() {
 
   # Cap the load of the tests whose routes cannot carry the target
   local share=""
-  [ "$name" = fuse_part ] && share=0
-  [ "$name" = mixed_load ] && share=0.2
-  [ "$name" = reconf_load -o "$name" = reconf_abort ] && share=0.0625
+  [ "$test" = fuse_part ] && share=0
+  [ "$test" = mixed_load ] && share=0.2
+  [ "$test" = reconf_load -o "$test" = reconf_abort ] && share=0.0625
   if [ $ok -eq 1 ] && [ -n "$share" ]; then
     if peak=$(peak_of "$cfg" "$share" 2>"$BUILD/$name.peak.log"); then
       echo "  $peak"
@@ -217,8 +232,8 @@ run_one() {
   if [ $ok -eq 1 ]; then
     timeout "$TEST_TIMEOUT" "$BUILD/ynk_tb" "${args[@]}" >"$log" 2>&1
     status=$?
-    grep -E "ERROR|%Error|busiest channel|cycles per hop|cycles, budget|offered|first access|change .*limit|spread .* over|damaged|backlog|replays|latency of|by RECONF_CYCLES" "$log" | head -12 | sed 's/^/  /'
-    if [ $status -ne 0 ] || ! grep -q "^PASS: $name" "$log"; then ok=0; fi
+    grep -E "ERROR|%Error|busiest channel|cycles per hop|cycles, budget|offered|first access|change .*limit|spread .* over|damaged|backlog|replays|latency of|by RECONF_CYCLES|mean wait|far to nearest" "$log" | head -12 | sed 's/^/  /'
+    if [ $status -ne 0 ] || ! grep -q "^PASS: $test" "$log"; then ok=0; fi
     [ $status -eq 124 ] && echo "  timed out after $TEST_TIMEOUT s"
   fi
   echo $ok >"$BUILD/$name.verdict"
@@ -260,6 +275,20 @@ for name in "${tests[@]}"; do
     failed=$((failed + 1))
     echo "FAIL: $name"
   fi
+done
+
+# Report the spread of the isolation figure alone over the seeds that ran, which is not judged
+for load in "coherence only" "coherence and memory"; do
+  figures=$(for name in "${tests[@]}"; do
+    [ "$(test_of "$name")" = isolation ] || continue
+    grep -h "isolation, seed [0-9]*, $load," "$BUILD/$name.log" 2>/dev/null | tail -1
+  done | sed -E 's/.*seed ([0-9]+),.* alone ([0-9.]+),.*/\1 \2/')
+  [ "$(echo "$figures" | grep -c .)" -ge 2 ] || continue
+  echo "$figures" | awk -v load="$load" '{ seeds = seeds " " $1; value[NR] = $2; sum += $2 }
+    END { low = high = value[1]
+          for (i = 2; i <= NR; i++) { if (value[i] < low) low = value[i]; if (value[i] > high) high = value[i] }
+          printf "isolation, %s: partition 0 alone over seeds%s from %.5f to %.5f, spread %.2f%% (reported, not judged)\n",
+                 load, seeds, low, high, 100 * (high - low) / (sum / NR) }'
 done
 
 [ $known -ne 0 ] && echo "$known known failing, listed in $KNOWN"

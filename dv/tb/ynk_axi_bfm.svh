@@ -22,6 +22,8 @@ class axi_master;
   int issued;
   int completed;
   longint wait_longest;
+  longint wait_total;
+  int error_responses;
 
   function new(int tile_in, virtual ynk_axi_if vif_in, scoreboard sb_in);
     tile = tile_in;
@@ -213,10 +215,18 @@ class axi_master;
     vif.rready  = 1'b0;
   endfunction
 
+  function bit response_okay(axi_burst req);
+    foreach (req.rresp[beat]) if (req.rresp[beat] != `YNK_RESP_OKAY) return 0;
+    return 1;
+  endfunction
+
   function void finish(axi_burst req);
     req.done = 1;
     req.done_cycle = ynk_tb_cycle;
     if (req.done_cycle - req.addr_cycle > wait_longest) wait_longest = req.done_cycle - req.addr_cycle;
+    wait_total += req.done_cycle - req.addr_cycle;
+    if (req.write && req.bresp != `YNK_RESP_OKAY) error_responses++;
+    if (!req.write && !response_okay(req)) error_responses++;
     foreach (live[index]) begin
       if (live[index] == req) begin
         live.delete(index);

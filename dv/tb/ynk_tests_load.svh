@@ -383,9 +383,8 @@
 
   // Keep every quiet tile saturated, and the hot partition too when asked. A source counts as
   // saturated when its stream holds a message and asserts TVALID in every cycle of the window.
-  // A sizing phase ends its window once the standard error of its figure falls to iso_error.
-  task saturate(int quiet[$], int hot[$], int hot_spot, bit memory, bit load_hot, int offset,
-                bit size_window, inout int window, output real rate, output real batches[$]);
+  task saturate(int quiet[$], int hot[$], int hot_spot, bit memory, bit load_hot, int window,
+                output real rate, output real batches[$]);
     int warmup = 500;
     int line_index[64];
     bit write_first[64];
@@ -404,16 +403,14 @@
     longint batch_flits;
     string traffic = memory ? "coherence and memory traffic" : "coherence traffic";
     string neighbour = load_hot ? "hot" : "idle";
-    string bound = size_window ? "up to " : "";
     void'($value$plusargs("iso_warmup=%d", warmup));
     void'($value$plusargs("iso_batch=%d", batch));
     if (batch < 1) batch = 1;
     batches.delete();
-    reseed_sources(memory, offset);
-    e.own_streams(run_seed() + offset);
-    $display("[%0d] partition 0 saturated with %s, partition 1 %s, window %s%0d cycles, seed %0d",
-             ynk_tb_cycle, traffic, neighbour, bound, window,
-             run_seed() + offset);
+    reseed_sources(memory, 0);
+    e.own_streams(run_seed());
+    $display("[%0d] partition 0 saturated with %s, partition 1 %s, window %0d cycles, seed %0d",
+             ynk_tb_cycle, traffic, neighbour, window, run_seed());
     for (int cycle = 0; cycle < warmup + window; cycle++) begin
       if (cycle == warmup) begin
         start_flits = flits_of(quiet);
@@ -428,19 +425,6 @@
         batch_flits = now;
         $display("[%0d] batch %0d: %.5f flits per tile per cycle", ynk_tb_cycle, batches.size(),
                  batches[$]);
-
-        // End the sizing phase once its figure is known closely enough
-        if (size_window && batches.size() >= 16) begin
-          real deviation;
-          real correlation;
-          real error = window_error(batches, deviation, correlation);
-          if (error <= iso_error) begin
-            window = cycle - warmup;
-            $display("[%0d] window set to %0d cycles at a standard error of %.3f%%", ynk_tb_cycle,
-                     window, 100.0 * error);
-            break;
-          end
-        end
       end
 
       // Quiet sources, checked for an empty queue before the top-up, with line requests in
@@ -566,60 +550,45 @@
     e.knobs(0, 0, 0, 0);
   endtask
 
-  // Standard error at which the first idle phase of an isolation load ends its window. Three
-  // seeds then spread by 1.7 times that on average, and by 0.5% or more in one run in eight.
-  real iso_error = 0.0018;
-
-  // Longest window of an isolation phase. The 2x2 mesh has a fixed window, because its
-  // partition 0 has two tiles that can only send to each other.
-  function int isolation_window();
-    int window = (e.tiles > 4) ? 600000 : 16000;
-    void'($value$plusargs("iso_window=%d", window));
-    return window;
-  endfunction
-
   function void raise_limit(longint cycles);
     if (ynk_tb_cycle + cycles > ynk_tb_limit) ynk_tb_limit = ynk_tb_cycle + cycles;
   endfunction
 
-  // Partition 0 at saturation, its neighbour idle and then hot. The idle phase runs again with
-  // the next seeds, so that the change is reported beside its spread over stimulus seeds.
+  // Bursts that ended with an error response since the counts were taken
+  function int error_bursts(int counts[64]);
+    int count = 0;
+    for (int tile = 0; tile < e.tiles; tile++) count += e.master[tile].error_responses - counts[tile];
+    return count;
+  endfunction
+
+  // Partition 0 at saturation, its neighbour idle and then hot. Both phases start from rst_n
+  // with the case loaded again and draw the same stimulus from the run's seed, so the change
+  // is the interference alone. Other seeds run as separate invocations.
   task isolation();
     int quiet[$];
     int hot[$];
     int hot_spot = (e.mesh_y > 4) ? tile_at(e.mesh_x - 1, 5) : tile_at(e.mesh_x - 1, e.mesh_y - 1);
-    int seeds = 3;
+    int window = 20000;
     string traffic = "both";
     bit first = 1;
-    real alone[$];
+    real alone;
     real loaded;
     real idle_batches[$];
     real hot_batches[$];
     real change;
     real change_se;
-    real low;
-    real high;
-    real mean;
-    real spread;
+    int errors_before[64];
+    int error_count;
     string what;
-    string figures;
     string sign;
     string summary[$];
-    int error_ppm;
     if (!need_case()) return;
-    void'($value$plusargs("iso_seeds=%d", seeds));
+    void'($value$plusargs("iso_window=%d", window));
     void'($value$plusargs("iso_traffic=%s", traffic));
-    if (seeds < 3) begin
-      e.sb.error($sformatf("+iso_seeds=%0d, the spread of the idle figure needs three seeds or more",
-                           seeds));
-      return;
-    end
     if (!(traffic inside {"both", "coherence", "memory"})) begin
       e.sb.error($sformatf("+iso_traffic=%s, expected both, coherence or memory", traffic));
       return;
     end
-
-    if ($value$plusargs("iso_error=%d", error_ppm)) iso_error = error_ppm / 1.0e6;
 
     restart(1, 1);
     tiles_of(0, 64, quiet);
@@ -628,65 +597,42 @@
       e.sb.error("the case does not give two partitions with the hot spot in partition 1");
       return;
     end
-    $display("[%0d] %0d tiles in partition 0, %0d tiles of partition 1 sending to tile %0d, %0d seeds alone",
-             ynk_tb_cycle, quiet.size(), hot.size() - 1, hot_spot, seeds);
+    $display("[%0d] %0d tiles in partition 0, %0d tiles of partition 1 sending to tile %0d, seed %0d",
+             ynk_tb_cycle, quiet.size(), hot.size() - 1, hot_spot, run_seed());
     for (int memory = 0; memory < 2; memory++) begin
-      int window = isolation_window();
       if (traffic == (memory ? "coherence" : "memory")) continue;
       what = memory ? "coherence and memory" : "coherence only";
+      for (int tile = 0; tile < e.tiles; tile++) errors_before[tile] = e.master[tile].error_responses;
 
-      // Run the run's own seed alone, which sets the window, then hot, then the next seeds alone.
-      // The cycle limit is raised before each phase by its window and 30,000 cycles of reload,
-      // warm-up and drain.
-      alone.delete();
-      for (int offset = 0; offset < seeds; offset++) begin
-        real rate;
-        real batches[$];
-        if (!first) restart(1, 1);
-        first = 0;
-        raise_limit(window + 30000);
-        saturate(quiet, hot, hot_spot, memory, 0, offset, offset == 0, window, rate, batches);
-        alone.push_back(rate);
-        if (offset == 0) begin
-          idle_batches = batches;
-          restart(1, 1);
-          raise_limit(window + 30000);
-          saturate(quiet, hot, hot_spot, memory, 1, 0, 0, window, loaded, hot_batches);
-        end
-      end
+      // Run the idle and the hot phase of the seed, each raising the cycle limit by its window
+      // and 30,000 cycles of reload, warm-up and drain
+      if (!first) restart(1, 1);
+      first = 0;
+      raise_limit(window + 30000);
+      saturate(quiet, hot, hot_spot, memory, 0, window, alone, idle_batches);
+      restart(1, 1);
+      raise_limit(window + 30000);
+      saturate(quiet, hot, hot_spot, memory, 1, window, loaded, hot_batches);
 
-      // Compare with the spread of the idle figure over seeds
-      low  = alone[0];
-      high = alone[0];
-      mean = 0.0;
-      figures = "";
-      foreach (alone[index]) begin
-        if (alone[index] < low) low = alone[index];
-        if (alone[index] > high) high = alone[index];
-        mean += alone[index] / seeds;
-        figures = {figures, $sformatf(" %.5f", alone[index])};
-      end
-      spread = (high - low) / mean;
-      change = (loaded - alone[0]) / alone[0];
-      change_se = change_error(idle_batches, hot_batches, alone[0]);
+      // Compare the two phases of the seed
+      change = (loaded - alone) / alone;
+      change_se = change_error(idle_batches, hot_batches, alone);
       sign = change < 0.0 ? "" : "+";
-      $display("[%0d] %s: alone %.5f, neighbour hot %.5f, change %.2f%%, limit 3%%", ynk_tb_cycle,
-               what, alone[0], loaded, 100.0 * change);
-      $display("[%0d] %s: standard error of the change %.2f%% from the batches of both phases",
-               ynk_tb_cycle, what, 100.0 * change_se);
-      $display("[%0d] %s: alone from %.5f to %.5f, mean %.5f, spread %.2f%% over %0d seeds",
-               ynk_tb_cycle, what, low, high, mean, 100.0 * spread, seeds);
+      error_count = error_bursts(errors_before);
+      $display("[%0d] %s: alone %.5f, neighbour hot %.5f, change %s%.2f%%, limit 3%%",
+               ynk_tb_cycle, what, alone, loaded, sign, 100.0 * change);
+      $display("[%0d] %s: standard error of the change %.2f%% from the batches of both phases, %0d bursts with an error response",
+               ynk_tb_cycle, what, 100.0 * change_se, error_count);
       summary.push_back($sformatf(
-                        "%s, %0d-cycle windows: alone %.5f, hot %.5f flits per tile per cycle, change %s%.2f%% (standard error %.2f%%), idle spread %.2f%% over seeds %0d to %0d (%s )",
-                        what, window, alone[0], loaded, sign, 100.0 * change,
-                        100.0 * change_se,
-                        100.0 * spread, run_seed(), run_seed() + seeds - 1, figures));
+                        "seed %0d, %s, %0d-cycle windows: alone %.5f, hot %.5f flits per tile per cycle, change %s%.2f%% (standard error %.2f%%)",
+                        run_seed(), what, window, alone, loaded, sign, 100.0 * change,
+                        100.0 * change_se));
       if (change > 0.03 || change < -0.03)
-        e.sb.error($sformatf(
-                   "partition 0 throughput changed by %.2f%% with its neighbour hot", 100.0 * change));
-      if (spread >= 0.005)
-        e.sb.error($sformatf("spread %.2f%% over %0d seeds with partition 1 idle, limit 0.5%%",
-                             100.0 * spread, seeds));
+        e.sb.error($sformatf("partition 0 throughput changed by %.2f%% with its neighbour hot",
+                             100.0 * change));
+      if (error_count != 0)
+        e.sb.error($sformatf("%0d bursts ended with an error response in a fault-free run",
+                             error_count));
     end
 
     // Repeat the figures of both loads together

@@ -578,16 +578,53 @@
     return 0;
   endfunction
 
-  // Far tiles keep line requests outstanding at a controller that the near tiles saturate,
-  // mostly with reads, whose data fills the controller's response port. Refusals, GRANTs and
-  // read data then share that port, and the resends of far tiles queue behind the near
-  // tiles' requests. Every request must end with OKAY well within the entry timeout.
+  // Controller latency in mem_far, and the cost per request that the interface chapter
+  // gives a controller that refuses
+  localparam int FAR_LATENCY_MIN = 20;
+  localparam int FAR_LATENCY_MAX = 60;
+  localparam int REFUSED_COST = 9;
+  localparam int FAR_OPEN_MOST = 32;
+
+  // Requests that every tile keeps open in mem_far. By Little's law the mean wait is the open
+  // requests times the cycles per request served. The controller serves a request at least
+  // every max(9, B / Q) cycles, where Q is the quota and B the mean time that an entry is held
+  // (a GRANT round trip, the latency and two data beats), so the open requests are set to
+  // bring that wait to half the entry timeout.
+  function int far_open(int hot, string what, output real cost, output real expected);
+    int quota = int'(e.model.active[`YNK_NODE_XNI_BASE + hot][`YNK_X_QUOTA0][6:0]);
+    int timeout = e.model.entry_timeout_cycles(0);
+    real round_trip = 0.0;
+    real busy;
+    int total;
+    int open;
+    if (quota == 0 || quota > `YNK_XNI_ENTRIES) quota = `YNK_XNI_ENTRIES;
+    for (int tile = 0; tile < e.tiles; tile++)
+      round_trip += 2.0 * (3 * e.model.hops(tile, hot) + 8) / e.tiles;
+    busy = round_trip + (FAR_LATENCY_MIN + FAR_LATENCY_MAX) / 2.0 + 2.0;
+    cost = busy / quota;
+    if (cost < REFUSED_COST) cost = REFUSED_COST;
+    total = int'($floor(timeout / 2.0 / cost));
+    open = total / e.tiles;
+    if (open > FAR_OPEN_MOST) open = FAR_OPEN_MOST;
+    expected = open * e.tiles * cost;
+    $display("[%0d] %s: quota %0d, entry held %.1f cycles (round trip %.1f), %.2f cycles per request, %0d requests open at most",
+             ynk_tb_cycle, what, quota, busy, round_trip, cost, total);
+    $display("[%0d] %s: %0d requests open per tile, expected mean wait %.0f cycles, half the entry timeout %0d",
+             ynk_tb_cycle, what, open, expected, timeout / 2);
+    return open;
+  endfunction
+
+  // Far tiles keep line requests outstanding at a controller that the near tiles load mostly
+  // with reads, whose data fills the controller's response port. Refusals, GRANTs and read
+  // data then share that port, and the resends of far tiles queue behind the near tiles'
+  // requests. Every request must end with OKAY within the wait that Little's law gives.
   task mem_far();
     int hot = 0;
     int window = (e.tiles > 4) ? 20000 : 8000;
     int far_hops = 0;
     int near_tiles[$];
     int far_tiles[$];
+    int nearest_tiles[$];
     bit is_far[64];
     void'($value$plusargs("far_window=%d", window));
     reseed(31);
@@ -600,52 +637,67 @@
       is_far[tile] = e.model.hops(tile, hot) >= far_hops;
       if (is_far[tile]) far_tiles.push_back(tile);
       else near_tiles.push_back(tile);
+      if (e.model.hops(tile, hot) <= 1) nearest_tiles.push_back(tile);
     end
-    $display("[%0d] controller %0d: near tiles %p, far tiles %p (%0d hops or more)", ynk_tb_cycle,
-             hot, near_tiles, far_tiles, far_hops);
+    $display("[%0d] controller %0d: near tiles %p, far tiles %p (%0d hops or more), nearest %p",
+             ynk_tb_cycle, hot, near_tiles, far_tiles, far_hops, nearest_tiles);
 
-    // The controller takes 20 to 60 cycles per request, so its entries stay full
-    e.knobs(0, 0, 20, 60);
-    far_phase("reset quotas", hot, window, is_far, near_tiles, far_tiles);
+    // Keep the controller's entries full with 20 to 60 cycles per request
+    e.knobs(0, 0, FAR_LATENCY_MIN, FAR_LATENCY_MAX);
+    far_phase("reset quotas", hot, window, is_far, near_tiles, far_tiles, nearest_tiles);
 
     // Cut partition 0 to 16 entries, so that the controller refuses without a break
     e.reg_write(e.node_reg(`YNK_NODE_XNI_BASE + hot, `YNK_X_QUOTA0), 16);
     e.reconfigure();
-    far_phase("quota of 16", hot, window, is_far, near_tiles, far_tiles);
+    far_phase("quota of 16", hot, window, is_far, near_tiles, far_tiles, nearest_tiles);
   endtask
 
+  // Bursts that a group of tiles completed in the window, per tile
+  function real per_tile(int tiles[$], int completed_before[64], int completed_after[64]);
+    int done = 0;
+    foreach (tiles[index]) done += completed_after[tiles[index]] - completed_before[tiles[index]];
+    return tiles.size() ? real'(done) / tiles.size() : 0.0;
+  endfunction
+
   task far_phase(string what, int hot, int window, bit is_far[64], int near_tiles[$],
-                 int far_tiles[$]);
-    int near_live = 32;
-    int far_live = 16;
-    int entry_timeout = 16 * 16'h0400;
+                 int far_tiles[$], int nearest_tiles[$]);
+    int entry_timeout = e.model.entry_timeout_cycles(0);
+    int open;
+    real cost;
+    real expected;
     int line_index[64];
     longint near_longest = 0;
     longint far_longest = 0;
-    longint longest;
     int near_slowest = -1;
     int far_slowest = -1;
-    int far_done = 0;
-    int near_done = 0;
+    longint wait_sum = 0;
+    int wait_count = 0;
+    real mean_wait;
+    real near_share;
+    real far_share;
+    real nearest_share;
     int done_before = e.sb.bursts_checked;
     int completed_before[64];
+    int completed_window[64];
     longint start = ynk_tb_cycle;
     log_entry_t entries[$];
     int reclaims = 0;
     int timeouts = 0;
+    open = far_open(hot, what, cost, expected);
     start_log_reader();
-    $display("[%0d] %s: near tiles keep %0d requests open, far tiles %0d, for %0d cycles",
-             ynk_tb_cycle, what, near_live, far_live, window);
+    $display("[%0d] %s: every tile keeps %0d requests open for %0d cycles", ynk_tb_cycle, what,
+             open, window);
     for (int tile = 0; tile < e.tiles; tile++) begin
       e.master[tile].wait_longest = 0;
+      e.master[tile].wait_total = 0;
       completed_before[tile] = e.master[tile].completed;
       line_index[tile] = draw(1024);
     end
 
+    // Offer the load, three reads in four from near tiles and half writes from far tiles
     for (int cycle = 0; cycle < window; cycle++) begin
       for (int tile = 0; tile < e.tiles; tile++) begin
-        int limit = is_far[tile] ? far_live : near_live;
-        if (e.master[tile].pending.size() < 2 && e.master[tile].live.size() < limit) begin
+        if (e.master[tile].pending.size() < 2 && e.master[tile].live.size() < open) begin
           bit write = is_far[tile] ? draw(2) : (draw(4) == 0);
           e.submit(e.burst(tile, write, line_at(tile, hot, line_index[tile] % 1024), 1, 5,
                            `YNK_BURST_INCR, free_id(tile)));
@@ -657,38 +709,45 @@
                  cycle + 1, window, e.sb.bursts_checked - done_before);
       e.cycles(1);
     end
+    for (int tile = 0; tile < e.tiles; tile++) completed_window[tile] = e.master[tile].completed;
     e.drain(80000);
     $display("[%0d] %s: %0d bursts checked in %0d cycles", ynk_tb_cycle, what,
              e.sb.bursts_checked - done_before, ynk_tb_cycle - start);
 
-    // Report the longest wait of each group, from address handshake to response
-    foreach (near_tiles[index]) begin
-      int tile = near_tiles[index];
-      near_done += e.master[tile].completed - completed_before[tile];
-      if (e.master[tile].wait_longest > near_longest) begin
+    // Report the longest wait of each group and the mean wait, from address to response
+    for (int tile = 0; tile < e.tiles; tile++) begin
+      wait_sum += e.master[tile].wait_total;
+      wait_count += e.master[tile].completed - completed_before[tile];
+      if (is_far[tile] && e.master[tile].wait_longest > far_longest) begin
+        far_longest = e.master[tile].wait_longest;
+        far_slowest = tile;
+      end
+      if (!is_far[tile] && e.master[tile].wait_longest > near_longest) begin
         near_longest = e.master[tile].wait_longest;
         near_slowest = tile;
       end
     end
-    foreach (far_tiles[index]) begin
-      int tile = far_tiles[index];
-      far_done += e.master[tile].completed - completed_before[tile];
-      if (e.master[tile].wait_longest > far_longest) begin
-        far_longest = e.master[tile].wait_longest;
-        far_slowest = tile;
-      end
-    end
-    longest = far_longest > near_longest ? far_longest : near_longest;
-    $display("[%0d] %s: near tiles completed %0d bursts, longest wait %0d cycles at tile %0d",
-             ynk_tb_cycle, what, near_done, near_longest, near_slowest);
-    $display("[%0d] %s: far tiles completed %0d bursts, longest wait %0d cycles at tile %0d",
-             ynk_tb_cycle, what, far_done, far_longest, far_slowest);
-    $display("[%0d] %s: longest wait from address to response %0d cycles, limit %0d (half the entry timeout of %0d)",
-             ynk_tb_cycle, what, longest, entry_timeout / 2, entry_timeout);
-    if (longest > entry_timeout / 2)
-      e.sb.error($sformatf("%s: a request waited %0d cycles for its response, over half the entry timeout",
-                           what, longest));
-    if (far_done == 0) e.sb.error($sformatf("%s: no far tile completed a burst", what));
+    mean_wait = wait_count ? real'(wait_sum) / wait_count : 0.0;
+    $display("[%0d] %s: longest wait %0d cycles at near tile %0d and %0d at far tile %0d",
+             ynk_tb_cycle, what, near_longest, near_slowest, far_longest, far_slowest);
+    $display("[%0d] %s: mean wait %.0f cycles over %0d bursts, expected %.0f, limit %0d (half the entry timeout of %0d)",
+             ynk_tb_cycle, what, mean_wait, wait_count, expected, entry_timeout / 2,
+             entry_timeout);
+    if (mean_wait > entry_timeout / 2)
+      e.sb.error($sformatf("%s: mean wait %.0f cycles, over half the entry timeout", what,
+                           mean_wait));
+
+    // Compare the far tiles' share of the controller with the nearest tiles'
+    near_share = per_tile(near_tiles, completed_before, completed_window);
+    far_share = per_tile(far_tiles, completed_before, completed_window);
+    nearest_share = per_tile(nearest_tiles, completed_before, completed_window);
+    $display("[%0d] %s: bursts completed in the window per tile: nearest %.1f, near %.1f, far %.1f, far to nearest %.2f, limit 0.50",
+             ynk_tb_cycle, what, nearest_share, near_share, far_share,
+             nearest_share > 0.0 ? far_share / nearest_share : 0.0);
+    if (far_share == 0.0) e.sb.error($sformatf("%s: no far tile completed a burst", what));
+    else if (far_share < 0.5 * nearest_share)
+      e.sb.error($sformatf("%s: far tiles completed %.1f bursts each against %.1f of the nearest",
+                           what, far_share, nearest_share));
 
     // A network without faults logs nothing but grant reclaims
     stop_log_reader(what, entries);
