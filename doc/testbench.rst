@@ -750,6 +750,49 @@ within its time, and you can add the others by name:
 The test also prints the standard error of the change, from 1,000-cycle
 batches of both phases (``+iso_batch``), beside the change itself.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 12 14
+
+   * - Mesh and load
+     - Alone, seeds 1, 2 and 3
+     - Neighbour hot, seeds 1, 2 and 3
+     - Change, largest
+     - Idle spread
+   * - 2x2, coherence only
+     - 0.99995, 0.99995, 0.99995
+     - 0.99995, 0.99995, 0.99995
+     - 0.00%
+     - 0.00%
+   * - 2x2, with memory
+     - 1.33170, 1.33242, 1.32828
+     - 1.33258, 1.33320, 1.32915
+     - +0.07%
+     - 0.31%
+   * - 4x4, coherence only
+     - 0.28536, 0.28640, 0.28610
+     - 0.28536, 0.28640, 0.28610
+     - 0.00%
+     - 0.36%
+   * - 4x4, with memory
+     - 0.51010, 0.51011, 0.51010
+     - 0.50738, 0.50910, 0.50949
+     - −0.53%
+     - 0.00%
+
+Figures are flits per tile per cycle over 20,000-cycle windows, and every
+run passed with no error response. Seed 1 of the 2x2 mesh ran in ``make
+test-top``, and seeds 2 and 3 from the same binary with ``+test=isolation
++seed=N +verilator+seed+N +case=dv/tests/cases/two_rows_2x2.apb``. The 4x4
+figures come from ``MESH_X=4 MESH_Y=4 TEST_JOBS=2 dv/tb/run.sh
+isolation_seed1 isolation_seed2 isolation_seed3``, which also printed the
+spreads. Partition 0 of the 4x4 case shares no router or link with partition
+1 under coherence traffic alone, so its batches were the same in both
+phases. With memory traffic the 4x4 seeds gave the same idle figure to
+within 0.002%, although their 1,000-cycle batches deviated by about 1.4%.
+The cause has not been traced. A run took 88 s of processor time on 2x2 and
+220 to 242 s on 4x4.
+
 Reconfiguration checks
 ----------------------
 
@@ -926,6 +969,48 @@ only a round trip. In the 8x8 run on 8133ab8, with 32 requests open at the
 near tiles and 16 at the far ones, the far tiles completed 0.63 times as many
 bursts per open request as the near tiles at the reset quotas.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 16 16 16
+
+   * - Mesh and phase
+     - Bursts
+     - Mean wait (expected)
+     - Longest wait
+     - Far to nearest
+     - Grant reclaims
+   * - 2x2, reset quotas
+     - 3,149
+     - 330 (1,152)
+     - 558
+     - 0.82
+     - 0
+   * - 2x2, quota of 16
+     - 1,478
+     - 718 (1,152)
+     - 1,126
+     - 0.98
+     - 0
+   * - 4x4, reset quotas
+     - 8,123
+     - 1,299 (4,608)
+     - 2,648
+     - 0.89
+     - 0
+   * - 4x4, quota of 16
+     - 3,623
+     - 3,023 (4,608)
+     - 5,137
+     - 0.96
+     - 13
+
+Waits are in cycles from the address handshake to the response. The 2x2 run
+is from ``make test-top`` and the 4x4 run from ``MESH_X=4 MESH_Y=4
+dv/tb/run.sh mem_far`` (seed 1), and both passed with every burst OKAY. The
+quota of 16 served 0.17 and 0.16 bursts per cycle, about 6 cycles per
+request, and the 8x8 run on 8133ab8 served 0.12 (8.2 cycles), which at the
+new load would give a mean wait of about 7,350 cycles.
+
 Response limit of mrsp_behind_mreq
 ----------------------------------
 
@@ -1052,8 +1137,8 @@ second, so only some tests were run on it.
    * - partition 0 saturation throughput change, partition 1 hot
        (coherence only, then with memory traffic)
      - 3% at most
-     - 0.00%, +0.07% (seed 1), idle spreads 0.00% and 0.22% over three
-       seeds
+     - 0.00%, +0.07% at most over seeds 1 to 3, idle spreads 0.00% and
+       0.31%
      - 0.00% with coherence only at 20,000 cycles, idle spread 1.65% over
        three seeds (earlier form of the test), memory traffic not reported
    * - reconfiguration under load, RECONF_CYCLES (uniform load, then hot

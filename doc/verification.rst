@@ -89,7 +89,8 @@ Targets
        partition's saturation throughput changes by 3% or less, measured with
        and without its memory traffic
      - top ``isolation``
-     - not yet run
+     - within 3% on the 2x2 and 4x4 meshes over seeds 1 to 3, not run at
+       8x8 in its current form
    * - reconfiguration under load within 2,000 cycles, and within the drain
        budget for the uniform load and for a hot spot of each class
      - top ``reconf_load``
