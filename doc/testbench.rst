@@ -1369,6 +1369,13 @@ the load. ``make coverage`` gave the same 2933/2940 lines and 1366/1369
 branches over its data. The ``make test`` figure after the change is the
 before run with this suite replaced.
 
+With ``isolation`` run as one paired seed (``isolation_seed1``) and the load
+of ``mem_far`` set from the quota, ``make test-top`` passed 59 of 59 in
+1,196 s of elapsed time and 625 s of processor time, on a machine with a
+load average of about 15 to 25. ``isolation_seed1`` took 88 s of processor
+time, against the 178 s of the earlier form above, and ``mem_far`` 17 s, as
+the earlier form did in another 2x2 run on the same machine.
+
 Lint
 ~~~~
 
