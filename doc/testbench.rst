@@ -88,7 +88,7 @@ others.
      - Mesh size, 8 by 8 unless set. The build goes to ``build/tb_XxY``.
    * - ``SEED``
      - Seed of the test stimulus and of the random initial state, 1 unless
-       set.
+       set. An entry ``NAME_seedN`` uses its own seed N.
    * - ``JOBS``
      - Parallel compile jobs, 2 unless set.
    * - ``TEST_TIMEOUT``
