@@ -120,7 +120,7 @@ seed_of() {
 
 # Tests left out are named: those without a case for this mesh size, the noise test without
 # the noisy channel build, and on the 2x2 mesh the isolation seeds after the first, which
-# would double the time of the CI suite
+# would triple the time of that test in CI
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
   for name in $ALL_TESTS; do
