@@ -51,32 +51,25 @@ Failing tests
        are spent has not been traced.
    * - ``top8``
      - ``mem_far``
-     - The longest wait from address to response is 19,808 cycles (8133ab8),
-       over the test's limit of 8,192. By Little's law the 1,950 requests
-       that the test keeps open at 0.12 bursts per cycle wait about 16,000
-       cycles, so the test's load exceeds what a quota of 16 serves within
-       the entry timeout. The part of the wait that the design adds has not
-       been separated.
+     - The run on 8133ab8 kept about 1,950 requests open, waited up to 19,808
+       cycles and timed out 42 entries with the quota of 16. The load is now
+       set from the quota and the entry timeout (14 open per tile, 896 in
+       all), and that form has not run at 8x8.
    * - ``top8``
-     - ``isolation``
-     - The 3% limit is not resolved at 8x8, because the idle figure of
-       partition 0 spread 1.65% over three seeds with 20,000-cycle windows,
-       and windows long enough to bring it well below 1% take 9 to 14 hours.
-       That run also answered requests near controller 4 with SLVERR without
-       a fault. A target NI fault that fits was fixed (a GRANT held behind
-       refusals), and the 8x8 run has not been repeated.
+     - ``isolation_seed1`` to ``isolation_seed3``
+     - The paired form (the same stimulus idle and hot after a reset, 20,000
+       cycle windows, judged on the change alone) has not run at 8x8. The
+       earlier form answered requests next to controller 4 with SLVERR
+       without a fault there.
    * - ``mesh8``
      - ``random``
-     - Open-loop load of 0.3 flits per endpoint per cycle is accepted at
-       0.2781 (d00c410), with 554 flits queued at endpoint 8. The load adds
-       the eight controllers to the 64 tiles, which puts 0.78 flits per
-       cycle on the edge-column links between rows 3 and 4 by calculation,
-       and where the routers saturate has not been traced.
+     - At the fixed 0.3 flits per endpoint per cycle the 8x8 mesh accepted
+       0.2781 (d00c410). The load is now capped by the busiest channel of the
+       configuration checker (0.193 at 8x8), and that form has not run at 8x8.
    * - ``mesh8``
      - ``noise``
-     - The same load with one word in 10,000 damaged is accepted at 0.2782,
-       with 1,531 flits queued at endpoint 8, for the reason above. Every
-       flit is delivered intact and in order.
+     - The same as ``random``, with bit errors (0.2782 accepted at the fixed
+       load). Every flit was delivered intact and in order.
 
 Missed targets
 --------------
@@ -104,7 +97,7 @@ Missed targets
        the three builds of the 2x2 top level and the mutant copies take most
        of it.
    * - Isolation within 3% at 8x8
-     - Not resolved, see ``top8`` ``isolation`` above.
+     - Not resolved, see ``top8`` ``isolation_seed1`` to ``isolation_seed3`` above.
 
 Not yet built
 -------------

@@ -196,15 +196,14 @@ exported member bit is set and the router is not the snoop's source. A copy is
 not made toward a router of another partition or through a port whose DOM C bit
 is clear, and the drop is logged as for a unicast.
 
-A broadcast head acquires the C_SNP output VC of every port in its set in one
-cycle or none of them, and only when every port in the set has credits for a
-whole packet (``YNK_MAX_PKT_FLITS``, or ``VC_DEPTH`` if smaller). One broadcast
-per router acquires per cycle, round robin over the inputs. Each copy then
-departs when its port grants, and the input slot is freed when the last copy
-has left. Partial acquisition would let two broadcasts that cross at one
-router each hold a port that the other needs, and acquiring without room for
-the whole packet lets two opposing broadcasts at adjacent routers each fill
-the other's buffer, so both rules are needed to avoid deadlock.
+A broadcast head takes the C_SNP output VC of a port only when that VC is
+free and has credits for a whole packet (``YNK_MAX_PKT_FLITS``, or
+``VC_DEPTH`` if smaller). Once the whole packet is in its input VC, the head
+takes the ports of its set that have room and takes the others later. Before
+that it takes every port of its set in one cycle or none of them. One
+broadcast acquires per router per cycle, the one with the oldest snoop first.
+The input slot is freed when the last copy has left. The router chapter gives
+the acquisition rules in full and the reasons they avoid deadlock.
 
 Configurations
 --------------
@@ -372,14 +371,10 @@ A message from (1,2) to (1,4) carries number 8. It climbs through (0,2),
 through (2,0), the column x = 3 and (2,4) to (1,4).
 
 The top-level tests of tree routing are described in the testbench chapter.
-On the 2x2 mesh (``make test-top``, seed 1) every one of them passes, with
-every message delivered once at its own destination and no drop logged. Every
-commit of ``tree_repart`` and ``tree_renumber`` took 74 cycles by
-RECONF_CYCLES. On the 8x8 mesh (``make test-full-top``, seed 1, on the RTL
-before the target NI drain exclusion, which tree routing does not use)
-every one of them passes. The commits of ``tree_repart`` took 74, 85 and 94
-cycles, and those of ``tree_renumber`` 74, 277 and 315 cycles, the last two
-with 711 and 1,233 C_REQ messages waiting in the NIs.
+The table gives their results for seed 1 on the 2x2 mesh (``make test-top``)
+and the 8x8 mesh (``make test-full-top``). In every test each message is
+delivered once at its own destination, and no drop is logged. The commit
+times are read from RECONF_CYCLES.
 
 .. list-table::
    :header-rows: 1
@@ -403,3 +398,10 @@ with 711 and 1,233 C_REQ messages waiting in the NIs.
    * - ``tree_tile_reset``
      - pass, 13 messages
      - pass, 28 messages
+   * - ``tree_repart``, cycles per commit
+     - 74 each
+     - 74, 85 and 94
+   * - ``tree_renumber``, cycles per commit
+     - 74 each
+     - 74, 277 and 315, the last two with 711 and 1,233 C_REQ messages
+       waiting in the NIs

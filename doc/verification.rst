@@ -90,7 +90,7 @@ Targets
    * - top-right 4x4 saturated with hot-spot coherence traffic, the other
        partition's saturation throughput changes by 3% or less, measured with
        and without its memory traffic
-     - top ``isolation``
+     - top ``isolation_seed1``
    * - reconfiguration under load within 2,000 cycles, for the uniform load
        and for a hot spot
      - top ``reconf_load``, ``reconf_abort``
