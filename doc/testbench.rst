@@ -873,7 +873,10 @@ Snoops cut by a failed link
 In ``snoop_split_fault`` the snoops that are open when the link is damaged,
 and those accepted before the bypass commit, may lose copies or acks to the
 failure. The scoreboard lets each of them complete with the timeout flag,
-and then only its copies that arrive later are taken as late. A copy may
+and then only its copies that arrive later are taken as late. Such a snoop
+must have lost a copy or an ack, so at least one member got no whole copy
+or had no ack handed to the snooper's NI 16 cycles or more before the
+completion. A copy may
 arrive cut, as the beats that crossed and one zero beat with TUSER[14] set,
 and the tile does not ack it. A snoop that completes without the flag must
 have reached every member whole, and no member may get two copies of one
