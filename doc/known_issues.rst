@@ -17,6 +17,15 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``router`` and ``router_small`` ``snoop_age_oldest``,
+       ``snoop_age_wrap`` and ``crsp_grade``, ``router_small``
+       ``snoop_age_blocked``
+     - The router orders snoop acquisitions by last acquisition alone and
+       does not grade C_RSP heads. Snoop heads 12, 3, 40 and 25 ticks old
+       from N, S, W and L took E as N, S, W, L. C_RSP heads 40, 4 and 0
+       ticks old from N, L and W left E in turns. At ``VC_DEPTH`` = 2 the
+       young snoop head from L took E ahead of the old head from W once the
+       owner of E had left.
    * - ``top8`` ``reconf_snoop_cross``
      - The 8x8 run on 0cb4752 (``dv/tb/run.sh`` at 8x8 with the settings of
        ``make test-full-top``) aborted the first repartition with snoops in

@@ -773,12 +773,38 @@ mreq_equal_grades_in_turn           the same with every head 40 ticks old, each 
 mrsp_behind_old_requests            single-flit M_REQ heads 40 ticks old from N, S, W and L and M_RSP
                                     heads from M share E, and no response head waits for more than
                                     the age limit (16) plus one grant for each of the other four inputs
+snoop_age_oldest                    snoop heads from N, S, W and L of four ages wait behind full ports,
+                                    then take E oldest first, in two orders of age
+snoop_age_tie                       three rounds of snoop heads with equal stamps take E in the order
+                                    of the inputs' last acquisitions (E is the only port of each set)
+snoop_age_wrap                      a snoop head stalled for 259 ticks reads 3 ticks old and takes E
+                                    after heads 20 and 10 ticks old and before one 0 ticks old
+snoop_age_blocked                   young snoop heads that can take a port leave while an old head
+                                    waits for a port without credits or for owned VCs, and the
+                                    neighbour on N returns credits only after the young head from N
+                                    has left (the two-router case of review finding 34)
+snoop_split_back_to_back            a snoop from W sends E while L is full, with a second snoop right
+                                    behind it, and W gets no credit back until the first leaves
+snoop_split_link_fail               link N (still to do) and then link E (copy under way) fail during a
+                                    split snoop, the other copies arrive whole and the snoop leaves
+                                    its VC
+snoop_split_ni_reset                the tile NI is reset while a split snoop has its copy on L under
+                                    way and E still to do, the copy on E arrives whole, the snoop
+                                    leaves its VC and L takes snoops right after the reset
+crsp_grade                          C_RSP heads 40, 4 and 0 ticks old leave E oldest first, and old
+                                    C_RSP heads from N take turns with young C_REQ heads from W
 random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit errors on all links
 =================================== ==================================================================
 
-The suite has 47 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
-and at the product size (``make test-router``). Every test passes at both
-sizes. In ``ack_behind_blocked_snoop`` the 60 acks left in 68 cycles at the
+The suite has 56 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
+and at the product size (``make test-router``). The tests named in the known
+issues fail, and every other test passes at both sizes. At ``VC_DEPTH`` = 2
+the snoop age and split tests send snoops of two flits, which fit their VC
+whole. There the memory streams of ``snoop_split_link_fail`` fill only part
+of E, so the copy on E can end before the router sees the link failure, and
+the test then says so and checks a failure after the group instead.
+``snoop_age_wrap`` stalls a snoop head for about 33,000 cycles, which is most
+of the suite's simulated time. In ``ack_behind_blocked_snoop`` the 60 acks left in 68 cycles at the
 product size and in 181 cycles at ``VC_DEPTH`` = 2. On the 4x4 mesh of
 ``make test-mesh``, ``snoop_flood`` delivered every copy of 256 snoops within
 770 cycles.

@@ -69,6 +69,7 @@ module tb_router;
   logic [NV-1:0] s_l_credit;
   logic l_ni_reset = 1'b0;
   logic l_ni_rx_empty;
+  logic [`YNK_STAMP_W-1:0] net_tick;
   logic s_mp_valid = 1'b0;
   flit_t s_mp_flit = '0;
   logic [`YNK_NQ_W-1:0] s_mp_req = '0;
@@ -116,6 +117,7 @@ module tb_router;
       .s_l_credit       (s_l_credit),
       .l_ni_reset       (l_ni_reset),
       .l_ni_rx_empty    (l_ni_rx_empty),
+      .net_tick         (net_tick),
       .s_mp_valid       (s_mp_valid),
       .s_mp_flit        (s_mp_flit),
       .s_mp_req         (s_mp_req),
@@ -315,6 +317,7 @@ module tb_router;
   int head_log[NP][$];
   int owner_src[NP][NV];
   bit check_on = 1'b1;
+  logic [NP-1:0] port_unchecked = '0;
 
   function automatic flit_t make_flit(
       input int src, input int cls, input bit head, input bit tail, input logic [2:0] dx,
@@ -533,6 +536,7 @@ module tb_router;
   task automatic check_flit(input int o, input flit_t f);
     int cls;
     int src;
+    if (port_unchecked[o]) return;
     cls = f[2:0];
     src = f[`YNK_RF_CTRL_W+28+:4];
     if (f[`YNK_RF_ERR] && f[RF_W-1:`YNK_RF_CTRL_W] == '0) src = owner_src[o][cls];
@@ -677,6 +681,7 @@ module tb_router;
     drain_pct = 100;
     drain_hold = '0;
     check_on = 1'b1;
+    port_unchecked = '0;
     for (int s = 0; s < NP; s++) src_q[s].delete();
     for (int o = 0; o < NP; o++) head_log[o].delete();
     for (int o = 0; o < NP; o++)

@@ -1039,6 +1039,546 @@
     finish_test("mrsp_behind_old_requests");
   endtask
 
+  // Snoop lengths: a whole snoop fits its VC, a filler leaves less room than one
+  localparam int SNOOP_LEN = (VC_DEPTH < 3) ? VC_DEPTH : 3;
+  localparam int FILL_LEN = VC_DEPTH - SNOOP_LEN + 1;
+
+  function automatic string port_name(input int port);
+    case (port)
+      `YNK_PORT_N: return "N";
+      `YNK_PORT_E: return "E";
+      `YNK_PORT_S: return "S";
+      `YNK_PORT_W: return "W";
+      PL: return "L";
+      default: return "M";
+    endcase
+  endfunction
+
+  // Stamp of a head sent the given number of ticks ago, and the age of a stamp now
+  function automatic int tick_stamp(input int ticks);
+    return (int'(net_tick) - ticks) & ((1 << `YNK_STAMP_W) - 1);
+  endfunction
+
+  function automatic int stamp_age(input int stamp);
+    return (int'(net_tick) - stamp) & ((1 << `YNK_STAMP_W) - 1);
+  endfunction
+
+  // Queue a snoop from one input, sourced by the neighbour on that side
+  task automatic send_snoop(input int src, input int len, input int stamp);
+    logic [2:0] sx;
+    logic [2:0] sy;
+    sx = (src < NM) ? nbr_x(src) : OWN_X;
+    sy = (src < NM) ? nbr_y(src) : OWN_Y;
+    send_packet(src, `YNK_CLS_C_SNP, len, sx, sy, 1'b0, 4'd0, 1'b1, 3'd0, sx, sy, 1'b1, 6'd0,
+                stamp);
+  endtask
+
+  // Wait until at most the given number of flits of one stream are due at an output
+  task automatic wait_due(input int o, input int cls, input int src, input int left,
+                          input int limit, output int waited);
+    waited = 0;
+    while (exp_q[o][cls][src].size() > left && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  task automatic wait_drained(input int limit);
+    int waited = 0;
+    while (pending_flits() > 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  task automatic check_heads(input string what, input int got[$], input int want[$]);
+    string got_text = "";
+    string want_text = "";
+    bit same;
+    foreach (got[i]) got_text = {got_text, " ", port_name(got[i])};
+    foreach (want[i]) want_text = {want_text, " ", port_name(want[i])};
+    $display("  %s:%s, expected%s", what, got_text, want_text);
+    same = got.size() == want.size();
+    foreach (want[i]) if (same && got[i] != want[i]) same = 1'b0;
+    if (!same) begin
+      $display("ERROR %0d: %s out of order", cycle, what);
+      errors++;
+    end
+  endtask
+
+  // Use up the snoop credits of every output. The filler from L takes the mesh
+  // ports, and the one from E then takes L and waits for the mesh ports.
+  task automatic fill_snoop_ports();
+    int waited;
+    drain_hold = '1;
+    send_snoop(PL, FILL_LEN, tick_stamp(0));
+    for (int o = 0; o < NM; o++) wait_due(o, `YNK_CLS_C_SNP, PL, 0, 200, waited);
+    send_snoop(`YNK_PORT_E, FILL_LEN, tick_stamp(0));
+    wait_due(PL, `YNK_CLS_C_SNP, `YNK_PORT_E, 0, 200, waited);
+  endtask
+
+  // Free E alone while the heads wait, and compare the order of its snoop heads
+  task automatic release_east(input int sources[$], input int want[$], input string what);
+    int waited;
+    head_log[`YNK_PORT_E].delete();
+    drain_hold[`YNK_PORT_E] = 1'b0;
+    foreach (sources[i]) wait_due(`YNK_PORT_E, `YNK_CLS_C_SNP, sources[i], 0, 400, waited);
+    check_heads(what, head_log[`YNK_PORT_E], want);
+    drain_hold = '0;
+    wait_drained(4000);
+  endtask
+
+  // Snoop heads of different ages wait behind full ports, then E gets room
+  task automatic snoop_age_round(input int sources[$], input int ages[$]);
+    int want[$];
+    bit taken[$];
+    int best;
+    int start_received;
+    string what;
+    fill_snoop_ports();
+    start_received = received;
+    foreach (sources[i]) send_snoop(sources[i], SNOOP_LEN, tick_stamp(ages[i]));
+    repeat (40) @(posedge clk);
+    if (received != start_received) begin
+      $display("ERROR %0d: %0d snoop flits left without room", cycle, received - start_received);
+      errors++;
+    end
+
+    // Order the inputs oldest first
+    what = "heads on E, ages";
+    foreach (sources[i]) begin
+      taken.push_back(1'b0);
+      what = {what, $sformatf(" %s %0d", port_name(sources[i]), ages[i])};
+    end
+    repeat (sources.size()) begin
+      best = -1;
+      foreach (sources[i]) if (!taken[i] && (best < 0 || ages[i] > ages[best])) best = i;
+      taken[best] = 1'b1;
+      want.push_back(sources[best]);
+    end
+    release_east(sources, want, what);
+  endtask
+
+  task automatic test_snoop_age_oldest();
+    reset_all();
+    if (VC_DEPTH < 3) $display("  VC_DEPTH %0d: snoops of %0d flits, whole in their VCs", VC_DEPTH,
+                               SNOOP_LEN);
+    snoop_age_round('{`YNK_PORT_N, `YNK_PORT_S, `YNK_PORT_W, PL}, '{12, 3, 40, 25});
+    snoop_age_round('{`YNK_PORT_N, `YNK_PORT_S, `YNK_PORT_W, PL}, '{40, 25, 3, 12});
+    finish_test("snoop_age_oldest");
+  endtask
+
+  // Equal stamps take E in the order of the last acquisitions. Every set is E
+  // alone here (tree port E, tile not a member), so the order on E is the
+  // order of all acquisitions.
+  task automatic test_snoop_age_tie();
+    localparam int ROUNDS = 3;
+    int primed[$] = '{`YNK_PORT_S, PL, `YNK_PORT_N, `YNK_PORT_W};
+    int queued[$] = '{`YNK_PORT_N, `YNK_PORT_W, `YNK_PORT_S, PL};
+    int want[$];
+    int stamp;
+    int waited;
+    reset_all();
+    cfg_route[`YNK_RX_TREE] = 4'b0010;
+    cfg_route[`YNK_RX_MEMBER] = 1'b0;
+
+    // Acquire E once from each input in turn, the last one using up its credits
+    foreach (primed[i]) begin
+      if (i == primed.size() - 1) drain_hold[`YNK_PORT_E] = 1'b1;
+      send_snoop(primed[i], (i == primed.size() - 1) ? FILL_LEN : SNOOP_LEN, tick_stamp(5));
+      wait_due(`YNK_PORT_E, `YNK_CLS_C_SNP, primed[i], 0, 300, waited);
+    end
+
+    // Queue rounds of equal stamps, then free E
+    stamp = tick_stamp(5);
+    for (int round = 0; round < ROUNDS; round++) begin
+      foreach (queued[i]) send_snoop(queued[i], SNOOP_LEN, stamp);
+      foreach (primed[i]) want.push_back(primed[i]);
+    end
+    repeat (40) @(posedge clk);
+    head_log[`YNK_PORT_E].delete();
+    drain_hold = '0;
+    wait_drained(4000);
+    check_heads($sformatf("heads on E, %0d rounds of equal stamps after S, L, N, W", ROUNDS),
+                head_log[`YNK_PORT_E], want);
+    finish_test("snoop_age_tie");
+    configure_default();
+  endtask
+
+  // A head stalled past the wrap of its stamp reads young, and still takes E
+  // once no older head asks
+  task automatic test_snoop_age_wrap();
+    localparam int WRAP_TICKS = 1 << `YNK_STAMP_W;
+    localparam int WRAPPED_AGE = 3;
+    int stamp;
+    int start;
+    int start_received;
+    reset_all();
+    fill_snoop_ports();
+    start_received = received;
+    stamp = tick_stamp(0);
+    send_snoop(`YNK_PORT_W, SNOOP_LEN, stamp);
+
+    // Stall the head from W for more than the stamp range
+    start = cycle;
+    repeat (WRAP_TICKS << `YNK_TICK_SHIFT) @(posedge clk);
+    while (stamp_age(stamp) != WRAPPED_AGE) @(posedge clk);
+    $display("  head from W stalled %0d cycles, its stamp reads %0d ticks old", cycle - start,
+             stamp_age(stamp));
+    if (received != start_received) begin
+      $display("ERROR %0d: %0d snoop flits left without room", cycle, received - start_received);
+      errors++;
+    end
+
+    // Queue heads 20, 10 and 0 ticks old and free E
+    send_snoop(`YNK_PORT_N, SNOOP_LEN, tick_stamp(20));
+    send_snoop(PL, SNOOP_LEN, tick_stamp(10));
+    send_snoop(`YNK_PORT_S, SNOOP_LEN, tick_stamp(0));
+    repeat (40) @(posedge clk);
+    release_east('{`YNK_PORT_N, PL, `YNK_PORT_W, `YNK_PORT_S},
+                 '{`YNK_PORT_N, PL, `YNK_PORT_W, `YNK_PORT_S},
+                 "heads on E, ages N 20, L 10, W wrapped to 3, S 0");
+    finish_test("snoop_age_wrap");
+  endtask
+
+  // Old heads that cannot take a port never hold back young heads that can
+  task automatic test_snoop_age_blocked();
+    flit_t held[$];
+    int waited;
+    reset_all();
+
+    // Stand in for the neighbour on N, whose snoop VC stays full until the
+    // young head from N has left this router (the tree edge of two routers)
+    drain_hold[`YNK_PORT_N] = 1'b1;
+    send_snoop(PL, FILL_LEN, tick_stamp(0));
+    wait_due(`YNK_PORT_N, `YNK_CLS_C_SNP, PL, 0, 200, waited);
+
+    // Send an old snoop from W, which takes E, S and L and waits for N
+    send_snoop(`YNK_PORT_W, SNOOP_LEN, tick_stamp(40));
+    wait_due(`YNK_PORT_E, `YNK_CLS_C_SNP, `YNK_PORT_W, 0, 200, waited);
+    wait_due(`YNK_PORT_S, `YNK_CLS_C_SNP, `YNK_PORT_W, 0, 200, waited);
+    wait_due(PL, `YNK_CLS_C_SNP, `YNK_PORT_W, 0, 200, waited);
+
+    // Send a young snoop from N and wait for it to leave its VC
+    send_snoop(`YNK_PORT_N, SNOOP_LEN, tick_stamp(1));
+    waited = 0;
+    while ((src_q[`YNK_PORT_N].size() > 0 || credit[`YNK_PORT_N][`YNK_CLS_C_SNP] != VC_DEPTH ||
+            exp_q[`YNK_PORT_E][`YNK_CLS_C_SNP][`YNK_PORT_N].size() > 0 ||
+            exp_q[`YNK_PORT_S][`YNK_CLS_C_SNP][`YNK_PORT_N].size() > 0 ||
+            exp_q[`YNK_PORT_W][`YNK_CLS_C_SNP][`YNK_PORT_N].size() > 0 ||
+            exp_q[PL][`YNK_CLS_C_SNP][`YNK_PORT_N].size() > 0) && waited < 300) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("  no credits: young head from N left in %0d cycles, old head from W waiting for N",
+             waited);
+    if (waited >= 300) begin
+      $display("ERROR %0d: young snoop from N held behind the old head from W", cycle);
+      errors++;
+    end
+    if (exp_q[`YNK_PORT_N][`YNK_CLS_C_SNP][`YNK_PORT_W].size() != SNOOP_LEN) begin
+      $display("ERROR %0d: old snoop from W sent on N without room", cycle);
+      errors++;
+    end
+    drain_hold = '0;
+    wait_drained(2000);
+
+    // Let a snoop from S own N, E, W and L while its body waits upstream
+    head_log[`YNK_PORT_E].delete();
+    send_snoop(`YNK_PORT_S, 3, tick_stamp(0));
+    while (src_q[`YNK_PORT_S].size() > 1) held.push_front(src_q[`YNK_PORT_S].pop_back());
+    wait_due(`YNK_PORT_N, `YNK_CLS_C_SNP, `YNK_PORT_S, 2, 200, waited);
+    wait_due(`YNK_PORT_E, `YNK_CLS_C_SNP, `YNK_PORT_S, 2, 200, waited);
+    wait_due(`YNK_PORT_W, `YNK_CLS_C_SNP, `YNK_PORT_S, 2, 200, waited);
+    wait_due(PL, `YNK_CLS_C_SNP, `YNK_PORT_S, 2, 200, waited);
+
+    // Send an old snoop from W, which can take S alone, then a young one from L
+    send_snoop(`YNK_PORT_W, SNOOP_LEN, tick_stamp(40));
+    wait_due(`YNK_PORT_S, `YNK_CLS_C_SNP, `YNK_PORT_W, 0, 200, waited);
+    send_snoop(PL, SNOOP_LEN, tick_stamp(0));
+    wait_due(`YNK_PORT_S, `YNK_CLS_C_SNP, PL, 0, 300, waited);
+    $display("  owned VCs: young head from L sent S in %0d cycles, old head from W waiting",
+             waited);
+    if (exp_q[`YNK_PORT_S][`YNK_CLS_C_SNP][PL].size() != 0) begin
+      $display("ERROR %0d: young snoop from L held behind the old head from W", cycle);
+      errors++;
+    end
+
+    // Release the body, after which the old head goes ahead of the young one
+    foreach (held[i]) src_q[`YNK_PORT_S].push_back(held[i]);
+    wait_drained(2000);
+    check_heads("heads on E after the owner", head_log[`YNK_PORT_E],
+                '{`YNK_PORT_S, `YNK_PORT_W, PL});
+    finish_test("snoop_age_blocked");
+  endtask
+
+  // A split snoop followed at once by another on the same input. Tree ports
+  // E and W, so a snoop from W goes to E and L.
+  task automatic test_snoop_split_back_to_back();
+    int waited;
+    int due;
+    int held_flits;
+    reset_all();
+    if (VC_DEPTH < 3) $display("  VC_DEPTH %0d: snoops of %0d flits, whole in their VCs", VC_DEPTH,
+                               SNOOP_LEN);
+    cfg_route[`YNK_RX_TREE] = 4'b1010;
+
+    // Use up the snoop credits of L with a snoop from E
+    drain_hold[PL] = 1'b1;
+    send_snoop(`YNK_PORT_E, FILL_LEN, tick_stamp(0));
+    wait_due(PL, `YNK_CLS_C_SNP, `YNK_PORT_E, 0, 200, waited);
+
+    // Send two snoops from W back to back, the first splits into E now and L later
+    send_snoop(`YNK_PORT_W, SNOOP_LEN, tick_stamp(0));
+    send_snoop(`YNK_PORT_W, SNOOP_LEN, tick_stamp(0));
+    repeat (150) @(posedge clk);
+    due = exp_q[`YNK_PORT_E][`YNK_CLS_C_SNP][`YNK_PORT_W].size();
+    held_flits = (2 * SNOOP_LEN < VC_DEPTH) ? 2 * SNOOP_LEN : VC_DEPTH;
+    $display("  L full: %0d of %0d flits sent on E, %0d credits and %0d flits upstream of W",
+             2 * SNOOP_LEN - due, 2 * SNOOP_LEN, credit[`YNK_PORT_W][`YNK_CLS_C_SNP],
+             src_q[`YNK_PORT_W].size());
+    if (due != SNOOP_LEN) begin
+      $display("ERROR %0d: E carried %0d flits, the first snoop alone expected", cycle,
+               2 * SNOOP_LEN - due);
+      errors++;
+    end
+    if (credit[`YNK_PORT_W][`YNK_CLS_C_SNP] != VC_DEPTH - held_flits) begin
+      $display("ERROR %0d: W holds %0d snoop credits while its VC is full", cycle,
+               credit[`YNK_PORT_W][`YNK_CLS_C_SNP]);
+      errors++;
+    end
+    drain_hold = '0;
+    finish_test("snoop_split_back_to_back");
+    configure_default();
+  endtask
+
+  // Set up a split snoop from W with one port still to do. Memory requests
+  // from S win E, so the copy on E moves one flit per starvation period.
+  task automatic split_under_way(input int waiting);
+    int waited;
+    drain_hold[waiting] = 1'b1;
+    send_snoop(PL, FILL_LEN, tick_stamp(0));
+    wait_due(waiting, `YNK_CLS_C_SNP, PL, 0, 200, waited);
+    cfg_link[`YNK_LC_STARVE_LIMIT] = 8'd255;
+    for (int k = 0; k < 1500; k++)
+      send_packet(`YNK_PORT_S, `YNK_CLS_M_REQ, 1, 3'd7, 3'd3, 1'b1, 4'd0, 1'b0, `YNK_PORT_E);
+    repeat (10) @(posedge clk);
+    send_snoop(`YNK_PORT_W, SNOOP_LEN, tick_stamp(0));
+    wait_due(`YNK_PORT_E, `YNK_CLS_C_SNP, `YNK_PORT_W, SNOOP_LEN - 1, 800, waited);
+  endtask
+
+  // Fail one link and stop checking it. The copy on E must still be under way
+  // when the router sees the failure, or the case was not reached. At two
+  // credits per VC the memory streams cannot hold E, so there it may have ended.
+  task automatic fail_link_mid_copy(input int port);
+    int waited = 0;
+    int due;
+    nbr_fail[port] <= 1'b1;
+    while (!link_failed[port] && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    due = exp_q[`YNK_PORT_E][`YNK_CLS_C_SNP][`YNK_PORT_W].size();
+    port_unchecked[port] = 1'b1;
+    for (int v = 0; v < NV; v++) for (int s = 0; s < NP; s++) exp_q[port][v][s].delete();
+    $display("  link %s failed after %0d cycles, %0d of %0d flits of the copy on E sent",
+             port_name(port), waited, SNOOP_LEN - due, SNOOP_LEN);
+    if (due == 0 && VC_DEPTH < 3) begin
+      $display("  VC_DEPTH %0d: the memory streams fill only part of E, so the copy on E ended",
+               VC_DEPTH);
+      $display("  before the failure was seen, and this round checks a failure after the group");
+    end else if (due == 0 || due == SNOOP_LEN) begin
+      $display("ERROR %0d: the copy on E was not under way at the failure", cycle);
+      errors++;
+    end
+    repeat (20) @(posedge clk);
+    if (!link_failed[port] || got_events[`YNK_EVT_LINK_FAIL] != 1) begin
+      $display("ERROR %0d: link %s not failed (%b, %0d events)", cycle, port_name(port),
+               link_failed, got_events[`YNK_EVT_LINK_FAIL]);
+      errors++;
+    end
+  endtask
+
+  // Check that the split snoop from W has left its VC
+  task automatic check_snoop_left(input string what);
+    int waited = 0;
+    while (credit[`YNK_PORT_W][`YNK_CLS_C_SNP] != VC_DEPTH && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("  %s: snoop from W left its VC, %0d of %0d credits back", what,
+             credit[`YNK_PORT_W][`YNK_CLS_C_SNP], VC_DEPTH);
+    if (credit[`YNK_PORT_W][`YNK_CLS_C_SNP] != VC_DEPTH) begin
+      $display("ERROR %0d: split snoop from W still in its VC", cycle);
+      errors++;
+    end
+  endtask
+
+  // Snoops after a failure on both remaining paths, with no copy expected on the failed port
+  task automatic snoops_after(input int failed);
+    send_snoop(`YNK_PORT_W, SNOOP_LEN, tick_stamp(0));
+    send_snoop(PL, SNOOP_LEN, tick_stamp(0));
+    for (int s = 0; s < NP; s++) exp_q[failed][`YNK_CLS_C_SNP][s].delete();
+  endtask
+
+  // Link failure during a split snoop: first of a port still to do, then of
+  // the port whose copy is under way. That copy's error tail goes into the
+  // sink of the failed link, so it is seen only as the release of the snoop.
+  task automatic test_snoop_split_link_fail();
+    int waited;
+    int start_errors;
+    reset_all();
+    if (VC_DEPTH < 3) $display("  VC_DEPTH %0d: snoops of %0d flits, whole in their VCs", VC_DEPTH,
+                               SNOOP_LEN);
+    events_free = 1'b1;
+    failed_port = `YNK_PORT_N;
+    split_under_way(`YNK_PORT_N);
+    fail_link_mid_copy(`YNK_PORT_N);
+    wait_due(`YNK_PORT_E, `YNK_CLS_C_SNP, `YNK_PORT_W, 0, 1000, waited);
+    check_snoop_left("N failed while to do");
+    cfg_link[`YNK_LC_STARVE_LIMIT] = 8'd16;
+    snoops_after(`YNK_PORT_N);
+    wait_drained(4000);
+
+    // Fail E with its copy under way, then free N
+    start_errors = test_start_errors;
+    reset_all();
+    test_start_errors = start_errors;
+    events_free = 1'b1;
+    failed_port = `YNK_PORT_E;
+    split_under_way(`YNK_PORT_N);
+    fail_link_mid_copy(`YNK_PORT_E);
+    src_q[`YNK_PORT_S].delete();
+    cfg_link[`YNK_LC_STARVE_LIMIT] = 8'd16;
+    drain_hold = '0;
+    wait_due(`YNK_PORT_N, `YNK_CLS_C_SNP, `YNK_PORT_W, 0, 500, waited);
+    check_snoop_left("E failed under way");
+    snoops_after(`YNK_PORT_E);
+    finish_test("snoop_split_link_fail");
+  endtask
+
+  // NI reset during a split snoop whose copy on L is under way and E still to
+  // do. Responses from M win L, so the copy on L moves slowly.
+  task automatic test_snoop_split_ni_reset();
+    int waited;
+    int due;
+    reset_all();
+    if (VC_DEPTH < 3) $display("  VC_DEPTH %0d: snoops of %0d flits, whole in their VCs", VC_DEPTH,
+                               SNOOP_LEN);
+    events_free = 1'b1;
+    drain_hold[`YNK_PORT_E] = 1'b1;
+    send_snoop(PL, FILL_LEN, tick_stamp(0));
+    wait_due(`YNK_PORT_E, `YNK_CLS_C_SNP, PL, 0, 200, waited);
+    cfg_link[`YNK_LC_STARVE_LIMIT] = 8'd255;
+    for (int k = 0; k < 1000; k++)
+      send_packet(PM, `YNK_CLS_M_RSP, 1, OWN_X, OWN_Y, 1'b0, 4'd0, 1'b0, `YNK_PORT_L);
+    repeat (10) @(posedge clk);
+    send_snoop(`YNK_PORT_W, SNOOP_LEN, tick_stamp(0));
+    wait_due(PL, `YNK_CLS_C_SNP, `YNK_PORT_W, SNOOP_LEN - 1, 800, waited);
+
+    // Reset the NI with the copy on L under way
+    due = exp_q[PL][`YNK_CLS_C_SNP][`YNK_PORT_W].size();
+    $display("  NI reset with %0d of %0d flits of the copy on L sent, E still to do",
+             SNOOP_LEN - due, SNOOP_LEN);
+    if (due == 0 || due == SNOOP_LEN) begin
+      $display("ERROR %0d: the copy on L was not under way at the reset", cycle);
+      errors++;
+    end
+    l_ni_reset <= 1'b1;
+    port_unchecked[PL] = 1'b1;
+    src_q[PM].delete();
+    for (int v = 0; v < NV; v++) for (int s = 0; s < NP; s++) exp_q[PL][v][s].delete();
+    repeat (40) @(posedge clk);
+    if (!l_ni_rx_empty) begin
+      $display("ERROR %0d: L input not empty during the NI reset", cycle);
+      errors++;
+    end
+    for (int v = 0; v < NV; v++) begin
+      credit[PL][v] = VC_DEPTH;
+      buffered[PL][v] = 0;
+      owner_src[PL][v] = -1;
+    end
+    l_ni_reset <= 1'b0;
+    port_unchecked[PL] = 1'b0;
+
+    // Send snoops and responses to and from L in the first cycle after the
+    // reset, then free E. The reference reads l_ni_reset, so wait for the edge.
+    @(negedge clk);
+    cfg_link[`YNK_LC_STARVE_LIMIT] = 8'd16;
+    send_snoop(PL, SNOOP_LEN, tick_stamp(0));
+    send_snoop(`YNK_PORT_W, SNOOP_LEN, tick_stamp(0));
+    send_packet(PM, `YNK_CLS_M_RSP, 2, OWN_X, OWN_Y, 1'b0, 4'd0, 1'b0, `YNK_PORT_L);
+    repeat (20) @(posedge clk);
+    drain_hold = '0;
+    wait_due(`YNK_PORT_E, `YNK_CLS_C_SNP, `YNK_PORT_W, SNOOP_LEN, 500, waited);
+    check_snoop_left("L reset under way");
+    finish_test("snoop_split_ni_reset");
+  endtask
+
+  // Old C_RSP heads go first among C_RSP heads, but not ahead of a C_REQ head
+  task automatic test_crsp_grade();
+    localparam int PER_SOURCE = (VC_DEPTH < 3) ? VC_DEPTH : 3;
+    int sources[3] = '{`YNK_PORT_N, PL, `YNK_PORT_W};
+    int ages[3] = '{40, 4, 0};
+    localparam int STREAM = 10;
+    int want[$];
+    int order[$];
+    int from_north;
+    string text;
+    reset_all();
+    cfg_link[`YNK_LC_AGE_LIMIT] = 8'd255;
+    cfg_link[`YNK_LC_STARVE_LIMIT] = 8'd255;
+
+    // Use up the C_RSP credits of E with responses from S
+    drain_hold[`YNK_PORT_E] = 1'b1;
+    for (int k = 0; k < VC_DEPTH; k++)
+      send_packet(`YNK_PORT_S, `YNK_CLS_C_RSP, 1, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E);
+    repeat (30) @(posedge clk);
+    head_log[`YNK_PORT_E].delete();
+
+    // Queue heads 40, 4 and 0 ticks old and free E
+    for (int k = 0; k < PER_SOURCE; k++)
+      foreach (sources[s])
+        send_packet(sources[s], `YNK_CLS_C_RSP, 1, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E,
+                    OWN_X, OWN_Y, 1'b1, 6'd0, tick_stamp(ages[s]));
+    foreach (sources[s]) for (int k = 0; k < PER_SOURCE; k++) want.push_back(sources[s]);
+    repeat (40) @(posedge clk);
+    drain_hold = '0;
+    wait_drained(2000);
+    check_heads("C_RSP heads on E, ages N 40, L 4, W 0", head_log[`YNK_PORT_E], want);
+
+    // Stream old C_RSP heads from N and young C_REQ heads from W into E at
+    // once. Each class has its own credits, so they compete in every cycle.
+    head_log[`YNK_PORT_E].delete();
+    for (int k = 0; k < STREAM; k++) begin
+      send_packet(`YNK_PORT_N, `YNK_CLS_C_RSP, 1, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E,
+                  OWN_X, OWN_Y, 1'b1, 6'd0, tick_stamp(40));
+      send_packet(`YNK_PORT_W, `YNK_CLS_C_REQ, 1, 3'd7, 3'd3, 1'b0, 4'd0, 1'b0, `YNK_PORT_E,
+                  OWN_X, OWN_Y, 1'b1, 6'd0, tick_stamp(0));
+    end
+    wait_drained(2000);
+
+    // Count the heads from N among the first half, about one in two
+    order = head_log[`YNK_PORT_E];
+    from_north = 0;
+    text = "";
+    foreach (order[i]) begin
+      if (i < STREAM && order[i] == `YNK_PORT_N) from_north++;
+      text = {text, " ", port_name(order[i])};
+    end
+    $display("  old C_RSP from N and young C_REQ from W, heads on E:%s", text);
+    $display("  %0d of the first %0d heads from N, %0d to %0d expected", from_north, STREAM,
+             STREAM / 2 - 1, STREAM / 2 + 1);
+    if (order.size() != 2 * STREAM || from_north < STREAM / 2 - 1 || from_north > STREAM / 2 + 1)
+    begin
+      $display("ERROR %0d: C_RSP and C_REQ heads did not take turns on E", cycle);
+      errors++;
+    end
+    cfg_link[`YNK_LC_AGE_LIMIT] = 8'd64;
+    cfg_link[`YNK_LC_STARVE_LIMIT] = 8'd16;
+    finish_test("crsp_grade");
+  endtask
+
   initial begin
     for (int o = 0; o < NP; o++) last_rx_cycle[o] = 0;
     configure_default();
@@ -1084,6 +1624,14 @@
     test_random(5, 1'b0);
     test_random(6, 1'b1);
     test_tree_south();
+    test_snoop_age_oldest();
+    test_snoop_age_tie();
+    test_snoop_age_wrap();
+    test_snoop_age_blocked();
+    test_snoop_split_back_to_back();
+    test_snoop_split_link_fail();
+    test_snoop_split_ni_reset();
+    test_crsp_grade();
     $display("simulated %0d cycles, %0d bit errors injected", cycle, injected_errors);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
