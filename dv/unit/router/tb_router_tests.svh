@@ -1054,6 +1054,13 @@
     endcase
   endfunction
 
+  // Report the snoop length where a three-flit snoop would not fit its VC
+  task automatic note_snoop_length();
+    if (VC_DEPTH < 3)
+      $display("  VC_DEPTH %0d: snoops of %0d flits, which fit their VCs whole", VC_DEPTH,
+               SNOOP_LEN);
+  endtask
+
   // Stamp of a head sent the given number of ticks ago, and the age of a stamp now
   function automatic int tick_stamp(input int ticks);
     return (int'(net_tick) - ticks) & ((1 << `YNK_STAMP_W) - 1);
@@ -1161,8 +1168,7 @@
 
   task automatic test_snoop_age_oldest();
     reset_all();
-    if (VC_DEPTH < 3) $display("  VC_DEPTH %0d: snoops of %0d flits, whole in their VCs", VC_DEPTH,
-                               SNOOP_LEN);
+    note_snoop_length();
     snoop_age_round('{`YNK_PORT_N, `YNK_PORT_S, `YNK_PORT_W, PL}, '{12, 3, 40, 25});
     snoop_age_round('{`YNK_PORT_N, `YNK_PORT_S, `YNK_PORT_W, PL}, '{40, 25, 3, 12});
     finish_test("snoop_age_oldest");
@@ -1179,6 +1185,7 @@
     int stamp;
     int waited;
     reset_all();
+    note_snoop_length();
     cfg_route[`YNK_RX_TREE] = 4'b0010;
     cfg_route[`YNK_RX_MEMBER] = 1'b0;
 
@@ -1214,6 +1221,7 @@
     int start;
     int start_received;
     reset_all();
+    note_snoop_length();
     fill_snoop_ports();
     start_received = received;
     stamp = tick_stamp(0);
@@ -1246,6 +1254,7 @@
     flit_t held[$];
     int waited;
     reset_all();
+    note_snoop_length();
 
     // Stand in for the neighbour on N, whose snoop VC stays full until the
     // young head from N has left this router (the tree edge of two routers)
@@ -1319,8 +1328,7 @@
     int due;
     int held_flits;
     reset_all();
-    if (VC_DEPTH < 3) $display("  VC_DEPTH %0d: snoops of %0d flits, whole in their VCs", VC_DEPTH,
-                               SNOOP_LEN);
+    note_snoop_length();
     cfg_route[`YNK_RX_TREE] = 4'b1010;
 
     // Use up the snoop credits of L with a snoop from E
@@ -1428,14 +1436,13 @@
     int waited;
     int start_errors;
     reset_all();
-    if (VC_DEPTH < 3) $display("  VC_DEPTH %0d: snoops of %0d flits, whole in their VCs", VC_DEPTH,
-                               SNOOP_LEN);
+    note_snoop_length();
     events_free = 1'b1;
     failed_port = `YNK_PORT_N;
     split_under_way(`YNK_PORT_N);
     fail_link_mid_copy(`YNK_PORT_N);
     wait_due(`YNK_PORT_E, `YNK_CLS_C_SNP, `YNK_PORT_W, 0, 1000, waited);
-    check_snoop_left("N failed while to do");
+    check_snoop_left("link N failed");
     cfg_link[`YNK_LC_STARVE_LIMIT] = 8'd16;
     snoops_after(`YNK_PORT_N);
     wait_drained(4000);
@@ -1452,7 +1459,7 @@
     cfg_link[`YNK_LC_STARVE_LIMIT] = 8'd16;
     drain_hold = '0;
     wait_due(`YNK_PORT_N, `YNK_CLS_C_SNP, `YNK_PORT_W, 0, 500, waited);
-    check_snoop_left("E failed under way");
+    check_snoop_left("link E failed");
     snoops_after(`YNK_PORT_E);
     finish_test("snoop_split_link_fail");
   endtask
@@ -1463,8 +1470,7 @@
     int waited;
     int due;
     reset_all();
-    if (VC_DEPTH < 3) $display("  VC_DEPTH %0d: snoops of %0d flits, whole in their VCs", VC_DEPTH,
-                               SNOOP_LEN);
+    note_snoop_length();
     events_free = 1'b1;
     drain_hold[`YNK_PORT_E] = 1'b1;
     send_snoop(PL, FILL_LEN, tick_stamp(0));
@@ -1511,7 +1517,7 @@
     repeat (20) @(posedge clk);
     drain_hold = '0;
     wait_due(`YNK_PORT_E, `YNK_CLS_C_SNP, `YNK_PORT_W, SNOOP_LEN, 500, waited);
-    check_snoop_left("L reset under way");
+    check_snoop_left("NI reset");
     finish_test("snoop_split_ni_reset");
   endtask
 
