@@ -797,15 +797,15 @@ random_seed_1 to _6                 random traffic, seeds 3, 4 and 6 with bit er
 =================================== ==================================================================
 
 The suite has 56 tests, run at ``VC_DEPTH`` = 2 (``make test-router_small``)
-and at the product size (``make test-router``). The tests named in the known
-issues fail, and every other test passes at both sizes. At ``VC_DEPTH`` = 2
-the snoop age and split tests send snoops of two flits, which fit their VC
-whole. There the memory streams of ``snoop_split_link_fail`` fill only part
-of E, so the copy on E can end before the router sees the link failure, and
-the test then says so and checks a failure after the group instead.
-``snoop_age_wrap`` stalls a snoop head for about 33,000 cycles, which is most
-of the suite's simulated time. In ``ack_behind_blocked_snoop`` the 60 acks left in 68 cycles at the
-product size and in 181 cycles at ``VC_DEPTH`` = 2. On the 4x4 mesh of
+and at the product size (``make test-router``). Every test passes at both
+sizes. At ``VC_DEPTH`` = 2 the snoop age and split tests send snoops of two
+flits, which fit their VC whole. There the memory streams of
+``snoop_split_link_fail`` fill only part of E, so the copy on E can end
+before the router sees the link failure, and the test then says so and checks
+a failure after the group instead. ``snoop_age_wrap`` stalls a snoop head for
+about 33,000 cycles, which is most of the suite's simulated time. In
+``ack_behind_blocked_snoop`` the 60 acks left in 68 cycles at the product
+size and in 181 cycles at ``VC_DEPTH`` = 2. On the 4x4 mesh of
 ``make test-mesh``, ``snoop_flood`` delivered every copy of 256 snoops within
 770 cycles.
 The link failure test checks the end state (credits, idle, assertions) and

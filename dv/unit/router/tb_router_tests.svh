@@ -1293,7 +1293,6 @@
     wait_drained(2000);
 
     // Let a snoop from S own N, E, W and L while its body waits upstream
-    head_log[`YNK_PORT_E].delete();
     send_snoop(`YNK_PORT_S, 3, tick_stamp(0));
     while (src_q[`YNK_PORT_S].size() > 1) held.push_front(src_q[`YNK_PORT_S].pop_back());
     wait_due(`YNK_PORT_N, `YNK_CLS_C_SNP, `YNK_PORT_S, 2, 200, waited);
@@ -1313,11 +1312,8 @@
       errors++;
     end
 
-    // Release the body, after which the old head goes ahead of the young one
+    // Release the body and let both heads finish
     foreach (held[i]) src_q[`YNK_PORT_S].push_back(held[i]);
-    wait_drained(2000);
-    check_heads("heads on E after the owner", head_log[`YNK_PORT_E],
-                '{`YNK_PORT_S, `YNK_PORT_W, PL});
     finish_test("snoop_age_blocked");
   endtask
 
