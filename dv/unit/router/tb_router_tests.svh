@@ -1311,6 +1311,10 @@
       $display("ERROR %0d: young snoop from L held behind the old head from W", cycle);
       errors++;
     end
+    if (exp_q[`YNK_PORT_E][`YNK_CLS_C_SNP][`YNK_PORT_W].size() != SNOOP_LEN) begin
+      $display("ERROR %0d: old snoop from W sent on E while E was owned", cycle);
+      errors++;
+    end
 
     // Release the body and let both heads finish
     foreach (held[i]) src_q[`YNK_PORT_S].push_back(held[i]);
