@@ -1414,7 +1414,7 @@
       @(posedge clk);
       waited++;
     end
-    $display("  %s: snoop from W left its VC, %0d of %0d credits back", what,
+    $display("  %s: %0d of %0d snoop credits back at W", what,
              credit[`YNK_PORT_W][`YNK_CLS_C_SNP], VC_DEPTH);
     if (credit[`YNK_PORT_W][`YNK_CLS_C_SNP] != VC_DEPTH) begin
       $display("ERROR %0d: split snoop from W still in its VC", cycle);
