@@ -32,6 +32,7 @@ class scoreboard;
   snoop_record expect_done[int][$];
   axis_msg expect_reject[int][$];
   axis_msg maybe_lost[$];
+  axis_msg maybe_rejected[$];
 
   // Tiles whose traffic a reset may cut, and tiles that hold back snoop acks
   bit lossy[64];
@@ -141,6 +142,15 @@ class scoreboard;
     msg.serial = serial++;
     msgs_sent++;
     flits_sent += msg.flits();
+    if (use_other && msg.cls == `YNK_CLS_C_RSP && msg.tuser[`YNK_TUSER_ACK] &&
+        msg.tdest < model.tiles && msg.tdest != msg.src &&
+        (kind == MSG_ACK) != other_members[msg.src][msg.tdest]) begin
+      // An ack handed over around a commit meets either membership, so it may
+      // count at its snoop or come back as an error message
+      ack_sent(msg);
+      maybe_rejected.push_back(msg);
+      return;
+    end
     case (kind)
       MSG_ACK: ack_sent(msg);
       MSG_REJECT: expect_reject[msg.src].push_back(msg);
@@ -448,6 +458,17 @@ class scoreboard;
       return;
     end
     if (truncated_seen(tile, `YNK_CLS_C_RSP, msg)) return;
+
+    // An ack of either membership may be rejected
+    foreach (maybe_rejected[index]) begin
+      axis_msg sent = maybe_rejected[index];
+      if (sent.src != tile || sent.tid != msg.tid || sent.tdest != msg.tdest) continue;
+      if (msg.keep[0] != '0 || msg.data.size() != 1 || msg.tuser != 16'h4000 || msg.data[0] != '0)
+        error($sformatf("error message at tile %0d is malformed, %s", tile, msg.show()));
+      rejected++;
+      maybe_rejected.delete(index);
+      return;
+    end
 
     // A message that may be lost can also be rejected when a failed link leaves it no route
     foreach (maybe_lost[index]) begin
