@@ -59,8 +59,7 @@ class scoreboard;
   int late_copies;
   int lost_snoops;
 
-  // Acks that a tile NI may reject, because a failed link left them no first hop or a
-  // commit took their snooper out of the partition
+  // Acks that a tile NI may reject because a failed link left them no first hop
   bit acks_may_fail;
   axis_msg fragile_acks[$];
   int rejected_acks;
@@ -182,20 +181,10 @@ class scoreboard;
     end
     case (kind)
       MSG_ACK: begin
-        if (acks_may_fail || (use_other && !other_members[msg.src][msg.tdest]))
-          fragile_acks.push_back(msg);
+        if (acks_may_fail) fragile_acks.push_back(msg);
         ack_sent(msg);
       end
-      MSG_REJECT: begin
-        // An ack taken while a commit may be under way can meet either membership
-        if (msg.cls == `YNK_CLS_C_RSP && msg.tuser[`YNK_TUSER_ACK] && use_other &&
-            msg.tdest < model.tiles && other_members[msg.src][msg.tdest] && msg.tdest != msg.src) begin
-          fragile_acks.push_back(msg);
-          ack_sent(msg);
-        end else begin
-          expect_reject[msg.src].push_back(msg);
-        end
-      end
+      MSG_REJECT: expect_reject[msg.src].push_back(msg);
       MSG_DELIVER: begin
         if (lossy[msg.src] || lossy[receivers[0]]) maybe_lost.push_back(msg);
         else expect_unicast[pair_key(msg.src, receivers[0], msg.cls)].push_back(msg);
