@@ -495,6 +495,12 @@ ack back to the snooper                         89           44 at zero load + 4
 total                                           2,685
 =============================================== ============ ==========================================
 
+In a partition of *m* members the same parts give (*m* - 1) x 40 cycles, plus
+the zero-load path out on the tree and back by XY (3 cycles a hop, 8 cycles
+for the NIs each way and 2 for the data flits), plus 32 + 45 cycles for the
+tile's ack and the flits queued ahead of it. ``snoop_fair`` checks the longest
+completion against this figure at every mesh size.
+
 Every L output also ejects each snoop once, 63 x 8 x 3 = 1,512 flits, plus
 the 8 x 63 = 504 acks of its own tile's snoops, about 2,020 cycles at one flit
 per cycle. That work overlaps with the leaf link's and is smaller, so it does

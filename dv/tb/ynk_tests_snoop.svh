@@ -141,14 +141,12 @@
       if (count > members) members = count;
     end
 
-    // Each of the other members' 8 snoops of three flits crosses a tree leaf's link at
-    // 3 flits in 5 cycles, which gives 40 cycles per member. Meshes up to 4x4 add the
-    // longest zero-load round trip, which the 8x8 figure leaves out.
-    bound = (members - 1) * 40;
-    if (e.tiles <= 16) begin
-      round_trip = snoop_round_trip();
-      bound += round_trip;
-    end
+    // Bound the completion as the router chapter estimates it. Each of the other members'
+    // 8 snoops of three flits crosses a tree leaf's link at 3 flits in 5 cycles, 40 cycles
+    // per member, then come the zero-load path out on the tree and back by XY, 32 cycles
+    // for the tile's ack and 45 flits queued ahead of the ack on its way back.
+    round_trip = snoop_round_trip();
+    bound = (members - 1) * 40 + round_trip + 32 + 45;
     $display("[%0d] every tile offers snoops for %0d cycles, snoop timeout %0d cycles, bound %0d cycles for %0d members",
              ynk_tb_cycle, window, e.model.snoop_timeout_cycles(0), bound, members);
 
@@ -226,7 +224,7 @@
     if (flagged != 0)
       e.sb.error($sformatf("%0d snoops completed with the timeout flag", flagged));
     if (slowest != null) begin
-      $display("[%0d] longest snoop completion %0d cycles (bound %0d = %0d members less one x 40 + %0d), TID %0h of tile %0d, timed from cycle %0d",
+      $display("[%0d] longest snoop completion %0d cycles (bound %0d = %0d members less one x 40 + %0d + 77), TID %0h of tile %0d, timed from cycle %0d",
                ynk_tb_cycle, longest, bound, members, round_trip, slowest.msg.tid, slowest.msg.src,
                slowest_start);
       if (longest > bound)
