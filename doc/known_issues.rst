@@ -37,18 +37,13 @@ Failing tests
        between its own tile and the snoops passing through, so a far tile's
        share halves at every hop. The 8x8 run has not been repeated since
        snoops acquire by age.
-   * - ``top``
+   * - 4x4 (manual)
      - ``snoop_fair``
-     - The longest snoop completion is 163 cycles against the bound of 150
-       cycles on the 2x2 mesh, with 13 of 1,972 snoops above it, none of
-       them timed out (aba173b, seed 1). On the 4x4 mesh (``MESH_X=4
-       MESH_Y=4 dv/tb/run.sh snoop_fair``) the longest is 1,381 cycles
-       against 654, with 517 of 1,521 snoops above the bound and one
-       completed by the timeout with all 15 copies delivered. The tile NI
-       of tile 1 refused acks in 4,321 of the 8,000 cycles. The tiles of
-       column 2 complete 103 to 157 snoops in the window and the others 53
-       to 84, which still meets the share check. Where the extra cycles
-       are spent has not been traced.
+     - On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh snoop_fair``, seed
+       1, 1,024-cycle timeout) the longest completion is 1,381 cycles against
+       the estimate of 731, and one snoop completes by the timeout with all
+       15 copies delivered, because the NI of tile 1 refuses acks in 4,321 of
+       8,000 cycles. Where the extra cycles are spent has not been traced.
    * - ``top8``
      - ``mem_far``
      - The run on 8133ab8 kept about 1,950 requests open, waited up to 19,808
