@@ -10,7 +10,7 @@ depth 7
 abc bmc3
 
 [script]
-read_slang -I include -D FORMAL ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_mesh.sv --top ynk_formal_mesh
+read_slang -I include -D FORMAL ynk_formal_pkg.sv ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_mesh.sv --top ynk_formal_mesh
 prep -top ynk_formal_mesh
 # Out-of-range reads of the VC buffers and of variable part-selects leave
 # undefined bits that the AIGER writer rejects, so map those here and make
@@ -26,6 +26,7 @@ opt_clean
 
 [files]
 include/ynk_defs.vh ../../rtl/include/ynk_defs.vh
+ynk_formal_pkg.sv
 ynk_formal_crc.v
 ../../rtl/link/ynk_link_tx.v
 ../../rtl/link/ynk_link_rx.v

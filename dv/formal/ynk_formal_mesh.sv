@@ -1,7 +1,9 @@
 // 2x2 mesh proof harness
 `include "ynk_defs.vh"
 
-module ynk_formal_mesh #(
+module ynk_formal_mesh
+  import ynk_formal_pkg::*;
+#(
     parameter int FLIT_WIDTH  = 2,
     parameter int VC_DEPTH    = 2,
     parameter int RETRY_DEPTH = 4
@@ -29,7 +31,6 @@ module ynk_formal_mesh #(
   localparam int LF_W = `YNK_LF_W(FLIT_WIDTH);
   localparam int SB_W = `YNK_SB_W;
   localparam int RX_W = `YNK_RX_W;
-  localparam int NR_W = `YNK_NR_W;
   localparam int NUM_VC = `YNK_NUM_VC;
   localparam int NUM_DIRS = `YNK_NUM_MESH_PORTS;
   localparam int NUM_TILES = 4;
@@ -100,17 +101,6 @@ module ynk_formal_mesh #(
   wire [NUM_NI-1:0] ni_out_valid;
   wire [NUM_NI*RF_W-1:0] ni_out_flit;
   wire [NUM_NI*NUM_VC-1:0] ni_credit;
-
-  // Request bundle that the NI registers with its flit
-  function automatic logic [`YNK_NQ_W-1:0] request_of(input logic [CTRL_W-1:0] flit_ctrl);
-    request_of = {
-      flit_ctrl[`YNK_RF_BCAST],
-      flit_ctrl[`YNK_RF_TAIL],
-      flit_ctrl[`YNK_RF_HEAD],
-      6'd1 << flit_ctrl[`YNK_RF_LA_PORT],
-      5'd1 << flit_ctrl[`YNK_RF_CLS]
-    };
-  endfunction
 
   genvar d;
   generate
@@ -461,15 +451,6 @@ module ynk_formal_mesh #(
           (first_dst_y == 3'(TILE / 2)) && (first_dst_m == (t >= 4)));
     end
   endgenerate
-
-  // Connectivity bits of the network a class travels on
-  function automatic logic conn_set(input logic [RX_W-1:0] route, input logic [CLS_W-1:0] flit_cls,
-                                    input int dir);
-    logic [NR_W-1:0] net;
-    net = (flit_cls == `YNK_CLS_M_RSP) ? route[`YNK_RX_MRSP] :
-        (flit_cls == `YNK_CLS_M_REQ) ? route[`YNK_RX_MEM] : route[`YNK_RX_DOM];
-    conn_set = net[dir];
-  endfunction
 
   // Properties
   always @(posedge clk) begin

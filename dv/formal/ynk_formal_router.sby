@@ -30,11 +30,12 @@ inv: abc dc2; scorr; dc2; bmc3
 split: smtbmc bitwuzla
 
 [script]
-bmc: read_slang -I include -D FORMAL ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
-split: read_slang -I include -D FORMAL -D SPLIT_COVER ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
-ni_reset: read_slang -I include -D FORMAL -D NI_RESET ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
-induction: read_slang -I include -D FORMAL -D INDUCTION ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_link_inv.sv ynk_formal_router.sv --top ynk_formal_router
-inv: read_slang -I include -D FORMAL -D INDUCTION ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_link_inv.sv ynk_formal_router.sv --top ynk_formal_router
+bmc: read_slang -I include -D FORMAL ynk_formal_pkg.sv ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
+split: read_slang -I include -D FORMAL -D SPLIT_COVER ynk_formal_pkg.sv ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
+ni_reset: read_slang -I include -D FORMAL -D NI_RESET ynk_formal_pkg.sv ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_router.sv --top ynk_formal_router
+kind: read_slang -I include -D FORMAL -D INDUCTION ynk_formal_pkg.sv ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_route.sv ynk_formal_link_inv.sv ynk_formal_router.sv --top ynk_formal_router
+kind_yices: read_slang -I include -D FORMAL -D INDUCTION ynk_formal_pkg.sv ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_route.sv ynk_formal_link_inv.sv ynk_formal_router.sv --top ynk_formal_router
+inv: read_slang -I include -D FORMAL -D INDUCTION ynk_formal_pkg.sv ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_route.sv ynk_formal_link_inv.sv ynk_formal_router.sv --top ynk_formal_router
 prep -top ynk_formal_router
 # Out-of-range reads of the VC buffers and of variable part-selects leave
 # undefined bits that the AIGER writer rejects, so map those here and make
@@ -50,6 +51,7 @@ opt_clean
 
 [files]
 include/ynk_defs.vh ../../rtl/include/ynk_defs.vh
+ynk_formal_pkg.sv
 ynk_formal_crc.v
 ../../rtl/link/ynk_link_tx.v
 ../../rtl/link/ynk_link_rx.v
@@ -67,5 +69,6 @@ ynk_formal_crc.v
 ../../rtl/router/ynk_output_unit.v
 ../../rtl/router/ynk_router.v
 ynk_formal_router_grant.sv
+ynk_formal_route.sv
 ynk_formal_link_inv.sv
 ynk_formal_router.sv

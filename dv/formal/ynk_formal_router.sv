@@ -1,7 +1,9 @@
 // Single router proof harness
 `include "ynk_defs.vh"
 
-module ynk_formal_router #(
+module ynk_formal_router
+  import ynk_formal_pkg::*;
+#(
     parameter int FLIT_WIDTH  = 4,
     parameter int VC_DEPTH    = 2,
     parameter int RETRY_DEPTH = 4
@@ -98,13 +100,7 @@ module ynk_formal_router #(
   wire [RF_W-1:0] l_flit = {l_tag, l_ctrl};
 
   // Request bundle that the tile NI registers with its flit
-  wire [`YNK_NQ_W-1:0] l_req = {
-    l_ctrl[`YNK_RF_BCAST],
-    l_ctrl[`YNK_RF_TAIL],
-    l_ctrl[`YNK_RF_HEAD],
-    6'd1 << l_ctrl[`YNK_RF_LA_PORT],
-    5'd1 << l_ctrl[`YNK_RF_CLS]
-  };
+  wire [`YNK_NQ_W-1:0] l_req = request_of(l_ctrl);
 
   // Tile NI reset, free in every cycle when the NI_RESET task runs
 `ifdef NI_RESET
@@ -438,10 +434,7 @@ module ynk_formal_router #(
     end
   end
 
-  // Connectivity bit of the east port for each network
-  wire [`YNK_NR_W-1:0] e_net = (e_out_cls == `YNK_CLS_M_RSP) ? cfg_route[`YNK_RX_MRSP] :
-      (e_out_cls == `YNK_CLS_M_REQ) ? cfg_route[`YNK_RX_MEM] : cfg_route[`YNK_RX_DOM];
-  wire e_conn = e_net[DIR_E];
+  wire e_conn = conn_set(cfg_route, e_out_cls, DIR_E);
   wire [`YNK_PORT_WIDTH-1:0] first_port = first_ctrl_reg[`YNK_RF_LA_PORT];
   wire first_bcast = first_ctrl_reg[`YNK_RF_BCAST];
   wire [`YNK_PORT_WIDTH-1:0] out_port[NUM_OUT];
@@ -553,7 +546,11 @@ module ynk_formal_router #(
   wire [NUM_VC-1:0] l_credit_pending = u_router.l_credit_reg;
 
   // VC buffer slots, ST selects and arrivals of every input
+  // The queue views hold the flits of each VC in order from its read pointer.
   wire [CTRL_W-1:0] slot_ctrl[NP][NUM_VC][VC_DEPTH];
+  wire [FLIT_WIDTH-1:0] slot_tag[NP][NUM_VC][VC_DEPTH];
+  wire [CTRL_W-1:0] queue_ctrl[NP][NUM_VC][VC_DEPTH];
+  wire [FLIT_WIDTH-1:0] queue_tag[NP][NUM_VC][VC_DEPTH];
   wire [CLS_W-1:0] st_vc[NP];
   wire [PTR_W-1:0] st_slot[NP];
   wire [NP-1:0] st_synth;
@@ -572,6 +569,12 @@ module ynk_formal_router #(
         for (depth_index = 0; depth_index < VC_DEPTH; depth_index = depth_index + 1) begin : g_slot
           assign slot_ctrl[port_index][vc_index][depth_index] =
               u_router.g_in[port_index].u_input.u_buffer.buf_mem[vc_index][depth_index][CTRL_W-1:0];
+          assign slot_tag[port_index][vc_index][depth_index] =
+              u_router.g_in[port_index].u_input.u_buffer.buf_mem[vc_index][depth_index][CTRL_W+:FLIT_WIDTH];
+          assign queue_ctrl[port_index][vc_index][depth_index] =
+              slot_ctrl[port_index][vc_index][PTR_W'(in_rd[port_index][vc_index] + PTR_W'(depth_index))];
+          assign queue_tag[port_index][vc_index][depth_index] =
+              slot_tag[port_index][vc_index][PTR_W'(in_rd[port_index][vc_index] + PTR_W'(depth_index))];
         end
       end
     end
@@ -594,6 +597,33 @@ module ynk_formal_router #(
     for (slot = 0; slot < RETRY_DEPTH; slot = slot + 1) begin : g_entry
       assign out_entries[slot*ENTRY_W+:ENTRY_W] = u_router.g_link[DIR_E].u_tx.entry_reg[slot];
       assign in_entries[slot*ENTRY_W+:ENTRY_W] = u_east_tx.entry_reg[slot];
+    end
+  endgenerate
+
+  // Retry entries not yet accepted, oldest first
+  localparam int SEQ_W = `YNK_SEQ_W;
+  localparam int INDEX_W = $clog2(RETRY_DEPTH);
+  localparam int FLIT_LSB = SEQ_W + 16;
+  wire [SEQ_W-1:0] in_expected = u_router.g_link[DIR_E].u_rx.expected_reg;
+  wire [SEQ_W-1:0] in_tail = u_east_tx.tail_reg;
+  wire [SEQ_W-1:0] out_expected = u_east_rx.expected_reg;
+  wire [SEQ_W-1:0] out_tail = u_router.g_link[DIR_E].u_tx.tail_reg;
+  wire [RETRY_DEPTH-1:0] in_live;
+  wire [RETRY_DEPTH-1:0] out_live;
+  wire [CTRL_W-1:0] in_queue_ctrl[RETRY_DEPTH];
+  wire [CTRL_W-1:0] out_queue_ctrl[RETRY_DEPTH];
+  wire [FLIT_WIDTH-1:0] in_queue_tag[RETRY_DEPTH];
+  wire [FLIT_WIDTH-1:0] out_queue_tag[RETRY_DEPTH];
+  generate
+    for (slot = 0; slot < RETRY_DEPTH; slot = slot + 1) begin : g_live
+      wire [INDEX_W-1:0] in_slot = INDEX_W'(in_expected) + INDEX_W'(slot);
+      wire [INDEX_W-1:0] out_slot = INDEX_W'(out_expected) + INDEX_W'(slot);
+      assign in_live[slot] = SEQ_W'(slot) < SEQ_W'(in_tail - in_expected);
+      assign out_live[slot] = SEQ_W'(slot) < SEQ_W'(out_tail - out_expected);
+      assign in_queue_ctrl[slot] = in_entries[in_slot*ENTRY_W+FLIT_LSB+:CTRL_W];
+      assign out_queue_ctrl[slot] = out_entries[out_slot*ENTRY_W+FLIT_LSB+:CTRL_W];
+      assign in_queue_tag[slot] = in_entries[in_slot*ENTRY_W+FLIT_LSB+CTRL_W+:FLIT_WIDTH];
+      assign out_queue_tag[slot] = out_entries[out_slot*ENTRY_W+FLIT_LSB+CTRL_W+:FLIT_WIDTH];
     end
   endgenerate
 
@@ -750,7 +780,7 @@ module ynk_formal_router #(
         for (int port = 0; port < NP; port = port + 1) begin
           for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
             if (offset < in_count[port][lane]) begin
-              assert (slot_ctrl[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))][`YNK_RF_CLS] == lane);
+              assert (queue_ctrl[port][lane][offset][`YNK_RF_CLS] == lane);
             end
           end
         end
@@ -828,7 +858,7 @@ module ynk_formal_router #(
       for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
         last_ctrl = '0;
         for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
-          entry_ctrl = slot_ctrl[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))];
+          entry_ctrl = queue_ctrl[port][lane][offset];
           if (rst_n && started_reg && (offset < in_count[port][lane])) begin
             assert (!entry_ctrl[`YNK_RF_ERR]);
             if (offset == 0) begin
@@ -857,32 +887,14 @@ module ynk_formal_router #(
     end
   end
 
-  // Connectivity bit of the east port for a class
-  function automatic logic east_conn(input logic [CLS_W-1:0] cls);
-    logic [`YNK_NR_W-1:0] net;
-    net = (cls == `YNK_CLS_M_RSP) ? cfg_route[`YNK_RX_MRSP] :
-        (cls == `YNK_CLS_M_REQ) ? cfg_route[`YNK_RX_MEM] : cfg_route[`YNK_RX_DOM];
-    east_conn = net[DIR_E];
-  endfunction
-
   // Packet order across the link into the router
-  localparam int SEQ_W = `YNK_SEQ_W;
-  localparam int INDEX_W = $clog2(RETRY_DEPTH);
-  localparam int FLIT_LSB = SEQ_W + 16;
-  wire [SEQ_W-1:0] in_expected = u_router.g_link[DIR_E].u_rx.expected_reg;
-  wire [SEQ_W-1:0] in_tail = u_east_tx.tail_reg;
-  wire [SEQ_W-1:0] out_expected = u_east_rx.expected_reg;
-  wire [SEQ_W-1:0] out_tail = u_router.g_link[DIR_E].u_tx.tail_reg;
-
   logic [CLS_SLOTS-1:0] in_walk;
   logic [CTRL_W-1:0] in_walk_ctrl;
-  logic [INDEX_W-1:0] in_walk_slot;
   always @(*) begin
     in_walk = CLS_SLOTS'(in_open[PORT_E]);
     for (int step = 0; step < RETRY_DEPTH; step = step + 1) begin
-      in_walk_slot = INDEX_W'(in_expected) + INDEX_W'(step);
-      in_walk_ctrl = in_entries[in_walk_slot*ENTRY_W+FLIT_LSB+:CTRL_W];
-      if (SEQ_W'(step) < SEQ_W'(in_tail - in_expected)) begin
+      in_walk_ctrl = in_queue_ctrl[step];
+      if (in_live[step]) begin
         if (rst_n && started_reg) begin
           assert (in_walk_ctrl[`YNK_RF_HEAD] == !in_walk[in_walk_ctrl[`YNK_RF_CLS]]);
           assert (!in_walk_ctrl[`YNK_RF_ERR]);
@@ -956,18 +968,16 @@ module ynk_formal_router #(
   // granted, so only one direction holds for it.
   logic [CLS_SLOTS-1:0] out_walk[NUM_OUT];
   logic [CTRL_W-1:0] out_walk_ctrl;
-  logic [INDEX_W-1:0] out_walk_slot;
   always @(*) begin
     out_walk[OUT_E] = out_open_reg[OUT_E];
     for (int step = 0; step < RETRY_DEPTH; step = step + 1) begin
-      out_walk_slot = INDEX_W'(out_expected) + INDEX_W'(step);
-      out_walk_ctrl = out_entries[out_walk_slot*ENTRY_W+FLIT_LSB+:CTRL_W];
-      if (SEQ_W'(step) < SEQ_W'(out_tail - out_expected)) begin
+      out_walk_ctrl = out_queue_ctrl[step];
+      if (out_live[step]) begin
         if (rst_n && started_reg) begin
           assert (out_walk_ctrl[`YNK_RF_HEAD] == !out_walk[OUT_E][out_walk_ctrl[`YNK_RF_CLS]]);
           assert (!out_walk_ctrl[`YNK_RF_ERR]);
           if (out_walk_ctrl[`YNK_RF_HEAD]) begin
-            assert (east_conn(out_walk_ctrl[`YNK_RF_CLS]));
+            assert (conn_set(cfg_route, out_walk_ctrl[`YNK_RF_CLS], DIR_E));
           end
         end
         out_walk[OUT_E][out_walk_ctrl[`YNK_RF_CLS]] = !out_walk_ctrl[`YNK_RF_TAIL];
@@ -991,7 +1001,7 @@ module ynk_formal_router #(
           assert (st_ctrl[port][`YNK_RF_HEAD] == !out_walk[out][st_cls[port]]);
           assert (!st_ctrl[port][`YNK_RF_ERR]);
           if ((out == OUT_E) && st_ctrl[port][`YNK_RF_HEAD]) begin
-            assert (east_conn(st_cls[port]));
+            assert (conn_set(cfg_route, st_cls[port], DIR_E));
           end
         end
         out_walk[out][st_cls[port]] = !st_ctrl[port][`YNK_RF_TAIL];
@@ -1046,7 +1056,7 @@ module ynk_formal_router #(
         // Count the tails held in the VC
         tails = 0;
         for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
-          entry = slot_ctrl[port][SNOOP][PTR_W'(in_rd[port][SNOOP] + PTR_W'(offset))];
+          entry = queue_ctrl[port][SNOOP][offset];
           if ((offset < in_count[port][SNOOP]) && entry[`YNK_RF_TAIL]) begin
             tails = tails + 1;
           end
@@ -1073,7 +1083,7 @@ module ynk_formal_router #(
 
           // Check that the walk has not passed the tail
           for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
-            entry = slot_ctrl[port][SNOOP][PTR_W'(in_rd[port][SNOOP] + PTR_W'(offset))];
+            entry = queue_ctrl[port][SNOOP][offset];
             if (offset < ahead) begin
               assert (!entry[`YNK_RF_TAIL]);
             end
@@ -1117,7 +1127,7 @@ module ynk_formal_router #(
             assert (!snoop_set[port][PORT_E]);
           end
           if (snoop_set[port][PORT_E]) begin
-            assert (east_conn(SNOOP));
+            assert (conn_set(cfg_route, SNOOP, DIR_E));
           end
           if (!held) begin
             assert (snoop_pend[port] == snoop_set[port]);
@@ -1161,26 +1171,16 @@ module ynk_formal_router #(
   wire first_route_bcast;
   wire first_route_drop;
   wire [NP-1:0] first_route_set;
-  ynk_route_compute #(
-      .NUM_PORTS(NP),
-      .IN_PORT  (PORT_L),
-      .HAS_M    (0),
-      .LA_FIXED (-1)
+  ynk_formal_route #(
+      .IN_PORT(PORT_L)
   ) u_first_route (
-      .coord_x        (3'd0),
-      .coord_y        (3'd0),
-      .own_export     (u_router.g_in[PORT_L].u_input.u_route.own_export),
-      .nbr_export     (nbr_export),
-      .head_ctrl      (first_ctrl_reg),
-      .out_port       (),
-      .la_next        (),
-      .drop           (first_route_drop),
-      .drop_code      (),
-      .drop_reason    (),
-      .bcast          (first_route_bcast),
-      .bcast_set      (first_route_set),
-      .bcast_trim     (),
-      .bcast_trim_code()
+      .own_export(u_router.g_in[PORT_L].u_input.u_route.own_export),
+      .nbr_export(nbr_export),
+      .head_ctrl (first_ctrl_reg),
+      .out_port  (),
+      .drop      (first_route_drop),
+      .bcast     (first_route_bcast),
+      .bcast_set (first_route_set)
   );
   wire [NP-1:0] first_dest = first_route_bcast ? first_route_set :
       first_route_drop ? '0 : (NP'(1) << first_port);
@@ -1190,19 +1190,6 @@ module ynk_formal_router #(
     first_route = (ctrl[CTRL_W-1:SAME_LSB] == first_ctrl_reg[CTRL_W-1:SAME_LSB]) &&
         (ctrl[`YNK_RF_CLS] == first_cls);
   endfunction
-
-  // Payload of every buffer slot
-  wire [FLIT_WIDTH-1:0] slot_tag[NP][NUM_VC][VC_DEPTH];
-  generate
-    for (port_index = 0; port_index < NP; port_index = port_index + 1) begin : g_tag
-      for (vc_index = 0; vc_index < NUM_VC; vc_index = vc_index + 1) begin : g_vc
-        for (depth_index = 0; depth_index < VC_DEPTH; depth_index = depth_index + 1) begin : g_slot
-          assign slot_tag[port_index][vc_index][depth_index] =
-              u_router.g_in[port_index].u_input.u_buffer.buf_mem[vc_index][depth_index][CTRL_W+:FLIT_WIDTH];
-        end
-      end
-    end
-  endgenerate
 
   // Route of the packet that each L VC sends or drops
   logic [CTRL_W-1:0] packet_ctrl[NUM_VC];
@@ -1223,26 +1210,16 @@ module ynk_formal_router #(
   wire [`YNK_PORT_WIDTH-1:0] packet_port[NUM_VC];
   generate
     for (vc_index = 0; vc_index < NUM_VC; vc_index = vc_index + 1) begin : g_packet
-      ynk_route_compute #(
-          .NUM_PORTS(NP),
-          .IN_PORT  (PORT_L),
-          .HAS_M    (0),
-          .LA_FIXED (-1)
+      ynk_formal_route #(
+          .IN_PORT(PORT_L)
       ) u_packet_route (
-          .coord_x        (3'd0),
-          .coord_y        (3'd0),
-          .own_export     (u_router.g_in[PORT_L].u_input.u_route.own_export),
-          .nbr_export     (nbr_export),
-          .head_ctrl      (packet_ctrl[vc_index]),
-          .out_port       (packet_port[vc_index]),
-          .la_next        (),
-          .drop           (packet_drop[vc_index]),
-          .drop_code      (),
-          .drop_reason    (),
-          .bcast          (packet_bcast[vc_index]),
-          .bcast_set      (packet_set[vc_index]),
-          .bcast_trim     (),
-          .bcast_trim_code()
+          .own_export(u_router.g_in[PORT_L].u_input.u_route.own_export),
+          .nbr_export(nbr_export),
+          .head_ctrl (packet_ctrl[vc_index]),
+          .out_port  (packet_port[vc_index]),
+          .drop      (packet_drop[vc_index]),
+          .bcast     (packet_bcast[vc_index]),
+          .bcast_set (packet_set[vc_index])
       );
     end
   endgenerate
@@ -1255,7 +1232,7 @@ module ynk_formal_router #(
         logic [CTRL_W-1:0] current;
         previous = '0;
         for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
-          current = slot_ctrl[PORT_L][lane][PTR_W'(in_rd[PORT_L][lane] + PTR_W'(offset))];
+          current = queue_ctrl[PORT_L][lane][offset];
           if (offset < in_count[PORT_L][lane]) begin
             if ((offset > 0) && !current[`YNK_RF_HEAD]) begin
               assert (current[CTRL_W-1:SAME_LSB] == previous[CTRL_W-1:SAME_LSB]);
@@ -1388,35 +1365,19 @@ module ynk_formal_router #(
   wire [CTRL_W-1:0] east_sa_ctrl = u_router.g_link[DIR_E].u_rx.sa_flit[CTRL_W-1:0];
   wire east_sa_drop;
   wire [NP-1:0] east_sa_set;
-  ynk_route_compute #(
-      .NUM_PORTS(NP),
-      .IN_PORT  (PORT_E),
-      .HAS_M    (0),
-      .LA_FIXED (-1)
+  ynk_formal_route #(
+      .IN_PORT(PORT_E)
   ) u_east_sa_route (
-      .coord_x        (3'd0),
-      .coord_y        (3'd0),
-      .own_export     (u_router.g_in[PORT_E].u_input.u_route.own_export),
-      .nbr_export     (nbr_export),
-      .head_ctrl      (east_sa_ctrl),
-      .out_port       (),
-      .la_next        (),
-      .drop           (east_sa_drop),
-      .drop_code      (),
-      .drop_reason    (),
-      .bcast          (),
-      .bcast_set      (east_sa_set),
-      .bcast_trim     (),
-      .bcast_trim_code()
+      .own_export(u_router.g_in[PORT_E].u_input.u_route.own_export),
+      .nbr_export(nbr_export),
+      .head_ctrl (east_sa_ctrl),
+      .out_port  (),
+      .drop      (east_sa_drop),
+      .bcast     (),
+      .bcast_set (east_sa_set)
   );
 
-  wire [`YNK_NQ_W-1:0] east_sa_req = {
-    east_sa_ctrl[`YNK_RF_BCAST],
-    east_sa_ctrl[`YNK_RF_TAIL],
-    east_sa_ctrl[`YNK_RF_HEAD],
-    6'd1 << east_sa_ctrl[`YNK_RF_LA_PORT],
-    5'd1 << east_sa_ctrl[`YNK_RF_CLS]
-  };
+  wire [`YNK_NQ_W-1:0] east_sa_req = request_of(east_sa_ctrl);
 
   always @(*) begin
     if (rst_n && started_reg) begin
@@ -1452,14 +1413,14 @@ module ynk_formal_router #(
         for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
           for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
             if ((offset < in_count[port][lane]) &&
-                (slot_tag[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))] == tag)) begin
+                (queue_tag[port][lane][offset] == tag)) begin
               held = held + 1;
               if (rst_n && started_reg) begin
                 assert ((port == PORT_L) && (lane == first_cls));
-                assert (slot_ctrl[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))][CTRL_W-1:SAME_LSB] ==
+                assert (queue_ctrl[port][lane][offset][CTRL_W-1:SAME_LSB] ==
                     first_ctrl_reg[CTRL_W-1:SAME_LSB]);
                 if (index == 0) begin
-                  assert (slot_ctrl[port][lane][PTR_W'(in_rd[port][lane] + PTR_W'(offset))] == first_ctrl_reg);
+                  assert (queue_ctrl[port][lane][offset] == first_ctrl_reg);
                 end
               end
             end
@@ -1493,10 +1454,7 @@ module ynk_formal_router #(
           end
         end else begin
           for (int step = RETRY_DEPTH - 1; step >= 0; step = step - 1) begin
-            logic [INDEX_W-1:0] entry_slot;
-            entry_slot = INDEX_W'(out_expected) + INDEX_W'(step);
-            if ((SEQ_W'(step) < SEQ_W'(out_tail - out_expected)) &&
-                (out_entries[entry_slot*ENTRY_W+FLIT_LSB+CTRL_W+:FLIT_WIDTH] == tag)) begin
+            if (out_live[step] && (out_queue_tag[step] == tag)) begin
               copies = copies + 1;
               if ((pos == POS_NONE) || (pos > POS_W'(1 + step))) pos = POS_W'(1 + step);
             end
@@ -1531,14 +1489,14 @@ module ynk_formal_router #(
               owed = first_dest[port];
             end
             if ((offset < in_count[PORT_L][lane]) &&
-                (slot_tag[PORT_L][lane][PTR_W'(in_rd[PORT_L][lane] + PTR_W'(offset))] == tag) && owed) begin
+                (queue_tag[PORT_L][lane][offset] == tag) && owed) begin
               copies = copies + 1;
               if (pos == POS_NONE) pos = POS_W'(2 + RETRY_DEPTH + offset);
             end
 
             // Leave the kept packet after its tail
             if ((offset < in_count[PORT_L][lane]) &&
-                slot_ctrl[PORT_L][lane][PTR_W'(in_rd[PORT_L][lane] + PTR_W'(offset))][`YNK_RF_TAIL]) begin
+                queue_ctrl[PORT_L][lane][offset][`YNK_RF_TAIL]) begin
               kept = 1'b0;
             end
           end
@@ -1572,17 +1530,13 @@ module ynk_formal_router #(
       for (int port = 0; port < NP; port = port + 1) begin
         for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
           if (offset < in_count[port][SNOOP]) begin
-            assert (slot_ctrl[port][SNOOP][PTR_W'(in_rd[port][SNOOP] + PTR_W'(offset))][`YNK_RF_BCAST]);
+            assert (queue_ctrl[port][SNOOP][offset][`YNK_RF_BCAST]);
           end
         end
       end
       for (int step = 0; step < RETRY_DEPTH; step = step + 1) begin
-        logic [INDEX_W-1:0] entry_slot;
-        logic [CTRL_W-1:0] entry;
-        entry_slot = INDEX_W'(in_expected) + INDEX_W'(step);
-        entry = in_entries[entry_slot*ENTRY_W+FLIT_LSB+:CTRL_W];
-        if ((SEQ_W'(step) < SEQ_W'(in_tail - in_expected)) && (entry[`YNK_RF_CLS] == SNOOP)) begin
-          assert (entry[`YNK_RF_BCAST]);
+        if (in_live[step] && (in_queue_ctrl[step][`YNK_RF_CLS] == SNOOP)) begin
+          assert (in_queue_ctrl[step][`YNK_RF_BCAST]);
         end
       end
       if (sa_valid[PORT_E] && (east_sa_ctrl[`YNK_RF_CLS] == SNOOP)) begin
@@ -1603,7 +1557,7 @@ module ynk_formal_router #(
       for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
         for (int offset = 0; offset < VC_DEPTH; offset = offset + 1) begin
           if (offset < in_count[PORT_E][lane]) begin
-            assert (slot_tag[PORT_E][lane][PTR_W'(in_rd[PORT_E][lane] + PTR_W'(offset))] == TAG_NONE);
+            assert (queue_tag[PORT_E][lane][offset] == TAG_NONE);
           end
         end
       end
@@ -1615,10 +1569,8 @@ module ynk_formal_router #(
         end
       end
       for (int step = 0; step < RETRY_DEPTH; step = step + 1) begin
-        logic [INDEX_W-1:0] entry_slot;
-        entry_slot = INDEX_W'(in_expected) + INDEX_W'(step);
-        if (SEQ_W'(step) < SEQ_W'(in_tail - in_expected)) begin
-          assert (in_entries[entry_slot*ENTRY_W+FLIT_LSB+CTRL_W+:FLIT_WIDTH] == TAG_NONE);
+        if (in_live[step]) begin
+          assert (in_queue_tag[step] == TAG_NONE);
         end
       end
     end
