@@ -763,6 +763,80 @@ The replay leaves the route fields of buffered flits undefined (``x``), but
 the class, HEAD, TAIL, payload and every input are defined, and the route
 compute signals of the input units show the port each head was given.
 
+Whole packets across the mesh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements ask for six properties over whole packets that cross the
+mesh: order within a VC, exclusive VC ownership, nothing lost, nothing
+duplicated, progress within a bound, and the routing rules (no head through
+a port whose C bit is clear, and delivery only at the port that the
+destination names). These are not shown yet. The mesh task covers them only
+for the first six cycles after reset, which reach one link receiver.
+
+From the pipeline timing, a three-flit packet from L of (0, 0) to L of
+(1, 1) with one go-back-N replay on its first link is whole at its
+destination only after about 22 to 25 cycles. A plain bounded check of
+that depth does not fit, because frame 6 alone took 311 s and frame 7 was
+stopped undecided after 19 minutes.
+
+The route that fits is an assume-guarantee composition. The mesh is built
+from two kinds of component, routers and link pairs, which meet only at the
+link ports of the routers. Each component proof assumes rules of its inputs
+and asserts rules of its outputs. When every rule that a component assumes
+at an input is asserted by the component that drives that input, every rule
+holds in the mesh in every cycle, and the mesh proof only has to check that
+the rules on both sides of each interface are the same.
+
+The assumptions are circular, because router A assumes what router B
+asserts and B assumes what A asserts. The argument is still sound by
+induction over time. Every rule is a safety rule over the cycles up to the
+present one, and every output of a router or of a link end is taken from a
+register, so an output in cycle t depends only on inputs before t. In the
+reset cycle no rule is broken. If every rule holds up to cycle t - 1, every
+component has seen inputs that meet its assumptions up to t - 1, so its own
+proof gives its output rules up to cycle t, and these are the input rules
+of its neighbours in cycle t.
+
+The existing proofs discharge only part of this.
+
+===================================== ==============================================
+Interface rule                        State
+===================================== ==============================================
+credits, a flit only with a credit    asserted by the router (credit bound) and by
+                                      the link pair (credit sums), assumed by both
+exactly once and in order on a link   proved by the link pair for any flit stream and
+                                      any damage, for every depth with the CRC model
+whole packets per VC                  asserted at the router outputs (a head only on
+                                      a free VC, a body only on an open one)
+at most three flits, body fields      assumed at every router input, and not asserted
+equal to the head's                   at any router output
+``BCAST`` on every C_SNP flit         assumed at every router input, and held only
+                                      as an induction invariant of the router proof
+no ``ERR`` flag                       assumed at every router input, and the router
+                                      asserts only that ``ERR`` comes with ``TAIL``
+port kinds                            the router proof covers a router at (0, 0)
+                                      with L and its east link. Routers with two
+                                      links (N with E or W, S with E or W) and the
+                                      M port are not proved
+progress                              only the one-cycle departure of a granted head
+                                      and the two-cycle latency of a clean link.
+                                      No bound covers a wait for arbitration
+routing to the destination            the router proves the C bit and that a
+                                      unicast leaves at its LA_PORT. That LBDR and
+                                      tree bits lead a packet to its destination
+                                      holds only for configurations that the
+                                      configurator has checked, and the proofs take
+                                      any configuration
+===================================== ==============================================
+
+To close the composition, the router proof must run once for each port kind
+of the 2x2 mesh, with every link present or absent, and must assert at its
+outputs the packet length, the field repetition and the ``BCAST`` rule that it
+assumes at its inputs. Its ``ERR`` assumption must allow the error tails that
+it can produce itself, and the routing rules need the configuration to be
+limited to what the configurator produces. ``doc/known_issues.rst`` lists
+the gap.
+
 Assumptions
 -----------
 
@@ -915,7 +989,8 @@ What is left out
   sby preparation and 611 s for the AIGER model, 4.1 GB peak), and ``abc
   bmc3`` then reached frame 5 in 53 s and frame 6 in 364 s. Frame 7, for depth 8, was stopped undecided after 19 minutes in
   an earlier run. Depth 7 reaches one link receiver but not a second hop or
-  a replay.
+  a replay. The section on whole packets across the mesh gives the
+  composition that would cover them and what it still lacks.
 
 Results
 -------

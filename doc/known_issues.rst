@@ -148,10 +148,13 @@ Not run
    * - Unbounded router proof with NI resets
      - The router with NI resets is bounded at depth 8, because the
        induction invariants have no form for NI resets yet.
-   * - Deep 2x2 mesh proof
-     - The mesh is bounded at depth 7, which reaches one link receiver but
-       not a second hop, a replay or a whole packet, because frame 7 was not
-       decided in 19 minutes.
+   * - Whole packets across the 2x2 mesh
+     - The six mesh properties are not shown over whole packets with a
+       replay, because such a packet needs a depth of about 22 to 25 and the
+       mesh task decides only depth 7, which reaches one link receiver. The
+       assume-guarantee composition of ``doc/formal.rst`` still lacks router
+       proofs of the other port kinds and output checks of the rules that
+       the router assumes at its inputs.
    * - Liveness, heartbeats and link failure in the proofs
      - The proofs leave out liveness beyond the link latency and the
        departure of a granted head, the heartbeat flit and timeout, the
