@@ -11,11 +11,11 @@ bind and run in Verilator.
 
 Every property of the link pair except its latency bound is proved for
 every depth, the failure properties with ``abc pdr`` and the flit path by
-k-induction with ``smtbmc`` and yices. The router properties without NI
-resets are proved for every depth by k-induction with ``smtbmc`` and
-bitwuzla (router task ``kind``).
-The router run with NI resets and the mesh run are bounded model checks
-with ``abc bmc3`` and state their depth. The section on what is left out
+k-induction with ``smtbmc`` and yices. The router properties are proved
+for every depth by k-induction with ``smtbmc`` and bitwuzla, without NI
+resets (router task ``kind``) and with them (router task ``ni_kind``).
+The mesh run is a bounded model check with ``abc bmc3`` and states its
+depth. The section on what is left out
 says what is still bounded and why.
 
 Running the proofs
@@ -35,9 +35,9 @@ assertion, an undecided proof or an error), when a task passes its time
 limit, or when a task leaves no verdict.
 
 Debian does not package bitwuzla. Where it is missing, the script runs the
-router induction as task ``kind_yices``, the same proof with yices, which
-took 683 s against 387 s with bitwuzla on the RTL before split broadcast
-acquisition.
+router inductions as tasks ``kind_yices`` and ``ni_kind_yices``, the same
+proofs with yices. ``kind_yices`` took 683 s against 387 s with bitwuzla on
+the RTL before split broadcast acquisition.
 
 The 2x2 mesh task runs first, because it is the longest, and it runs in
 ``make formal`` and in CI. For a quick local run without it you set::
@@ -47,9 +47,10 @@ The 2x2 mesh task runs first, because it is the longest, and it runs in
 which prints that the mesh task was skipped and counts it as skipped.
 
 The router task ``kind`` takes the place of the router task ``bmc`` in
-``make formal``, because it proves the same properties for every depth. The
-tasks ``bmc``, ``inv`` and ``split`` stay in the proof file and are not run
-by ``make formal``. You run them with ``sby -f ynk_formal_router.sby bmc inv
+``make formal``, and ``ni_kind`` that of ``ni_reset``, because each proves
+the same properties for every depth. The tasks ``bmc``, ``ni_reset``,
+``inv`` and ``split`` stay in the proof file and are not run by ``make
+formal``. You run them with ``sby -f ynk_formal_router.sby bmc ni_reset inv
 split`` from ``dv/formal``.
 
 ===================== ============ =============================================
@@ -254,6 +255,8 @@ more checks apply. The router hands no flit to an NI that has been in reset
 for a cycle, and the NI receives whole packets after its reset, because the
 packet check at the L output restarts at every NI reset. The credit check
 above then also shows that ``l_ni_rx_empty`` is never raised too early.
+The task ``ni_kind`` proves the same for every depth (see the section on
+router induction with NI resets).
 
 The head departure check reads ``out_gnt``, ``req_head``, ``st_valid`` and
 ``xbar_flit`` inside the router through ``ynk_formal_router_grant``.
@@ -307,8 +310,8 @@ Router induction
 
 The task ``kind`` proves the router harness by k-induction (``smtbmc`` with
 bitwuzla, induction length 1). It checks every property of the router table,
-with ``l_ni_reset`` held low, so the check that nothing is handed to an NI
-in reset holds only to the depth of ``ni_reset``. The task adds these
+with ``l_ni_reset`` held low. The task ``ni_kind`` below adds NI resets.
+The task adds these
 invariants as assertions, and the proof covers them too. The east link
 invariants come from ``ynk_formal_link_inv``, which states the link pair
 invariants for a fault-free channel and is placed once per direction.
@@ -658,6 +661,109 @@ minutes and had given no verdict when it was stopped, so the task has no
 recorded pass and the trace was not read. The bounded tasks ``bmc`` and
 ``inv`` were not run on this RTL.
 
+Router induction with NI resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The task ``ni_kind`` proves the router harness with ``l_ni_reset`` free in
+every cycle by k-induction (``smtbmc`` with bitwuzla, induction length 1).
+It reads the harness with both ``INDUCTION`` and ``NI_RESET``, so it checks
+every property of the router table, the two NI reset checks included, and
+every invariant of ``kind``. Where bitwuzla is missing, the same proof runs
+as ``ni_kind_yices``.
+
+An NI reset changes five things that the invariants of ``kind`` rule out.
+The L output sinks the packets that owned its VCs when the reset came, the
+L input closes each cut packet with an error tail, the NI waits for the L
+input to drain before it sends again, a copy on its way to L can be lost,
+and a snoop set computed while the NI is in reset leaves out L. These rows
+therefore take the forms below when ``NI_RESET`` is defined, and ``kind``
+checks them in their original forms.
+
+================================================= ======================================
+Invariant                                         Form with NI resets
+================================================= ======================================
+no sink                                           ST at L may sink. An L output VC in
+                                                  the sink is owned and has no packet
+                                                  open at the NI
+packet order at an output and in ST               ``ERR`` is allowed on a tail, and a
+                                                  flit sunk in ST is not counted as
+                                                  delivered
+snoop VC                                          the walk of a snoop VC at L is not
+                                                  compared while that VC sinks. A
+                                                  closing snoop packet with an empty VC
+                                                  may have sent its error tail to part
+                                                  of its set
+snoop branches to do                              a packet with branches to do may be
+                                                  closing while the NI waits
+snoop sets                                        a stored set may lack L against the
+                                                  route reference, which takes the tile
+                                                  as a member, and never holds more.
+                                                  It lacks L only when it was stored in
+                                                  the cycle after a reset
+drop mode at L                                    a snoop packet is dropped for an empty
+                                                  set whose reference holds only L, and
+                                                  then the NI waits
+tracked flits                                     once a reset has come after the first
+                                                  tracked flit was sent, each has at
+                                                  most one copy at L and their order at
+                                                  L is not compared
+================================================= ======================================
+
+The task adds these invariants of its own:
+
+================================================= ======================================
+Invariant                                         Statement
+================================================= ======================================
+after a reset                                     in the cycle after ``l_ni_reset`` the NI
+                                                  waits and the L output register is
+                                                  empty
+waiting NI                                        while the NI waits, a first tracked
+                                                  flit that was sent was sent before a
+                                                  reset
+sink at L                                         an L output VC in the sink is owned,
+                                                  and while its owner is the L input the
+                                                  NI waits. A flit from the L input sunk
+                                                  in ST at L is sunk while the NI waits
+error tail                                        every packet open at the L input keeps
+                                                  a head of its own class, from which
+                                                  the error tail is built
+================================================= ======================================
+
+The task passed in its eleventh run, base case and induction step, in
+186 s of wall time. Each run before failed its induction step on a start
+state that no invariant yet excluded, and none showed a design fault. The
+base case held in every run.
+
+* The first run, with only the invariants of ``kind``, failed on the check
+  that nothing is handed to an NI in reset, on ST sinking at L, on the
+  output packet order and on the tracked-flit count and order. The rows for
+  the cycle after a reset, the sink at L and the weaker output forms were
+  added.
+* The second failed on the snoop sets of the L and E inputs. The router
+  leaves L out of every set that it computes while ``l_ni_reset`` is high,
+  and the harness computed its reference with the same live bit, so a set
+  stored in one cycle was compared with the reference of the next. The
+  reference now takes the tile as a member.
+* The third failed on the tracked-flit count. The stored set of a snoop
+  head held L where the reference did not, because the comparison ignored
+  L in both directions. It is now one-sided, and exact when no reset came in
+  the cycle before. Its trace was still being written after ten minutes, so
+  the run was repeated as the fourth with ``vcd_sim on``, which writes the trace through
+  the Yosys simulator in seconds, and the task keeps that option.
+* The fifth failed on the class of an error tail in ST, and the sixth on
+  the drop mode of a snoop packet whose only branch was L. The error-tail
+  row and the drop-mode form were added.
+* The seventh failed on a closing snoop packet with branches to do, the
+  eighth on a snoop packet dropped for an empty set while the NI did not
+  wait, the ninth on a closing snoop packet that had sent its error tail
+  to L and not yet to E, and the tenth on a snoop packet open at L whose
+  set lacked L while the NI did not wait. Each was excluded by the forms
+  of the snoop rows above.
+
+Runs two to ten each took about 200 to 280 s of wall time on the shared
+machine (load average 14 to 22), except the tenth, whose last solver call
+took six minutes.
+
 Link CRC model
 ~~~~~~~~~~~~~~
 
@@ -861,7 +967,8 @@ These hold for the router harness only:
   and the router must ignore it.
 * The error threshold, leak period and heartbeat timeout are zero and
   ``fail_in`` is low, so no link can fail. ``cfg_drain_exclude`` is low and
-  ``cfg_drain_prio`` is zero. ``l_ni_reset`` is low except in ``ni_reset``.
+  ``cfg_drain_prio`` is zero. ``l_ni_reset`` is low except in ``ni_reset``
+  and ``ni_kind``.
 
 Route fields, ``LA_PORT`` and the partition fields are free, so drops of
 every kind are explored.
@@ -966,15 +1073,8 @@ What is left out
   with the CRC model, and ``bmc`` checks it with the real CRC to depth 15,
   which covers a damaged flit, its nack over the five-cycle ack loop and the
   replay that follows.
-* Unbounded proofs of the router with NI resets and of the mesh. The task
-  ``kind`` holds ``l_ni_reset`` low, so ``ni_reset`` stays bounded at
-  depth 8 (see the section on the router depth). A trial of ``kind`` with
-  ``NI_RESET`` defined (bitwuzla, length 1, not in the proof file) held its
-  base case, and its step failed on the check that nothing is handed to an
-  NI in reset and on the no-sink, output packet order and tracked-flit
-  rows, which are written for a router without NI resets. Both bounded depths are
-  set by the solver time, which grows by three to five times with every
-  cycle added.
+* An unbounded proof of the mesh. Its bounded depth is set by the solver
+  time, which grows by three to five times with every cycle added.
 * Liveness beyond the link latency bound. No proof shows that a router
   grants every waiting flit.
 * The heartbeat flit (sent after 63 idle cycles), the heartbeat timeout and

@@ -145,9 +145,6 @@ Not run
        and mesh proofs use the CRC model, so a mismatch between the bits
        that transmitter and receiver cover is caught only by the link tasks
        ``bmc`` and ``progress``.
-   * - Unbounded router proof with NI resets
-     - The router with NI resets is bounded at depth 8, because the
-       induction invariants have no form for NI resets yet.
    * - Whole packets across the 2x2 mesh
      - The six mesh properties are not shown over whole packets with a
        replay, because such a packet needs a depth of about 22 to 25 and the

@@ -52,6 +52,11 @@ module ynk_formal_router
   localparam [FLIT_WIDTH-1:0] TAG_NONE = '0;
   localparam [FLIT_WIDTH-1:0] TAG_FIRST = 1;
   localparam [FLIT_WIDTH-1:0] TAG_SECOND = 2;
+`ifdef NI_RESET
+  localparam bit WITH_NI_RESET = 1'b1;
+`else
+  localparam bit WITH_NI_RESET = 1'b0;
+`endif
 
   // Reset in the first cycle
   logic started_reg = 1'b0;
@@ -814,7 +819,9 @@ module ynk_formal_router
           assert (!st_valid[port]);
           assert (out_owned[port] == '0);
         end
-        assert (!st_sink[port]);
+        if (!WITH_NI_RESET || (port != PORT_L)) begin
+          assert (!st_sink[port]);
+        end
         for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
           if (in_mode[port][lane] == MODE_UNI) begin
             assert ((in_out[port][lane] == PORT_E) || (in_out[port][lane] == PORT_L));
@@ -975,7 +982,7 @@ module ynk_formal_router
       if (out_live[step]) begin
         if (rst_n && started_reg) begin
           assert (out_walk_ctrl[`YNK_RF_HEAD] == !out_walk[OUT_E][out_walk_ctrl[`YNK_RF_CLS]]);
-          assert (!out_walk_ctrl[`YNK_RF_ERR]);
+          assert (!out_walk_ctrl[`YNK_RF_ERR] || (WITH_NI_RESET && out_walk_ctrl[`YNK_RF_TAIL]));
           if (out_walk_ctrl[`YNK_RF_HEAD]) begin
             assert (conn_set(cfg_route, out_walk_ctrl[`YNK_RF_CLS], DIR_E));
           end
@@ -988,7 +995,7 @@ module ynk_formal_router
     if (m_l_valid) begin
       if (rst_n && started_reg) begin
         assert (m_l_flit[`YNK_RF_HEAD] == !out_walk[OUT_L][l_out_cls]);
-        assert (!m_l_flit[`YNK_RF_ERR]);
+        assert (!m_l_flit[`YNK_RF_ERR] || (WITH_NI_RESET && m_l_flit[`YNK_RF_TAIL]));
       end
       out_walk[OUT_L][l_out_cls] = !m_l_flit[`YNK_RF_TAIL];
     end
@@ -996,10 +1003,10 @@ module ynk_formal_router
     for (int out = 0; out < NUM_OUT; out = out + 1) begin
       int port;
       port = (out == OUT_E) ? PORT_E : PORT_L;
-      if (st_valid[port]) begin
+      if (st_valid[port] && !(WITH_NI_RESET && st_sink[port])) begin
         if (rst_n && started_reg) begin
           assert (st_ctrl[port][`YNK_RF_HEAD] == !out_walk[out][st_cls[port]]);
-          assert (!st_ctrl[port][`YNK_RF_ERR]);
+          assert (!st_ctrl[port][`YNK_RF_ERR] || (WITH_NI_RESET && st_ctrl[port][`YNK_RF_TAIL]));
           if ((out == OUT_E) && st_ctrl[port][`YNK_RF_HEAD]) begin
             assert (conn_set(cfg_route, st_cls[port], DIR_E));
           end
@@ -1008,7 +1015,9 @@ module ynk_formal_router
       end
       if (rst_n && started_reg) begin
         for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
-          if (lane != `YNK_CLS_C_SNP) begin
+          if (WITH_NI_RESET && out_hold[port][lane]) begin
+            assert (out_owned[port][lane] && !out_walk[out][lane]);
+          end else if (lane != `YNK_CLS_C_SNP) begin
             assert (out_walk[out][lane] == out_owned[port][lane]);
           end else if (out_walk[out][lane]) begin
             assert (out_owned[port][lane]);
@@ -1069,7 +1078,7 @@ module ynk_formal_router
           assert (port == PORT_L);
           assert (snoop_todo[port] != '0);
           assert ((snoop_todo[port] & ~(NP'(1) << PORT_E | NP'(1) << PORT_L)) == '0);
-          assert (!in_closing[port][SNOOP]);
+          assert (!in_closing[port][SNOOP] || (WITH_NI_RESET && l_wait_reg));
           assert (in_count[port][SNOOP] != '0);
           assert (tails != 0);
           assert (front[`YNK_RF_HEAD] && front[`YNK_RF_BCAST]);
@@ -1129,7 +1138,8 @@ module ynk_formal_router
           if (snoop_set[port][PORT_E]) begin
             assert (conn_set(cfg_route, SNOOP, DIR_E));
           end
-          if (!held) begin
+          // Keep the whole set pending, except for an error tail on its way
+          if (!held && !in_closing[port][SNOOP]) begin
             assert (snoop_pend[port] == snoop_set[port]);
           end
           for (int out = 0; out < NUM_OUT; out = out + 1) begin
@@ -1137,13 +1147,15 @@ module ynk_formal_router
             target = (out == OUT_E) ? PORT_E : PORT_L;
             if (snoop_pend[port][target]) begin
               assert (out_owned[target][SNOOP] && (out_owner[target][SNOOP] == port));
-              assert (out_walk[out][SNOOP] == !(held && first[`YNK_RF_HEAD]));
+              if (!(WITH_NI_RESET && out_hold[target][SNOOP])) begin
+                assert (out_walk[out][SNOOP] == !(held && first[`YNK_RF_HEAD]));
+              end
             end else if (snoop_set[port][target]) begin
-              assert (held);
-              if (first[`YNK_RF_TAIL]) begin
+              assert (held || (WITH_NI_RESET && in_closing[port][SNOOP]));
+              if (!held || first[`YNK_RF_TAIL]) begin
                 assert (!(out_owned[target][SNOOP] && (out_owner[target][SNOOP] == port)));
               end else begin
-                assert (out_walk[out][SNOOP]);
+                assert (out_walk[out][SNOOP] || (WITH_NI_RESET && out_hold[target][SNOOP]));
                 assert (out_owned[target][SNOOP] && (out_owner[target][SNOOP] == port));
               end
             end
@@ -1165,6 +1177,19 @@ module ynk_formal_router
     end
   end
 
+  // Route exports with the tile a member through its NI reset
+  // The router leaves L out of a snoop set that it computes while the NI is
+  // in reset, so a stored set can lack L against these, and never more.
+  localparam [NP-1:0] SET_KEPT = WITH_NI_RESET ? ~(NP'(1) << PORT_L) : '1;
+  logic [RX_W-1:0] l_export;
+  logic [RX_W-1:0] e_export;
+  always @(*) begin
+    l_export = u_router.g_in[PORT_L].u_input.u_route.own_export;
+    e_export = u_router.g_in[PORT_E].u_input.u_route.own_export;
+    l_export[`YNK_RX_MEMBER] = cfg_route[`YNK_RX_MEMBER];
+    e_export[`YNK_RX_MEMBER] = cfg_route[`YNK_RX_MEMBER];
+  end
+
   // Route of the tracked flits
   // Both tracked flits carry the route fields of the first, so one route
   // compute gives the ports that either can leave through.
@@ -1174,7 +1199,7 @@ module ynk_formal_router
   ynk_formal_route #(
       .IN_PORT(PORT_L)
   ) u_first_route (
-      .own_export(u_router.g_in[PORT_L].u_input.u_route.own_export),
+      .own_export(l_export),
       .nbr_export(nbr_export),
       .head_ctrl (first_ctrl_reg),
       .out_port  (),
@@ -1213,7 +1238,7 @@ module ynk_formal_router
       ynk_formal_route #(
           .IN_PORT(PORT_L)
       ) u_packet_route (
-          .own_export(u_router.g_in[PORT_L].u_input.u_route.own_export),
+          .own_export(l_export),
           .nbr_export(nbr_export),
           .head_ctrl (packet_ctrl[vc_index]),
           .out_port  (packet_port[vc_index]),
@@ -1254,15 +1279,23 @@ module ynk_formal_router
             assert (packet_bcast[lane] && ((snoop_set[PORT_L] & ~packet_set[lane]) == '0));
 
             // Split only a packet that is held whole
+            // A set without L that its route gives was taken in a reset,
+            // and the packet then keeps the NI waiting.
             if (snoop_tails[PORT_L] == '0) begin
-              assert (snoop_set[PORT_L] == packet_set[lane]);
+              assert ((snoop_set[PORT_L] & SET_KEPT) == (packet_set[lane] & SET_KEPT));
+              if ((packet_set[lane] & ~snoop_set[PORT_L]) != '0) begin
+                assert (l_wait_reg);
+              end
             end
           end
           if ((lane == SNOOP) && snoop_todo_valid[PORT_L]) begin
             assert (packet_bcast[lane] && ((snoop_todo[PORT_L] & ~packet_set[lane]) == '0));
           end
           if (in_mode[PORT_L][lane] == MODE_DROP) begin
-            assert (packet_bcast[lane] ? (packet_set[lane] == '0) : packet_drop[lane]);
+            assert (packet_bcast[lane] ? ((packet_set[lane] & SET_KEPT) == '0) : packet_drop[lane]);
+            if (packet_bcast[lane] && (packet_set[lane] != '0)) begin
+              assert (l_wait_reg);
+            end
           end
           if (first_sent_reg && first_route(packet_ctrl[lane])) begin
             if (in_mode[PORT_L][lane] == MODE_UNI) begin
@@ -1271,14 +1304,20 @@ module ynk_formal_router
             if (in_mode[PORT_L][lane] == MODE_BCAST) begin
               assert ((snoop_set[PORT_L] & ~first_dest) == '0);
               if (snoop_tails[PORT_L] == '0) begin
-                assert (snoop_set[PORT_L] == first_dest);
+                assert ((snoop_set[PORT_L] & SET_KEPT) == (first_dest & SET_KEPT));
+                if ((first_dest & ~snoop_set[PORT_L]) != '0) begin
+                  assert (l_wait_reg);
+                end
               end
             end
             if ((lane == SNOOP) && snoop_todo_valid[PORT_L]) begin
               assert ((snoop_todo[PORT_L] & ~first_dest) == '0);
             end
             if (in_mode[PORT_L][lane] == MODE_DROP) begin
-              assert (first_dest == '0);
+              assert ((first_dest & SET_KEPT) == '0);
+              if (first_dest != '0) begin
+                assert (l_wait_reg);
+              end
             end
           end
         end
@@ -1322,6 +1361,36 @@ module ynk_formal_router
     end
   endgenerate
 
+  // Snoop set of each snoop VC head from the route reference
+  wire [NP-1:0] ref_set[NP];
+  assign ref_set[0] = head_set[0];
+  assign ref_set[2] = head_set[2];
+  assign ref_set[3] = head_set[3];
+
+  ynk_formal_route #(
+      .IN_PORT(PORT_L)
+  ) u_l_snoop_route (
+      .own_export(l_export),
+      .nbr_export(nbr_export),
+      .head_ctrl (u_router.g_in[PORT_L].u_input.u_route.head_ctrls[SNOOP*CTRL_W+:CTRL_W]),
+      .out_port  (),
+      .drop      (),
+      .bcast     (),
+      .bcast_set (ref_set[PORT_L])
+  );
+
+  ynk_formal_route #(
+      .IN_PORT(PORT_E)
+  ) u_e_snoop_route (
+      .own_export(e_export),
+      .nbr_export(nbr_export),
+      .head_ctrl (u_router.g_in[PORT_E].u_input.u_route.head_ctrls[SNOOP*CTRL_W+:CTRL_W]),
+      .out_port  (),
+      .drop      (),
+      .bcast     (),
+      .bcast_set (ref_set[PORT_E])
+  );
+
   always @(*) begin
     if (rst_n && started_reg) begin
       for (int port = 0; port < NP; port = port + 1) begin
@@ -1349,7 +1418,11 @@ module ynk_formal_router
               assert (stay_bcast[port][lane] == (first[`YNK_RF_BCAST] && (lane == SNOOP)));
               assert (stay_drop[port][lane] == head_drop[port][lane]);
               if (lane == SNOOP) begin
-                assert (stay_set[port] == head_set[port]);
+                assert ((stay_set[port] & ~ref_set[port]) == '0);
+                assert ((ref_set[port] & ~stay_set[port] & SET_KEPT) == '0);
+                if (!l_reset_d1_reg) begin
+                  assert (stay_set[port] == ref_set[port]);
+                end
               end
             end
           end
@@ -1368,7 +1441,7 @@ module ynk_formal_router
   ynk_formal_route #(
       .IN_PORT(PORT_E)
   ) u_east_sa_route (
-      .own_export(u_router.g_in[PORT_E].u_input.u_route.own_export),
+      .own_export(e_export),
       .nbr_export(nbr_export),
       .head_ctrl (east_sa_ctrl),
       .out_port  (),
@@ -1385,7 +1458,12 @@ module ynk_formal_router
           (sa_valid[PORT_E] ? east_sa_req : '0));
       if (!after_reset_reg) begin
         assert (u_router.g_in[PORT_E].u_input.u_route.g_lt_bundle.arr_drop_reg == east_sa_drop);
-        assert (u_router.g_in[PORT_E].u_input.u_route.g_lt_bundle.arr_set_reg == east_sa_set);
+        assert ((u_router.g_in[PORT_E].u_input.u_route.g_lt_bundle.arr_set_reg & ~east_sa_set) == '0);
+        assert ((east_sa_set & ~u_router.g_in[PORT_E].u_input.u_route.g_lt_bundle.arr_set_reg &
+                 SET_KEPT) == '0);
+        if (!l_reset_d1_reg) begin
+          assert (u_router.g_in[PORT_E].u_input.u_route.g_lt_bundle.arr_set_reg == east_sa_set);
+        end
       end
     end
   end
@@ -1501,8 +1579,13 @@ module ynk_formal_router
             end
           end
         end
+        // A copy on its way to L can be sunk by an NI reset
         if (rst_n && started_reg) begin
-          assert (copies == ((sent && first_dest[port]) ? 1 : 0));
+          if (WITH_NI_RESET && (out == OUT_L) && first_reset_reg) begin
+            assert (copies <= ((sent && first_dest[port]) ? 1 : 0));
+          end else begin
+            assert (copies == ((sent && first_dest[port]) ? 1 : 0));
+          end
         end
         tag_pos[index][out] = pos;
       end
@@ -1513,7 +1596,8 @@ module ynk_formal_router
     // checked at the port, so only a second copy on its way is compared.
     if (rst_n && started_reg) begin
       for (int out = 0; out < NUM_OUT; out = out + 1) begin
-        if ((tag_pos[1][out] != POS_NONE) && (tag_pos[1][out] != '0)) begin
+        if ((tag_pos[1][out] != POS_NONE) && (tag_pos[1][out] != '0) &&
+            !(WITH_NI_RESET && (out == OUT_L) && first_reset_reg)) begin
           assert (tag_pos[0][out] < tag_pos[1][out]);
         end
       end
@@ -1523,6 +1607,46 @@ module ynk_formal_router
 `endif
     end
   end
+
+`ifdef NI_RESET
+  // Tile NI reset at the L port
+  // A cut packet keeps its output VC in the sink until its error tail, and
+  // the NI sends nothing until its input has drained, so every flit that
+  // the L input holds while the NI waits was sent before the reset.
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      if (l_reset_d1_reg) begin
+        assert (l_wait_reg && !m_l_valid);
+      end
+      if (first_reset_reg) begin
+        assert (first_sent_reg);
+      end
+      if (l_wait_reg && first_sent_reg) begin
+        assert (first_reset_reg);
+      end
+      for (int port = 0; port < NP; port = port + 1) begin
+        for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+          if (out_hold[port][lane]) begin
+            assert (out_owned[port][lane]);
+            if (out_owner[port][lane] == PORT_L) begin
+              assert (l_wait_reg);
+            end
+          end
+        end
+      end
+      if (st_valid[PORT_L] && st_sink[PORT_L] && st_sel[PORT_L][PORT_L]) begin
+        assert (l_wait_reg);
+      end
+
+      // Keep the head of each open packet at L for its error tail
+      for (int lane = 0; lane < NUM_VC; lane = lane + 1) begin
+        if (in_open[PORT_L][lane]) begin
+          assert (u_router.g_in[PORT_L].u_input.u_buffer.pkt_ctrl_reg[lane][`YNK_RF_CLS] == lane);
+        end
+      end
+    end
+  end
+`endif
 
   // Snoop flits carry the broadcast bit
   always @(*) begin
