@@ -9,16 +9,18 @@ mkdir -p "${FORMAL_BUILD:-${root}/build/formal}" || exit 1
 out="$(cd "${FORMAL_BUILD:-${root}/build/formal}" && pwd)"
 
 # Proof file and task of every run, longest first
-# The router induction step takes about half as long with bitwuzla, which
-# Debian does not package, so the same task runs with yices where it is missing.
+# The router induction steps take about half as long with bitwuzla, which
+# Debian does not package, so the same tasks run with yices where it is missing.
 router_kind="kind"
+router_ni_kind="ni_kind"
 if ! command -v bitwuzla >/dev/null 2>&1; then
   router_kind="kind_yices"
-  echo "bitwuzla not found, so the router induction runs with yices"
+  router_ni_kind="ni_kind_yices"
+  echo "bitwuzla not found, so the router inductions run with yices"
 fi
 runs=(
   "ynk_formal_router.sby ${router_kind}"
-  "ynk_formal_router.sby ni_reset"
+  "ynk_formal_router.sby ${router_ni_kind}"
   "ynk_formal_link.sby bmc"
   "ynk_formal_link.sby failure"
   "ynk_formal_link.sby progress"
