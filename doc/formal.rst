@@ -1095,8 +1095,37 @@ What is left out
 Results
 -------
 
-These runs were made with Yosys 0.69 on a shared eight-core machine with a
-load average of about 15. ``make formal`` was pinned to two cores with
+On the RTL with the snoop age order, ``make formal`` (not pinned, two tasks
+at a time, load average about 8) passed 7 of 7 in 607 s of wall time and
+1,284 s of processor time. The mesh task set the wall time. The router
+induction tasks ran with bitwuzla.
+
+============================ ============== ======== ======= ============================
+Task                         Engine         Depth    Time    Result
+============================ ============== ======== ======= ============================
+mesh bmc                     ``abc bmc3``   7        607 s   pass, no assertion fails in
+                                                             frames 0 to 6
+router kind                  ``smtbmc``     length 1 203 s   pass, base case and
+                             bitwuzla                        induction step
+router ni_kind               ``smtbmc``     length 1 194 s   pass, base case and
+                             bitwuzla                        induction step
+link bmc                     ``abc bmc3``   15       93 s    pass
+link failure                 ``abc pdr``    any      9 s     pass
+link progress                ``abc bmc3``   20       57 s    pass
+link kind                    ``smtbmc``     length 2 12 s    pass
+                             yices
+============================ ============== ======== ======= ============================
+
+Three runs outside ``make formal`` were made on the same RTL under a load
+average of 8 to 14. ``ni_kind_yices``, the task that CI runs where bitwuzla
+is missing, passed in 560 s of wall time and 582 s of processor time, most
+of it in one solver call of the induction step. ``ni_reset``, no longer in
+``make formal``, passed to depth 8 in 216 s. The mesh task, run on its own
+after the proof harnesses were folded, passed in 984 s under a load average
+of about 20.
+
+The runs below were made on earlier RTL with Yosys 0.69 on a shared
+eight-core machine with a load average of about 15. ``make formal`` was pinned to two cores with
 ``taskset -c 4,5``, to stand for a two-core CI machine, but other jobs ran
 on those cores as well, so the times are longer than on an idle machine.
 Frame 0 is the reset cycle, so a depth of N covers the first N - 1 cycles

@@ -113,7 +113,7 @@ for each depth. "Every depth" means proved by induction or PDR.
      - 2x2 mesh
    * - no flit lost or duplicated
      - every depth with the CRC model, depth 15 with the real CRC
-     - every depth without NI resets, depth 8 with them
+     - every depth, NI resets included
      - depth 7
    * - credits never exceed buffer space
      - as above
