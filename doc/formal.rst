@@ -11,11 +11,11 @@ bind and run in Verilator.
 
 Every property of the link pair except its latency bound is proved for
 every depth, the failure properties with ``abc pdr`` and the flit path by
-k-induction with ``smtbmc`` and yices. The router properties without NI
-resets are proved for every depth by k-induction with ``smtbmc`` and
-bitwuzla (router task ``kind``).
-The router run with NI resets and the mesh run are bounded model checks
-with ``abc bmc3`` and state their depth. The section on what is left out
+k-induction with ``smtbmc`` and yices. The router properties are proved
+for every depth by k-induction with ``smtbmc`` and bitwuzla, without NI
+resets (router task ``kind``) and with them (router task ``ni_kind``).
+The mesh run is a bounded model check with ``abc bmc3`` and states its
+depth. The section on what is left out
 says what is still bounded and why.
 
 Running the proofs
@@ -35,9 +35,9 @@ assertion, an undecided proof or an error), when a task passes its time
 limit, or when a task leaves no verdict.
 
 Debian does not package bitwuzla. Where it is missing, the script runs the
-router induction as task ``kind_yices``, the same proof with yices, which
-took 683 s against 387 s with bitwuzla on the RTL before split broadcast
-acquisition.
+router inductions as tasks ``kind_yices`` and ``ni_kind_yices``, the same
+proofs with yices. ``kind_yices`` took 683 s against 387 s with bitwuzla on
+the RTL before split broadcast acquisition.
 
 The 2x2 mesh task runs first, because it is the longest, and it runs in
 ``make formal`` and in CI. For a quick local run without it you set::
@@ -47,9 +47,10 @@ The 2x2 mesh task runs first, because it is the longest, and it runs in
 which prints that the mesh task was skipped and counts it as skipped.
 
 The router task ``kind`` takes the place of the router task ``bmc`` in
-``make formal``, because it proves the same properties for every depth. The
-tasks ``bmc``, ``inv`` and ``split`` stay in the proof file and are not run
-by ``make formal``. You run them with ``sby -f ynk_formal_router.sby bmc inv
+``make formal``, and ``ni_kind`` that of ``ni_reset``, because each proves
+the same properties for every depth. The tasks ``bmc``, ``ni_reset``,
+``inv`` and ``split`` stay in the proof file and are not run by ``make
+formal``. You run them with ``sby -f ynk_formal_router.sby bmc ni_reset inv
 split`` from ``dv/formal``.
 
 ===================== ============ =============================================
@@ -254,6 +255,8 @@ more checks apply. The router hands no flit to an NI that has been in reset
 for a cycle, and the NI receives whole packets after its reset, because the
 packet check at the L output restarts at every NI reset. The credit check
 above then also shows that ``l_ni_rx_empty`` is never raised too early.
+The task ``ni_kind`` proves the same for every depth (see the section on
+router induction with NI resets).
 
 The head departure check reads ``out_gnt``, ``req_head``, ``st_valid`` and
 ``xbar_flit`` inside the router through ``ynk_formal_router_grant``.
@@ -307,8 +310,8 @@ Router induction
 
 The task ``kind`` proves the router harness by k-induction (``smtbmc`` with
 bitwuzla, induction length 1). It checks every property of the router table,
-with ``l_ni_reset`` held low, so the check that nothing is handed to an NI
-in reset holds only to the depth of ``ni_reset``. The task adds these
+with ``l_ni_reset`` held low. The task ``ni_kind`` below adds NI resets.
+The task adds these
 invariants as assertions, and the proof covers them too. The east link
 invariants come from ``ynk_formal_link_inv``, which states the link pair
 invariants for a fault-free channel and is placed once per direction.
@@ -658,6 +661,109 @@ minutes and had given no verdict when it was stopped, so the task has no
 recorded pass and the trace was not read. The bounded tasks ``bmc`` and
 ``inv`` were not run on this RTL.
 
+Router induction with NI resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The task ``ni_kind`` proves the router harness with ``l_ni_reset`` free in
+every cycle by k-induction (``smtbmc`` with bitwuzla, induction length 1).
+It reads the harness with both ``INDUCTION`` and ``NI_RESET``, so it checks
+every property of the router table, the two NI reset checks included, and
+every invariant of ``kind``. Where bitwuzla is missing, the same proof runs
+as ``ni_kind_yices``.
+
+An NI reset changes five things that the invariants of ``kind`` rule out.
+The L output sinks the packets that owned its VCs when the reset came, the
+L input closes each cut packet with an error tail, the NI waits for the L
+input to drain before it sends again, a copy on its way to L can be lost,
+and a snoop set computed while the NI is in reset leaves out L. These rows
+therefore take the forms below when ``NI_RESET`` is defined, and ``kind``
+checks them in their original forms.
+
+================================================= ======================================
+Invariant                                         Form with NI resets
+================================================= ======================================
+no sink                                           ST at L may sink. An L output VC in
+                                                  the sink is owned and has no packet
+                                                  open at the NI
+packet order at an output and in ST               ``ERR`` is allowed on a tail, and a
+                                                  flit sunk in ST is not counted as
+                                                  delivered
+snoop VC                                          the walk of a snoop VC at L is not
+                                                  compared while that VC sinks. A
+                                                  closing snoop packet with an empty VC
+                                                  may have sent its error tail to part
+                                                  of its set
+snoop branches to do                              a packet with branches to do may be
+                                                  closing while the NI waits
+snoop sets                                        a stored set may lack L against the
+                                                  route reference, which takes the tile
+                                                  as a member, and never holds more.
+                                                  It lacks L only when it was stored in
+                                                  the cycle after a reset
+drop mode at L                                    a snoop packet is dropped for an empty
+                                                  set whose reference holds only L, and
+                                                  then the NI waits
+tracked flits                                     once a reset has come after the first
+                                                  tracked flit was sent, each has at
+                                                  most one copy at L and their order at
+                                                  L is not compared
+================================================= ======================================
+
+The task adds these invariants of its own:
+
+================================================= ======================================
+Invariant                                         Statement
+================================================= ======================================
+after a reset                                     in the cycle after ``l_ni_reset`` the NI
+                                                  waits and the L output register is
+                                                  empty
+waiting NI                                        while the NI waits, a first tracked
+                                                  flit that was sent was sent before a
+                                                  reset
+sink at L                                         an L output VC in the sink is owned,
+                                                  and while its owner is the L input the
+                                                  NI waits. A flit from the L input sunk
+                                                  in ST at L is sunk while the NI waits
+error tail                                        every packet open at the L input keeps
+                                                  a head of its own class, from which
+                                                  the error tail is built
+================================================= ======================================
+
+The task passed in its eleventh run, base case and induction step, in
+186 s of wall time. Each run before failed its induction step on a start
+state that no invariant yet excluded, and none showed a design fault. The
+base case held in every run.
+
+* The first run, with only the invariants of ``kind``, failed on the check
+  that nothing is handed to an NI in reset, on ST sinking at L, on the
+  output packet order and on the tracked-flit count and order. The rows for
+  the cycle after a reset, the sink at L and the weaker output forms were
+  added.
+* The second failed on the snoop sets of the L and E inputs. The router
+  leaves L out of every set that it computes while ``l_ni_reset`` is high,
+  and the harness computed its reference with the same live bit, so a set
+  stored in one cycle was compared with the reference of the next. The
+  reference now takes the tile as a member.
+* The third failed on the tracked-flit count. The stored set of a snoop
+  head held L where the reference did not, because the comparison ignored
+  L in both directions. It is now one-sided, and exact when no reset came in
+  the cycle before. Its trace was still being written after ten minutes, so
+  the run was repeated as the fourth with ``vcd_sim on``, which writes the trace through
+  the Yosys simulator in seconds, and the task keeps that option.
+* The fifth failed on the class of an error tail in ST, and the sixth on
+  the drop mode of a snoop packet whose only branch was L. The error-tail
+  row and the drop-mode form were added.
+* The seventh failed on a closing snoop packet with branches to do, the
+  eighth on a snoop packet dropped for an empty set while the NI did not
+  wait, the ninth on a closing snoop packet that had sent its error tail
+  to L and not yet to E, and the tenth on a snoop packet open at L whose
+  set lacked L while the NI did not wait. Each was excluded by the forms
+  of the snoop rows above.
+
+Runs two to ten each took about 200 to 280 s of wall time on the shared
+machine (load average 14 to 22), except the tenth, whose last solver call
+took six minutes.
+
 Link CRC model
 ~~~~~~~~~~~~~~
 
@@ -763,6 +869,80 @@ The replay leaves the route fields of buffered flits undefined (``x``), but
 the class, HEAD, TAIL, payload and every input are defined, and the route
 compute signals of the input units show the port each head was given.
 
+Whole packets across the mesh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements ask for six properties over whole packets that cross the
+mesh: order within a VC, exclusive VC ownership, nothing lost, nothing
+duplicated, progress within a bound, and the routing rules (no head through
+a port whose C bit is clear, and delivery only at the port that the
+destination names). These are not shown yet. The mesh task covers them only
+for the first six cycles after reset, which reach one link receiver.
+
+From the pipeline timing, a three-flit packet from L of (0, 0) to L of
+(1, 1) with one go-back-N replay on its first link is whole at its
+destination only after about 22 to 25 cycles. A plain bounded check of
+that depth does not fit, because frame 6 alone took 311 s and frame 7 was
+stopped undecided after 19 minutes.
+
+The route that fits is an assume-guarantee composition. The mesh is built
+from two kinds of component, routers and link pairs, which meet only at the
+link ports of the routers. Each component proof assumes rules of its inputs
+and asserts rules of its outputs. When every rule that a component assumes
+at an input is asserted by the component that drives that input, every rule
+holds in the mesh in every cycle, and the mesh proof only has to check that
+the rules on both sides of each interface are the same.
+
+The assumptions are circular, because router A assumes what router B
+asserts and B assumes what A asserts. The argument is still sound by
+induction over time. Every rule is a safety rule over the cycles up to the
+present one, and every output of a router or of a link end is taken from a
+register, so an output in cycle t depends only on inputs before t. In the
+reset cycle no rule is broken. If every rule holds up to cycle t - 1, every
+component has seen inputs that meet its assumptions up to t - 1, so its own
+proof gives its output rules up to cycle t, and these are the input rules
+of its neighbours in cycle t.
+
+The existing proofs discharge only part of this.
+
+===================================== ==============================================
+Interface rule                        State
+===================================== ==============================================
+credits, a flit only with a credit    asserted by the router (credit bound) and by
+                                      the link pair (credit sums), assumed by both
+exactly once and in order on a link   proved by the link pair for any flit stream and
+                                      any damage, for every depth with the CRC model
+whole packets per VC                  asserted at the router outputs (a head only on
+                                      a free VC, a body only on an open one)
+at most three flits, body fields      assumed at every router input, and not asserted
+equal to the head's                   at any router output
+``BCAST`` on every C_SNP flit         assumed at every router input, and held only
+                                      as an induction invariant of the router proof
+no ``ERR`` flag                       assumed at every router input, and the router
+                                      asserts only that ``ERR`` comes with ``TAIL``
+port kinds                            the router proof covers a router at (0, 0)
+                                      with L and its east link. Routers with two
+                                      links (N with E or W, S with E or W) and the
+                                      M port are not proved
+progress                              only the one-cycle departure of a granted head
+                                      and the two-cycle latency of a clean link.
+                                      No bound covers a wait for arbitration
+routing to the destination            the router proves the C bit and that a
+                                      unicast leaves at its LA_PORT. That LBDR and
+                                      tree bits lead a packet to its destination
+                                      holds only for configurations that the
+                                      configurator has checked, and the proofs take
+                                      any configuration
+===================================== ==============================================
+
+To close the composition, the router proof must run once for each port kind
+of the 2x2 mesh, with every link present or absent, and must assert at its
+outputs the packet length, the field repetition and the ``BCAST`` rule that it
+assumes at its inputs. Its ``ERR`` assumption must allow the error tails that
+it can produce itself, and the routing rules need the configuration to be
+limited to what the configurator produces. ``doc/known_issues.rst`` lists
+the gap.
+
 Assumptions
 -----------
 
@@ -787,7 +967,8 @@ These hold for the router harness only:
   and the router must ignore it.
 * The error threshold, leak period and heartbeat timeout are zero and
   ``fail_in`` is low, so no link can fail. ``cfg_drain_exclude`` is low and
-  ``cfg_drain_prio`` is zero. ``l_ni_reset`` is low except in ``ni_reset``.
+  ``cfg_drain_prio`` is zero. ``l_ni_reset`` is low except in ``ni_reset``
+  and ``ni_kind``.
 
 Route fields, ``LA_PORT`` and the partition fields are free, so drops of
 every kind are explored.
@@ -892,15 +1073,8 @@ What is left out
   with the CRC model, and ``bmc`` checks it with the real CRC to depth 15,
   which covers a damaged flit, its nack over the five-cycle ack loop and the
   replay that follows.
-* Unbounded proofs of the router with NI resets and of the mesh. The task
-  ``kind`` holds ``l_ni_reset`` low, so ``ni_reset`` stays bounded at
-  depth 8 (see the section on the router depth). A trial of ``kind`` with
-  ``NI_RESET`` defined (bitwuzla, length 1, not in the proof file) held its
-  base case, and its step failed on the check that nothing is handed to an
-  NI in reset and on the no-sink, output packet order and tracked-flit
-  rows, which are written for a router without NI resets. Both bounded depths are
-  set by the solver time, which grows by three to five times with every
-  cycle added.
+* An unbounded proof of the mesh. Its bounded depth is set by the solver
+  time, which grows by three to five times with every cycle added.
 * Liveness beyond the link latency bound. No proof shows that a router
   grants every waiting flit.
 * The heartbeat flit (sent after 63 idle cycles), the heartbeat timeout and
@@ -915,13 +1089,43 @@ What is left out
   sby preparation and 611 s for the AIGER model, 4.1 GB peak), and ``abc
   bmc3`` then reached frame 5 in 53 s and frame 6 in 364 s. Frame 7, for depth 8, was stopped undecided after 19 minutes in
   an earlier run. Depth 7 reaches one link receiver but not a second hop or
-  a replay.
+  a replay. The section on whole packets across the mesh gives the
+  composition that would cover them and what it still lacks.
 
 Results
 -------
 
-These runs were made with Yosys 0.69 on a shared eight-core machine with a
-load average of about 15. ``make formal`` was pinned to two cores with
+On the RTL with the snoop age order, ``make formal`` (not pinned, two tasks
+at a time, load average about 8) passed 7 of 7 in 607 s of wall time and
+1,284 s of processor time. The mesh task set the wall time. The router
+induction tasks ran with bitwuzla.
+
+============================ ============== ======== ======= ============================
+Task                         Engine         Depth    Time    Result
+============================ ============== ======== ======= ============================
+mesh bmc                     ``abc bmc3``   7        607 s   pass, no assertion fails in
+                                                             frames 0 to 6
+router kind                  ``smtbmc``     length 1 203 s   pass, base case and
+                             bitwuzla                        induction step
+router ni_kind               ``smtbmc``     length 1 194 s   pass, base case and
+                             bitwuzla                        induction step
+link bmc                     ``abc bmc3``   15       93 s    pass
+link failure                 ``abc pdr``    any      9 s     pass
+link progress                ``abc bmc3``   20       57 s    pass
+link kind                    ``smtbmc``     length 2 12 s    pass
+                             yices
+============================ ============== ======== ======= ============================
+
+Three runs outside ``make formal`` were made on the same RTL under a load
+average of 8 to 14. ``ni_kind_yices``, the task that CI runs where bitwuzla
+is missing, passed in 560 s of wall time and 582 s of processor time, most
+of it in one solver call of the induction step. ``ni_reset``, no longer in
+``make formal``, passed to depth 8 in 216 s. The mesh task, run on its own
+after the proof harnesses were folded, passed in 984 s under a load average
+of about 20.
+
+The runs below were made on earlier RTL with Yosys 0.69 on a shared
+eight-core machine with a load average of about 15. ``make formal`` was pinned to two cores with
 ``taskset -c 4,5``, to stand for a two-core CI machine, but other jobs ran
 on those cores as well, so the times are longer than on an idle machine.
 Frame 0 is the reset cycle, so a depth of N covers the first N - 1 cycles
