@@ -629,8 +629,10 @@ packet stays in the VC while a group sends it. The group reads the VC at
 ``snoop_rd_reg``, which walks the packet ahead of the read pointer and
 returns to the head when the group has sent its tail. ``tails_reg``
 counts the tails in the snoop VC and tells the input whether the packet is
-whole. The allocator grants one acquisition per cycle, least recently
-acquired input first, from the pairwise order bits ``ahead_reg``.
+whole. The allocator grants one acquisition per cycle to the oldest snoop head,
+and ties go to the input that acquired least recently, from the pairwise
+order bits ``ahead_reg``. The proofs run at a flit width of 4, which has no
+stamp, so every age is 0 there and only the tie order is exercised.
 
 On this RTL the induction step first failed on the registered head
 description of a VC against its buffered first flit (ports, head bit and
