@@ -280,7 +280,8 @@ sideband word from the receiver's ``m_link_sb`` back to the transmitter's
 ``s_link_sb``. Both pass through a ``ynk_channel`` instance. Ports that face
 the die edge have ``link_present`` low, zero inputs and open outputs. Each
 router's exported bundle is wired to the matching ``nbr_export`` port of its
-neighbours.
+neighbours. This wiring is placed in ``ynk_mesh_links``, which ``ynk_mesh``
+and ``ynk_noc_top`` both instantiate as ``u_links``.
 
 ``rtl/mesh/ynk_channel.v`` is a plain wire. A testbench replaces it through
 its file list with ``dv/mesh/ynk_channel.sv``, a noisy model that flips one

@@ -15,4 +15,5 @@ rtl/router/ynk_crossbar.v
 rtl/router/ynk_output_unit.v
 rtl/router/ynk_router.v
 rtl/mesh/ynk_channel.v
+rtl/mesh/ynk_mesh_links.v
 rtl/mesh/ynk_mesh.v

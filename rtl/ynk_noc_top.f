@@ -15,6 +15,7 @@ rtl/router/ynk_crossbar.v
 rtl/router/ynk_output_unit.v
 rtl/router/ynk_router.v
 rtl/mesh/ynk_channel.v
+rtl/mesh/ynk_mesh_links.v
 rtl/common/ynk_ram_1r1w.v
 rtl/xni/ynk_rr_pick.v
 rtl/cfg/ynk_cfg_down_stage.v

@@ -3,7 +3,7 @@
 
 // Instance paths of the design, the only place the testbench names them
 `define YNK_FAULT_MESH ynk_tb_top.dut
-`define YNK_FAULT_LINK(y, x, d) `YNK_FAULT_MESH.g_row[y].g_col[x].g_dir[d].g_link
+`define YNK_FAULT_LINK(y, x, d) `YNK_FAULT_MESH.u_links.g_row[y].g_col[x].g_dir[d].g_link
 `define YNK_FAULT_TILE(y, x) ynk_tb_top.dut.g_row[y].g_col[x].u_tile
 `define YNK_FAULT_XNI(k) ynk_tb_top.dut.g_ctrl[k].u_target_ni
 

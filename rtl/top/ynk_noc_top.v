@@ -204,11 +204,9 @@ module ynk_noc_top #(
   wire [             NUM_VC-1:0] xni_stop;
 
   // Router links, tile i direction d at [(i*NUM_DIRS+d)*W +: W]
-  /* verilator lint_off UNUSEDSIGNAL */  // outputs that face the die edge are open
   wire [TILES*NUM_DIRS*LF_W-1:0] flit_out;
   wire [TILES*NUM_DIRS*LF_W-1:0] flit_in;
   wire [TILES*NUM_DIRS*SB_W-1:0] sb_out;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [TILES*NUM_DIRS*SB_W-1:0] sb_in;
   wire [TILES*NUM_DIRS*RX_W-1:0] nbr_export;
   wire [         TILES*RX_W-1:0] rt_export;
@@ -270,10 +268,24 @@ module ynk_noc_top #(
       .xni_evt_lost     (xni_evt_lost)
   );
 
-  // Tiles and the links between them
+  // Links between neighbours
+  ynk_mesh_links #(
+      .MESH_X    (MESH_X),
+      .MESH_Y    (MESH_Y),
+      .FLIT_WIDTH(FLIT_WIDTH)
+  ) u_links (
+      .clk        (clk),
+      .s_link_flit(flit_out),
+      .s_link_sb  (sb_out),
+      .m_link_flit(flit_in),
+      .m_link_sb  (sb_in),
+      .rt_export  (rt_export),
+      .nbr_export (nbr_export)
+  );
+
+  // Tiles
   genvar x;
   genvar y;
-  genvar dir;
   generate
     for (y = 0; y < MESH_Y; y = y + 1) begin : g_row
       for (x = 0; x < MESH_X; x = x + 1) begin : g_col
@@ -284,45 +296,8 @@ module ynk_noc_top #(
         localparam IS_CTRL = (y % 2 == 1) && ((x == 0) || (x == MESH_X - 1));
         localparam CTRL = (x == 0) ? (y - 1) / 2 : HALF_CTRL + (y - 1) / 2;
 
-        // Neighbours by port code
+        // Mesh ports that face a neighbour
         localparam [NUM_DIRS-1:0] PRESENT = {x > 0, y > 0, x < MESH_X - 1, y < MESH_Y - 1};
-        localparam NBR_N = (y + 1) * MESH_X + x;
-        localparam NBR_E = y * MESH_X + x + 1;
-        localparam NBR_S = (y - 1) * MESH_X + x;
-        localparam NBR_W = y * MESH_X + x - 1;
-
-        // Links, each built from its transmitting end
-        for (dir = 0; dir < NUM_DIRS; dir = dir + 1) begin : g_dir
-          localparam NBR = (dir == `YNK_DIR_N) ? NBR_N :
-              (dir == `YNK_DIR_E) ? NBR_E : (dir == `YNK_DIR_S) ? NBR_S : NBR_W;
-          localparam OPPOSITE = (dir + 2) % NUM_DIRS;
-          localparam OUT = TILE * NUM_DIRS + dir;
-          localparam BACK = NBR * NUM_DIRS + OPPOSITE;
-
-          if (PRESENT[dir]) begin : g_link
-            ynk_channel #(
-                .WIDTH(LF_W)
-            ) u_flit_channel (
-                .clk   (clk),
-                .s_data(flit_out[OUT*LF_W+:LF_W]),
-                .m_data(flit_in[BACK*LF_W+:LF_W])
-            );
-
-            ynk_channel #(
-                .WIDTH(SB_W)
-            ) u_sb_channel (
-                .clk   (clk),
-                .s_data(sb_out[BACK*SB_W+:SB_W]),
-                .m_data(sb_in[OUT*SB_W+:SB_W])
-            );
-
-            assign nbr_export[OUT*RX_W+:RX_W] = rt_export[NBR*RX_W+:RX_W];
-          end else begin : g_edge
-            assign flit_in[OUT*LF_W+:LF_W] = {LF_W{1'b0}};
-            assign sb_in[OUT*SB_W+:SB_W] = {SB_W{1'b0}};
-            assign nbr_export[OUT*RX_W+:RX_W] = {RX_W{1'b0}};
-          end
-        end
 
         // Target NI port, only where a controller sits
         wire mp_valid_in;

@@ -1,5 +1,6 @@
 -Irtl/include
 -f rtl/ynk_router.f
+rtl/mesh/ynk_mesh_links.v
 rtl/mesh/ynk_mesh.v
 dv/mesh/ynk_channel.sv
 dv/bind/ynk_link_tx_chk.sv
