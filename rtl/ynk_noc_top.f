@@ -1,6 +1,7 @@
 rtl/common/ynk_lbdr.v
 rtl/common/ynk_tree_route.v
 rtl/common/ynk_rr_arb.v
+rtl/common/ynk_onehot_index.v
 rtl/common/ynk_fifo.v
 rtl/link/ynk_link_crc.v
 rtl/link/ynk_link_tx.v

@@ -119,22 +119,6 @@ module ynk_tni_axi_inject #(
       .rd_data(desc_rd_data)
   );
 
-  // Index of the set bit of a one-hot vector, built from OR trees
-  function [ENTRY_W-1:0] onehot_index;
-    input [TNI_ENTRIES-1:0] onehot;
-    integer bit_pos;
-    integer slot;
-    reg [TNI_ENTRIES-1:0] select;
-    begin
-      for (bit_pos = 0; bit_pos < ENTRY_W; bit_pos = bit_pos + 1) begin
-        for (slot = 0; slot < TNI_ENTRIES; slot = slot + 1) begin
-          select[slot] = ((slot >> bit_pos) & 1) == 1;
-        end
-        onehot_index[bit_pos] = |(onehot & select);
-      end
-    end
-  endfunction
-
   // Pick a waiting entry, resends first
   wire [TNI_ENTRIES-1:0] pick_onehot;
   wire [    ENTRY_W-1:0] pick_index;
@@ -151,7 +135,13 @@ module ynk_tni_axi_inject #(
       .gnt    (pick_onehot)
   );
 
-  assign pick_index = onehot_index(pick_onehot);
+  ynk_onehot_index #(
+      .WIDTH      (TNI_ENTRIES),
+      .INDEX_WIDTH(ENTRY_W)
+  ) u_pick_index (
+      .onehot(pick_onehot),
+      .index (pick_index)
+  );
 
   assign pick_entry = pick_index;
 

@@ -160,22 +160,6 @@ module ynk_tni_axi_table #(
     end
   endfunction
 
-  // Index of the set bit of a one-hot vector, built from OR trees
-  function [ENTRY_W-1:0] onehot_index;
-    input [TNI_ENTRIES-1:0] onehot;
-    integer bit_pos;
-    integer slot;
-    reg [TNI_ENTRIES-1:0] select;
-    begin
-      for (bit_pos = 0; bit_pos < ENTRY_W; bit_pos = bit_pos + 1) begin
-        for (slot = 0; slot < TNI_ENTRIES; slot = slot + 1) begin
-          select[slot] = ((slot >> bit_pos) & 1) == 1;
-        end
-        onehot_index[bit_pos] = |(onehot & select);
-      end
-    end
-  endfunction
-
   // Per-entry match vectors
   wire [LINE_W-1:0] pkt_line = s_pkt_addr[ADDR_WIDTH-1:LINE_LSB];
   wire pkt_error = s_pkt_resp != `YNK_RESP_OKAY;
@@ -224,8 +208,21 @@ module ynk_tni_axi_table #(
 
   // Lowest free entry, and the one tail of the packet's ID, if any
   assign free_onehot = free_vec & (~free_vec + 1'b1);
-  assign free_index = onehot_index(free_onehot);
-  assign tail_index = onehot_index(tail_hit_vec);
+  ynk_onehot_index #(
+      .WIDTH      (TNI_ENTRIES),
+      .INDEX_WIDTH(ENTRY_W)
+  ) u_free_index (
+      .onehot(free_onehot),
+      .index (free_index)
+  );
+
+  ynk_onehot_index #(
+      .WIDTH      (TNI_ENTRIES),
+      .INDEX_WIDTH(ENTRY_W)
+  ) u_tail_index (
+      .onehot(tail_hit_vec),
+      .index (tail_index)
+  );
 
   assign pend_vec = pend_bits;
   assign granted_vec = granted_bits;
@@ -323,8 +320,21 @@ module ynk_tni_axi_table #(
   assign w_retire_valid = close_valid_reg;
   assign w_retire_entry = close_entry_reg;
 
-  assign read_index = onehot_index(read_onehot);
-  assign write_index = onehot_index(write_onehot);
+  ynk_onehot_index #(
+      .WIDTH      (TNI_ENTRIES),
+      .INDEX_WIDTH(ENTRY_W)
+  ) u_read_index (
+      .onehot(read_onehot),
+      .index (read_index)
+  );
+
+  ynk_onehot_index #(
+      .WIDTH      (TNI_ENTRIES),
+      .INDEX_WIDTH(ENTRY_W)
+  ) u_write_index (
+      .onehot(write_onehot),
+      .index (write_index)
+  );
 
   assign m_pick_valid = |read_ready_vec;
   assign m_pick_entry = read_index;

@@ -2,6 +2,7 @@
 rtl/common/ynk_lbdr.v
 rtl/common/ynk_tree_route.v
 rtl/common/ynk_rr_arb.v
+rtl/common/ynk_onehot_index.v
 rtl/common/ynk_fifo.v
 rtl/common/ynk_ram_1r1w.v
 rtl/tni/ynk_tni_axi.v
