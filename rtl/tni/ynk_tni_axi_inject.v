@@ -87,7 +87,23 @@ module ynk_tni_axi_inject #(
   localparam [1:0] ONE_FLIT = 2'd1;
 
   // Descriptor RAM
-  wire [ DESC_W-1:0] desc_rd_data;
+  wire [DESC_W-1:0] alloc_desc = {
+    alloc_write,
+    alloc_gen,
+    alloc_ctrl,
+    alloc_halves,
+    alloc_end,
+    alloc_addr,
+    alloc_len,
+    alloc_size,
+    alloc_type,
+    alloc_lock,
+    alloc_cache,
+    alloc_prot,
+    alloc_qos,
+    alloc_region
+  };
+  wire [DESC_W-1:0] desc_rd_data;
   wire [ENTRY_W-1:0] pick_entry;
 
   ynk_ram_1r1w #(
@@ -98,22 +114,7 @@ module ynk_tni_axi_inject #(
       .clk(clk),
       .wr_en(alloc_valid),
       .wr_addr(alloc_entry),
-      .wr_data({
-        alloc_write,
-        alloc_gen,
-        alloc_ctrl,
-        alloc_halves,
-        alloc_end,
-        alloc_addr,
-        alloc_len,
-        alloc_size,
-        alloc_type,
-        alloc_lock,
-        alloc_cache,
-        alloc_prot,
-        alloc_qos,
-        alloc_region
-      }),
+      .wr_data(alloc_desc),
       .rd_en(issue_valid),
       .rd_addr(pick_entry),
       .rd_data(desc_rd_data)
@@ -193,22 +194,7 @@ module ynk_tni_axi_inject #(
   wire [               3:0] sel_region;
 
   assign {sel_write, sel_gen, sel_ctrl, sel_halves, sel_end, sel_addr, sel_len, sel_size, sel_type, sel_lock,
-          sel_cache, sel_prot, sel_qos, sel_region} = use_next ? next_desc_reg : {
-    alloc_write,
-    alloc_gen,
-    alloc_ctrl,
-    alloc_halves,
-    alloc_end,
-    alloc_addr,
-    alloc_len,
-    alloc_size,
-    alloc_type,
-    alloc_lock,
-    alloc_cache,
-    alloc_prot,
-    alloc_qos,
-    alloc_region
-  };
+          sel_cache, sel_prot, sel_qos, sel_region} = use_next ? next_desc_reg : alloc_desc;
 
   wire [ENTRY_W-1:0] sel_entry = use_next ? next_entry_reg : alloc_entry;
   wire sel_granted = use_next && next_granted_reg;
