@@ -174,20 +174,23 @@ module ynk_xni_grant #(
   wire [`YNK_COORD_W-1:0] tile_pick_y = tile_row[`YNK_COORD_W-1:0];
   wire unused_row_bits = ^tile_row;
 
-  // Free slot
-  reg [SLOT_WIDTH-1:0] free_slot;
-  reg slot_free;
-  integer k;
-  always @(*) begin
-    free_slot = {SLOT_WIDTH{1'b0}};
-    slot_free = 1'b0;
-    for (k = GRANT_SLOTS - 1; k >= 0; k = k - 1) begin
-      if (!slot_valid_reg[k]) begin
-        free_slot = k[SLOT_WIDTH-1:0];
-        slot_free = 1'b1;
+  // Lowest set slot of a vector, with a found bit on top
+  function [SLOT_WIDTH:0] lowest_slot;
+    input [GRANT_SLOTS-1:0] slots;
+    integer slot;
+    begin
+      lowest_slot = {(SLOT_WIDTH + 1) {1'b0}};
+      for (slot = GRANT_SLOTS - 1; slot >= 0; slot = slot - 1) begin
+        if (slots[slot]) lowest_slot = {1'b1, slot[SLOT_WIDTH-1:0]};
       end
     end
-  end
+  endfunction
+
+  // Free slot
+  wire [SLOT_WIDTH-1:0] free_slot;
+  wire slot_free;
+
+  assign {slot_free, free_slot} = lowest_slot(~slot_valid_reg);
 
   // Register the offer, and drop it for a cycle once taken since the pick saw old state
   always @(posedge clk) begin
@@ -259,41 +262,31 @@ module ynk_xni_grant #(
 
   // Grant lookup for a resend, oldest grant of its tile
   wire [GRANT_SLOTS-1:0] use_candidates = slot_valid_reg & slot_match_reg & slot_first;
-  reg [SLOT_WIDTH-1:0] use_slot;
-  reg use_found;
-  integer m;
-  always @(*) begin
-    use_slot  = {SLOT_WIDTH{1'b0}};
-    use_found = 1'b0;
-    for (m = GRANT_SLOTS - 1; m >= 0; m = m - 1) begin
-      if (use_candidates[m]) begin
-        use_slot  = m[SLOT_WIDTH-1:0];
-        use_found = 1'b1;
-      end
-    end
-  end
+  wire [SLOT_WIDTH-1:0] use_slot;
+  wire use_found;
+
+  assign {use_found, use_slot} = lowest_slot(use_candidates);
+  wire use_fire = use_found && use_take;
+
   assign use_hit  = use_found;
   assign use_part = slot_part_reg[use_slot];
-  wire use_fire = use_found && use_take;
 
   // Expired slot, picked without regard to the resend. A resend that takes the picked slot
   // holds the reclaim back, and the next expired slot goes a cycle later, to keep the resend
   // lookup out of the pick. A promoted grant can expire only from the cycle after its
   // promotion, once the level raise of the reclaim before it has extended its life.
-  reg [SLOT_WIDTH-1:0] expired_slot;
-  reg expired_any;
+  reg [GRANT_SLOTS-1:0] expired_vec;
+  wire [SLOT_WIDTH-1:0] expired_slot;
+  wire expired_any;
   integer n;
   always @(*) begin
-    expired_slot = {SLOT_WIDTH{1'b0}};
-    expired_any  = 1'b0;
-    for (n = GRANT_SLOTS - 1; n >= 0; n = n - 1) begin
-      if (slot_valid_reg[n] && slot_first_reg[n] &&
-          (slot_timer_reg[n] == {TIMER_WIDTH{1'b0}})) begin
-        expired_slot = n[SLOT_WIDTH-1:0];
-        expired_any  = 1'b1;
-      end
+    for (n = 0; n < GRANT_SLOTS; n = n + 1) begin
+      expired_vec[n] = slot_valid_reg[n] && slot_first_reg[n] &&
+          (slot_timer_reg[n] == {TIMER_WIDTH{1'b0}});
     end
   end
+
+  assign {expired_any, expired_slot} = lowest_slot(expired_vec);
   wire expired_found = expired_any && !(use_fire && (use_slot == expired_slot));
 
   // Waiting list updates
