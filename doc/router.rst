@@ -655,7 +655,8 @@ grant.
 Every input unit masks its own copy of the C bits with the failed links,
 rather than taking the masked bundle from the router. The masked bundle
 feeds the route compute of every input, about 190 gate inputs per bit, and
-a single driver for that load took 0.9 ns before placement.
+a single driver for that load took 0.9 ns before placement. The router and
+each input unit place their own ``ynk_own_export`` instance for this.
 
 After the grant, the freed VC is the picked one, which is known a cycle
 early. The link receiver builds, from registers, the sideband word without a

@@ -7,6 +7,7 @@ rtl/link/ynk_link_tx.v
 rtl/link/ynk_link_rx.v
 rtl/router/ynk_prio_rr.v
 rtl/router/ynk_route_compute.v
+rtl/router/ynk_own_export.v
 rtl/router/ynk_input_buffer.v
 rtl/router/ynk_input_route.v
 rtl/router/ynk_input_unit.v

@@ -10,7 +10,7 @@ depth 7
 abc bmc3
 
 [script]
-read_slang -I include -D FORMAL ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_mesh.sv --top ynk_formal_mesh
+read_slang -I include -D FORMAL ynk_formal_crc.v ynk_link_tx.v ynk_link_rx.v ynk_lbdr.v ynk_tree_route.v ynk_rr_arb.v ynk_fifo.v ynk_prio_rr.v ynk_route_compute.v ynk_own_export.v ynk_input_buffer.v ynk_input_route.v ynk_input_unit.v ynk_vc_sw_alloc.v ynk_crossbar.v ynk_output_unit.v ynk_router.v ynk_formal_router_grant.sv ynk_formal_mesh.sv --top ynk_formal_mesh
 prep -top ynk_formal_mesh
 # Out-of-range reads of the VC buffers and of variable part-selects leave
 # undefined bits that the AIGER writer rejects, so map those here and make
@@ -35,6 +35,7 @@ ynk_formal_crc.v
 ../../rtl/common/ynk_fifo.v
 ../../rtl/router/ynk_prio_rr.v
 ../../rtl/router/ynk_route_compute.v
+../../rtl/router/ynk_own_export.v
 ../../rtl/router/ynk_input_buffer.v
 ../../rtl/router/ynk_input_route.v
 ../../rtl/router/ynk_input_unit.v

@@ -94,17 +94,14 @@ module ynk_input_route #(
   // Mask the own C bits of failed links here
   // Every input unit builds its own copy, because the one in the router
   // drives the route compute of every input and is too slow at that load.
-  wire [NR_W-1:0] mem_route = cfg_route[`YNK_RX_MEM];
-  wire [NR_W-1:0] dom_route = cfg_route[`YNK_RX_DOM];
-  wire [NR_W-1:0] mrsp_route = cfg_route[`YNK_RX_MRSP];
-  reg [`YNK_RX_W-1:0] own_export;
-  always @(*) begin
-    own_export = cfg_route;
-    own_export[`YNK_RX_MEM] = {mem_route[NR_W-1:4], mem_route[`YNK_NR_C] & link_up};
-    own_export[`YNK_RX_DOM] = {dom_route[NR_W-1:4], dom_route[`YNK_NR_C] & link_up};
-    own_export[`YNK_RX_MRSP] = {mrsp_route[NR_W-1:4], mrsp_route[`YNK_NR_C] & link_up};
-    own_export[`YNK_RX_MEMBER] = cfg_route[`YNK_RX_MEMBER] && !tile_ni_reset;
-  end
+  wire [`YNK_RX_W-1:0] own_export;
+
+  ynk_own_export u_own_export (
+      .cfg_route    (cfg_route),
+      .link_up      (link_up),
+      .tile_ni_reset(tile_ni_reset),
+      .own_export   (own_export)
+  );
 
   // Route every head, the flit behind the pick, the pick and the arrival
   // A mesh arrival is routed once in LT. An NI arrival is checked for every

@@ -69,7 +69,6 @@ module ynk_router #(
   localparam LF_W = `YNK_LF_W(FLIT_WIDTH);
   localparam SB_W = `YNK_SB_W;
   localparam RX_W = `YNK_RX_W;
-  localparam NR_W = `YNK_NR_W;
   localparam CLS_W = `YNK_CLS_WIDTH;
   localparam CTRL_W = `YNK_RF_CTRL_W;
   localparam NQ_W = `YNK_NQ_W;
@@ -113,17 +112,15 @@ module ynk_router #(
 
   // Mask the C bits of failed or absent links
   wire [NUM_MESH-1:0] link_up = link_present & ~link_failed;
-  wire [NR_W-1:0] mem_route = cfg_route[`YNK_RX_MEM];
-  wire [NR_W-1:0] dom_route = cfg_route[`YNK_RX_DOM];
-  wire [NR_W-1:0] mrsp_route = cfg_route[`YNK_RX_MRSP];
-  reg [RX_W-1:0] own_export;
-  always @(*) begin
-    own_export = cfg_route;
-    own_export[`YNK_RX_MEM] = {mem_route[NR_W-1:4], mem_route[`YNK_NR_C] & link_up};
-    own_export[`YNK_RX_DOM] = {dom_route[NR_W-1:4], dom_route[`YNK_NR_C] & link_up};
-    own_export[`YNK_RX_MRSP] = {mrsp_route[NR_W-1:4], mrsp_route[`YNK_NR_C] & link_up};
-    own_export[`YNK_RX_MEMBER] = cfg_route[`YNK_RX_MEMBER] && !l_ni_reset;
-  end
+  wire [RX_W-1:0] own_export;
+
+  ynk_own_export u_own_export (
+      .cfg_route    (cfg_route),
+      .link_up      (link_up),
+      .tile_ni_reset(l_ni_reset),
+      .own_export   (own_export)
+  );
+
   assign rt_export = own_export;
 
   // Per-port buses
