@@ -92,7 +92,9 @@ hold and registered, as on the mesh inputs. When the picked VC is empty in SA,
 the input takes the class of the flit arriving from the NI instead, from the
 one-hot class of the NI request bundle (``s_l_req``, ``s_mp_req``, fields in
 the interface chapter). From the NI output register to a router output
-register takes two cycles (SA and ST).
+register takes two cycles (SA and ST). Both NI ports are built by one
+generate loop (``g_ni``, position 0 for L and 1 for M), which also holds
+their output registers.
 
 An arriving flit whose VC is empty can be granted in its own SA cycle. It is
 still written into the VC buffer at the end of SA, and ST reads it from

@@ -550,7 +550,7 @@ module ynk_formal_router #(
     end
   endgenerate
 
-  wire [NUM_VC-1:0] l_credit_pending = u_router.l_credit_reg;
+  wire [NUM_VC-1:0] l_credit_pending = u_router.g_ni[0].credit_reg;
 
   // VC buffer slots, ST selects and arrivals of every input
   wire [CTRL_W-1:0] slot_ctrl[NP][NUM_VC][VC_DEPTH];

@@ -74,8 +74,6 @@ module ynk_router #(
   localparam NQ_W = `YNK_NQ_W;
   localparam CW = `YNK_SB_CREDIT_CW;
   localparam SEQ_W = `YNK_SEQ_W;
-  localparam PORT_L = 4;
-  localparam PORT_M = 5;
   localparam HB_HALF_W = $clog2(`YNK_HB_PERIOD / 2);
   localparam NUM_SRC = 2 * NP + 2 * NUM_MESH;
   localparam EVT_W = `YNK_EVT_CODE_W + `YNK_EVT_DATA_W;
@@ -264,99 +262,90 @@ module ynk_router #(
     end
   endgenerate
 
-  // Connect the tile NI port
-  assign in_lt_valid[PORT_L] = 1'b0;
-  assign in_lt_ctrl[PORT_L*CTRL_W+:CTRL_W] = {CTRL_W{1'b0}};
-  assign in_valid[PORT_L] = s_l_valid && !l_ni_reset;
-  assign in_flit[PORT_L*RF_W+:RF_W] = s_l_flit;
-  assign in_req[PORT_L*NQ_W+:NQ_W] = s_l_req;
-  assign in_accept[PORT_L] = 1'b1;
-  assign in_close[PORT_L] = l_ni_reset;
+  // NI ports, the tile NI at position 0 and the target NI at 1
+  localparam NUM_NI = NP - NUM_MESH;
 
-  wire [NUM_VC*CW-1:0] l_credit_ret;
+  /* verilator lint_off UNUSEDSIGNAL */  // the target NI inputs are open when HAS_M is 0
+  wire [1:0] ni_valid = {s_mp_valid, s_l_valid};
+  wire [2*RF_W-1:0] ni_flit = {s_mp_flit, s_l_flit};
+  wire [2*NQ_W-1:0] ni_req = {s_mp_req, s_l_req};
+  wire [2*NUM_VC-1:0] ni_credit = {s_mp_credit, s_l_credit};
+  wire [1:0] ni_reset = {mp_ni_reset, l_ni_reset};
+  wire [1:0] ni_sink = {mp_ni_reset, l_ni_reset || cfg_drain_exclude};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [1:0] ni_out_valid;
+  wire [2*RF_W-1:0] ni_out_flit;
+  wire [2*NUM_VC-1:0] ni_out_credit;
+  wire [1:0] ni_rx_empty;
+
+  genvar ni;
   genvar lane;
   generate
-    for (lane = 0; lane < NUM_VC; lane = lane + 1) begin : g_l_credit
-      assign l_credit_ret[lane*CW+:CW] = {{(CW - 1) {1'b0}}, s_l_credit[lane] && !l_ni_reset};
-    end
-  endgenerate
-  assign out_credit_ret[PORT_L*NUM_VC*CW+:NUM_VC*CW] = l_credit_ret;
-  assign out_tx_free[PORT_L*SEQ_W+:SEQ_W] = {SEQ_W{1'b1}};
-  assign out_sink[PORT_L] = l_ni_reset || cfg_drain_exclude;
-  assign out_reload[PORT_L] = l_ni_reset;
+    for (ni = 0; ni < NUM_NI; ni = ni + 1) begin : g_ni
+      localparam PORT = NUM_MESH + ni;
 
-  reg l_valid_reg;
-  reg [RF_W-1:0] l_flit_reg;
-  reg [NUM_VC-1:0] l_credit_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      l_valid_reg  <= 1'b0;
-      l_credit_reg <= {NUM_VC{1'b0}};
-    end else begin
-      l_valid_reg <= st_valid[PORT_L] && !st_sink[PORT_L] && !l_ni_reset;
-      l_credit_reg <= credit_valid[PORT_L] ? ({{(NUM_VC - 1) {1'b0}}, 1'b1} << credit_vc[PORT_L*CLS_W+:CLS_W]) :
-          {NUM_VC{1'b0}};
-    end
-  end
+      // Take flits and credits from the NI, which has no link stage
+      assign in_lt_valid[PORT] = 1'b0;
+      assign in_lt_ctrl[PORT*CTRL_W+:CTRL_W] = {CTRL_W{1'b0}};
+      assign in_valid[PORT] = ni_valid[ni] && !ni_reset[ni];
+      assign in_flit[PORT*RF_W+:RF_W] = ni_flit[ni*RF_W+:RF_W];
+      assign in_req[PORT*NQ_W+:NQ_W] = ni_req[ni*NQ_W+:NQ_W];
+      assign in_accept[PORT] = 1'b1;
+      assign in_close[PORT] = ni_reset[ni];
 
-  always @(posedge clk) begin
-    l_flit_reg <= xbar_flit[PORT_L*RF_W+:RF_W];
-  end
-
-  assign m_l_valid = l_valid_reg;
-  assign m_l_flit = l_flit_reg;
-  assign m_l_credit = l_credit_reg;
-  assign l_ni_rx_empty = rx_empty[PORT_L];
-
-  // Connect the target NI port
-  generate
-    if (HAS_M != 0) begin : g_m
-      assign in_lt_valid[PORT_M] = 1'b0;
-      assign in_lt_ctrl[PORT_M*CTRL_W+:CTRL_W] = {CTRL_W{1'b0}};
-      assign in_valid[PORT_M] = s_mp_valid && !mp_ni_reset;
-      assign in_flit[PORT_M*RF_W+:RF_W] = s_mp_flit;
-      assign in_req[PORT_M*NQ_W+:NQ_W] = s_mp_req;
-      assign in_accept[PORT_M] = 1'b1;
-      assign in_close[PORT_M] = mp_ni_reset;
-
-      wire [NUM_VC*CW-1:0] m_credit_ret;
-      for (lane = 0; lane < NUM_VC; lane = lane + 1) begin : g_m_credit
-        assign m_credit_ret[lane*CW+:CW] = {{(CW - 1) {1'b0}}, s_mp_credit[lane] && !mp_ni_reset};
+      wire [NUM_VC*CW-1:0] credit_ret;
+      for (lane = 0; lane < NUM_VC; lane = lane + 1) begin : g_credit
+        assign credit_ret[lane*CW+:CW] = {
+          {(CW - 1) {1'b0}}, ni_credit[ni*NUM_VC+lane] && !ni_reset[ni]
+        };
       end
-      assign out_credit_ret[PORT_M*NUM_VC*CW+:NUM_VC*CW] = m_credit_ret;
-      assign out_tx_free[PORT_M*SEQ_W+:SEQ_W] = {SEQ_W{1'b1}};
-      assign out_sink[PORT_M] = mp_ni_reset;
-      assign out_reload[PORT_M] = mp_ni_reset;
+      assign out_credit_ret[PORT*NUM_VC*CW+:NUM_VC*CW] = credit_ret;
+      assign out_tx_free[PORT*SEQ_W+:SEQ_W] = {SEQ_W{1'b1}};
+      assign out_sink[PORT] = ni_sink[ni];
+      assign out_reload[PORT] = ni_reset[ni];
 
-      reg mp_valid_reg;
-      reg [RF_W-1:0] mp_flit_reg;
-      reg [NUM_VC-1:0] mp_credit_reg;
+      // Register flits and credits toward the NI
+      reg valid_reg;
+      reg [RF_W-1:0] flit_reg;
+      reg [NUM_VC-1:0] credit_reg;
       always @(posedge clk) begin
         if (!rst_n) begin
-          mp_valid_reg  <= 1'b0;
-          mp_credit_reg <= {NUM_VC{1'b0}};
+          valid_reg  <= 1'b0;
+          credit_reg <= {NUM_VC{1'b0}};
         end else begin
-          mp_valid_reg <= st_valid[PORT_M] && !st_sink[PORT_M] && !mp_ni_reset;
-          mp_credit_reg <= credit_valid[PORT_M] ?
-              ({{(NUM_VC - 1) {1'b0}}, 1'b1} << credit_vc[PORT_M*CLS_W+:CLS_W]) : {NUM_VC{1'b0}};
+          valid_reg <= st_valid[PORT] && !st_sink[PORT] && !ni_reset[ni];
+          credit_reg <= credit_valid[PORT] ?
+              ({{(NUM_VC - 1) {1'b0}}, 1'b1} << credit_vc[PORT*CLS_W+:CLS_W]) : {NUM_VC{1'b0}};
         end
       end
 
       always @(posedge clk) begin
-        mp_flit_reg <= xbar_flit[PORT_M*RF_W+:RF_W];
+        flit_reg <= xbar_flit[PORT*RF_W+:RF_W];
       end
 
-      assign m_mp_valid = mp_valid_reg;
-      assign m_mp_flit = mp_flit_reg;
-      assign m_mp_credit = mp_credit_reg;
-      assign mp_ni_rx_empty = rx_empty[PORT_M];
-    end else begin : g_no_m
-      assign m_mp_valid = 1'b0;
-      assign m_mp_flit = {RF_W{1'b0}};
-      assign m_mp_credit = {NUM_VC{1'b0}};
-      assign mp_ni_rx_empty = 1'b1;
+      assign ni_out_valid[ni] = valid_reg;
+      assign ni_out_flit[ni*RF_W+:RF_W] = flit_reg;
+      assign ni_out_credit[ni*NUM_VC+:NUM_VC] = credit_reg;
+      assign ni_rx_empty[ni] = rx_empty[PORT];
+    end
+
+    if (HAS_M == 0) begin : g_no_m
+      assign ni_out_valid[1] = 1'b0;
+      assign ni_out_flit[RF_W+:RF_W] = {RF_W{1'b0}};
+      assign ni_out_credit[NUM_VC+:NUM_VC] = {NUM_VC{1'b0}};
+      assign ni_rx_empty[1] = 1'b1;
     end
   endgenerate
+
+  assign m_l_valid = ni_out_valid[0];
+  assign m_l_flit = ni_out_flit[0+:RF_W];
+  assign m_l_credit = ni_out_credit[0+:NUM_VC];
+  assign l_ni_rx_empty = ni_rx_empty[0];
+  assign m_mp_valid = ni_out_valid[1];
+  assign m_mp_flit = ni_out_flit[RF_W+:RF_W];
+  assign m_mp_credit = ni_out_credit[NUM_VC+:NUM_VC];
+  assign mp_ni_rx_empty = ni_rx_empty[1];
 
   // Input units
   genvar port;
