@@ -34,9 +34,11 @@ described in the chapter "Tile NI, AXI side".
    * - ``ynk_tile_ni``
      - Reset, instances, local response merge, event merge, idle bits
    * - ``ynk_tni_stream_in``
-     - One tile slave stream: two message slots, checks, header and data flits
+     - One tile slave stream: two message slots, checks, header and data flits.
+       One instance per domain class (``g_dom_in[c].u_stream_in``, c the class code)
    * - ``ynk_tni_stream_out``
-     - One tile master stream: flits to beats, snoop ack split, local insertion
+     - One tile master stream: flits to beats, snoop ack split, local insertion.
+       One instance per domain class (``g_dom_out[c].u_stream_out``)
    * - ``ynk_tni_stream_local``
      - Round robin over rejections and snoop completions
    * - ``ynk_tni_bcast``

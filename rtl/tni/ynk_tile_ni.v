@@ -180,6 +180,13 @@ module ynk_tile_ni #(
   localparam NUM_LOCAL = 4;
   localparam [NUM_VC-1:0] EJECT_BUFFERED = 5'b10111;
 
+  // Domain classes, whose class codes are also their positions on the domain buses
+  localparam NUM_DOM = 3;
+  localparam integer DOM_REQ = 0;
+  localparam integer DOM_SNP = 1;
+  localparam integer DOM_RSP = 2;
+  localparam KEEP_W = DATA_WIDTH / 8;
+
   // Hold the NI in reset while fused
   wire ni_rst_n;
   wire accept_en;
@@ -233,9 +240,7 @@ module ynk_tile_ni #(
   wire cpl_timeout;
   wire bcast_busy;
 
-  wire creq_busy;
-  wire csnp_busy;
-  wire crsp_busy;
+  wire [NUM_DOM-1:0] stream_busy;
   wire axi_idle_mreq;
   wire axi_idle_mrsp;
 
@@ -244,19 +249,6 @@ module ynk_tile_ni #(
   wire [NUM_EVT*`YNK_EVT_CODE_W-1:0] part_evt_code;
   wire [NUM_EVT*`YNK_EVT_DATA_W-1:0] part_evt_data;
 
-  wire creq_unused_tag_take;
-  wire [`YNK_TID_W-1:0] creq_unused_tag_tid;
-  wire crsp_unused_tag_take;
-  wire [`YNK_TID_W-1:0] crsp_unused_tag_tid;
-  wire creq_unused_ack_valid;
-  wire [`YNK_TID_W-1:0] creq_unused_ack_tag;
-  wire [`YNK_TILE_W-1:0] creq_unused_ack_src;
-  wire csnp_unused_ack_valid;
-  wire [`YNK_TID_W-1:0] csnp_unused_ack_tag;
-  wire [`YNK_TILE_W-1:0] csnp_unused_ack_src;
-  wire creq_unused_local_ready;
-  wire csnp_unused_local_ready;
-  wire [`YNK_TILE_W-1:0] csnp_unused_tree_tile;
 
   // AXI side
   ynk_tni_axi #(
@@ -346,155 +338,97 @@ module ynk_tile_ni #(
     eject_valid[`YNK_CLS_M_REQ], eject_cut[`YNK_CLS_M_REQ], eject_flit[`YNK_CLS_M_REQ*RF_W+:RF_W]
   };
 
-  // C_REQ ingress
-  ynk_tni_stream_in #(
-      .FLIT_WIDTH(FLIT_WIDTH),
-      .DATA_WIDTH(DATA_WIDTH),
-      .MESH_X    (MESH_X),
-      .MESH_Y    (MESH_Y),
-      .CLS       (`YNK_CLS_C_REQ),
-      .SNOOP     (0)
-  ) u_creq_in (
-      .clk          (clk),
-      .rst_n        (ni_rst_n),
-      .enable       (accept_en),
-      .coord_x      (coord_x),
-      .coord_y      (coord_y),
-      .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
-      .cfg_tmode    (cfg_route[`YNK_RX_TMODE]),
-      .cfg_tparent  (cfg_route[`YNK_RX_TPARENT]),
-      .cfg_tnum     (cfg_route[`YNK_RX_TNUM]),
-      .cfg_trange   (cfg_route[`YNK_RX_TRANGE]),
-      .cfg_part     (cfg_part),
-      .cfg_member   (cfg_member),
-      .cfg_stop     (cfg_stop[`YNK_CLS_C_REQ]),
-      .net_tick     (net_tick),
-      .tree_tile    (tree_req_tile),
-      .tree_num     (tree_req_num),
-      .s_tvalid     (s_creq_tvalid),
-      .s_tready     (s_creq_tready),
-      .s_tdata      (s_creq_tdata),
-      .s_tkeep      (s_creq_tkeep),
-      .s_tlast      (s_creq_tlast),
-      .s_tid        (s_creq_tid),
-      .s_tdest      (s_creq_tdest),
-      .s_tuser      (s_creq_tuser),
-      .m_valid      (side_valid[`YNK_CLS_C_REQ]),
-      .m_ready      (side_ready[`YNK_CLS_C_REQ]),
-      .m_flit       (side_flit[`YNK_CLS_C_REQ*RF_W+:RF_W]),
-      .m_rej_valid  (local_valid[0]),
-      .m_rej_ready  (local_ready[0]),
-      .m_rej_tid    (local_tid[0*`YNK_TID_W+:`YNK_TID_W]),
-      .m_rej_tdest  (local_tdest[0*`YNK_TILE_W+:`YNK_TILE_W]),
-      .s_tag_valid  (1'b0),
-      .s_tag        ({`YNK_STAG_W{1'b0}}),
-      .s_tag_none   (1'b0),
-      .m_tag_take   (creq_unused_tag_take),
-      .m_tag_tid    (creq_unused_tag_tid),
-      .busy         (creq_busy),
-      .evt_valid    (part_evt_valid[1]),
-      .evt_data     (part_evt_data[1*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
-  );
+  // Domain streams in class order (C_REQ, C_SNP, C_RSP)
+  wire [NUM_DOM-1:0] in_tvalid = {s_crsp_tvalid, s_csnp_tvalid, s_creq_tvalid};
+  wire [NUM_DOM-1:0] in_tready;
+  wire [NUM_DOM*DATA_WIDTH-1:0] in_tdata = {s_crsp_tdata, s_csnp_tdata, s_creq_tdata};
+  wire [NUM_DOM*KEEP_W-1:0] in_tkeep = {s_crsp_tkeep, s_csnp_tkeep, s_creq_tkeep};
+  wire [NUM_DOM-1:0] in_tlast = {s_crsp_tlast, s_csnp_tlast, s_creq_tlast};
+  wire [NUM_DOM*`YNK_TID_W-1:0] in_tid = {s_crsp_tid, s_csnp_tid, s_creq_tid};
+  wire [NUM_DOM*`YNK_TILE_W-1:0] in_tdest = {s_crsp_tdest, s_csnp_tdest, s_creq_tdest};
+  wire [NUM_DOM*`YNK_TUSER_W-1:0] in_tuser = {s_crsp_tuser, s_csnp_tuser, s_creq_tuser};
 
-  // C_SNP ingress, tagged by the broadcast unit
-  ynk_tni_stream_in #(
-      .FLIT_WIDTH(FLIT_WIDTH),
-      .DATA_WIDTH(DATA_WIDTH),
-      .MESH_X    (MESH_X),
-      .MESH_Y    (MESH_Y),
-      .CLS       (`YNK_CLS_C_SNP),
-      .SNOOP     (1)
-  ) u_csnp_in (
-      .clk          (clk),
-      .rst_n        (ni_rst_n),
-      .enable       (accept_en),
-      .coord_x      (coord_x),
-      .coord_y      (coord_y),
-      .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
-      .cfg_tmode    (cfg_route[`YNK_RX_TMODE]),
-      .cfg_tparent  (cfg_route[`YNK_RX_TPARENT]),
-      .cfg_tnum     (cfg_route[`YNK_RX_TNUM]),
-      .cfg_trange   (cfg_route[`YNK_RX_TRANGE]),
-      .cfg_part     (cfg_part),
-      .cfg_member   (cfg_member),
-      .cfg_stop     (cfg_stop[`YNK_CLS_C_SNP]),
-      .net_tick     (net_tick),
-      .tree_tile    (csnp_unused_tree_tile),
-      .tree_num     ({`YNK_TNUM_W{1'b0}}),
-      .s_tvalid     (s_csnp_tvalid),
-      .s_tready     (s_csnp_tready),
-      .s_tdata      (s_csnp_tdata),
-      .s_tkeep      (s_csnp_tkeep),
-      .s_tlast      (s_csnp_tlast),
-      .s_tid        (s_csnp_tid),
-      .s_tdest      (s_csnp_tdest),
-      .s_tuser      (s_csnp_tuser),
-      .m_valid      (side_valid[`YNK_CLS_C_SNP]),
-      .m_ready      (side_ready[`YNK_CLS_C_SNP]),
-      .m_flit       (side_flit[`YNK_CLS_C_SNP*RF_W+:RF_W]),
-      .m_rej_valid  (local_valid[1]),
-      .m_rej_ready  (local_ready[1]),
-      .m_rej_tid    (local_tid[1*`YNK_TID_W+:`YNK_TID_W]),
-      .m_rej_tdest  (local_tdest[1*`YNK_TILE_W+:`YNK_TILE_W]),
-      .s_tag_valid  (tag_valid),
-      .s_tag        (tag),
-      .s_tag_none   (tag_none),
-      .m_tag_take   (tag_take),
-      .m_tag_tid    (tag_tid),
-      .busy         (csnp_busy),
-      .evt_valid    (part_evt_valid[2]),
-      .evt_data     (part_evt_data[2*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
-  );
+  assign {s_crsp_tready, s_csnp_tready, s_creq_tready} = in_tready;
 
-  // C_RSP ingress
-  ynk_tni_stream_in #(
-      .FLIT_WIDTH(FLIT_WIDTH),
-      .DATA_WIDTH(DATA_WIDTH),
-      .MESH_X    (MESH_X),
-      .MESH_Y    (MESH_Y),
-      .CLS       (`YNK_CLS_C_RSP),
-      .SNOOP     (0)
-  ) u_crsp_in (
-      .clk          (clk),
-      .rst_n        (ni_rst_n),
-      .enable       (accept_en),
-      .coord_x      (coord_x),
-      .coord_y      (coord_y),
-      .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
-      .cfg_tmode    (cfg_route[`YNK_RX_TMODE]),
-      .cfg_tparent  (cfg_route[`YNK_RX_TPARENT]),
-      .cfg_tnum     (cfg_route[`YNK_RX_TNUM]),
-      .cfg_trange   (cfg_route[`YNK_RX_TRANGE]),
-      .cfg_part     (cfg_part),
-      .cfg_member   (cfg_member),
-      .cfg_stop     (cfg_stop[`YNK_CLS_C_RSP]),
-      .net_tick     (net_tick),
-      .tree_tile    (tree_rsp_tile),
-      .tree_num     (tree_rsp_num),
-      .s_tvalid     (s_crsp_tvalid),
-      .s_tready     (s_crsp_tready),
-      .s_tdata      (s_crsp_tdata),
-      .s_tkeep      (s_crsp_tkeep),
-      .s_tlast      (s_crsp_tlast),
-      .s_tid        (s_crsp_tid),
-      .s_tdest      (s_crsp_tdest),
-      .s_tuser      (s_crsp_tuser),
-      .m_valid      (side_valid[`YNK_CLS_C_RSP]),
-      .m_ready      (side_ready[`YNK_CLS_C_RSP]),
-      .m_flit       (side_flit[`YNK_CLS_C_RSP*RF_W+:RF_W]),
-      .m_rej_valid  (local_valid[2]),
-      .m_rej_ready  (local_ready[2]),
-      .m_rej_tid    (local_tid[2*`YNK_TID_W+:`YNK_TID_W]),
-      .m_rej_tdest  (local_tdest[2*`YNK_TILE_W+:`YNK_TILE_W]),
-      .s_tag_valid  (1'b0),
-      .s_tag        ({`YNK_STAG_W{1'b0}}),
-      .s_tag_none   (1'b0),
-      .m_tag_take   (crsp_unused_tag_take),
-      .m_tag_tid    (crsp_unused_tag_tid),
-      .busy         (crsp_busy),
-      .evt_valid    (part_evt_valid[3]),
-      .evt_data     (part_evt_data[3*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
-  );
+  // Tree lookups of C_REQ and C_RSP, since a snoop follows the spanning tree
+  wire [NUM_DOM*`YNK_TILE_W-1:0] tree_tile;
+  wire [NUM_DOM*`YNK_TNUM_W-1:0] tree_num = {tree_rsp_num, {`YNK_TNUM_W{1'b0}}, tree_req_num};
+
+  assign tree_req_tile = tree_tile[DOM_REQ*`YNK_TILE_W+:`YNK_TILE_W];
+  assign tree_rsp_tile = tree_tile[DOM_RSP*`YNK_TILE_W+:`YNK_TILE_W];
+
+  wire [`YNK_TILE_W-1:0] unused_snoop_tree_tile = tree_tile[DOM_SNP*`YNK_TILE_W+:`YNK_TILE_W];
+
+  // Snoop tags, taken by the C_SNP ingress only
+  wire [NUM_DOM-1:0] stream_tag_take;
+  wire [NUM_DOM*`YNK_TID_W-1:0] stream_tag_tid;
+
+  assign tag_take = stream_tag_take[DOM_SNP];
+  assign tag_tid  = stream_tag_tid[DOM_SNP*`YNK_TID_W+:`YNK_TID_W];
+
+  wire [2*`YNK_TID_W+1:0] unused_stream_tags = {
+    stream_tag_take[DOM_RSP],
+    stream_tag_take[DOM_REQ],
+    stream_tag_tid[DOM_RSP*`YNK_TID_W+:`YNK_TID_W],
+    stream_tag_tid[DOM_REQ*`YNK_TID_W+:`YNK_TID_W]
+  };
+
+  // Domain ingress, one per class
+  genvar cls;
+  generate
+    for (cls = 0; cls < NUM_DOM; cls = cls + 1) begin : g_dom_in
+      localparam SNOOP = (cls == DOM_SNP) ? 1 : 0;
+
+      ynk_tni_stream_in #(
+          .FLIT_WIDTH(FLIT_WIDTH),
+          .DATA_WIDTH(DATA_WIDTH),
+          .MESH_X    (MESH_X),
+          .MESH_Y    (MESH_Y),
+          .CLS       (cls),
+          .SNOOP     (SNOOP)
+      ) u_stream_in (
+          .clk          (clk),
+          .rst_n        (ni_rst_n),
+          .enable       (accept_en),
+          .coord_x      (coord_x),
+          .coord_y      (coord_y),
+          .cfg_dom_route(cfg_route[`YNK_RX_DOM]),
+          .cfg_tmode    (cfg_route[`YNK_RX_TMODE]),
+          .cfg_tparent  (cfg_route[`YNK_RX_TPARENT]),
+          .cfg_tnum     (cfg_route[`YNK_RX_TNUM]),
+          .cfg_trange   (cfg_route[`YNK_RX_TRANGE]),
+          .cfg_part     (cfg_part),
+          .cfg_member   (cfg_member),
+          .cfg_stop     (cfg_stop[cls]),
+          .net_tick     (net_tick),
+          .tree_tile    (tree_tile[cls*`YNK_TILE_W+:`YNK_TILE_W]),
+          .tree_num     (tree_num[cls*`YNK_TNUM_W+:`YNK_TNUM_W]),
+          .s_tvalid     (in_tvalid[cls]),
+          .s_tready     (in_tready[cls]),
+          .s_tdata      (in_tdata[cls*DATA_WIDTH+:DATA_WIDTH]),
+          .s_tkeep      (in_tkeep[cls*KEEP_W+:KEEP_W]),
+          .s_tlast      (in_tlast[cls]),
+          .s_tid        (in_tid[cls*`YNK_TID_W+:`YNK_TID_W]),
+          .s_tdest      (in_tdest[cls*`YNK_TILE_W+:`YNK_TILE_W]),
+          .s_tuser      (in_tuser[cls*`YNK_TUSER_W+:`YNK_TUSER_W]),
+          .m_valid      (side_valid[cls]),
+          .m_ready      (side_ready[cls]),
+          .m_flit       (side_flit[cls*RF_W+:RF_W]),
+          .m_rej_valid  (local_valid[cls]),
+          .m_rej_ready  (local_ready[cls]),
+          .m_rej_tid    (local_tid[cls*`YNK_TID_W+:`YNK_TID_W]),
+          .m_rej_tdest  (local_tdest[cls*`YNK_TILE_W+:`YNK_TILE_W]),
+          .s_tag_valid  (SNOOP ? tag_valid : 1'b0),
+          .s_tag        (SNOOP ? tag : {`YNK_STAG_W{1'b0}}),
+          .s_tag_none   (SNOOP ? tag_none : 1'b0),
+          .m_tag_take   (stream_tag_take[cls]),
+          .m_tag_tid    (stream_tag_tid[cls*`YNK_TID_W+:`YNK_TID_W]),
+          .busy         (stream_busy[cls]),
+          .evt_valid    (part_evt_valid[1+cls]),
+          .evt_data     (part_evt_data[(1+cls)*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
+      );
+    end
+  endgenerate
 
   // Rejections carry the error flag
   assign local_tuser[0*`YNK_TUSER_W+:`YNK_TUSER_W] = 16'd1 << `YNK_TUSER_ERR;
@@ -552,116 +486,88 @@ module ynk_tile_ni #(
       .m_tuser(merged_tuser)
   );
 
-  // C_REQ delivery
-  ynk_tni_stream_out #(
-      .FLIT_WIDTH(FLIT_WIDTH),
-      .DATA_WIDTH(DATA_WIDTH),
-      .MESH_X    (MESH_X),
-      .MESH_Y    (MESH_Y),
-      .ACK_SPLIT (0),
-      .LOCAL     (0)
-  ) u_creq_out (
-      .clk          (clk),
-      .rst_n        (ni_rst_n),
-      .coord_x      (coord_x),
-      .coord_y      (coord_y),
-      .s_valid      (eject_valid[`YNK_CLS_C_REQ]),
-      .s_ready      (eject_ready[`YNK_CLS_C_REQ]),
-      .s_flit       (eject_flit[`YNK_CLS_C_REQ*RF_W+:RF_W]),
-      .s_cut        (eject_cut[`YNK_CLS_C_REQ]),
-      .s_local_valid(1'b0),
-      .s_local_ready(creq_unused_local_ready),
-      .s_local_tid  ({`YNK_TID_W{1'b0}}),
-      .s_local_tdest({`YNK_TILE_W{1'b0}}),
-      .s_local_tuser({`YNK_TUSER_W{1'b0}}),
-      .m_tvalid     (m_creq_tvalid),
-      .m_tready     (m_creq_tready),
-      .m_tdata      (m_creq_tdata),
-      .m_tkeep      (m_creq_tkeep),
-      .m_tlast      (m_creq_tlast),
-      .m_tid        (m_creq_tid),
-      .m_tdest      (m_creq_tdest),
-      .m_tuser      (m_creq_tuser),
-      .m_ack_valid  (creq_unused_ack_valid),
-      .m_ack_tag    (creq_unused_ack_tag),
-      .m_ack_src    (creq_unused_ack_src),
-      .evt_valid    (part_evt_valid[5]),
-      .evt_data     (part_evt_data[5*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
-  );
+  // Domain streams to the tile in class order
+  wire [NUM_DOM-1:0] out_tvalid;
+  wire [NUM_DOM-1:0] out_tready = {m_crsp_tready, m_csnp_tready, m_creq_tready};
+  wire [NUM_DOM*DATA_WIDTH-1:0] out_tdata;
+  wire [NUM_DOM*KEEP_W-1:0] out_tkeep;
+  wire [NUM_DOM-1:0] out_tlast;
+  wire [NUM_DOM*`YNK_TID_W-1:0] out_tid;
+  wire [NUM_DOM*`YNK_TILE_W-1:0] out_tdest;
+  wire [NUM_DOM*`YNK_TUSER_W-1:0] out_tuser;
 
-  // C_SNP delivery
-  ynk_tni_stream_out #(
-      .FLIT_WIDTH(FLIT_WIDTH),
-      .DATA_WIDTH(DATA_WIDTH),
-      .MESH_X    (MESH_X),
-      .MESH_Y    (MESH_Y),
-      .ACK_SPLIT (0),
-      .LOCAL     (0)
-  ) u_csnp_out (
-      .clk          (clk),
-      .rst_n        (ni_rst_n),
-      .coord_x      (coord_x),
-      .coord_y      (coord_y),
-      .s_valid      (eject_valid[`YNK_CLS_C_SNP]),
-      .s_ready      (eject_ready[`YNK_CLS_C_SNP]),
-      .s_flit       (eject_flit[`YNK_CLS_C_SNP*RF_W+:RF_W]),
-      .s_cut        (eject_cut[`YNK_CLS_C_SNP]),
-      .s_local_valid(1'b0),
-      .s_local_ready(csnp_unused_local_ready),
-      .s_local_tid  ({`YNK_TID_W{1'b0}}),
-      .s_local_tdest({`YNK_TILE_W{1'b0}}),
-      .s_local_tuser({`YNK_TUSER_W{1'b0}}),
-      .m_tvalid     (m_csnp_tvalid),
-      .m_tready     (m_csnp_tready),
-      .m_tdata      (m_csnp_tdata),
-      .m_tkeep      (m_csnp_tkeep),
-      .m_tlast      (m_csnp_tlast),
-      .m_tid        (m_csnp_tid),
-      .m_tdest      (m_csnp_tdest),
-      .m_tuser      (m_csnp_tuser),
-      .m_ack_valid  (csnp_unused_ack_valid),
-      .m_ack_tag    (csnp_unused_ack_tag),
-      .m_ack_src    (csnp_unused_ack_src),
-      .evt_valid    (part_evt_valid[6]),
-      .evt_data     (part_evt_data[6*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
-  );
+  assign {m_crsp_tvalid, m_csnp_tvalid, m_creq_tvalid} = out_tvalid;
+  assign {m_crsp_tdata, m_csnp_tdata, m_creq_tdata} = out_tdata;
+  assign {m_crsp_tkeep, m_csnp_tkeep, m_creq_tkeep} = out_tkeep;
+  assign {m_crsp_tlast, m_csnp_tlast, m_creq_tlast} = out_tlast;
+  assign {m_crsp_tid, m_csnp_tid, m_creq_tid} = out_tid;
+  assign {m_crsp_tdest, m_csnp_tdest, m_creq_tdest} = out_tdest;
+  assign {m_crsp_tuser, m_csnp_tuser, m_creq_tuser} = out_tuser;
 
-  // C_RSP delivery, with snoop acks split off to the broadcast unit
-  ynk_tni_stream_out #(
-      .FLIT_WIDTH(FLIT_WIDTH),
-      .DATA_WIDTH(DATA_WIDTH),
-      .MESH_X    (MESH_X),
-      .MESH_Y    (MESH_Y),
-      .ACK_SPLIT (1),
-      .LOCAL     (1)
-  ) u_crsp_out (
-      .clk          (clk),
-      .rst_n        (ni_rst_n),
-      .coord_x      (coord_x),
-      .coord_y      (coord_y),
-      .s_valid      (eject_valid[`YNK_CLS_C_RSP]),
-      .s_ready      (eject_ready[`YNK_CLS_C_RSP]),
-      .s_flit       (eject_flit[`YNK_CLS_C_RSP*RF_W+:RF_W]),
-      .s_cut        (eject_cut[`YNK_CLS_C_RSP]),
-      .s_local_valid(merged_valid),
-      .s_local_ready(merged_ready),
-      .s_local_tid  (merged_tid),
-      .s_local_tdest(merged_tdest),
-      .s_local_tuser(merged_tuser),
-      .m_tvalid     (m_crsp_tvalid),
-      .m_tready     (m_crsp_tready),
-      .m_tdata      (m_crsp_tdata),
-      .m_tkeep      (m_crsp_tkeep),
-      .m_tlast      (m_crsp_tlast),
-      .m_tid        (m_crsp_tid),
-      .m_tdest      (m_crsp_tdest),
-      .m_tuser      (m_crsp_tuser),
-      .m_ack_valid  (ack_valid),
-      .m_ack_tag    (ack_tag),
-      .m_ack_src    (ack_src),
-      .evt_valid    (part_evt_valid[7]),
-      .evt_data     (part_evt_data[7*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
-  );
+  // Local responses and snoop acks, on the C_RSP delivery only
+  wire [NUM_DOM-1:0] stream_local_ready;
+  wire [NUM_DOM-1:0] stream_ack_valid;
+  wire [NUM_DOM*`YNK_TID_W-1:0] stream_ack_tag;
+  wire [NUM_DOM*`YNK_TILE_W-1:0] stream_ack_src;
+
+  assign merged_ready = stream_local_ready[DOM_RSP];
+  assign ack_valid = stream_ack_valid[DOM_RSP];
+  assign ack_tag = stream_ack_tag[DOM_RSP*`YNK_TID_W+:`YNK_TID_W];
+  assign ack_src = stream_ack_src[DOM_RSP*`YNK_TILE_W+:`YNK_TILE_W];
+
+  wire [2*(`YNK_TID_W+`YNK_TILE_W+2)-1:0] unused_stream_acks = {
+    stream_local_ready[DOM_SNP],
+    stream_local_ready[DOM_REQ],
+    stream_ack_valid[DOM_SNP],
+    stream_ack_valid[DOM_REQ],
+    stream_ack_tag[DOM_SNP*`YNK_TID_W+:`YNK_TID_W],
+    stream_ack_tag[DOM_REQ*`YNK_TID_W+:`YNK_TID_W],
+    stream_ack_src[DOM_SNP*`YNK_TILE_W+:`YNK_TILE_W],
+    stream_ack_src[DOM_REQ*`YNK_TILE_W+:`YNK_TILE_W]
+  };
+
+  // Domain delivery, one per class
+  generate
+    for (cls = 0; cls < NUM_DOM; cls = cls + 1) begin : g_dom_out
+      localparam RESPONSE = (cls == DOM_RSP) ? 1 : 0;
+
+      ynk_tni_stream_out #(
+          .FLIT_WIDTH(FLIT_WIDTH),
+          .DATA_WIDTH(DATA_WIDTH),
+          .MESH_X    (MESH_X),
+          .MESH_Y    (MESH_Y),
+          .ACK_SPLIT (RESPONSE),
+          .LOCAL     (RESPONSE)
+      ) u_stream_out (
+          .clk          (clk),
+          .rst_n        (ni_rst_n),
+          .coord_x      (coord_x),
+          .coord_y      (coord_y),
+          .s_valid      (eject_valid[cls]),
+          .s_ready      (eject_ready[cls]),
+          .s_flit       (eject_flit[cls*RF_W+:RF_W]),
+          .s_cut        (eject_cut[cls]),
+          .s_local_valid(RESPONSE ? merged_valid : 1'b0),
+          .s_local_ready(stream_local_ready[cls]),
+          .s_local_tid  (RESPONSE ? merged_tid : {`YNK_TID_W{1'b0}}),
+          .s_local_tdest(RESPONSE ? merged_tdest : {`YNK_TILE_W{1'b0}}),
+          .s_local_tuser(RESPONSE ? merged_tuser : {`YNK_TUSER_W{1'b0}}),
+          .m_tvalid     (out_tvalid[cls]),
+          .m_tready     (out_tready[cls]),
+          .m_tdata      (out_tdata[cls*DATA_WIDTH+:DATA_WIDTH]),
+          .m_tkeep      (out_tkeep[cls*KEEP_W+:KEEP_W]),
+          .m_tlast      (out_tlast[cls]),
+          .m_tid        (out_tid[cls*`YNK_TID_W+:`YNK_TID_W]),
+          .m_tdest      (out_tdest[cls*`YNK_TILE_W+:`YNK_TILE_W]),
+          .m_tuser      (out_tuser[cls*`YNK_TUSER_W+:`YNK_TUSER_W]),
+          .m_ack_valid  (stream_ack_valid[cls]),
+          .m_ack_tag    (stream_ack_tag[cls*`YNK_TID_W+:`YNK_TID_W]),
+          .m_ack_src    (stream_ack_src[cls*`YNK_TILE_W+:`YNK_TILE_W]),
+          .evt_valid    (part_evt_valid[5+cls]),
+          .evt_data     (part_evt_data[(5+cls)*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W])
+      );
+    end
+  endgenerate
 
   // Injection arbiter, credits and output register
   ynk_tni_inject #(
@@ -702,11 +608,11 @@ module ynk_tile_ni #(
 
   // Report idle per class, counting held messages only while the class runs
   assign idle[`YNK_CLS_C_REQ] = !inject_busy[`YNK_CLS_C_REQ] &&
-      (cfg_stop[`YNK_CLS_C_REQ] || !creq_busy);
+      (cfg_stop[`YNK_CLS_C_REQ] || !stream_busy[DOM_REQ]);
   assign idle[`YNK_CLS_C_SNP] = !inject_busy[`YNK_CLS_C_SNP] &&
-      (cfg_stop[`YNK_CLS_C_SNP] || !csnp_busy) && !bcast_busy;
+      (cfg_stop[`YNK_CLS_C_SNP] || !stream_busy[DOM_SNP]) && !bcast_busy;
   assign idle[`YNK_CLS_C_RSP] = !inject_busy[`YNK_CLS_C_RSP] &&
-      (cfg_stop[`YNK_CLS_C_RSP] || !crsp_busy);
+      (cfg_stop[`YNK_CLS_C_RSP] || !stream_busy[DOM_RSP]);
   assign idle[`YNK_CLS_M_REQ] = !inject_busy[`YNK_CLS_M_REQ] && axi_idle_mreq;
   assign idle[`YNK_CLS_M_RSP] = !inject_busy[`YNK_CLS_M_RSP] && axi_idle_mrsp;
 
