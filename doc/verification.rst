@@ -325,8 +325,9 @@ report derives two figures from these counters.
 Counters are summed over instances, parameter sets and runs for each source
 point. Continuous assignments carry no counter, so ``ynk_noc_top.v``,
 ``ynk_mesh.v``, ``ynk_mesh_links.v``, ``ynk_channel.v``,
-``ynk_onehot_index.v`` and ``ynk_cfg_fabric.v`` have no points of their own, and code in a generate branch that no build elaborates is not
-counted at all.
+``ynk_onehot_index.v`` and ``ynk_cfg_fabric.v`` have no points of their
+own, and code in a generate branch that no build elaborates is not counted
+at all.
 
 Exclusions
 ~~~~~~~~~~
