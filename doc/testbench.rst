@@ -1390,9 +1390,9 @@ Verilator lints the mesh build at 2x2 (``LINT_PARAMS_ynk_mesh`` in the
 Makefile), and slang still elaborates it at 8x8. The routers of the mesh
 take only ``HAS_M`` from their position, and their coordinates are ports,
 so the 2x2 mesh holds both router variants of the 8x8 mesh with the same
-parameters. ``ynk_mesh.v`` reaches each of its generate branches there
-(``g_link`` and ``g_edge`` on every side, ``g_ctrl`` and
-``g_no_ctrl``). At 3x3 the mesh gives five warnings, so odd sizes are not
+parameters. ``ynk_mesh.v`` and ``ynk_mesh_links.v`` reach each of their
+generate branches there (``g_link`` and ``g_edge`` on every side,
+``g_ctrl`` and ``g_no_ctrl``). At 3x3 the mesh gives five warnings, so odd sizes are not
 used for lint. The top level is linted at 8x8, because its tiles take the
 mesh size as a parameter and gave 24 width and unused-bit warnings at 4x4.
 
