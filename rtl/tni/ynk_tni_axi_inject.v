@@ -87,7 +87,23 @@ module ynk_tni_axi_inject #(
   localparam [1:0] ONE_FLIT = 2'd1;
 
   // Descriptor RAM
-  wire [ DESC_W-1:0] desc_rd_data;
+  wire [DESC_W-1:0] alloc_desc = {
+    alloc_write,
+    alloc_gen,
+    alloc_ctrl,
+    alloc_halves,
+    alloc_end,
+    alloc_addr,
+    alloc_len,
+    alloc_size,
+    alloc_type,
+    alloc_lock,
+    alloc_cache,
+    alloc_prot,
+    alloc_qos,
+    alloc_region
+  };
+  wire [DESC_W-1:0] desc_rd_data;
   wire [ENTRY_W-1:0] pick_entry;
 
   ynk_ram_1r1w #(
@@ -98,42 +114,11 @@ module ynk_tni_axi_inject #(
       .clk(clk),
       .wr_en(alloc_valid),
       .wr_addr(alloc_entry),
-      .wr_data({
-        alloc_write,
-        alloc_gen,
-        alloc_ctrl,
-        alloc_halves,
-        alloc_end,
-        alloc_addr,
-        alloc_len,
-        alloc_size,
-        alloc_type,
-        alloc_lock,
-        alloc_cache,
-        alloc_prot,
-        alloc_qos,
-        alloc_region
-      }),
+      .wr_data(alloc_desc),
       .rd_en(issue_valid),
       .rd_addr(pick_entry),
       .rd_data(desc_rd_data)
   );
-
-  // Index of the set bit of a one-hot vector, built from OR trees
-  function [ENTRY_W-1:0] onehot_index;
-    input [TNI_ENTRIES-1:0] onehot;
-    integer bit_pos;
-    integer slot;
-    reg [TNI_ENTRIES-1:0] select;
-    begin
-      for (bit_pos = 0; bit_pos < ENTRY_W; bit_pos = bit_pos + 1) begin
-        for (slot = 0; slot < TNI_ENTRIES; slot = slot + 1) begin
-          select[slot] = ((slot >> bit_pos) & 1) == 1;
-        end
-        onehot_index[bit_pos] = |(onehot & select);
-      end
-    end
-  endfunction
 
   // Pick a waiting entry, resends first
   wire [TNI_ENTRIES-1:0] pick_onehot;
@@ -151,7 +136,13 @@ module ynk_tni_axi_inject #(
       .gnt    (pick_onehot)
   );
 
-  assign pick_index = onehot_index(pick_onehot);
+  ynk_onehot_index #(
+      .WIDTH      (TNI_ENTRIES),
+      .INDEX_WIDTH(ENTRY_W)
+  ) u_pick_index (
+      .onehot(pick_onehot),
+      .index (pick_index)
+  );
 
   assign pick_entry = pick_index;
 
@@ -203,22 +194,7 @@ module ynk_tni_axi_inject #(
   wire [               3:0] sel_region;
 
   assign {sel_write, sel_gen, sel_ctrl, sel_halves, sel_end, sel_addr, sel_len, sel_size, sel_type, sel_lock,
-          sel_cache, sel_prot, sel_qos, sel_region} = use_next ? next_desc_reg : {
-    alloc_write,
-    alloc_gen,
-    alloc_ctrl,
-    alloc_halves,
-    alloc_end,
-    alloc_addr,
-    alloc_len,
-    alloc_size,
-    alloc_type,
-    alloc_lock,
-    alloc_cache,
-    alloc_prot,
-    alloc_qos,
-    alloc_region
-  };
+          sel_cache, sel_prot, sel_qos, sel_region} = use_next ? next_desc_reg : alloc_desc;
 
   wire [ENTRY_W-1:0] sel_entry = use_next ? next_entry_reg : alloc_entry;
   wire sel_granted = use_next && next_granted_reg;
