@@ -20,10 +20,10 @@ Failing tests
      - Reason
    * - ``top8``
      - ``reconf_snoop``
-     - The repartition with snoops in flight aborts (695 errors on 44850b4).
-       Snoops with all 63 copies delivered wait about 4,000 cycles for the
-       acks of tiles 6 and 7 and complete by the timeout, and where those
-       acks wait has not been traced.
+     - The sequence aborts after 1,731 cycles by RECONF_CYCLES with 249
+       errors (1b19f64). The test keeps eight snoops in flight per member,
+       and the reconfiguration chapter bounds the sequence of a 64-member
+       partition only up to four.
    * - ``top8``
      - ``reconf_snoop_cross``
      - The first repartition with snoops in flight aborts (8,416 errors on
@@ -31,12 +31,15 @@ Failing tests
        timeout, mostly missing the acks of tiles 0, 1, 6 and 7.
    * - ``top8``
      - ``snoop_fair``
-     - With every snoop stream full, snoops complete by the timeout (1,031
-       errors on 44850b4), and the tile NIs of the top row refuse acks in up
-       to 5,681 cycles of the run. The router shares each tree port in turn
-       between its own tile and the snoops passing through, so a far tile's
-       share halves at every hop. The 8x8 run has not been repeated since
-       snoops acquire by age.
+     - With snoops acquired by age (1b19f64), 1,004 of 1,575 snoops complete
+       by the timeout and the longest takes 6,273 cycles against the estimate
+       of 2,699 (1,031 errors before the age order, 1,006 with it). Up to 415
+       acks wait at one tile (tiles 0, 1, 2, 6 and 9 the most), because the
+       tile NIs take acks more slowly than the copies arrive. Tiles complete
+       8 to 16 snoops in the window (mean 10.6), so the share check passes.
+       Every tile sends one ack per snoop, and those of row 0 share the
+       spanning-tree trunk with every snoop copy, which the budget does not
+       count.
    * - 4x4 (manual)
      - ``snoop_fair``
      - On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh snoop_fair``, seed
