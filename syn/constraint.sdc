@@ -37,6 +37,31 @@ if {[llength $ni_resets]} {
   set_input_delay -max 90 -clock clk_nbr $ni_resets
 }
 
+# Ports that leave a flop of the NI, the router or a configuration node with
+# no logic behind it carry that flop's clock-to-output delay plus wire, at most
+# 120 ps, instead of the port budget. The flop at the far end of each group:
+#   s_l_valid, s_l_flit, s_l_req    out_valid_reg, out_payload_reg, out_ctrl_reg
+#                                   and out_req_reg of ynk_tni_inject
+#   s_l_credit                      credit_reg of ynk_tni_eject
+#   s_mp_valid, s_mp_flit, s_mp_req m_valid, m_flit and m_req of ynk_xni_pack
+#   s_mp_credit                     m_rtr_credit of ynk_target_ni
+#   cfg_drain_exclude               drain_exclude_reg of ynk_cfg_node
+#   s_rtr_valid, s_rtr_flit         l_valid_reg and l_flit_reg of ynk_router, or
+#                                   mp_valid_reg and mp_flit_reg
+#   s_rtr_credit                    l_credit_reg or mp_credit_reg of ynk_router
+#   drain_exclude                   drain_exclude_reg of ynk_cfg_node or
+#                                   ynk_xni_node
+set flop_driven [get_ports -quiet {
+  s_l_valid s_l_flit* s_l_req* s_l_credit*
+  s_mp_valid s_mp_flit* s_mp_req* s_mp_credit*
+  cfg_drain_exclude
+  s_rtr_valid s_rtr_flit* s_rtr_credit*
+  drain_exclude
+}]
+if {[llength $flop_driven]} {
+  set_input_delay -max 120 -clock clk_nbr $flop_driven
+}
+
 # The routing and link settings come from the configuration node's active
 # registers in the same tile and change only at a commit, so they carry a
 # clock-to-output delay too. link_present and the router coordinates are tied
