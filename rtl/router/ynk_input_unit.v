@@ -97,15 +97,15 @@ module ynk_input_unit #(
   localparam [2:0] REASON_STRAY = 3'd7;
 
   // Per-VC state
-  // Keep the VC counts in one vector. As an array they are inferred as a memory,
-  // and one word comes back as flops whose reset is folded into the D logic,
-  // which gate-level simulation cannot clear from X.
+  // Keep the VC counts and ports in vectors. As arrays they are inferred as
+  // memories, and their words come back as flops whose reset is folded into
+  // the D logic, which gate-level simulation cannot clear from X.
   reg [NUM_VC*COUNT_W-1:0] vc_count_reg;
   reg [PTR_W-1:0] rd_ptr_reg[0:NUM_VC-1];
   reg [PTR_W-1:0] wr_ptr_reg[0:NUM_VC-1];
   reg [1:0] mode_reg[0:NUM_VC-1];
-  reg [PORT_W-1:0] out_reg[0:NUM_VC-1];
-  reg [PORT_W-1:0] la_reg[0:NUM_VC-1];
+  reg [NUM_VC*PORT_W-1:0] out_reg;
+  reg [NUM_VC*PORT_W-1:0] la_reg;
   reg [NUM_VC-1:0] open_reg;
   reg [NUM_VC-1:0] closing_reg;
 
@@ -221,7 +221,7 @@ module ynk_input_unit #(
         synth[vc],
         read_ptr[vc],
         vc[CLS_W-1:0],
-        la_reg[vc],
+        la_reg[vc*PORT_W+:PORT_W],
         mode_reg[vc],
         head_ctrl[vc]
       };
@@ -273,7 +273,7 @@ module ynk_input_unit #(
       idle_vcs[vc] = mode_reg[vc] == MODE_IDLE;
       uni_vcs[vc] = mode_reg[vc] == MODE_UNI;
       bcast_vcs[vc] = mode_reg[vc] == MODE_BCAST;
-      out_ports[vc*PORT_W+:PORT_W] = out_reg[vc];
+      out_ports[vc*PORT_W+:PORT_W] = out_reg[vc*PORT_W+:PORT_W];
     end
   end
 
@@ -537,11 +537,11 @@ module ynk_input_unit #(
       for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
         rd_ptr_reg[lane] <= {PTR_W{1'b0}};
         wr_ptr_reg[lane] <= {PTR_W{1'b0}};
-        mode_reg[lane] <= MODE_IDLE;
-        out_reg[lane] <= `YNK_PORT_NONE;
-        la_reg[lane] <= `YNK_PORT_NONE;
+        mode_reg[lane]   <= MODE_IDLE;
       end
       vc_count_reg <= {NUM_VC * COUNT_W{1'b0}};
+      out_reg <= {NUM_VC{`YNK_PORT_NONE}};
+      la_reg <= {NUM_VC{`YNK_PORT_NONE}};
       open_reg <= {NUM_VC{1'b0}};
       closing_reg <= {NUM_VC{1'b0}};
       set_reg <= {NP{1'b0}};
@@ -579,8 +579,8 @@ module ynk_input_unit #(
           end
           mode_reg[lane] <= mode_after;
           if (kind_uhead) begin
-            out_reg[lane] <= rc_out_port;
-            la_reg[lane]  <= rc_la_next;
+            out_reg[lane*PORT_W+:PORT_W] <= rc_out_port;
+            la_reg[lane*PORT_W+:PORT_W]  <= rc_la_next;
           end
         end else if (bcast_held && pick[lane]) begin
           mode_reg[lane] <= (bcast_step && sel_is_tail) ? MODE_IDLE : MODE_BCAST;
