@@ -68,7 +68,7 @@ endmodule
 
 module ynk_cover_input #(
     parameter int NUM_PORTS = 5,
-    parameter int IN_PORT   = 0
+    parameter int LT_PICK   = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -98,7 +98,7 @@ module ynk_cover_input #(
 
   // Partial packets cut by a failed link or an NI reset
   generate
-    if (IN_PORT < `YNK_NUM_MESH_PORTS) begin : g_link
+    if (LT_PICK != 0) begin : g_link
       c_link_fail_open_c_req :
       cover property (@(posedge clk) disable iff (!rst_n) close && open_reg[`YNK_CLS_C_REQ]);
       c_link_fail_open_c_snp :
@@ -154,7 +154,7 @@ bind ynk_router ynk_cover_router #(
 
 bind ynk_input_unit ynk_cover_input #(
     .NUM_PORTS(NUM_PORTS),
-    .IN_PORT  (IN_PORT)
+    .LT_PICK  (LT_PICK)
 ) u_cover_input (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -1163,10 +1163,10 @@ module ynk_formal_router #(
   wire [NP-1:0] first_route_set;
   ynk_route_compute #(
       .NUM_PORTS(NP),
-      .IN_PORT  (PORT_L),
       .HAS_M    (0),
       .LA_FIXED (-1)
   ) u_first_route (
+      .in_port        (PORT_L),
       .coord_x        (3'd0),
       .coord_y        (3'd0),
       .own_export     (u_router.g_in[PORT_L].u_input.u_route.own_export),
@@ -1225,10 +1225,10 @@ module ynk_formal_router #(
     for (vc_index = 0; vc_index < NUM_VC; vc_index = vc_index + 1) begin : g_packet
       ynk_route_compute #(
           .NUM_PORTS(NP),
-          .IN_PORT  (PORT_L),
           .HAS_M    (0),
           .LA_FIXED (-1)
       ) u_packet_route (
+          .in_port        (PORT_L),
           .coord_x        (3'd0),
           .coord_y        (3'd0),
           .own_export     (u_router.g_in[PORT_L].u_input.u_route.own_export),
@@ -1390,10 +1390,10 @@ module ynk_formal_router #(
   wire [NP-1:0] east_sa_set;
   ynk_route_compute #(
       .NUM_PORTS(NP),
-      .IN_PORT  (PORT_E),
       .HAS_M    (0),
       .LA_FIXED (-1)
   ) u_east_sa_route (
+      .in_port        (PORT_E),
       .coord_x        (3'd0),
       .coord_y        (3'd0),
       .own_export     (u_router.g_in[PORT_E].u_input.u_route.own_export),

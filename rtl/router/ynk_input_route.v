@@ -3,12 +3,12 @@
 
 module ynk_input_route #(
     parameter NUM_PORTS = 5,
-    parameter IN_PORT   = 0,
     parameter HAS_M     = 0,
     parameter LT_PICK   = 1
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [`YNK_PORT_WIDTH-1:0] in_port,
 
     // Configuration
     input wire [                 `YNK_COORD_W-1:0] coord_x,
@@ -136,10 +136,10 @@ module ynk_input_route #(
     for (check = 0; check < NUM_CHECK; check = check + 1) begin : g_check
       ynk_route_compute #(
           .NUM_PORTS(NP),
-          .IN_PORT  (IN_PORT),
           .HAS_M    (HAS_M),
           .LA_FIXED (((LT_PICK == 0) && (check >= ARRIVAL)) ? check - ARRIVAL : -1)
       ) u_route (
+          .in_port        (in_port),
           .coord_x        (coord_x),
           .coord_y        (coord_y),
           .own_export     (own_export),

@@ -5,12 +5,12 @@ module ynk_input_unit #(
     parameter FLIT_WIDTH = `YNK_FLIT_WIDTH,
     parameter VC_DEPTH   = `YNK_VC_DEPTH,
     parameter NUM_PORTS  = 5,
-    parameter IN_PORT    = 0,
     parameter HAS_M      = 0,
     parameter LT_PICK    = 1
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [`YNK_PORT_WIDTH-1:0] in_port,
 
     // Configuration
     input wire [                 `YNK_COORD_W-1:0] coord_x,
@@ -84,8 +84,6 @@ module ynk_input_unit #(
   localparam COUNT_W = $clog2(VC_DEPTH + 1);
   localparam integer LAST_INDEX = VC_DEPTH - 1;
   localparam [PTR_W-1:0] LAST_SLOT = LAST_INDEX[PTR_W-1:0];
-  localparam integer IN_PORT_INT = IN_PORT;
-  localparam [PORT_W-1:0] IN_PORT_CODE = IN_PORT_INT[PORT_W-1:0];
   localparam KEY_W = 4;
 
   // VC modes
@@ -338,12 +336,12 @@ module ynk_input_unit #(
 
   ynk_input_route #(
       .NUM_PORTS(NP),
-      .IN_PORT  (IN_PORT),
       .HAS_M    (HAS_M),
       .LT_PICK  (LT_PICK)
   ) u_route (
       .clk               (clk),
       .rst_n             (rst_n),
+      .in_port           (in_port),
       .coord_x           (coord_x),
       .coord_y           (coord_y),
       .cfg_route         (cfg_route),
@@ -660,7 +658,7 @@ module ynk_input_unit #(
   // Register drop events
   wire [`YNK_EVT_DATA_W-1:0] head_evt_data;
   assign head_evt_data[`YNK_ED_CLS]  = pick_cls;
-  assign head_evt_data[`YNK_ED_PORT] = IN_PORT_CODE;
+  assign head_evt_data[`YNK_ED_PORT] = in_port;
   assign head_evt_data[`YNK_ED_SRC]  = {sel_ctrl[`YNK_RF_SRC_Y], sel_ctrl[`YNK_RF_SRC_X]};
   assign head_evt_data[`YNK_ED_DST]  = {sel_ctrl[`YNK_RF_DST_Y], sel_ctrl[`YNK_RF_DST_X]};
   wire dest_drop = route_drop && (rc_drop_code == `YNK_EVT_DEST_DROP);

@@ -4,10 +4,10 @@
 /* verilator lint_off UNUSEDSIGNAL */  // bundles and head fields are read in part
 module ynk_route_compute #(
     parameter NUM_PORTS = 5,
-    parameter IN_PORT   = 0,
     parameter HAS_M     = 0,
     parameter LA_FIXED  = -1
 ) (
+    input wire [              `YNK_PORT_WIDTH-1:0] in_port,
     input wire [                 `YNK_COORD_W-1:0] coord_x,
     input wire [                 `YNK_COORD_W-1:0] coord_y,
     input wire [                    `YNK_RX_W-1:0] own_export,
@@ -130,7 +130,7 @@ module ynk_route_compute #(
   wire [`YNK_PORT_WIDTH-1:0] back_port = {1'b0, la_dir ^ 2'd2};
   wire bad_port = (la_port == `YNK_PORT_NONE) || (la_port == 3'd6) ||
       ((la_port == `YNK_PORT_M) && (HAS_M == 0));
-  wire uturn = la_mesh && (la_port == IN_PORT);
+  wire uturn = la_mesh && (la_port == in_port);
   wire conn_clear = la_mesh && !own_conn[la_dir];
   wire part_mismatch = la_mesh && !memory_net && (nbr[`YNK_RX_PART] != part);
   wire next_none = la_mesh && !next_valid;
@@ -176,7 +176,7 @@ module ynk_route_compute #(
     end
   endgenerate
 
-  wire [NUM_MESH-1:0] not_input = (IN_PORT < NUM_MESH) ? ~(4'b0001 << IN_PORT) : 4'b1111;
+  wire [NUM_MESH-1:0] not_input = ~(4'b0001 << in_port);
   wire [NUM_MESH-1:0] tree_out = tree & not_input;
   wire [NUM_MESH-1:0] mesh_set = tree_out & dom_conn & part_equal;
   wire own_source = (src_x == coord_x) && (src_y == coord_y);

@@ -363,16 +363,18 @@ module ynk_router #(
   genvar port;
   generate
     for (port = 0; port < NP; port = port + 1) begin : g_in
+      // Tie the port identity as a pin, so one macro serves every mesh input
+      localparam [`YNK_PORT_WIDTH-1:0] PORT_CODE = port;
       ynk_input_unit #(
           .FLIT_WIDTH(FLIT_WIDTH),
           .VC_DEPTH  (VC_DEPTH),
           .NUM_PORTS (NP),
-          .IN_PORT   (port),
           .HAS_M     (HAS_M),
           .LT_PICK   ((port < NUM_MESH) ? 1 : 0)
       ) u_input (
           .clk           (clk),
           .rst_n         (rst_n),
+          .in_port       (PORT_CODE),
           .coord_x       (coord_x),
           .coord_y       (coord_y),
           .cfg_route     (cfg_route),
