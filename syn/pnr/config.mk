@@ -99,14 +99,20 @@ export VERILOG_TOP_PARAMS = $(PNR_NI_PARAMS) XNI_ENTRIES $(PNR_XNI_ENTRIES)
 export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 endif
 
-# 2x2 mesh with four tile NIs and two target NIs, from the block macros
-ifeq ($(PNR_TOP),mesh)
-PNR_BLOCKS = router tile_ni target_ni
+# 2x2 mesh with four tile NIs and two target NIs, from the block macros.
+# PNR_BLOCK_MACROS 0 synthesizes the blocks in the mesh instead, which gives
+# the whole netlist of the gate-level test.
+PNR_BLOCK_MACROS ?= 1
 
+ifeq ($(PNR_TOP),mesh)
 export DESIGN_NAME        = ynk_noc_top
 export VERILOG_FILES      = $(call file_list,rtl/ynk_noc_top.f)
 export VERILOG_TOP_PARAMS = $(PNR_NI_PARAMS) RETRY_DEPTH $(PNR_RETRY_DEPTH) \
                             TNI_ENTRIES $(PNR_TNI_ENTRIES) XNI_ENTRIES $(PNR_XNI_ENTRIES)
+endif
+
+ifeq ($(PNR_TOP)$(PNR_BLOCK_MACROS),mesh1)
+PNR_BLOCKS = router tile_ni target_ni
 
 # Blackbox the blocks in synthesis and give their libraries to timing only,
 # because the flow rejects a parameterized instance of a library cell.
