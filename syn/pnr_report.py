@@ -111,10 +111,10 @@ def report(work, nickname):
     slacks = (wc_setup_ws, wc_hold_ws, bc_setup_ws, bc_hold_ws)
     closed = min(slacks) >= 0 and drc == 0 and antenna == 0
 
-    # An input unit faces router flops that are clocked one own tree later
-    # than its clock pin, so a larger neighbour latency makes its input hold
-    # checks optimistic.
-    if nickname.startswith("pnr_input_") and neighbour > bc_tree_min:
+    # A block of the router faces router flops that are clocked one own tree
+    # later than its clock pin, so a larger neighbour latency makes its input
+    # hold checks optimistic.
+    if nickname.startswith(("pnr_input_", "pnr_link_tx")) and neighbour > bc_tree_min:
         print(f"  neighbour latency exceeds the smallest insertion at BC by "
               f"{neighbour - bc_tree_min:.1f} ps, so input hold is optimistic")
         closed = False

@@ -24,28 +24,25 @@ pnr_lefs  = $(foreach run,$(1),$(call pnr_block,$(run),$(PNR_MACRO_$(run)).lef))
 pnr_gds   = $(foreach run,$(1),$(call pnr_block,$(run),6_final.gds))
 pnr_libs  = $(foreach run,$(1),$(call pnr_block,$(run),$(PNR_MACRO_$(run))_$(2).lib))
 
-# Input unit macros of the router, one per port in port order
-PNR_INPUTS = input_n input_e input_s input_w input_l input_m
-PNR_PORT_input_n = 0
-PNR_PORT_input_e = 1
-PNR_PORT_input_s = 2
-PNR_PORT_input_w = 3
-PNR_PORT_input_l = 4
-PNR_PORT_input_m = 5
+# Block macros of the router: one input unit for the four mesh ports, one for
+# L and M, and one link transmitter for the four links
+PNR_INPUTS = input_mesh input_lm
+PNR_ROUTER_BLOCKS = $(PNR_INPUTS) link_tx
+PNR_LT_PICK_input_mesh = 1
+PNR_LT_PICK_input_lm   = 0
 $(foreach run,$(PNR_INPUTS),$(eval PNR_MACRO_$(run) = ynk_input_unit_$(run:input_%=%)))
+PNR_MACRO_link_tx   = ynk_link_tx_macro
 PNR_MACRO_router    = ynk_router
 PNR_MACRO_tile_ni   = ynk_tile_ni
 PNR_MACRO_target_ni = ynk_target_ni
 
-# Input unit of one port, the only port-specific part of the router
+# Input unit of one port kind, with its port identity as a pin
 ifneq ($(filter $(PNR_TOP),$(PNR_INPUTS)),)
-PNR_PORT = $(PNR_PORT_$(PNR_TOP))
-
 export DESIGN_NAME        = $(PNR_MACRO_$(PNR_TOP))
 export VERILOG_FILES      = $(call file_list,rtl/ynk_router.f) $(SYN_DIR)/pnr/ynk_pnr_input.v
 export VERILOG_DEFINES    = -DYNK_PNR_INPUT=$(DESIGN_NAME)
 export VERILOG_TOP_PARAMS = FLIT_WIDTH $(PNR_FLIT_WIDTH) VC_DEPTH $(PNR_VC_DEPTH) NUM_PORTS 6 \
-                            IN_PORT $(PNR_PORT) HAS_M 1 LT_PICK $(if $(filter 0 1 2 3,$(PNR_PORT)),1,0)
+                            HAS_M 1 LT_PICK $(PNR_LT_PICK_$(PNR_TOP))
 export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 
 # Time the ports against router flops one input unit tree later than the
@@ -54,8 +51,17 @@ export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export YNK_CLK_INSERTION ?= 80
 endif
 
-# Router with the M port from the six input unit macros, also the router
-# macro of the mesh. PNR_INPUT_MACROS 0 keeps the input units in the router.
+# Link transmitter, the same figure for its ports as an input unit
+ifeq ($(PNR_TOP),link_tx)
+export DESIGN_NAME        = ynk_link_tx_macro
+export VERILOG_FILES      = $(call file_list,rtl/ynk_router.f) $(SYN_DIR)/pnr/ynk_pnr_link_tx.v
+export VERILOG_TOP_PARAMS = FLIT_WIDTH $(PNR_FLIT_WIDTH) RETRY_DEPTH $(PNR_RETRY_DEPTH)
+export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export YNK_CLK_INSERTION ?= 80
+endif
+
+# Router with the M port from its block macros, also the router macro of the
+# mesh. PNR_INPUT_MACROS 0 keeps the blocks in the router.
 PNR_INPUT_MACROS ?= 1
 
 ifeq ($(PNR_TOP),router)
@@ -66,18 +72,18 @@ export VERILOG_TOP_PARAMS = HAS_M 1 FLIT_WIDTH $(PNR_FLIT_WIDTH) VC_DEPTH $(PNR_
 endif
 
 ifeq ($(PNR_TOP)$(PNR_INPUT_MACROS),router1)
-export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/pnr/inputs.tcl
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/pnr/router_macros.tcl
 
 # Flatten the rest of the router, because the pass that keeps large modules
 # needs a size for every black box.
 export SYNTH_HIERARCHICAL = 0
 
-export ADDITIONAL_LEFS = $(call pnr_lefs,$(PNR_INPUTS))
-export ADDITIONAL_GDS  = $(call pnr_gds,$(PNR_INPUTS))
-export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(call pnr_libs,$(PNR_INPUTS),WC)
-export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(call pnr_libs,$(PNR_INPUTS),BC)
+export ADDITIONAL_LEFS = $(call pnr_lefs,$(PNR_ROUTER_BLOCKS))
+export ADDITIONAL_GDS  = $(call pnr_gds,$(PNR_ROUTER_BLOCKS))
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(call pnr_libs,$(PNR_ROUTER_BLOCKS),WC)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(call pnr_libs,$(PNR_ROUTER_BLOCKS),BC)
 
-# Strap the input units on M5 and M6 and bring the router grid out on M6
+# Strap the block macros on M5 and M6 and bring the router grid out on M6
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2

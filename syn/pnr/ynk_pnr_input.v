@@ -1,18 +1,18 @@
 // Input unit macro of one router port
 `include "ynk_defs.vh"
 
-// The layout gives each port's input unit a macro of its own, and a macro is
-// found by module name, so YNK_PNR_INPUT names this module after the port.
+// The four mesh inputs share one macro and L and M share another, and a macro
+// is found by module name, so YNK_PNR_INPUT names this module after the kind.
 module `YNK_PNR_INPUT #(
     parameter FLIT_WIDTH = `YNK_FLIT_WIDTH,
     parameter VC_DEPTH   = `YNK_VC_DEPTH,
     parameter NUM_PORTS  = 6,
-    parameter IN_PORT    = 0,
     parameter HAS_M      = 1,
     parameter LT_PICK    = 1
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [`YNK_PORT_WIDTH-1:0] in_port,
 
     // Configuration
     input wire [                 `YNK_COORD_W-1:0] coord_x,
@@ -77,12 +77,12 @@ module `YNK_PNR_INPUT #(
       .FLIT_WIDTH(FLIT_WIDTH),
       .VC_DEPTH  (VC_DEPTH),
       .NUM_PORTS (NUM_PORTS),
-      .IN_PORT   (IN_PORT),
       .HAS_M     (HAS_M),
       .LT_PICK   (LT_PICK)
   ) u_input (
       .clk           (clk),
       .rst_n         (rst_n),
+      .in_port       (in_port),
       .coord_x       (coord_x),
       .coord_y       (coord_y),
       .cfg_route     (cfg_route),
