@@ -51,13 +51,14 @@ export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export YNK_CLK_INSERTION ?= 80
 endif
 
-# Link transmitter, the same figure for its ports as an input unit
+# Link transmitter. Its clock tree is smaller than an input unit's, with a
+# smallest insertion delay of about 64 ps at BC, so it takes 50 ps.
 ifeq ($(PNR_TOP),link_tx)
 export DESIGN_NAME        = ynk_link_tx_macro
 export VERILOG_FILES      = $(call file_list,rtl/ynk_router.f) $(SYN_DIR)/pnr/ynk_pnr_link_tx.v
 export VERILOG_TOP_PARAMS = FLIT_WIDTH $(PNR_FLIT_WIDTH) RETRY_DEPTH $(PNR_RETRY_DEPTH)
 export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
-export YNK_CLK_INSERTION ?= 80
+export YNK_CLK_INSERTION ?= 50
 endif
 
 # Router with the M port from its block macros, also the router macro of the
