@@ -270,48 +270,24 @@ Missed targets
        +0.10 ns) and the configuration fabric (``make synth-cfg-fabric``:
        +1.11 ns and +0.40 ns) meet the clock.
    * - ``make pnr``
-     - Not run to the end. Of the ten runs only the input unit of the N
-       port has been laid out (``make pnr PNR_TOP=input_n`` on fc08a7d),
-       and it closes: worst setup slack +44 ps at WC, worst hold slack
-       +1 ps at BC, no DRC or antenna violation after detailed routing,
-       27,776 cells at 57.9% utilization (see the implementation chapter).
-       Its detailed routing alone took 1 hour 57 minutes on a loaded
-       machine, so the ten runs do not fit one working day here.
-       The other five input units, the router, both NIs and the mesh have
-       not been laid out. Every run takes ``FLIT_WIDTH`` 192, the narrowest
-       width that holds the memory header, and ``DATA_WIDTH`` 64. At that
-       width the whole router synthesizes to 225,625 cells (``make
-       synth-pnr-router``), so each of its six input units (about 27,000
-       cells each) is hardened as a macro of its own, and the router run
-       around them synthesizes to 52,068 cells. The tile NI (48,391 cells,
-       ``make synth-tile-ni-small``) and the target NI (32,720, ``make
-       synth-target-ni-small``) are under the 60,000-cell guide as they are,
-       and the mesh glue synthesizes to 40,363 cells with the blocks as
-       black boxes. The ``input_l``, ``tile_ni`` and ``target_ni`` runs
-       reached the end of the floorplan on an earlier RTL. The router and
-       mesh runs can go past synthesis only when the abstracts they read
-       exist, and their power grids (``syn/pnr/pdn_mesh.tcl`` at the mesh)
-       have not been run. Each input unit run meets the generic 30% port
-       budget against one neighbour latency for both corners (80 ps), while
-       the allocation path crosses the input unit macro twice in a cycle, so
-       the input unit runs can close and the router run still miss. Before
-       placement the whole router misses the clock at the slow corner by
-       0.24 ns from ports and meets it by +0.14 ns register to register. An
-       earlier flat router at ``FLIT_WIDTH`` 8 was stopped in hold repair
-       because its port minimum delays left out the neighbour's clock
-       insertion delay, which the SDC now states (see the Layout section of
-       the implementation chapter). ``make gate-pnr-router`` failed on one
-       netlist at 192, where bit 1 of the M input's VC 4 count stayed
-       unknown after reset in Icarus. Its D logic, with the reset folded in,
-       reduces to Q AND NOT Q under reset, which a SAT proof over the cell
-       functions shows to be 0, so the flop resets in silicon and the
-       unknown comes from one X reaching an AND by two paths. The VC counts
-       are now one vector, and every bit of them comes out with a
-       synchronous reset in the synthesis of ``input_n``. ``out_reg`` and
-       ``la_reg`` are still arrays and keep a folded reset, and ``make
-       gate-pnr-router`` has not been run on this RTL. The mesh places the
-       router with the M port at all four tiles, because the router without
-       it has no macro of its own.
+     - Not run to the end. The router is now laid out from three block
+       macros (one input unit for the four mesh ports, one for L and M, and
+       the link transmitter), with the port identity of the input unit a pin
+       tied in the router. Of the seven runs only ``link_tx`` has been laid
+       out on this configuration, and it does not close: worst hold slack
+       -1 ps at BC, with its 80 ps of neighbour latency 15.9 ps above the
+       smallest insertion delay of its own tree at BC. Its config now sets
+       50 ps, which has not been run. The earlier per-port run of the N
+       input unit (``PNR_TOP=input_n`` on fc08a7d) closed with +44 ps of
+       setup slack at WC and +1 ps of hold slack at BC. The tile NI
+       synthesizes to 48,391 cells at the layout parameters, above the guide
+       of about 40,000 cells per run, and has not been split. The router and
+       mesh runs and their power grids have not been run. Each block run of
+       the router meets the generic 30% port budget, while the allocation
+       path crosses the input unit macro twice in a cycle, so the block runs
+       can close and the router run still miss. The mesh places the router
+       with the M port at all four tiles, because the router without it has
+       no macro of its own.
    * - Reconfiguration under load within 2,000 cycles
      - Met on the 8x8 top level at the load the case's routes can carry.
        In ``make test-full-top`` on 1714e1a, ``reconf_load`` committed 476
@@ -585,7 +561,11 @@ Not built or not run
   committed form, which proves only the input units, also crashes in the
   partition step (signal 11), while it merges the bits of the pick
   arbiter's key input, which moved from ``g_lt_pick.u_pick`` to ``u_pick``.
-  ``make equiv-product`` has not been run.
+  ``make equiv-product`` has not been run. Since the port identity of the
+  input unit became a pin (``in_port``), the reference input unit that the
+  check reads from ``EQUIV_BASE`` no longer fits the router, which connects
+  that pin and sets no ``IN_PORT``, so the check needs a newer base before it
+  can run again.
 * The router treats a C_SNP head without BCAST as a unicast on the snoop VC,
   which can interleave with a broadcast that takes the VC in the same cycle.
   The tile NI sets BCAST on every C_SNP flit, so this cannot happen in the
