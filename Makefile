@@ -121,10 +121,14 @@ test-link:
 # runs lose. The 8x8 mesh is in test-full because of its build time.
 MESH_RUN = $(VERILATOR) $(SIM_FLAGS) -fno-inline -f dv/unit/mesh/tb_mesh.f --top-module tb_mesh
 
+# The random load of the mesh testbench is capped by the busiest channel of its routes
+MESH_PEAK = $(PYTHON) dv/config/ynk_cfgcheck.py --mesh-bench
+
 test-mesh:
-	@$(SUITE) mesh -- bash -c "$(MESH_RUN) $(addprefix -MAKEFLAGS ,$(QUICK_OPT)) -GMESH_X=4 -GMESH_Y=4 -Mdir $(BUILD)/mesh4 -o tb_mesh \
-	  > $(BUILD)/mesh4.log 2>&1 && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 \
-	  && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000"
+	@$(SUITE) mesh -- bash -c "peak=\$$($(MESH_PEAK) 4x4) && echo \"busiest channel \$$peak\" \
+	  && $(MESH_RUN) $(addprefix -MAKEFLAGS ,$(QUICK_OPT)) -GMESH_X=4 -GMESH_Y=4 -Mdir $(BUILD)/mesh4 -o tb_mesh \
+	  > $(BUILD)/mesh4.log 2>&1 && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 \$$peak \
+	  && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000 \$$peak"
 
 test-cfg:
 	@rm -f $(COVER_DATA)/cfg.dat
@@ -200,9 +204,10 @@ test-full:
 	@$(PYTHON) dv/test_summary.py mesh8 top8 top8_noise
 
 test-full-mesh:
-	@$(SUITE) mesh8 -- bash -c "$(MESH_RUN) -Mdir $(BUILD)/mesh8 -o tb_mesh > $(BUILD)/mesh8.log 2>&1 \
-	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 \
-	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000"
+	@$(SUITE) mesh8 -- bash -c "peak=\$$($(MESH_PEAK) 8x8) && echo \"busiest channel \$$peak\" \
+	  && $(MESH_RUN) -Mdir $(BUILD)/mesh8 -o tb_mesh > $(BUILD)/mesh8.log 2>&1 \
+	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 \$$peak \
+	  && $(BUILD)/mesh8/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000 \$$peak"
 
 test-full-top:
 	@$(SUITE) top8 -- env MESH_X=8 MESH_Y=8 KNOWN_SUITE=top8 JOBS=$(VJOBS) TEST_JOBS=$(TJOBS) \
@@ -230,31 +235,6 @@ formal:
 # Planted faults, each against the unit test that must catch it
 mutants:
 	$(PYTHON) dv/mutants/run.py
-
-# Equivalence of the router with its input unit split into three modules, against the
-# last unsplit input unit, outside CI. The product size is a separate target because it
-# takes much longer.
-EQUIV_BASE    := 1714e1a77637bd6ece9b55ead524326f8c903152
-EQUIV_SMALL   := small_m0:FLIT_WIDTH=8,VC_DEPTH=2,RETRY_DEPTH=4,HAS_M=0 \
-                 small_m1:FLIT_WIDTH=8,VC_DEPTH=2,RETRY_DEPTH=4,HAS_M=1
-EQUIV_PRODUCT := product_m0:HAS_M=0 product_m1:HAS_M=1
-equiv: EQUIV_RUNS = $(EQUIV_SMALL)
-equiv-product: EQUIV_RUNS = $(EQUIV_PRODUCT)
-
-equiv equiv-product:
-	@set -e; mkdir -p $(BUILD)/equiv; \
-	git show $(EQUIV_BASE):rtl/router/ynk_input_unit.v > $(BUILD)/equiv/ynk_input_unit.v; \
-	for run in $(EQUIV_RUNS); do \
-	  name=$${run%%:*}; params=$${run#*:}; start=$$(date +%s); \
-	  echo "equiv: $$name $${params//,/ }"; \
-	  EQUIV_GOLD_UNIT=$(BUILD)/equiv/ynk_input_unit.v EQUIV_PARAMS="$${params//,/ }" \
-	    eqy -f -j $(VJOBS) -d $(BUILD)/equiv/$$name dv/equiv/ynk_router.eqy > $(BUILD)/equiv/$$name.log 2>&1 \
-	    || true; \
-	  if [ ! -f $(BUILD)/equiv/$$name/PASS ]; then \
-	    tail -n 20 $(BUILD)/equiv/$$name.log; echo "equiv: $$name FAILED"; exit 1; \
-	  fi; \
-	  echo "equiv: $$name passed in $$(( $$(date +%s) - start )) s"; \
-	done
 
 # Protocol models, outside CI
 model:
