@@ -69,13 +69,14 @@ Missed targets
    * - Target
      - Reason
    * - 480 MHz at the slow corner
-     - The router with the M port meets the clock by +0.09 ns register to
-       register, short of the 0.15 ns wanted before placement, and misses it
-       by 0.29 ns from ports (``make synth-router-m1``). Its worst paths run
-       from an input's VC count or an input port, with the 625 ps port
-       delay, through the output arbiters into a link receiver's credit
-       count. The router without the M port (``make synth-router-m0``) and
-       the tile (``make synth-tile``) fall short in the same way.
+     - Both routers meet the clock with no negative slack, but register to
+       register by +0.11 ns with the M port (``make synth-router-m1``) and
+       +0.10 ns without it (``make synth-router-m0``), short of the 0.15 ns
+       wanted before placement. The whole 2x2 mesh at the layout parameters
+       misses by 0.50 ns (``make synth-pnr-mesh``) through the unbuffered
+       AND of 102 loads that masks a router's exported connectivity bits.
+       The tile (``make synth-tile``) has not been run since the port
+       budgets of flop-driven ports changed.
    * - ``make pnr`` to routed layout
      - The router is now laid out from three block macros, and of the seven
        runs only ``link_tx`` has been laid out. It misses hold at BC by 1 ps,
