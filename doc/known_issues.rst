@@ -105,9 +105,11 @@ Not yet built
    * - Gate-level reset check of the layout netlists
      - ``make gate-pnr-router`` failed on an earlier netlist, where one VC
        count bit stayed unknown after reset in Icarus from an X that reaches
-       an AND by two paths. The counts are now one vector, which synthesizes
-       with a plain synchronous reset, while ``out_reg`` and ``la_reg`` keep
-       a folded one, and the check has not been run again.
+       an AND by two paths. The VC counts, ``out_reg`` and ``la_reg`` of the
+       input unit are now flat vectors with a plain reset. ``make
+       gate-pnr-mesh`` starts the whole 2x2 mesh netlist from X and runs the
+       smoke test on it, and it had not finished within 30 minutes on the
+       shared machine, so neither check has a result on this RTL.
 
 Not run
 -------
