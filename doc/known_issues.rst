@@ -37,6 +37,13 @@ Failing tests
        between its own tile and the snoops passing through, so a far tile's
        share halves at every hop. The 8x8 run has not been repeated since
        snoops acquire by age.
+   * - 4x4 (manual)
+     - ``snoop_fair``
+     - On the 4x4 mesh (``MESH_X=4 MESH_Y=4 dv/tb/run.sh snoop_fair``, seed
+       1, 1,024-cycle timeout) the longest completion is 1,381 cycles against
+       the estimate of 731, and one snoop completes by the timeout with all
+       15 copies delivered, because the NI of tile 1 refuses acks in 4,321 of
+       8,000 cycles. Where the extra cycles are spent has not been traced.
    * - ``top8``
      - ``mem_far``
      - The run on 8133ab8 kept about 1,950 requests open, waited up to 19,808
@@ -146,13 +153,13 @@ Not run
        and mesh proofs use the CRC model, so a mismatch between the bits
        that transmitter and receiver cover is caught only by the link tasks
        ``bmc`` and ``progress``.
-   * - Unbounded router proof with NI resets
-     - The router with NI resets is bounded at depth 8, because the
-       induction invariants have no form for NI resets yet.
-   * - Deep 2x2 mesh proof
-     - The mesh is bounded at depth 7, which reaches one link receiver but
-       not a second hop, a replay or a whole packet, because frame 7 was not
-       decided in 19 minutes.
+   * - Whole packets across the 2x2 mesh
+     - The six mesh properties are not shown over whole packets with a
+       replay, because such a packet needs a depth of about 22 to 25 and the
+       mesh task decides only depth 7, which reaches one link receiver. The
+       assume-guarantee composition of ``doc/formal.rst`` still lacks router
+       proofs of the other port kinds and output checks of the rules that
+       the router assumes at its inputs.
    * - Liveness, heartbeats and link failure in the proofs
      - The proofs leave out liveness beyond the link latency and the
        departure of a granted head, the heartbeat flit and timeout, the
@@ -165,6 +172,9 @@ Not run
        arriving, the TRUNCATED event of a cut response to the controller's
        own tile can be counted in EVENT_LOST instead of logged, while the
        router logs SINK events, and no test covers that case.
+   * - ``snoop_split_fault`` and the ``snoop_fair`` checks at 8x8
+     - Both have run on the 2x2 and 4x4 meshes only. The 8x8 case
+       ``bypass_link_3_3_3_4`` has passed the configuration checker.
    * - Router response bound under load
      - ``mrsp_behind_mreq`` passes at 2x2 and 4x4, but its requests never
        keep the shared output busy in every cycle, so the test does not
