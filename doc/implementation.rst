@@ -193,6 +193,14 @@ so each macro is also one cell.
      - +1.09
      - +1.25
      - 85d1c41
+   * - ``synth-tile-ni``
+     - 135,638
+     - 23,194
+     - +0.25
+     - +0.32
+     - +0.86
+     - +0.27
+     - 85d1c41
    * - ``synth-target-ni``
      - 129,196
      - 14,658
@@ -244,12 +252,18 @@ grant unit's reclaim slot into an entry count, and by +0.105 ns from
 ``cfg_quota`` into the grant unit's wait counts. It has no path from an
 input port to an output port.
 
-``make synth-tile-ni``, ``synth-cfg-fabric`` and ``synth-tile`` have not
-been run on this RTL. Their last figures are in the git history of this
+The tile NI meets the clock by +0.253 ns register to register, inside the
+transaction table's state, and its worst port paths start at ``fuse``,
+which gates every ready through the NI reset (+0.266 ns to
+``s_axi_awready``, +0.324 ns into the table state).
+
+``make synth-cfg-fabric`` and ``synth-tile`` have not been run on this
+RTL. Their last figures are in the git history of this
 chapter, from RTL before the snoop age order. On two cores of a machine
 shared with other builds, ``synth-router-m1`` ran for 13 minutes with a
 peak of 1.5 GB, ``synth-router-m0`` for 10 minutes with 1.3 GB,
-``synth-target-ni`` for 6 minutes with 0.6 GB, and ``synth-pnr-mesh`` for
+``synth-tile-ni`` for 5 minutes with 0.6 GB, ``synth-target-ni`` for
+6 minutes with 0.6 GB, and ``synth-pnr-mesh`` for
 1 hour 36 minutes with 3.6 GB.
 
 Layout
