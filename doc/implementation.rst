@@ -482,7 +482,8 @@ the tile and controller resets released and every fuse clear, and checks:
 
 Icarus compiles the mesh netlist of 84a5fca (1,139,593 cells) in about two
 minutes, and the simulation holds 4.1 GB. That run had not finished after
-30 minutes on the shared machine, so its result is not known yet.
+56 minutes on the shared machine, so its result is not known, and the
+layout-width netlist does not yet show that it runs within an hour.
 ``make gate-pnr-router`` has not been run on this RTL. With ``RESET_CYCLES``
 and ``WAIT_CYCLES`` (``-P`` parameters of the testbench) you can lengthen
 the reset and the wait for each handshake.

@@ -115,7 +115,7 @@ Not yet built
        an AND by two paths. The VC counts, ``out_reg`` and ``la_reg`` of the
        input unit are now flat vectors with a plain reset. ``make
        gate-pnr-mesh`` starts the whole 2x2 mesh netlist from X and runs the
-       smoke test on it, and it had not finished within 30 minutes on the
+       smoke test on it, and it had not finished within 56 minutes on the
        shared machine, so neither check has a result on this RTL.
 
 Not run
