@@ -92,7 +92,9 @@ hold and registered, as on the mesh inputs. When the picked VC is empty in SA,
 the input takes the class of the flit arriving from the NI instead, from the
 one-hot class of the NI request bundle (``s_l_req``, ``s_mp_req``, fields in
 the interface chapter). From the NI output register to a router output
-register takes two cycles (SA and ST).
+register takes two cycles (SA and ST). Both NI ports are built by one
+generate loop (``g_ni``, position 0 for L and 1 for M), which also holds
+their output registers.
 
 An arriving flit whose VC is empty can be granted in its own SA cycle. It is
 still written into the VC buffer at the end of SA, and ST reads it from
@@ -612,7 +614,8 @@ grant.
 Every input unit masks its own copy of the C bits with the failed links,
 rather than taking the masked bundle from the router. The masked bundle
 feeds the route compute of every input, about 190 gate inputs per bit, and
-a single driver for that load took 0.9 ns before placement.
+a single driver for that load took 0.9 ns before placement. The router and
+each input unit place their own ``ynk_own_export`` instance for this.
 
 After the grant, the freed VC is the picked one, which is known a cycle
 early. The link receiver builds, from registers, the sideband word without a

@@ -7,6 +7,7 @@ rtl/link/ynk_link_tx.v
 rtl/link/ynk_link_rx.v
 rtl/router/ynk_prio_rr.v
 rtl/router/ynk_route_compute.v
+rtl/router/ynk_own_export.v
 rtl/router/ynk_input_buffer.v
 rtl/router/ynk_input_route.v
 rtl/router/ynk_input_unit.v
@@ -15,4 +16,5 @@ rtl/router/ynk_crossbar.v
 rtl/router/ynk_output_unit.v
 rtl/router/ynk_router.v
 rtl/mesh/ynk_channel.v
+rtl/mesh/ynk_mesh_links.v
 rtl/mesh/ynk_mesh.v

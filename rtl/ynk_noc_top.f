@@ -1,12 +1,14 @@
 rtl/common/ynk_lbdr.v
 rtl/common/ynk_tree_route.v
 rtl/common/ynk_rr_arb.v
+rtl/common/ynk_onehot_index.v
 rtl/common/ynk_fifo.v
 rtl/link/ynk_link_crc.v
 rtl/link/ynk_link_tx.v
 rtl/link/ynk_link_rx.v
 rtl/router/ynk_prio_rr.v
 rtl/router/ynk_route_compute.v
+rtl/router/ynk_own_export.v
 rtl/router/ynk_input_buffer.v
 rtl/router/ynk_input_route.v
 rtl/router/ynk_input_unit.v
@@ -15,6 +17,7 @@ rtl/router/ynk_crossbar.v
 rtl/router/ynk_output_unit.v
 rtl/router/ynk_router.v
 rtl/mesh/ynk_channel.v
+rtl/mesh/ynk_mesh_links.v
 rtl/common/ynk_ram_1r1w.v
 rtl/xni/ynk_rr_pick.v
 rtl/cfg/ynk_cfg_down_stage.v

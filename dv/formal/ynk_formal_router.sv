@@ -548,7 +548,7 @@ module ynk_formal_router
     end
   endgenerate
 
-  wire [NUM_VC-1:0] l_credit_pending = u_router.l_credit_reg;
+  wire [NUM_VC-1:0] l_credit_pending = u_router.g_ni[0].credit_reg;
 
   // VC buffer slots, ST selects and arrivals of every input
   // The queue views hold the flits of each VC in order from its read pointer.
