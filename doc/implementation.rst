@@ -481,9 +481,10 @@ the tile and controller resets released and every fuse clear, and checks:
 ``make synth-pnr-router``.
 
 Icarus compiles the mesh netlist of 84a5fca (1,139,593 cells) in about two
-minutes, and the simulation holds 4.1 GB. That run had not finished after
-56 minutes on the shared machine, so its result is not known, and the
-layout-width netlist does not yet show that it runs within an hour.
+minutes, and the simulation holds 4.1 GB. The run fails. From cycle 20
+after reset ``irq`` is unknown, and tile 0 takes the AW beat but never
+raises ``s_axi_wready``, so the write waits out five 3,000-cycle time-outs.
+The run was stopped at cycle 15,800 after 61 minutes.
 ``make gate-pnr-router`` has not been run on this RTL. With ``RESET_CYCLES``
 and ``WAIT_CYCLES`` (``-P`` parameters of the testbench) you can lengthen
 the reset and the wait for each handshake.

@@ -115,8 +115,9 @@ Not yet built
        an AND by two paths. The VC counts, ``out_reg`` and ``la_reg`` of the
        input unit are now flat vectors with a plain reset. ``make
        gate-pnr-mesh`` starts the whole 2x2 mesh netlist from X and runs the
-       smoke test on it, and it had not finished within 56 minutes on the
-       shared machine, so neither check has a result on this RTL.
+       smoke test on it, and it fails on the netlist of 84a5fca: ``irq`` is
+       unknown from cycle 20 after reset, and tile 0 takes AW but never
+       raises ``s_axi_wready``. The cause has not been traced.
 
 Not run
 -------
