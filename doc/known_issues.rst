@@ -79,17 +79,23 @@ Missed targets
    * - Target
      - Reason
    * - 480 MHz at the slow corner
-     - The router with the M port meets the clock by +0.09 ns register to
-       register, short of the 0.15 ns wanted before placement, and misses it
-       by 0.29 ns from ports (``make synth-router-m1``). Its worst paths run
-       from an input's VC count or an input port, with the 625 ps port
-       delay, through the output arbiters into a link receiver's credit
-       count. The router without the M port (``make synth-router-m0``) and
-       the tile (``make synth-tile``) fall short in the same way.
+     - Both routers meet the clock with no negative slack, but register to
+       register by +0.11 ns with the M port (``make synth-router-m1``) and
+       +0.10 ns without it (``make synth-router-m0``), short of the 0.15 ns
+       wanted before placement. The whole 2x2 mesh at the layout parameters
+       misses by 0.50 ns (``make synth-pnr-mesh``) through the unbuffered
+       AND of 102 loads that masks a router's exported connectivity bits.
+       The tile (``make synth-tile``) has not been run since the port
+       budgets of flop-driven ports changed.
    * - ``make pnr`` to routed layout
-     - Only the input unit of the N port has been laid out, and it closes.
-       The other nine runs have not been completed, because the detailed
-       routing of one input unit took about two hours on the shared machine.
+     - The router is now laid out from three block macros, and of the seven
+       runs only ``link_tx`` has been laid out. It misses hold at BC by 1 ps,
+       with its neighbour latency above its own clock tree, and its config
+       now sets a lower latency that has not been run. The earlier per-port
+       run of the N input unit closed. The tile NI (48,391 cells) is above
+       the guide of about 40,000 cells per run. The other runs have not been
+       completed, because the detailed routing of one input unit took about
+       two hours on the shared machine.
    * - CI within half an hour on two cores
      - ``.ci/run`` took 2,006 s on two cores (0cb4752). The 2x2 mesh proof,
        the three builds of the 2x2 top level and the mutant copies take most
@@ -109,9 +115,12 @@ Not yet built
    * - Gate-level reset check of the layout netlists
      - ``make gate-pnr-router`` failed on an earlier netlist, where one VC
        count bit stayed unknown after reset in Icarus from an X that reaches
-       an AND by two paths. The counts are now one vector, which synthesizes
-       with a plain synchronous reset, while ``out_reg`` and ``la_reg`` keep
-       a folded one, and the check has not been run again.
+       an AND by two paths. The VC counts, ``out_reg`` and ``la_reg`` of the
+       input unit are now flat vectors with a plain reset. ``make
+       gate-pnr-mesh`` starts the whole 2x2 mesh netlist from X and runs the
+       smoke test on it, and it fails on the netlist of 84a5fca: ``irq`` is
+       unknown from cycle 20 after reset, and tile 0 takes AW but never
+       raises ``s_axi_wready``. The cause has not been traced.
 
 Not run
 -------

@@ -14,12 +14,14 @@ module ynk_formal_route #(
     output logic [                4:0] bcast_set
 );
 
+  localparam logic [`YNK_PORT_WIDTH-1:0] PORT_CODE = IN_PORT;
+
   ynk_route_compute #(
       .NUM_PORTS(5),
-      .IN_PORT  (IN_PORT),
       .HAS_M    (0),
       .LA_FIXED (-1)
   ) u_route (
+      .in_port        (PORT_CODE),
       .coord_x        (3'd0),
       .coord_y        (3'd0),
       .own_export     (own_export),
