@@ -49,10 +49,18 @@ Failing tests
        8,000 cycles. Where the extra cycles are spent has not been traced.
    * - ``top8``
      - ``mem_far``
-     - The run on 8133ab8 kept about 1,950 requests open, waited up to 19,808
-       cycles and timed out 42 entries with the quota of 16. The load is now
-       set from the quota and the entry timeout (14 open per tile, 896 in
-       all), and that form has not run at 8x8.
+     - At the reset quotas the far tiles complete 39.0 bursts each against
+       270.5 of the nearest tiles (ratio 0.14, limit 0.50), although the mean
+       wait of 2,157 cycles is within its limit (1b19f64). With the quota of
+       16 the ratio is 0.82 and that phase passes. The controller serves
+       requests in arrival order, and the M_REQ grades do not make up for
+       the near tiles' shorter round trip at the reset quotas.
+   * - ``top8``
+     - ``snoop_split_fault``
+     - The snoop load saturates the 8x8 mesh as in ``snoop_fair``, so 1,462 of
+       the 1,470 snoops completed after the damage carry the timeout flag,
+       most of them without a lost copy or ack (1b19f64). The link fails with
+       snoops split at both of its ends, as the test requires.
    * - ``top8``
      - ``isolation_seed1`` to ``isolation_seed3``
      - The paired form (the same stimulus idle and hot after a reset, 20,000
@@ -176,9 +184,6 @@ Not run
        arriving, the TRUNCATED event of a cut response to the controller's
        own tile can be counted in EVENT_LOST instead of logged, while the
        router logs SINK events, and no test covers that case.
-   * - ``snoop_split_fault`` and the ``snoop_fair`` checks at 8x8
-     - Both have run on the 2x2 and 4x4 meshes only. The 8x8 case
-       ``bypass_link_3_3_3_4`` has passed the configuration checker.
    * - Router response bound under load
      - ``mrsp_behind_mreq`` passes at 2x2 and 4x4, but its requests never
        keep the shared output busy in every cycle, so the test does not
