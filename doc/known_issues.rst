@@ -52,9 +52,8 @@ Failing tests
      - At the reset quotas the far tiles complete 39.0 bursts each against
        270.5 of the nearest tiles (ratio 0.14, limit 0.50), although the mean
        wait of 2,157 cycles is within its limit (1b19f64). With the quota of
-       16 the ratio is 0.82 and that phase passes. The controller serves
-       requests in arrival order, and the M_REQ grades do not make up for
-       the near tiles' shorter round trip at the reset quotas.
+       16 the ratio is 0.82 and that phase passes. Where the far tiles'
+       requests wait at the reset quotas has not been traced.
    * - ``top8``
      - ``snoop_split_fault``
      - The snoop load saturates the 8x8 mesh as in ``snoop_fair``, so 1,462 of
