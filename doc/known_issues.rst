@@ -25,9 +25,10 @@ Failing tests
        reconfiguration bound covers only four.
    * - ``top8``
      - ``reconf_snoop_cross``
-     - The first repartition with snoops in flight aborts with 8,416 errors
-       (0cb4752), because snoops with all 63 copies delivered time out on
-       late acks, mostly of tiles 0, 1, 6 and 7.
+     - The first repartition with snoops in flight aborts after 1,701 cycles
+       with 6,644 errors (1b19f64), because snoops with all 63 copies
+       delivered time out on late acks, and the abort record reached the log
+       more than 12 cycles after the abort.
    * - ``top8``
      - ``snoop_fair``
      - 1,004 of 1,575 snoops time out and the longest takes 6,273 cycles
