@@ -27,8 +27,8 @@ Failing tests
      - ``reconf_snoop_cross``
      - The first repartition with snoops in flight aborts after 1,701 cycles
        with 6,644 errors (1b19f64), because snoops with all 63 copies
-       delivered time out on late acks, and the abort record reached the log
-       more than 12 cycles after the abort.
+       delivered time out on late acks. The test also found no RECONF_ABORT
+       record in the log after that abort, which has not been traced.
    * - ``top8``
      - ``snoop_fair``
      - 1,004 of 1,575 snoops time out and the longest takes 6,273 cycles
