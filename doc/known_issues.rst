@@ -49,11 +49,6 @@ Failing tests
      - 1,462 of the 1,470 snoops completed after the damage carry the timeout
        flag (1b19f64), because the snoop load saturates the 8x8 mesh as in
        ``snoop_fair``.
-   * - ``top8``
-     - ``isolation_seed1`` to ``isolation_seed3``
-     - The earlier form answered requests next to controller 4 with SLVERR
-       without a fault there, and the paired form with 20,000-cycle windows
-       has not run at 8x8.
    * - ``mesh8``
      - ``random``
      - At the fixed 0.3 flits per endpoint per cycle the mesh accepted 0.2781
@@ -84,9 +79,6 @@ Missed targets
    * - CI within half an hour on two cores
      - ``.ci/run`` took 2,006 s on two cores (0cb4752), mostly in the 2x2
        mesh proof, the three 2x2 top-level builds and the mutant copies.
-   * - Isolation within 3% at 8x8
-     - Not shown, because the paired ``isolation_seed1`` to
-       ``isolation_seed3`` have not run at 8x8.
 
 Not yet built
 -------------
