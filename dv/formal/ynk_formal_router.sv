@@ -539,7 +539,7 @@ module ynk_formal_router
       for (vc_index = 0; vc_index < NUM_VC; vc_index = vc_index + 1) begin : g_vc
         assign in_count[port_index][vc_index] = u_router.g_in[port_index].u_input.vc_count_reg[vc_index*RC_W+:RC_W];
         assign in_mode[port_index][vc_index] = u_router.g_in[port_index].u_input.mode_reg[vc_index];
-        assign in_out[port_index][vc_index] = u_router.g_in[port_index].u_input.out_reg[vc_index];
+        assign in_out[port_index][vc_index] = u_router.g_in[port_index].u_input.out_reg[vc_index*`YNK_PORT_WIDTH+:`YNK_PORT_WIDTH];
         assign in_rd[port_index][vc_index] = u_router.g_in[port_index].u_input.rd_ptr_reg[vc_index];
         assign in_wr[port_index][vc_index] = u_router.g_in[port_index].u_input.wr_ptr_reg[vc_index];
         assign out_credit[port_index][vc_index] = u_router.g_out[port_index].u_output.credit_reg[vc_index];
