@@ -77,7 +77,7 @@ Missed targets
        hold at BC by 1 ps. The others are not complete, because routing one
        input unit took about two hours on the shared machine.
    * - CI within half an hour on two cores
-     - ``.ci/run`` took 2,006 s on two cores (0cb4752), mostly in the 2x2
+     - ``.ci/run`` took 1,849 s on two cores (d12320c), mostly in the 2x2
        mesh proof, the three 2x2 top-level builds and the mutant copies.
 
 Not yet built
