@@ -508,15 +508,8 @@ L_IN, M_IN = 8, 9
 NAME.update({L_IN: "L in", M_IN: "M in"})
 
 
-def mix_load(mesh, config, rate, memory_share=0.0):
-    """Flits per cycle on every channel, as {(router, port): flits}, when every member offers
-    rate flits per cycle. A share of them are line requests spread evenly over the
-    controllers that its CTRL_EN enables, and the rest are coherence messages to uniformly
-    random other members of its partition. A line request is a read (1 request flit, 3
-    response flits) or a write (3 and 1) with equal odds, so M_RSP carries as many flits as
-    M_REQ. Ejection is counted on the L and M output ports and injection on L in and M in."""
-    checker = Checker(mesh, config)
-    hosts = mesh.controllers()
+def channel_loader(checker):
+    """Return a load map and the functions that add flits to a channel and along a route."""
     load = {}
 
     def add(channel, flits):
@@ -527,6 +520,20 @@ def mix_load(mesh, config, rate, memory_share=0.0):
         for hop in checker.route(bundles, source, dest, dst_m, part):
             add(hop, flits)
         add((dest, M if dst_m else L), flits)
+
+    return load, add, follow
+
+
+def mix_load(mesh, config, rate, memory_share=0.0):
+    """Flits per cycle on every channel, as {(router, port): flits}, when every member offers
+    rate flits per cycle. A share of them are line requests spread evenly over the
+    controllers that its CTRL_EN enables, and the rest are coherence messages to uniformly
+    random other members of its partition. A line request is a read (1 request flit, 3
+    response flits) or a write (3 and 1) with equal odds, so M_RSP carries as many flits as
+    M_REQ. Ejection is counted on the L and M output ports and injection on L in and M in."""
+    checker = Checker(mesh, config)
+    hosts = mesh.controllers()
+    load, add, follow = channel_loader(checker)
 
     for part in sorted(config.partitions()):
         members = config.members(part)
@@ -553,16 +560,7 @@ def endpoint_load(mesh, config, rate, memory_share, snoop_share):
     checker = Checker(mesh, config)
     hosts = mesh.controllers()
     tiles = range(mesh.tiles)
-    load = {}
-
-    def add(channel, flits):
-        load[channel] = load.get(channel, 0.0) + flits
-
-    def follow(bundles, source, inject, dest, dst_m, flits, part=None):
-        add((source, inject), flits)
-        for hop in checker.route(bundles, source, dest, dst_m, part):
-            add(hop, flits)
-        add((dest, M if dst_m else L), flits)
+    load, add, follow = channel_loader(checker)
 
     # Replicate each snoop flit once on every tree channel away from its source
     def spread(source, flits):
