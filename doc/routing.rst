@@ -159,7 +159,7 @@ with LA_PORT in its detail field (reason × 8 + LA_PORT).
      - LA_PORT is not a port of B
      - ``YNK_EVT_NOPORT_DROP``
    * - 2
-     - LA_PORT is the port the flit arrived by (a U-turn)
+     - LA_PORT is the mesh port the flit arrived by (a U-turn)
      - ``YNK_EVT_NOPORT_DROP``
    * - 3
      - LA_PORT is a mesh port whose C bit at B is clear in the bundle of the
@@ -227,7 +227,9 @@ Multicore Chips* (section 2.3, Yield and Connectivity of Chips). Before any test
 configurator builds the channel dependency graph of each VC and confirms that
 every pair of tiles that must talk has a route and that the graph has no cycle.
 It must cover every single failed link and every single failed router of the
-8x8 mesh on the memory network.
+8x8 mesh on the memory network. Only configurations that pass this check may be
+loaded. Tree fields other than the preorder numbering of the partition's
+spanning tree described under Tree routing are not supported.
 
 The configurator first looks for one memory bundle that routes both classes
 and writes it to MEM_ROUTE and MRSP_ROUTE. This covers every failed link and
