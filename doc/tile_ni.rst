@@ -148,7 +148,7 @@ Every stream port set ``s_<c>_*`` and ``m_<c>_*`` exists for ``c`` in
      - NI to tile stream, ``m_<c>_tready`` is an input
    * - ``m_rtr_valid``, ``m_rtr_flit``
      - out
-     - 1, 27+FLIT_WIDTH
+     - 1, 33+FLIT_WIDTH
      - Injection output register, feeds the router's SA stage
    * - ``s_rtr_credit``
      - in
@@ -156,7 +156,7 @@ Every stream port set ``s_<c>_*`` and ``m_<c>_*`` exists for ``c`` in
      - One pulse per slot freed in the router's L input VC
    * - ``s_rtr_valid``, ``s_rtr_flit``
      - in
-     - 1, 27+FLIT_WIDTH
+     - 1, 33+FLIT_WIDTH
      - Router's L output register
    * - ``m_rtr_credit``
      - out
@@ -393,9 +393,7 @@ all three ingresses and the destination checks to C_REQ and C_RSP only.
        routing the router drops it)
      - 1
 
-The router never returns a packet to the port it came from, so a message that
-a tile addresses to itself could not be delivered and is rejected instead. A
-beat after the second one is accepted and dropped, so the whole message is
+A beat after the second one is accepted and dropped, so the whole message is
 consumed before its rejection is sent.
 
 Snoop timeout and stale acks
