@@ -79,7 +79,8 @@ T is MESH_X × MESH_Y and K is MESH_Y. Node i of a flattened bus is at
      - fuse straps, sampled every cycle
    * - ``tile_rst_n``
      - T
-     - tile NI resets, each assertion advances that tile's reset epoch
+     - NI reset of each tile (the tile's NI reset register in the block),
+       each assertion advances that tile's reset epoch
    * - ``xni_reset``
      - K
      - target NI k is in reset, read back as its STATUS bit 4
@@ -91,7 +92,8 @@ T is MESH_X × MESH_Y and K is MESH_Y. Node i of a flattened bus is at
      - interrupt, and the end of the start-up broadcast
    * - ``rt_cfg_route``
      - T × 54
-     - active MEM, DOM, PART, MEMBER, TREE and MRSP bundle (``YNK_RX_*``)
+     - active MEM, DOM, PART, MEMBER, TREE and MRSP bundle (``YNK_RX_*``),
+       with MEMBER cleared while the tile is transit only or fused
    * - ``rt_cfg_link``
      - T × 48
      - LINK_CFG in bits 31:0 and ARB_CFG in bits 47:32 (``YNK_LC_*``)
@@ -139,16 +141,18 @@ Normal operation
 ----------------
 
 You change a shadow register with an ordinary APB write and read it back at
-index r. The active copy is read at index r + 32. Immediate registers act when
+index r. The active copy is read at index r + 64. Immediate registers act when
 the write reaches the node. A write to node 127 goes to every router and tile
 NI node, and the target NI nodes ignore it. The controller checks every access
 against the register map before it sends a word, so an access that fails gets
 PSLVERR without reaching a node.
 
-Each tile NI reset (a falling edge of ``tile_rst_n``) advances that tile's
-4-bit reset epoch. Only ``rst_n`` clears it. The epoch is visible in STATUS
-bits 14:11 and on ``tni_epoch``, so it has already advanced when the NI leaves
-reset.
+The node advances its 4-bit reset epoch each time the tile's NI reset
+register is set, by ``tile_rst_n`` or by the transit-only bit, so a response
+from before a transit-only spell cannot match a new entry. Only
+``rst_n`` clears the epoch (to 0), and leaving ``rst_n`` never advances it. The
+epoch is visible in STATUS bits 14:11 and on ``tni_epoch``, so it has already
+advanced when the NI leaves reset.
 
 Reconfiguration
 ---------------
@@ -274,6 +278,3 @@ You run it with ``make test-cfg``.
    * - limit_words
      - WIN_LIMIT_HI and WIN_LIMIT_LO written one at a time keep each other
      - pass
-
-The fabric has no input for a target NI's reset, so STATUS bit 4 of a target
-NI node reads 0.
