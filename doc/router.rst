@@ -348,8 +348,11 @@ Broadcasts
 A snoop (class C_SNP with ``BCAST`` set) is copied to the router's own tree
 ports minus the input port, plus L when the tile is a member and not the
 source. Tree ports whose C bit is clear, or whose neighbour is in another
-partition, are left out of the set, and the head logs one CONN_DROP or
-PART_DROP event. A snoop with an empty set is consumed without an event.
+partition, are left out of the set. The head then logs one event as for a
+unicast, CONN_DROP (reason 3) when a C bit removed a port and PART_DROP
+(reason 4) otherwise, with the snoop's ``LA_PORT`` in the detail. This holds
+also when the trim leaves the set empty. A snoop whose set is empty before
+any trim is consumed without an event.
 
 Each port of the set is a branch of the broadcast. A head takes the snoop VC
 of a port for its branch only when that VC is free and has credits for a whole
@@ -533,7 +536,8 @@ node's EVENT_LOST count is exact.
 Event                            Raised by
 ================================ ==========================================
 YNK_EVT_PART_DROP                route compute, broadcast set trimmed
-YNK_EVT_CONN_DROP                route compute, or a head sunk on a failed link
+YNK_EVT_CONN_DROP                route compute, broadcast set trimmed, or a head
+                                 sunk on a failed link
 YNK_EVT_NOPORT_DROP              route compute
 YNK_EVT_SINK                     a head sunk at L or M
 YNK_EVT_LINK_FAIL                ``link_failed`` rising on a port
