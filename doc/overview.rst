@@ -152,10 +152,11 @@ Budgets
      - 3 cycles
    * - tile NI, AR handshake to header flit in its output register
      - 4 cycles or fewer
-   * - (0,0) to (7,7): 15 routers at 2 cycles and 14 links at 1
-     - 44 cycles
+   * - (0,0) to (7,7): 15 routers at 2 cycles, 14 links at 1, and the M
+       port into the target NI at 1
+     - 45 cycles
    * - AR handshake at (0,0) to header in the target NI at (7,7)
-     - 48 of the 50 cycles allowed
+     - 49 of the 50 cycles allowed
    * - target NI, header in its input register to ARVALID
      - 4 cycles or fewer
    * - credit loop, grant to reuse of the credit
