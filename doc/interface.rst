@@ -54,9 +54,14 @@ Ports
 
 Every port is synchronous to the rising edge of ``clk``. Buses of one kind are
 flattened, and tile *i* or controller *k* owns bits ``[i*W +: W]`` of a bus of
-per-tile width W. No output depends combinationally on an input, so every
-ready and valid output comes from a register. The SDC gives every input and
-output a maximum external delay of 30% of the clock period and a minimum of 0.
+per-tile width W. Every ready and valid output comes from a register, except
+that ``rst_n`` gates the ready and valid outputs of the tile AXI and stream
+ports, and the ``m_axi`` ready outputs, in its own cycle, as the Resets rules
+need. The path from ``rst_n`` to those outputs is timed in the 40% of the
+clock period (833 ps) that the input and output delays leave. The SDC gives
+every input and output a maximum external delay of 30% of the clock period
+and a minimum of 20 ps, and the logic you connect to the ports must provide
+at least that minimum.
 
 Clock, reset and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,21 +269,20 @@ others.
      - Effect
    * - ``rst_n``
      - Resets every router, NI and configuration node, the fault log, the
-       timestamp and every reset epoch. Every configuration node takes its
-       reset value (see the register map). While ``rst_n`` is low every
-       valid, ready, last, ``irq``, ``s_apb_pready`` and ``s_apb_pslverr``
-       output is low.
+       timestamp and every reset epoch (to 0, and no epoch advances when
+       ``rst_n`` ends). Every configuration node takes its reset value (see
+       the register map). While ``rst_n`` is low every valid, ready, last,
+       ``irq``, ``s_apb_pready`` and ``s_apb_pslverr`` output is low.
    * - ``tile_rst_n[i]``
-     - Resets tile NI *i* alone. Its AXI and stream outputs are low while it is
-       in reset, and its outstanding transactions, held requests and snoops are
-       abandoned without a response. The configuration node of tile *i* keeps
-       every register, and its reset epoch advances by one (modulo 16) at each
-       reset.
+     - Resets tile NI *i* alone. Its AXI and stream ready, valid and last
+       outputs are low while it is in reset, and its outstanding transactions,
+       held requests and snoops are abandoned without a response. The
+       configuration node of tile *i* keeps every register.
    * - ``ctrl_rst_n[k]``
-     - Resets target NI *k*. Its ``m_axi`` outputs are low while it is in
-       reset, and its entries, grant state and queued RETRY messages are
-       lost. STATUS bit 4 of target NI node *k* reads 1 while it is in reset.
-       The testbench resets controller *k* with the same signal.
+     - Resets target NI *k*. Its ``m_axi`` ready, valid and last outputs are
+       low while it is in reset, and its entries, grant state and queued RETRY
+       messages are lost. STATUS bit 4 of target NI node *k* reads 1 while it
+       is in reset. The testbench resets controller *k* with the same signal.
 
 Cycle 0 is the first rising edge of ``clk`` at which ``rst_n`` is sampled
 high. Every ready output and ``s_apb_pready`` are low before cycle 64
@@ -295,10 +299,13 @@ NI reset timing
 Each tile has one register that holds its NI in reset. It is set by
 ``tile_rst_n[i]`` low, by the fuse strap or by an active PART transit-only
 bit, and it drives the NI, the L port of its router and STATUS bit 4 of its
-node alike, so all three enter and leave the reset on the same edge. Each
-target NI has the same register for ``ctrl_rst_n[k]``, which drives the NI, the
-M port of its router and STATUS bit 4 of its node. The pins are synchronous,
-so the register is a single flop and not a synchronizer.
+node alike, so all three enter and leave the reset on the same edge. Each time
+``tile_rst_n[i]`` or the transit-only bit sets it, the reset epoch of the node
+advances by one (modulo 16), so a response from before the reset or the
+transit-only spell cannot match a new entry. Each target NI has the same
+register for ``ctrl_rst_n[k]``, which drives the NI, the M port of its router
+and STATUS bit 4 of its node. The pins are synchronous, so the register is a
+single flop and not a synchronizer.
 
 The table counts rising edges of ``clk``. Edge 0 is the first edge at which
 the pin is sampled low, and edge R is the first edge at which it is sampled
@@ -438,7 +445,7 @@ A flit takes three cycles per hop at zero load. With the network empty, the
 header flit of a read from tile (0,0) enters the input register of target NI 7
 no more than 50 cycles after the AR handshake. The figure is 7 cycles plus 3 per hop,
 which gives 49 cycles at 14 hops. With a free entry in the target NI, ``m_axi_arvalid`` of the controller
-rises 5 cycles after the header enters the target NI.
+rises 4 cycles after the header enters the target NI.
 
 Tile AXI4 slave
 ---------------
@@ -446,8 +453,9 @@ Tile AXI4 slave
 A tile issues AXI4 bursts. The NI checks each burst when it accepts the
 address, splits a legal burst into packets of at most one line, and
 returns the responses in AXI order per ID. Up to ``TNI_ENTRIES`` packets are
-outstanding per tile. When every entry is in use, the NI stops accepting
-addresses until one frees.
+outstanding per tile. When every entry is in use, the NI still takes up to
+four addresses of one direction, six in all, into its intake, check and split
+stages, and then holds AWREADY and ARREADY low until an entry frees.
 
 Burst checks
 ~~~~~~~~~~~~
@@ -624,7 +632,8 @@ Snoops
 ~~~~~~
 
 The broadcast unit of the tile NI holds up to ``YNK_SNOOP_SLOTS`` (8) snoops in
-flight, and ``s_csnp`` stalls while all are in use. Each snoop gets a tag of
+flight. With all of them in use, ``s_csnp`` takes two more snoops into its
+message slots and then stalls until a slot frees. Each snoop gets a tag of
 its slot, a 5-bit generation that advances at every use of the slot, and the
 NI's reset epoch (``YNK_STAG_*``). The snoop is replicated along the
 partition's spanning tree and delivered once to every member except the source.
@@ -712,7 +721,7 @@ Packets
 Router flit
 ~~~~~~~~~~~
 
-A router flit is ``YNK_RF_CTRL_W`` (27) control bits followed by the
+A router flit is ``YNK_RF_CTRL_W`` (33) control bits followed by the
 FLIT_WIDTH-bit payload at ``[YNK_RF_CTRL_W +: FLIT_WIDTH]``. Every flit of a
 packet carries the same class and route fields, and routers read them on head
 flits only.
