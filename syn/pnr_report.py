@@ -13,6 +13,25 @@ CORNER_LINE = re.compile(
 NEIGHBOUR_LATENCY = re.compile(r"^set_clock_latency -source (\S+) \[get_clocks \{clk_nbr\}\]$")
 DRC_ENTRY = re.compile(r"^\s*violation type:")
 
+# Runs in the order of make pnr
+RUN_ORDER = ("pnr_input_mesh", "pnr_input_lm", "pnr_link_tx", "pnr_router", "pnr_tile_ni",
+             "pnr_target_ni", "pnr_mesh")
+
+# Blocks whose flops sit on the other side of each run's ports. A block of the
+# router faces router flops one own tree later than its clock pin, so it faces
+# itself, and the router faces its neighbours, which are routers too. OUTSIDE is
+# an agent or controller that is not laid out here, whose tree counts as zero.
+OUTSIDE = "outside"
+FACING = {
+    "pnr_input_mesh": ("pnr_input_mesh",),
+    "pnr_input_lm": ("pnr_input_lm",),
+    "pnr_link_tx": ("pnr_link_tx",),
+    "pnr_router": ("pnr_router", "pnr_tile_ni", "pnr_target_ni"),
+    "pnr_tile_ni": ("pnr_router", OUTSIDE),
+    "pnr_target_ni": ("pnr_router", OUTSIDE),
+    "pnr_mesh": (OUTSIDE,),
+}
+
 
 def fail(message):
     print(f"pnr_report: FAILED: {message}")
@@ -110,15 +129,54 @@ def report(work, nickname):
           f"{bc_tree_min:.1f} to {bc_tree_max:.1f} ps at BC, neighbour latency {neighbour:.1f} ps")
     slacks = (wc_setup_ws, wc_hold_ws, bc_setup_ws, bc_hold_ws)
     closed = min(slacks) >= 0 and drc == 0 and antenna == 0
-
-    # A block of the router faces router flops that are clocked one own tree
-    # later than its clock pin, so a larger neighbour latency makes its input
-    # hold checks optimistic.
-    if nickname.startswith(("pnr_input_", "pnr_link_tx")) and neighbour > bc_tree_min:
-        print(f"  neighbour latency exceeds the smallest insertion at BC by "
-              f"{neighbour - bc_tree_min:.1f} ps, so input hold is optimistic")
-        closed = False
+    figures = {nickname: (neighbour, bc_tree_min)}
+    for latency_run, tree_run in facing_pairs(nickname):
+        closed = check_neighbour(work, nickname, figures, latency_run, tree_run) and closed
     return closed
+
+
+def facing_pairs(nickname):
+    # List every pair of runs whose latency and tree meet at this run's ports
+    if nickname not in FACING:
+        fail(f"no neighbour rule for {nickname}")
+    pairs = [(nickname, tree_run) for tree_run in FACING[nickname]]
+    pairs += [(latency_run, nickname) for latency_run, tree_runs in FACING.items()
+              if latency_run != nickname and nickname in tree_runs]
+    return pairs
+
+
+def run_figures(work, run):
+    # Read the neighbour latency and smallest BC insertion of another run
+    base = Path(work).parent.parent / run.removeprefix("pnr_") / "work"
+    corners = read_corners(base / "reports" / "asap7" / run / "base" / "6_corners.rpt")
+    neighbour = read_neighbour(base / "results" / "asap7" / run / "base" / "6_final.sdc")
+    return neighbour, corners["BC"][5]
+
+
+def check_neighbour(work, nickname, figures, latency_run, tree_run):
+    # Check the pair in the report of the later run, which needs the earlier one
+    runs = [run for run in (latency_run, tree_run) if run != OUTSIDE]
+    later = max(runs, key=RUN_ORDER.index)
+    if later != nickname:
+        print(f"  latency of {latency_run} against the tree of {tree_run}: checked by {later}")
+        return True
+    for run in runs:
+        if run not in figures:
+            figures[run] = run_figures(work, run)
+    latency = figures[latency_run][0]
+    if tree_run == OUTSIDE:
+        limit = 0.0
+        print(f"  latency of {latency_run} {latency:.1f} ps against an agent outside the mesh, "
+              f"whose tree counts as 0 ps")
+    else:
+        limit = figures[tree_run][1]
+        print(f"  latency of {latency_run} {latency:.1f} ps against the tree of {tree_run}, "
+              f"smallest {limit:.1f} ps at BC")
+    if latency > limit:
+        print(f"  neighbour latency exceeds that insertion by {latency - limit:.1f} ps, "
+              f"so input hold is optimistic")
+        return False
+    return True
 
 
 def main():

@@ -18,6 +18,17 @@ PNR_XNI_ENTRIES ?= 8
 PNR_MESH_PARAMS = MESH_X 2 MESH_Y 2 FLIT_WIDTH $(PNR_FLIT_WIDTH) VC_DEPTH $(PNR_VC_DEPTH)
 PNR_NI_PARAMS   = $(PNR_MESH_PARAMS) DATA_WIDTH $(PNR_DATA_WIDTH) ADDR_WIDTH $(PNR_ADDR_WIDTH)
 
+# Neighbour clock latency of each run in ps, at most the smallest insertion
+# delay at BC of the block on the other side of its ports
+PNR_LATENCY_input_mesh = 80  # router flops one input unit tree later, 89 ps
+PNR_LATENCY_input_lm   = 80  # router flops one input unit tree later, 89 ps
+PNR_LATENCY_link_tx    = 50  # router flops one transmitter tree later, 64 ps
+PNR_LATENCY_router     = 50  # a neighbour's link transmitter, 64 ps
+PNR_LATENCY_tile_ni    = 0   # the tile's agent, not laid out here
+PNR_LATENCY_target_ni  = 0   # the controller, not laid out here
+PNR_LATENCY_mesh       = 0   # agents and controllers, not laid out here
+export YNK_CLK_INSERTION ?= $(strip $(PNR_LATENCY_$(PNR_TOP)))
+
 # Abstract, layout and libraries of a finished block run
 pnr_block = $(PNR_OUT)/$(1)/work/results/asap7/pnr_$(1)/base/$(2)
 pnr_lefs  = $(foreach run,$(1),$(call pnr_block,$(run),$(PNR_MACRO_$(run)).lef))
@@ -44,21 +55,14 @@ export VERILOG_DEFINES    = -DYNK_PNR_INPUT=$(DESIGN_NAME)
 export VERILOG_TOP_PARAMS = FLIT_WIDTH $(PNR_FLIT_WIDTH) VC_DEPTH $(PNR_VC_DEPTH) NUM_PORTS 6 \
                             HAS_M 1 LT_PICK $(PNR_LT_PICK_$(PNR_TOP))
 export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
-
-# Time the ports against router flops one input unit tree later than the
-# clock pin. The figure is kept below the tree expected at BC, because a
-# larger one would make the input hold checks optimistic.
-export YNK_CLK_INSERTION ?= 80
 endif
 
-# Link transmitter. Its clock tree is smaller than an input unit's, with a
-# smallest insertion delay of about 64 ps at BC, so it takes 50 ps.
+# Link transmitter
 ifeq ($(PNR_TOP),link_tx)
 export DESIGN_NAME        = ynk_link_tx_macro
 export VERILOG_FILES      = $(call file_list,rtl/ynk_router.f) $(SYN_DIR)/pnr/ynk_pnr_link_tx.v
 export VERILOG_TOP_PARAMS = FLIT_WIDTH $(PNR_FLIT_WIDTH) RETRY_DEPTH $(PNR_RETRY_DEPTH)
 export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
-export YNK_CLK_INSERTION ?= 50
 endif
 
 # Router with the M port from its block macros, also the router macro of the
