@@ -42,7 +42,8 @@ are quasi-static. These inputs have a shorter maximum delay:
 ======================================== ========== =======================================
 Inputs                                   Delay (ps) Far end
 ======================================== ========== =======================================
-``l_ni_reset``, ``mp_ni_reset``          90         the tile's NI reset register
+``l_ni_reset``, ``mp_ni_reset``          90         the tile's NI reset register, or
+                                                    ``mp_ni_reset_reg`` (see below)
 ``cfg_route*``, ``cfg_link*``            90         active registers of the tile's node,
                                                     which change only at a commit
 ``link_present*``, ``coord_*``           90         tied at the top level
@@ -53,8 +54,8 @@ Inputs                                   Delay (ps) Far end
 ``s_mp_valid``, ``s_mp_flit``,           120        ``m_valid``, ``m_flit`` and ``m_req`` of
 ``s_mp_req``                                        ``ynk_xni_pack``
 ``s_mp_credit``                          120        ``m_rtr_credit`` of ``ynk_target_ni``
-``cfg_drain_exclude``, ``drain_exclude`` 120        ``drain_exclude_reg`` of the
-                                                    configuration node
+``cfg_drain_exclude``, ``drain_exclude`` 120        ``drain_exclude_reg`` of the tile's
+                                                    node, or ``ni_exclude_reg``
 ``s_rtr_valid``, ``s_rtr_flit``,         120        the router's L or M output and credit
 ``s_rtr_credit``                                    registers
 ======================================== ========== =======================================
@@ -62,6 +63,14 @@ Inputs                                   Delay (ps) Far end
 The 90 ps is about the clock-to-output delay of a flop at the slow corner,
 and 120 ps is the limit for any port of this kind. Outputs keep the 30%
 budget. No other exception is made, and a failing path is fixed in the RTL.
+
+The target NI nodes sit in the configuration fabric, far from their tiles at
+8x8. ``ynk_noc_top`` therefore loads two flops beside each target NI and its
+router. ``mp_ni_reset_reg`` takes the controller reset ORed with drain exclude
+and drives the router's M port, and ``ni_exclude_reg`` takes drain exclude
+alone and drives the NI. Both load in the same cycle as the controller reset
+register, so the NI and the M port enter a reset on the same edge and see an
+exclusion together, one cycle after the node's register.
 
 The router VC buffers are flop arrays by design, because the input unit
 reads the head of every VC in the same cycle, which a 1R1W macro cannot do.

@@ -29,9 +29,10 @@ set_input_delay -min 20 -clock clk_nbr $data_inputs
 set_output_delay -max [expr {$clk_period * $io_fraction}] -clock clk_nbr [all_outputs]
 set_output_delay -min 20 -clock clk_nbr [all_outputs]
 
-# The tile registers each NI reset once and drives the NI and its router port
-# from that flop, so these two inputs carry a clock-to-output delay instead of
-# the port budget.
+# l_ni_reset leaves ni_reset_reg of ynk_tile, and mp_ni_reset leaves
+# mp_ni_reset_reg of ynk_noc_top, a copy of the controller reset register
+# beside the router that also takes drain exclude. Both inputs carry a
+# clock-to-output delay instead of the port budget.
 set ni_resets [get_ports -quiet {l_ni_reset mp_ni_reset}]
 if {[llength $ni_resets]} {
   set_input_delay -max 90 -clock clk_nbr $ni_resets
@@ -49,8 +50,8 @@ if {[llength $ni_resets]} {
 #   s_rtr_valid, s_rtr_flit         l_valid_reg and l_flit_reg of ynk_router, or
 #                                   mp_valid_reg and mp_flit_reg
 #   s_rtr_credit                    l_credit_reg or mp_credit_reg of ynk_router
-#   drain_exclude                   drain_exclude_reg of ynk_cfg_node or
-#                                   ynk_xni_node
+#   drain_exclude                   drain_exclude_reg of ynk_cfg_node, or
+#                                   ni_exclude_reg of ynk_noc_top
 set flop_driven [get_ports -quiet {
   s_l_valid s_l_flit* s_l_req* s_l_credit*
   s_mp_valid s_mp_flit* s_mp_req* s_mp_credit*

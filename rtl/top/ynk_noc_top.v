@@ -473,7 +473,7 @@ module ynk_noc_top #(
       localparam integer CTRL_Y = 2 * (ctrl % (CTRLS / 2)) + 1;
       localparam CTRL_TILE = CTRL_Y * MESH_X + CTRL_X;
 
-      // Register the controller reset once for the target NI, its router port and its node
+      // Register the controller reset for the target NI and its node
       reg ctrl_reset_reg;
       always @(posedge clk) begin
         if (!rst_n) ctrl_reset_reg <= 1'b1;
@@ -481,6 +481,24 @@ module ynk_noc_top #(
       end
 
       assign xni_reset[ctrl] = ctrl_reset_reg;
+
+      // Load a copy of the controller reset, ORed with drain exclude, beside the
+      // router, because the node register is far away at 8x8. The NI takes drain
+      // exclude through a flop of its own, so it sees an exclusion in the same
+      // cycle as the M port, one cycle after the node.
+      reg mp_ni_reset_reg;
+      reg ni_exclude_reg;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          mp_ni_reset_reg <= 1'b1;
+          ni_exclude_reg  <= 1'b0;
+        end else begin
+          mp_ni_reset_reg <= !ctrl_rst_n[ctrl] || xni_drain_exclude[ctrl];
+          ni_exclude_reg  <= xni_drain_exclude[ctrl];
+        end
+      end
+
+      assign mp_ni_reset[ctrl] = mp_ni_reset_reg;
 
       // The NI reset output repeats the registered reset, so it is left open
       /* verilator lint_off UNUSEDSIGNAL */
@@ -507,7 +525,7 @@ module ynk_noc_top #(
           .cfg_quota        (xni_quota[ctrl*256+:256]),
           .cfg_grant_timeout(xni_grant_timeout[ctrl*16+:16]),
           .cfg_stop         (xni_stop),
-          .drain_exclude    (xni_drain_exclude[ctrl]),
+          .drain_exclude    (ni_exclude_reg),
           .m_axi_awvalid    (m_axi_awvalid[ctrl]),
           .m_axi_awready    (m_axi_awready[ctrl]),
           .m_axi_awid       (m_axi_awid[ctrl*XID_WIDTH+:XID_WIDTH]),
@@ -562,9 +580,6 @@ module ynk_noc_top #(
           .evt_data         (xni_evt_data[ctrl*EVT_DATA_W+:EVT_DATA_W]),
           .evt_lost         (xni_evt_lost[ctrl])
       );
-
-      // Sink at the M port while the node is drain-excluded
-      assign mp_ni_reset[ctrl] = xni_reset[ctrl] | xni_drain_exclude[ctrl];
     end
   endgenerate
 
