@@ -93,16 +93,42 @@ delay. After clock tree synthesis the flow propagates ``clk``, which
 replaces its ideal latency with the tree's own, while the source latency of
 ``clk_nbr`` stays. The minimum delays then leave only the real hold margin.
 
-The default insertion delay is 400 ps. You set another figure in ps with
-``YNK_CLK_INSERTION`` in the environment of a run. It must not exceed the
-smallest insertion delay of the block on the other side of the ports,
-because every picosecond above it makes the input hold checks optimistic.
-The block runs of the router face router flops that are clocked one block
-tree later than the macro's clock pin, so ``syn/pnr/config.mk`` sets 80 ps
-for them, below the tree expected at BC. ``syn/pnr_report.py`` prints the
-smallest and largest insertion delay of each run beside the neighbour
-latency, and a block run of the router does not close when that latency
-exceeds the smallest insertion delay at BC.
+You set the figure in ps with ``YNK_CLK_INSERTION`` in the environment of a
+run, and without it the figure is 0. It must not exceed the smallest
+insertion delay of the block on the other side of the ports, because every
+picosecond above it makes the input hold checks optimistic. A block macro of
+the router faces router flops that are clocked one tree of the macro later
+than its clock pin, and a router faces other routers through its links.
+``syn/pnr/config.mk`` gives each layout run its figure:
+
+================ ============ ============================== ======================
+Run              Latency (ps) Other side of the ports        Smallest at BC (ps)
+================ ============ ============================== ======================
+``input_mesh``,  80           router flops, one input unit   89.2 (``input_n`` run)
+``input_lm``                  tree later
+``link_tx``      50           router flops, one transmitter  64.1
+                              tree later
+``router``       50           routers, tile NI, target NI    64.1 (a neighbour's
+                                                             link transmitter)
+``tile_ni``      0            router, the tile's agent       none (the agent is not
+                                                             laid out)
+``target_ni``    0            router, the controller         none (the controller
+                                                             is not laid out)
+``mesh``         0            agents, controllers and the    none
+                              APB host
+================ ============ ============================== ======================
+
+The NIs have not been laid out, so the router's 50 ps rests on their trees
+being no smaller than a link transmitter's. ``syn/pnr_report.py`` prints the
+smallest and largest insertion delay of each run beside its latency and
+checks the latency against every block on the other side: the run's own
+tree for the block runs of the router and for the router, the router's tree
+for the NIs, and the trees of both NIs for the router. A block outside the
+mesh counts as 0 ps. Each pair is checked in the report of the later
+of its two runs in the order of ``make pnr``, which reads the figures of the
+earlier run, and a missing or unreadable figure fails the report. A run
+does not close when its latency exceeds an insertion delay that it is
+checked against.
 
 ``syn/pnr/port_hold.sh <folder>`` checks the mechanism on the platform's
 ``gcd``. It builds the clock tree without timing repair and times the worst
@@ -313,8 +339,8 @@ fillers, with macros and tap cells), area and utilization, the worst setup
 slack and total negative slack at WC, the worst hold slack and total
 negative slack at BC, the other two worst slacks, the power at WC, the DRC
 and antenna counts after detailed routing, and the clock insertion delays.
-A run closes when all four worst slacks are zero or positive and both
-counts are zero. The script fails when a report or a figure is missing or
+A run closes when all four worst slacks are zero or positive, both counts
+are zero and its neighbour latency passes the check of Port clock. The script fails when a report or a figure is missing or
 cannot be parsed, or when the violations listed in ``5_route_drc.rpt``
 differ in number from the detailed-route metric. The per-corner figures
 come from ``syn/pnr/corners.tcl``, which the flow runs after its final

@@ -12,8 +12,8 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # hold margin. Before the tree exists clk carries the same figure as ideal
 # latency, which keeps the 30% budget of the maximum delays. The propagated
 # clock replaces that ideal latency, while the source latency of the virtual
-# clock stays.
-set clk_insertion 400
+# clock stays. Without a figure the neighbour is credited no tree.
+set clk_insertion 0
 if {[info exists ::env(YNK_CLK_INSERTION)]} {
   set clk_insertion $::env(YNK_CLK_INSERTION)
 }
