@@ -303,9 +303,10 @@ node alike, so all three enter and leave the reset on the same edge. Each time
 ``tile_rst_n[i]`` or the transit-only bit sets it, the reset epoch of the node
 advances by one (modulo 16), so a response from before the reset or the
 transit-only spell cannot match a new entry. Each target NI has the same
-register for ``ctrl_rst_n[k]``, which drives the NI, the M port of its router
-and STATUS bit 4 of its node. The pins are synchronous, so the register is a
-single flop and not a synchronizer.
+register for ``ctrl_rst_n[k]``, which drives the NI and STATUS bit 4 of its
+node. A copy of it beside the router, loaded in the same cycle, drives the M
+port, so all three enter and leave the reset on the same edge. The pins are
+synchronous, so each register is a single flop and not a synchronizer.
 
 The table counts rising edges of ``clk``. Edge 0 is the first edge at which
 the pin is sampled low, and edge R is the first edge at which it is sampled

@@ -147,7 +147,8 @@ A dead router, a target NI whose controller hangs, or a tile that never takes a
 message would keep its idle bits low and make every reconfiguration abort,
 including the one that bypasses it. Setting NODE_CTRL bit 0 of its node forces
 the node's idle bits true at once and makes the router's L port, or the target
-NI's M port, sink every flit routed to it (``YNK_EVT_SINK``). The fault
+NI's M port, sink every flit routed to it (``YNK_EVT_SINK``). A target NI and
+its M port see the bit one cycle after the node, in the same cycle. The fault
 manager sets the bit of a router that it isolates, and of the target NI behind
 it when the router hosts a controller. You can set or clear it over APB at any
 time.
