@@ -373,6 +373,8 @@ module ynk_cfg_node #(
         evt_data_reg  <= tni_evt_data;
       end else if (rd_event) begin
         evt_valid_reg <= 1'b0;
+        evt_code_reg  <= `YNK_EVT_NONE;
+        evt_data_reg  <= {`YNK_EVT_DATA_W{1'b0}};
       end
 
       // Saturate the lost count

@@ -103,6 +103,8 @@ module ynk_xni_node #(
         evt_data_reg  <= xni_evt_data;
       end else if (rd_event) begin
         evt_valid_reg <= 1'b0;
+        evt_code_reg  <= `YNK_EVT_NONE;
+        evt_data_reg  <= {`YNK_EVT_DATA_W{1'b0}};
       end
       evt_lost_reg <= lost_sum[LOST_WIDTH] ? {LOST_WIDTH{1'b1}} : lost_sum[LOST_WIDTH-1:0];
     end
