@@ -332,11 +332,13 @@ module ynk_cfg_node #(
     else isolated_prev_reg <= isolated;
   end
 
-  // Advance the reset epoch on each tile NI reset
+  // Advance the reset epoch on each tile NI reset. The detector is reset to an NI in reset,
+  // because the tile sets its NI reset register only one cycle into rst_n, and a one-cycle
+  // rst_n would otherwise count as a tile NI reset.
   always @(posedge clk) begin
     if (!rst_n) begin
       epoch_reg <= 4'd0;
-      tile_rst_prev_reg <= tile_rst_n;
+      tile_rst_prev_reg <= 1'b0;
     end else begin
       tile_rst_prev_reg <= tile_rst_n;
       if (tile_rst_prev_reg && !tile_rst_n) epoch_reg <= epoch_reg + 4'd1;
