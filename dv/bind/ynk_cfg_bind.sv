@@ -1,4 +1,4 @@
-// Partition controller checker bind
+// Configuration checker binds
 bind ynk_part_ctrl ynk_cfg_chk u_cfg_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -22,4 +22,28 @@ bind ynk_part_ctrl ynk_cfg_chk u_cfg_chk (
     .seq_busy     (seq_busy),
     .stop         (stop),
     .log_count    (log_count)
+);
+
+// Router, tile NI and target NI nodes
+bind ynk_cfg_node ynk_cfg_node_chk u_node_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rd_event (rd_event),
+    .evt_take (evt_take_rt || evt_take_tni),
+    .evt_valid(evt_valid_reg),
+    .evt_code (evt_code_reg),
+    .evt_data (evt_data_reg),
+    .epoch    (epoch_reg)
+);
+
+// Target NI nodes hold no reset epoch
+bind ynk_xni_node ynk_cfg_node_chk u_node_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rd_event (rd_event),
+    .evt_take (evt_take),
+    .evt_valid(evt_valid_reg),
+    .evt_code (evt_code_reg),
+    .evt_data (evt_data_reg),
+    .epoch    (4'd0)
 );

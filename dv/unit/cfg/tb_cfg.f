@@ -10,5 +10,6 @@ rtl/cfg/ynk_xni_node.v
 rtl/cfg/ynk_cfg_tree.v
 rtl/cfg/ynk_cfg_fabric.v
 dv/bind/ynk_cfg_chk.sv
+dv/bind/ynk_cfg_node_chk.sv
 dv/bind/ynk_cfg_bind.sv
 dv/unit/cfg/tb_cfg.sv

@@ -48,6 +48,15 @@ module tb_cfg;
   logic [K*24-1:0] xni_evt_data = '0;
   logic [K-1:0] xni_evt_lost = '0;
 
+  // Model the NI reset register of each tile, set by rst_n, its pin, its fuse and the
+  // transit-only bit, for the tests that select it
+  bit ni_reset_model = 1'b0;
+  logic [T-1:0] tile_pin_n = '1;
+  logic [T-1:0] ni_model_n = '0;
+  wire [T-1:0] tni_transit;
+  always @(posedge clk) ni_model_n <= rst_n ? tile_pin_n & ~fuse & ~tni_transit : '0;
+  wire [T-1:0] node_rst_n = ni_reset_model ? ni_model_n : tile_rst_n;
+
   // Observed outputs
   wire [T*`YNK_RX_W-1:0] rt_cfg_route;
   wire [T*`YNK_LC_W-1:0] rt_cfg_link;
@@ -81,7 +90,7 @@ module tb_cfg;
       .clk(clk),
       .rst_n(rst_n),
       .fuse(fuse),
-      .tile_rst_n(tile_rst_n),
+      .tile_rst_n(node_rst_n),
       .s_apb_psel(psel),
       .s_apb_penable(penable),
       .s_apb_pwrite(pwrite),
@@ -113,6 +122,7 @@ module tb_cfg;
       .tni_token(tni_token),
       .tni_timeouts(tni_timeouts),
       .tni_epoch(tni_epoch),
+      .tni_transit(tni_transit),
       .tni_req_tile({T{tni_req_tile}}),
       .tni_req_num(tni_req_num_all),
       .tni_rsp_tile({T{tni_rsp_tile}}),
@@ -1105,6 +1115,123 @@ module tb_cfg;
     finish_test("timestamp_step");
   endtask
 
+  // Raise a tile NI or target NI event as the controller sends a read of that node's EVENT,
+  // so that the read finds the record before the fault manager does
+  task automatic read_event_raced(int node, logic [3:0] code, logic [23:0] data,
+                                  output logic [31:0] rdata);
+    fork
+      apb_read(node_addr(node, node < T ? `YNK_R_EVENT : `YNK_X_EVENT), rdata);
+      begin
+        @(negedge clk);
+        while (!dut.u_tree.u_part_ctrl.grant_apb) @(negedge clk);
+        if (node < T) begin
+          tni_evt_valid[node] = 1'b1;
+          tni_evt_code[node*4+:4] = code;
+          tni_evt_data[node*24+:24] = data;
+        end else begin
+          xni_evt_valid[node-T] = 1'b1;
+          xni_evt_code[(node-T)*4+:4] = code;
+          xni_evt_data[(node-T)*24+:24] = data;
+        end
+        @(negedge clk);
+        tni_evt_valid = '0;
+        xni_evt_valid = '0;
+      end
+    join
+  endtask
+
+  // Test: an EVENT read clears the whole record
+  task automatic test_event_read_clear();
+    logic [31:0] rdata;
+    $display("test event_read_clear: EVENT reads 0 after an APB read and after the log takes it");
+
+    // Read a tile NI record over APB, then read it again
+    read_event_raced(21, `YNK_EVT_STALE_RSP, 24'h37_9b17, rdata);
+    check(rdata == {3'd0, 24'h37_9b17, `YNK_EVT_STALE_RSP, 1'b1}, $sformatf(
+          "tile NI EVENT read %08h, the raised record expected", rdata));
+    expect_read(node_addr(21, `YNK_R_EVENT), 0, "tile NI EVENT after its read");
+
+    // The same at a target NI node
+    read_event_raced(T + 3, `YNK_EVT_GRANT_RECLAIM, 24'h5c_a0f3, rdata);
+    check(rdata == {3'd0, 24'h5c_a0f3, `YNK_EVT_GRANT_RECLAIM, 1'b1}, $sformatf(
+          "target NI EVENT read %08h, the raised record expected", rdata));
+    expect_read(node_addr(T + 3, `YNK_X_EVENT), 0, "target NI EVENT after its read");
+    repeat (40) @(posedge clk);
+    expect_read(`YNK_G_LOG_COUNT, 0, "records read over APB reach the log");
+
+    // Let the fault manager move one record of each kind of node into the log
+    raise_event(23, `YNK_EVT_SINK, 24'h21_4c05);
+    tni_evt_valid[22] <= 1'b1;
+    tni_evt_code[22*4+:4] <= `YNK_EVT_TNI_TIMEOUT;
+    tni_evt_data[22*24+:24] <= 24'h6a_03d9;
+    xni_evt_valid[5] <= 1'b1;
+    xni_evt_code[5*4+:4] <= `YNK_EVT_STALE_RSP;
+    xni_evt_data[5*24+:24] <= 24'h0f_f00f;
+    @(posedge clk);
+    tni_evt_valid[22] <= 1'b0;
+    xni_evt_valid[5] <= 1'b0;
+    repeat (60) @(posedge clk);
+    expect_read(`YNK_G_LOG_COUNT, 3, "records in the log");
+    expect_read(node_addr(23, `YNK_R_EVENT), 0, "router EVENT after the log took it");
+    expect_read(node_addr(22, `YNK_R_EVENT), 0, "tile NI EVENT after the log took it");
+    expect_read(node_addr(T + 5, `YNK_X_EVENT), 0, "target NI EVENT after the log took it");
+    repeat (3) apb_write(`YNK_G_LOG_POP, 1);
+    expect_read(`YNK_G_LOG_COUNT, 0, "log empty");
+    finish_test("event_read_clear");
+  endtask
+
+  // Hold rst_n low for a number of cycles and wait for the start-up broadcast
+  task automatic pulse_rst_n(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    wait (init_done);
+  endtask
+
+  // Reset one tile NI through its pin
+  task automatic pulse_tile_pin(int tile);
+    @(negedge clk);
+    tile_pin_n[tile] = 1'b0;
+    repeat (3) @(negedge clk);
+    tile_pin_n[tile] = 1'b1;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Test: rst_n of any length clears every reset epoch
+  task automatic test_epoch_short_reset();
+    logic [31:0] status;
+    $display("test epoch_short_reset: rst_n of one and two cycles clears every reset epoch");
+    ni_reset_model = 1'b1;
+    for (int cycles = 1; cycles <= 2; cycles++) begin
+      pulse_tile_pin(21);
+      check(tni_epoch[21*4+:4] == 1, $sformatf("epoch 21 is %0d after its tile reset",
+                                               tni_epoch[21*4+:4]));
+      pulse_rst_n(cycles);
+      for (int node = 0; node < T; node++) begin
+        check(tni_epoch[node*4+:4] == 0, $sformatf("epoch %0d is %0d after a %0d-cycle rst_n",
+                                                   node, tni_epoch[node*4+:4], cycles));
+      end
+      expect_read(node_addr(21, `YNK_R_STATUS), router_reset(21, `YNK_R_STATUS), $sformatf(
+                  "STATUS 21 after a %0d-cycle rst_n", cycles));
+      expect_read(node_addr(22, `YNK_R_STATUS), router_reset(22, `YNK_R_STATUS), $sformatf(
+                  "STATUS 22 after a %0d-cycle rst_n", cycles));
+    end
+
+    // A transit-only bit still holds the NI in reset and advances its epoch
+    apb_write(node_addr(21, `YNK_R_PART), router_reset(21, `YNK_R_PART) | 32'h200);
+    apb_write(`YNK_G_RECONF_CMD, 1);
+    wait_reconf(status);
+    check(!status[2], "transit-only reconfiguration aborted");
+    check(tni_transit[21] && !node_rst_n[21], "transit-only bit holds NI 21 in reset");
+    check(tni_epoch[21*4+:4] == 1, $sformatf("epoch 21 is %0d with the transit-only bit set",
+                                             tni_epoch[21*4+:4]));
+    check(tni_epoch[22*4+:4] == 0, "epoch 22 kept");
+    apb_write(`YNK_G_IRQ_STATUS, 4);
+    ni_reset_model = 1'b0;
+    finish_test("epoch_short_reset");
+  endtask
+
   initial begin
     test_init();
     test_reset_values();
@@ -1128,6 +1255,8 @@ module tb_cfg;
     test_timestamp_step();
     test_reconf_cycles();
     test_abort_prio();
+    test_event_read_clear();
+    test_epoch_short_reset();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
