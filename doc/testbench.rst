@@ -418,6 +418,29 @@ Tests
        controller. Bit 4 must read 1 only while the reset is held, and a
        line read through both NIs must complete after it.
      - 2x2, 8x8
+   * - ``reset_last``
+     - RLAST, every TLAST of the ``m_<c>`` streams and the controllers' WLAST
+       must read 0 after each edge of a reset. The test covers ``rst_n`` of 5
+       cycles from power-up, and after one-beat reads and a write it holds
+       ``tile_rst_n`` and ``ctrl_rst_n`` low together, then each alone and
+       then ``rst_n``, with accesses waiting as each ends. The harness
+       asserts this in every test, but until the design holds these outputs
+       low only this test, or a run with ``+last_strict``, fails on them.
+     - 2x2, 8x8
+   * - ``epoch_short_reset``
+     - The reset epoch of one tile (STATUS bits 14:11) is advanced to 1 by
+       its ``tile_rst_n``, and ``rst_n`` is then held low for one cycle, and
+       in a second round for two. Afterwards every tile must read epoch 0,
+       and reads through that tile and the next must complete.
+     - 2x2, 8x8
+   * - ``event_clear``
+     - EVENT is read back to back while a tile rejects messages sent to
+       itself and while a target NI reclaims grants with a GRANT_TIMEOUT of
+       one cycle. Each record read must be valid with the fields of the
+       event table, and every read with bit 0 clear, including the one right
+       after a record, must be exactly 0. When the fault manager has moved
+       the records into the log, EVENT of both nodes must read 0.
+     - 2x2, 8x8
    * - ``reset_split``
      - 120 resets of tile 0 lasting one, two and three cycles while line
        reads from both controllers return to it, with flit errors on every

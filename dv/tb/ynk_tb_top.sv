@@ -105,6 +105,26 @@ module ynk_tb_top #(
     ctrl_in_reset <= ctl.rst_n ? ~ctl.ctrl_rst_n[Ctrls-1:0] : '1;
   end
 
+  // Resets sampled low at the edge before, clear at power-up so that the first edge does not
+  // judge the random initial state
+  logic top_held = 1'b0;
+  logic [Tiles-1:0] tile_held = '0;
+  logic [Ctrls-1:0] ctrl_held = '0;
+  logic [Tiles-1:0] tile_quiet = '0;
+  logic [Ctrls-1:0] ctrl_quiet = '0;
+  always @(posedge clk) begin
+    top_held <= !ctl.rst_n;
+    tile_held <= ~ctl.tile_rst_n[Tiles-1:0];
+    ctrl_held <= ~ctl.ctrl_rst_n[Ctrls-1:0];
+    tile_quiet <= tile_held;
+    ctrl_quiet <= ctrl_held;
+  end
+
+  // Block outputs stay low through rst_n
+  a_top_quiet :
+  assert property (@(posedge clk) top_held |-> !irq && !apb.pready && !apb.pslverr)
+  else ynk_tb_port_fault("irq, PREADY or PSLVERR high in rst_n");
+
   genvar i;
   generate
     for (i = 0; i < Tiles; i++) begin : g_tile
@@ -194,6 +214,28 @@ module ynk_tb_top #(
           !ctl.tile_rst_n[i], 2
       ) |-> !s_axi_bvalid[i] && !s_axi_rvalid[i] && !m_creq_tvalid[i] && !m_csnp_tvalid[i] &&
           !m_crsp_tvalid[i]);
+
+      // Lasts are low with their valids, in both resets
+      a_last_in_reset :
+      assert property (@(posedge clk) top_held || tile_quiet[i] |-> !s_axi_rlast[i] &&
+          !m_creq_tlast[i] && !m_csnp_tlast[i] && !m_crsp_tlast[i])
+      else
+        ynk_tb_last_fault($sformatf("tile %0d in %0s: RLAST %0d, TLAST of C_REQ %0d, C_SNP %0d, C_RSP %0d",
+                                    i, top_held ? "rst_n" : "tile_rst_n", s_axi_rlast[i],
+                                    m_creq_tlast[i], m_csnp_tlast[i], m_crsp_tlast[i]));
+
+      // Readies are low from the edge after the pin is sampled low
+      a_ready_in_reset :
+      assert property (@(posedge clk) top_held || tile_held[i] |-> !s_axi_awready[i] &&
+          !s_axi_wready[i] && !s_axi_arready[i] && !s_creq_tready[i] && !s_csnp_tready[i] &&
+          !s_crsp_tready[i])
+      else ynk_tb_port_fault($sformatf("tile %0d ready output high in reset", i));
+
+      // Valids are low through rst_n
+      a_top_valid_quiet :
+      assert property (@(posedge clk) top_held |-> !s_axi_bvalid[i] && !s_axi_rvalid[i] &&
+          !m_creq_tvalid[i] && !m_csnp_tvalid[i] && !m_crsp_tvalid[i])
+      else ynk_tb_port_fault($sformatf("tile %0d valid output high in rst_n", i));
     end
 
     for (i = 0; i < Ctrls; i++) begin : g_ctrl
@@ -268,6 +310,22 @@ module ynk_tb_top #(
       assert property (@(posedge clk) $past(
           !ctl.ctrl_rst_n[i], 2
       ) |-> !m_axi_awvalid[i] && !m_axi_arvalid[i] && !m_axi_wvalid[i]);
+
+      a_last_in_reset :
+      assert property (@(posedge clk) top_held || ctrl_quiet[i] |-> !m_axi_wlast[i])
+      else
+        ynk_tb_last_fault($sformatf("controller %0d in %0s: WLAST high", i,
+                                    top_held ? "rst_n" : "ctrl_rst_n"));
+
+      a_ready_in_reset :
+      assert property (@(posedge clk) top_held || ctrl_held[i] |-> !m_axi_bready[i] &&
+          !m_axi_rready[i])
+      else ynk_tb_port_fault($sformatf("controller %0d BREADY or RREADY high in reset", i));
+
+      a_top_valid_quiet :
+      assert property (@(posedge clk) top_held |-> !m_axi_awvalid[i] && !m_axi_arvalid[i] &&
+          !m_axi_wvalid[i])
+      else ynk_tb_port_fault($sformatf("controller %0d valid output high in rst_n", i));
     end
   endgenerate
 
@@ -451,6 +509,7 @@ module ynk_tb_top #(
     ctl.fuse_disable = '0;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    ynk_tb_last_strict = name == "reset_last" || $test$plusargs("last_strict");
     void'($value$plusargs("max_cycles=%d", ynk_tb_limit));
     void'($urandom(seed));
     #1;
@@ -462,19 +521,24 @@ module ynk_tb_top #(
         // Tests with long measured windows raise the limit as they start
         while (ynk_tb_cycle < ynk_tb_limit) @(posedge ctl.clk);
         environment.sb.error($sformatf("test ran past %0d cycles", ynk_tb_limit));
-        $display("FAIL: %s (%0d errors)", name, environment.sb.errors);
+        $display("FAIL: %s (%0d errors)", name, environment.sb.errors + ynk_tb_port_faults);
         $finish;
       end
     join_none
     $display("[0] test %s on a %0dx%0d mesh, seed %0d", name, MESH_X, MESH_Y, seed);
-    environment.reset_all(10);
+    environment.reset_all(name == "reset_last" ? 5 : 10);
     environment.wait_init();
     suite.run(name);
     if (environment.sb.open_count() != 0) environment.sb.report_open();
     $display("[%0d] %0d bursts and %0d messages checked", ynk_tb_cycle,
              environment.sb.bursts_checked, environment.sb.msgs_checked);
-    if (environment.sb.errors == 0) $display("PASS: %s", name);
-    else $display("FAIL: %s (%0d errors)", name, environment.sb.errors);
+    if (ynk_tb_port_faults != 0)
+      $display("[%0d] %0d port assertion failures in reset", ynk_tb_cycle, ynk_tb_port_faults);
+    if (ynk_tb_last_faults != 0)
+      $display("[%0d] known issue: a last output high in reset at %0d edges, not judged in this test",
+               ynk_tb_cycle, ynk_tb_last_faults);
+    if (environment.sb.errors + ynk_tb_port_faults == 0) $display("PASS: %s", name);
+    else $display("FAIL: %s (%0d errors)", name, environment.sb.errors + ynk_tb_port_faults);
     $finish;
   end
 endmodule

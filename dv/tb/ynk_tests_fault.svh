@@ -1271,3 +1271,160 @@
     else if (e.tiles > 4) link_fail_run(tile_at(1, 1), `YNK_DIR_E, 1);
     else link_fail_run(tile_at(0, 0), `YNK_DIR_N, 1);
   endtask
+
+  // Event record cleared on read
+  // ------------------------------------------------------------------------------------------
+
+  // Read one EVENT register back to back for a number of cycles. A read with bit 0 set takes
+  // a record, and every other read must be exactly 0, the read after a record included.
+  task poll_event(int node, int index, int window, inout bit [31:0] records[$],
+                  inout int stale);
+    bit [31:0] data;
+    bit [31:0] previous = 0;
+    bit slverr;
+    int shown = 0;
+    longint stop = ynk_tb_cycle + window;
+    while (ynk_tb_cycle < stop) begin
+      e.reg_read(e.node_reg(node, index), data, slverr);
+      if (slverr) e.sb.error($sformatf("EVENT of node %0d read with PSLVERR", node));
+      if (previous[0]) $display("[%0d] node %0d EVENT read %08h, then %08h", ynk_tb_cycle, node,
+                              previous, data);
+      if (data[0]) records.push_back(data);
+      else if (data != 0) begin
+        stale++;
+        shown++;
+        if (shown <= 2)
+          e.sb.error($sformatf("EVENT of node %0d reads %08h with bit 0 clear, expected 0%s",
+                               node, data, previous[0] ? $sformatf(" after record %08h", previous) : ""));
+      end
+      previous = data;
+    end
+  endtask
+
+  // Record value of an event, as EVENT shows it
+  function bit [31:0] event_value(int code, bit [23:0] data);
+    return {3'd0, data, 4'(code), 1'b1};
+  endfunction
+
+  // Hold a target NI to one entry with a grant timeout of one cycle, so that grants are
+  // reclaimed while tile requests wait for them
+  task start_reclaims(int ctrl, int tile, int index);
+    int node = `YNK_NODE_XNI_BASE + ctrl;
+    e.reg_write(e.node_reg(node, `YNK_X_QUOTA0), 32'h0000_0001);
+    e.reconfigure();
+    e.reg_write(e.node_reg(node, `YNK_X_GRANT_TIMEOUT), 32'd1);
+    e.knobs(0, 0, 150, 200);
+    for (int count = 0; count < 4; count++)
+      e.submit(full_line(tile, count % 2, line_at(tile, ctrl, index + count), count));
+  endtask
+
+  task stop_reclaims(int ctrl);
+    int node = `YNK_NODE_XNI_BASE + ctrl;
+    e.reg_write(e.node_reg(node, `YNK_X_GRANT_TIMEOUT), 32'd256);
+    e.reg_write(e.node_reg(node, `YNK_X_QUOTA0), 32'h0000_0040);
+    e.reconfigure();
+    e.knobs(0, 0, 0, 0);
+    e.drain(60000);
+  endtask
+
+  // EVENT of a tile node and of a target NI node reads 0 once its record has been read over
+  // APB or moved into the log by the fault manager
+  task event_clear();
+    int tile = e.tiles - 1;
+    int ctrl = 0;
+    int xni = `YNK_NODE_XNI_BASE + ctrl;
+    bit [31:0] reject = event_value(`YNK_EVT_MSG_REJECT,
+                                    {6'd2, 6'(tile), 6'(tile), `YNK_PORT_L, `YNK_CLS_C_REQ});
+    bit [31:0] reclaim = event_value(`YNK_EVT_GRANT_RECLAIM, {6'd0, 6'(tile), 6'd0, 3'd0, 3'd0});
+    bit [31:0] records[$];
+    bit [31:0] data;
+    bit [31:0] lost;
+    bit [31:0] count;
+    bit slverr;
+    log_entry_t entries[$];
+    int stale = 0;
+    int logged;
+    int rounds = 8;
+    e.knobs(0, 0, 0, 0);
+    quiet_irq();
+
+    // Tile node, records read over APB as each rejected message raises one
+    $display("[%0d] tile %0d sends %0d messages to itself while its EVENT is read back to back",
+             ynk_tb_cycle, tile, rounds);
+    for (int round = 0; round < rounds; round++) begin
+      e.send(e.message(tile, `YNK_CLS_C_REQ, tile, 1));
+      poll_event(tile, `YNK_R_EVENT, 120, records, stale);
+    end
+    e.cycles(e.event_wait(1));
+    pop_log(entries);
+    logged = count_entries(entries, `YNK_EVT_MSG_REJECT, tile);
+    e.reg_read(e.node_reg(tile, `YNK_R_EVENT_LOST), lost, slverr);
+    $display("[%0d] %0d records read over APB, %0d in the log and %0d lost of %0d events",
+             ynk_tb_cycle, records.size(), logged, lost, rounds);
+    foreach (records[index]) begin
+      if (records[index] != reject)
+        e.sb.error($sformatf("tile node record %08h, expected %08h", records[index], reject));
+    end
+    if (records.size() == 0) e.sb.error("no APB read took a record ahead of the fault manager");
+    if (records.size() + logged + lost != rounds)
+      e.sb.error($sformatf("%0d records read, %0d logged and %0d lost of %0d events",
+                           records.size(), logged, lost, rounds));
+
+    // Tile node, records moved into the log
+    $display("[%0d] tile %0d sends %0d messages to itself and the fault manager logs them",
+             ynk_tb_cycle, tile, rounds / 2);
+    for (int round = 0; round < rounds / 2; round++) begin
+      e.send(e.message(tile, `YNK_CLS_C_REQ, tile, 1));
+      while (e.traffic_busy()) e.cycles(1);
+      e.cycles(e.route_wait(0) + e.event_wait(1));
+      e.reg_read(`YNK_G_LOG_COUNT, count, slverr);
+      e.reg_read(e.node_reg(tile, `YNK_R_EVENT), data, slverr);
+      $display("[%0d] LOG_COUNT %0d, EVENT of tile %0d reads %08h", ynk_tb_cycle, count, tile,
+               data);
+      if (count != 1) e.sb.error($sformatf("LOG_COUNT %0d after one event, expected 1", count));
+      if (data != 0)
+        e.sb.error($sformatf("EVENT of tile %0d reads %08h after its record was logged, expected 0",
+                             tile, data));
+      pop_log(entries);
+      if (entries.size() != 1 || entries[0].info[30:24] != tile ||
+          {entries[0].data[27:24], entries[0].data[23:0]} != {reject[4:1], reject[28:5]})
+        e.sb.error($sformatf("log after one event holds %0d entries, first %s", entries.size(),
+                             entries.size() ? show_entry(entries[0]) : "none"));
+    end
+
+    // Target NI node, grant reclaims read over APB
+    $display("[%0d] target NI %0d reclaims grants while its EVENT is read back to back",
+             ynk_tb_cycle, ctrl);
+    records.delete();
+    start_reclaims(ctrl, tile, 800);
+    poll_event(xni, `YNK_X_EVENT, 800, records, stale);
+    stop_reclaims(ctrl);
+    e.cycles(e.event_wait(1));
+    pop_log(entries);
+    $display("[%0d] %0d GRANT_RECLAIM records read over APB and %0d logged", ynk_tb_cycle,
+             records.size(), count_entries(entries, `YNK_EVT_GRANT_RECLAIM, xni));
+    foreach (records[index]) begin
+      if (records[index] != reclaim)
+        e.sb.error($sformatf("target NI node record %08h, expected %08h", records[index], reclaim));
+    end
+    if (records.size() == 0) e.sb.error("no APB read took a GRANT_RECLAIM record");
+
+    // Target NI node, records moved into the log
+    $display("[%0d] target NI %0d reclaims grants and the fault manager logs them", ynk_tb_cycle,
+             ctrl);
+    start_reclaims(ctrl, tile, 820);
+    e.cycles(800);
+    stop_reclaims(ctrl);
+    e.cycles(e.event_wait(1));
+    pop_log(entries);
+    logged = count_entries(entries, `YNK_EVT_GRANT_RECLAIM, xni);
+    e.reg_read(e.node_reg(xni, `YNK_X_EVENT), data, slverr);
+    $display("[%0d] %0d GRANT_RECLAIM records logged, EVENT of target NI %0d reads %08h",
+             ynk_tb_cycle, logged, ctrl, data);
+    if (logged == 0) e.sb.error("no GRANT_RECLAIM record reached the log");
+    if (data != 0)
+      e.sb.error($sformatf("EVENT of target NI %0d reads %08h after its records were logged, expected 0",
+                           ctrl, data));
+    if (stale != 0) e.sb.error($sformatf("%0d EVENT reads with bit 0 clear were not 0", stale));
+    quiet_irq();
+  endtask
