@@ -63,8 +63,6 @@ module ynk_input_route #(
     output wire [`YNK_EVT_CODE_W-1:0] rc_drop_code,
     output wire [                2:0] rc_drop_reason,
     output wire                       rc_bcast,
-    output wire                       rc_bcast_trim,
-    output wire [`YNK_EVT_CODE_W-1:0] rc_bcast_trim_code,
     output wire [      NUM_PORTS-1:0] snoop_set,
 
     // Pick eligibility and requests of every VC
@@ -77,6 +75,8 @@ module ynk_input_route #(
     output reg                              snoop_part,
     output reg                              snoop_set_ok,
     output reg [             NUM_PORTS-1:0] snoop_set_now,
+    output reg                              snoop_trim,
+    output reg                              snoop_trim_part,
     output reg [             NUM_PORTS-1:0] snoop_take
 );
 
@@ -164,8 +164,18 @@ module ynk_input_route #(
   assign rc_drop_code = check_drop_code[PICKED*CODE_W+:CODE_W];
   assign rc_drop_reason = check_drop_reason[PICKED*3+:3];
   assign rc_bcast = check_bcast[PICKED];
-  assign rc_bcast_trim = check_trim[PICKED];
-  assign rc_bcast_trim_code = check_trim_code[PICKED*CODE_W+:CODE_W];
+
+  // Pair each trim flag with its kind, set for PART_DROP
+  /* verilator lint_off UNUSEDSIGNAL */  // only the snoop VC and the arrival are read
+  wire [NUM_CHECK*2-1:0] check_trim_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  generate
+    for (check = 0; check < NUM_CHECK; check = check + 1) begin : g_trim_kind
+      assign check_trim_word[check*2+:2] = {
+        check_trim[check], check_trim_code[check*CODE_W+:CODE_W] == `YNK_EVT_PART_DROP
+      };
+    end
+  endgenerate
 
   // Describe a flit by its request bundle
   function [NQ_W-1:0] bundle_of;
@@ -191,6 +201,8 @@ module ynk_input_route #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NP-1:0] arr_set;
   wire arr_set_ok;
+  wire arr_trim;
+  wire arr_trim_part;
   /* verilator lint_off UNUSEDSIGNAL */  // M is not a port of a 5-port router
   wire [5:0] arr_port_all = arr_req[`YNK_NQ_PORT];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -199,23 +211,31 @@ module ynk_input_route #(
     if (LT_PICK != 0) begin : g_lt_bundle
       reg [NQ_W-1:0] arr_req_reg;
       reg [NP-1:0] arr_set_reg;
+      reg arr_trim_reg;
+      reg arr_trim_part_reg;
       reg arr_drop_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          arr_req_reg  <= {NQ_W{1'b0}};
-          arr_set_reg  <= {NP{1'b0}};
-          arr_drop_reg <= 1'b0;
+          arr_req_reg       <= {NQ_W{1'b0}};
+          arr_set_reg       <= {NP{1'b0}};
+          arr_trim_reg      <= 1'b0;
+          arr_trim_part_reg <= 1'b0;
+          arr_drop_reg      <= 1'b0;
         end else begin
-          arr_req_reg  <= lt_valid ? bundle_of(lt_ctrl) : {NQ_W{1'b0}};
-          arr_set_reg  <= check_set[ARRIVAL*NP+:NP];
-          arr_drop_reg <= check_drop[ARRIVAL];
+          arr_req_reg       <= lt_valid ? bundle_of(lt_ctrl) : {NQ_W{1'b0}};
+          arr_set_reg       <= check_set[ARRIVAL*NP+:NP];
+          arr_trim_reg      <= check_trim_word[ARRIVAL*2+1];
+          arr_trim_part_reg <= check_trim_word[ARRIVAL*2];
+          arr_drop_reg      <= check_drop[ARRIVAL];
         end
       end
 
       assign arr_req = arr_req_reg;
       assign arr_set = arr_set_reg;
       assign arr_set_ok = 1'b1;
+      assign arr_trim = arr_trim_reg;
+      assign arr_trim_part = arr_trim_part_reg;
       assign arr_drop = arr_drop_reg;
     end else begin : g_ni_bundle
       // Let the one-hot port of the NI bundle choose among the per-port
@@ -227,6 +247,8 @@ module ynk_input_route #(
       assign arr_req = s_req;
       assign arr_set = {NP{1'b0}};
       assign arr_set_ok = 1'b0;
+      assign arr_trim = 1'b0;
+      assign arr_trim_part = 1'b0;
     end
   endgenerate
 
@@ -269,6 +291,8 @@ module ynk_input_route #(
   reg [NUM_VC-1:0] stay_head_reg;
   reg [NUM_VC-1:0] stay_bcast_reg;
   reg [NP-1:0] stay_set_reg;
+  reg stay_trim_reg;
+  reg stay_trim_part_reg;
   reg [NUM_VC-1:0] stay_drop_reg;
   reg [NP-1:0] pop_ports_reg;
   reg pop_head_reg;
@@ -284,6 +308,8 @@ module ynk_input_route #(
       stay_head_reg <= {NUM_VC{1'b0}};
       stay_bcast_reg <= {NUM_VC{1'b0}};
       stay_set_reg <= {NP{1'b0}};
+      stay_trim_reg <= 1'b0;
+      stay_trim_part_reg <= 1'b0;
       stay_drop_reg <= {NUM_VC{1'b0}};
       pop_ports_reg <= {NP{1'b0}};
       pop_head_reg <= 1'b0;
@@ -297,6 +323,7 @@ module ynk_input_route #(
       stay_head_reg <= stay_head;
       stay_bcast_reg <= stay_bcast;
       stay_set_reg <= snoop_set;
+      {stay_trim_reg, stay_trim_part_reg} <= check_trim_word[`YNK_CLS_C_SNP*2+:2];
 
       // The unicast drop checks never read the member bit, so an NI reset
       // cannot leave this decision stale. The other bits they read change at
@@ -413,6 +440,8 @@ module ynk_input_route #(
     snoop_part = 1'b0;
     snoop_set_ok = 1'b0;
     snoop_set_now = {NP{1'b0}};
+    snoop_trim = 1'b0;
+    snoop_trim_part = 1'b0;
     snoop_take = {NP{1'b0}};
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
       if (!has_fifo[vc]) begin
@@ -444,13 +473,19 @@ module ynk_input_route #(
       vc_spec[vc] = idle_vcs[vc] && hd_head;
       vc_ports = {NP{1'b0}};
       if (vc_spec[vc] && hd_bcast) begin
+        // Count a port lost to a failed link since the set was registered
+        // as a CONN_DROP trim, as route compute would count it
         if (has_fifo[vc]) begin
-          snoop_set_ok  = snoop_known;
-          snoop_set_now = snoop_left;
-          snoop_part    = snoop_known && snoop_whole;
+          snoop_set_ok    = snoop_known;
+          snoop_set_now   = snoop_left;
+          snoop_part      = snoop_known && snoop_whole;
+          snoop_trim      = stay_trim_reg || ((stay_set_reg & ~set_live) != {NP{1'b0}});
+          snoop_trim_part = stay_trim_part_reg;
         end else begin
-          snoop_set_ok  = arr_set_ok;
-          snoop_set_now = arr_set & set_live;
+          snoop_set_ok    = arr_set_ok;
+          snoop_set_now   = arr_set & set_live;
+          snoop_trim      = arr_trim || ((arr_set & ~set_live) != {NP{1'b0}});
+          snoop_trim_part = arr_trim_part;
         end
 
         // Take every branch with room once the packet is all here, else the

@@ -94,6 +94,8 @@ module ynk_input_unit #(
   localparam [1:0] MODE_BCAST = 2'd2;
   localparam [1:0] MODE_DROP = 2'd3;
 
+  localparam [2:0] REASON_CONN = 3'd3;
+  localparam [2:0] REASON_PART = 3'd4;
   localparam [2:0] REASON_STRAY = 3'd7;
 
   // Per-VC state
@@ -116,6 +118,7 @@ module ynk_input_unit #(
   reg todo_valid_reg;
   reg [COUNT_W-1:0] tails_reg;
   reg [PTR_W-1:0] snoop_rd_reg;
+  reg trim_logged_reg;
 
   wire [NUM_VC-1:0] arr_cls;
   wire arrive_any = s_valid && !close;
@@ -320,8 +323,6 @@ module ynk_input_unit #(
   wire [`YNK_EVT_CODE_W-1:0] rc_drop_code;
   wire [2:0] rc_drop_reason;
   wire rc_bcast;
-  wire rc_bcast_trim;
-  wire [`YNK_EVT_CODE_W-1:0] rc_bcast_trim_code;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound cover points
   wire [NP-1:0] snoop_set;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -332,6 +333,8 @@ module ynk_input_unit #(
   wire snoop_part;
   wire snoop_set_ok;
   wire [NP-1:0] snoop_set_now;
+  wire snoop_trim;
+  wire snoop_trim_part;
   wire [NP-1:0] snoop_take;
   wire [NUM_VC-1:0] popped_now;
 
@@ -345,62 +348,62 @@ module ynk_input_unit #(
       .HAS_M    (HAS_M),
       .LT_PICK  (LT_PICK)
   ) u_route (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .in_port           (in_port),
-      .coord_x           (coord_x),
-      .coord_y           (coord_y),
-      .cfg_route         (cfg_route),
-      .nbr_export        (nbr_export),
-      .link_up           (link_present & ~link_failed),
-      .tile_ni_reset     (tile_ni_reset),
-      .cfg_drain_prio    (cfg_drain_prio),
-      .vc_aged           (vc_aged),
-      .vc_starve         (vc_starve),
-      .lt_valid          (lt_valid),
-      .lt_ctrl           (lt_ctrl),
-      .s_req             (s_req),
-      .s_ctrl            (s_flit[CTRL_W-1:0]),
-      .head_ctrls        (head_ctrls),
-      .sel_ctrl          (sel_ctrl),
-      .behind_ctrl       (behind_ctrl),
-      .behind_fifo       (behind_fifo),
-      .behind_snoop      (behind_snoop),
-      .has_fifo          (has_fifo),
-      .has_flit          (has_flit),
-      .popped_now        (popped_now),
-      .idle_vcs          (idle_vcs),
-      .uni_vcs           (uni_vcs),
-      .bcast_vcs         (bcast_vcs),
-      .out_ports         (out_ports),
-      .pend_ports        (pend_reg),
-      .todo_ports        (todo_reg),
-      .todo_valid        (todo_valid_reg),
-      .snoop_whole       (snoop_whole),
-      .out_credit_ok     (out_credit_ok),
-      .out_pkt_ok        (out_pkt_ok),
-      .out_vc_free       (out_vc_free),
-      .out_tx_ok         (out_tx_ok),
-      .arr_cls           (arr_cls),
-      .arr_drop          (arr_drop),
-      .rc_out_port       (rc_out_port),
-      .rc_la_next        (rc_la_next),
-      .rc_drop_code      (rc_drop_code),
-      .rc_drop_reason    (rc_drop_reason),
-      .rc_bcast          (rc_bcast),
-      .rc_bcast_trim     (rc_bcast_trim),
-      .rc_bcast_trim_code(rc_bcast_trim_code),
-      .snoop_set         (snoop_set),
-      .elig              (elig),
-      .pick_key          (pick_key),
-      .vc_req            (vc_req),
-      .vc_spec           (vc_spec),
-      .vc_drop           (vc_drop),
-      .snoop_acq         (snoop_acq),
-      .snoop_part        (snoop_part),
-      .snoop_set_ok      (snoop_set_ok),
-      .snoop_set_now     (snoop_set_now),
-      .snoop_take        (snoop_take)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_port        (in_port),
+      .coord_x        (coord_x),
+      .coord_y        (coord_y),
+      .cfg_route      (cfg_route),
+      .nbr_export     (nbr_export),
+      .link_up        (link_present & ~link_failed),
+      .tile_ni_reset  (tile_ni_reset),
+      .cfg_drain_prio (cfg_drain_prio),
+      .vc_aged        (vc_aged),
+      .vc_starve      (vc_starve),
+      .lt_valid       (lt_valid),
+      .lt_ctrl        (lt_ctrl),
+      .s_req          (s_req),
+      .s_ctrl         (s_flit[CTRL_W-1:0]),
+      .head_ctrls     (head_ctrls),
+      .sel_ctrl       (sel_ctrl),
+      .behind_ctrl    (behind_ctrl),
+      .behind_fifo    (behind_fifo),
+      .behind_snoop   (behind_snoop),
+      .has_fifo       (has_fifo),
+      .has_flit       (has_flit),
+      .popped_now     (popped_now),
+      .idle_vcs       (idle_vcs),
+      .uni_vcs        (uni_vcs),
+      .bcast_vcs      (bcast_vcs),
+      .out_ports      (out_ports),
+      .pend_ports     (pend_reg),
+      .todo_ports     (todo_reg),
+      .todo_valid     (todo_valid_reg),
+      .snoop_whole    (snoop_whole),
+      .out_credit_ok  (out_credit_ok),
+      .out_pkt_ok     (out_pkt_ok),
+      .out_vc_free    (out_vc_free),
+      .out_tx_ok      (out_tx_ok),
+      .arr_cls        (arr_cls),
+      .arr_drop       (arr_drop),
+      .rc_out_port    (rc_out_port),
+      .rc_la_next     (rc_la_next),
+      .rc_drop_code   (rc_drop_code),
+      .rc_drop_reason (rc_drop_reason),
+      .rc_bcast       (rc_bcast),
+      .snoop_set      (snoop_set),
+      .elig           (elig),
+      .pick_key       (pick_key),
+      .vc_req         (vc_req),
+      .vc_spec        (vc_spec),
+      .vc_drop        (vc_drop),
+      .snoop_acq      (snoop_acq),
+      .snoop_part     (snoop_part),
+      .snoop_set_ok   (snoop_set_ok),
+      .snoop_set_now  (snoop_set_now),
+      .snoop_trim     (snoop_trim),
+      .snoop_trim_part(snoop_trim_part),
+      .snoop_take     (snoop_take)
   );
 
   // Grade the ages of the M_REQ, C_RSP and snoop heads
@@ -504,6 +507,15 @@ module ynk_input_unit #(
   wire crc_cancel = sel_from_arrival && !s_accept;
   assign cancel = crc_cancel || route_drop || kind_stray;
 
+  // Log a trimmed snoop set once per head
+  // The event is raised when the head is first picked with its registered
+  // set, whether it acquires then, later or is consumed with an emptied set,
+  // so the allocator grant stays off the event path.
+  wire trim_event = pick_live && !crc_cancel && kind_bhead && snoop_set_ok && !todo_valid_reg &&
+      !trim_logged_reg && snoop_trim;
+  wire [2:0] trim_reason = snoop_trim_part ? REASON_PART : REASON_CONN;
+  wire [`YNK_EVT_CODE_W-1:0] trim_code = snoop_trim_part ? `YNK_EVT_PART_DROP : `YNK_EVT_CONN_DROP;
+
   // Pop granted, dropped and finished flits
   wire drop_pop = pick_live && !crc_cancel && (kind_drop || route_drop || kind_stray || bcast_empty);
   wire granted = |gnt_out;
@@ -566,6 +578,7 @@ module ynk_input_unit #(
       todo_valid_reg <= 1'b0;
       tails_reg <= {COUNT_W{1'b0}};
       snoop_rd_reg <= {PTR_W{1'b0}};
+      trim_logged_reg <= 1'b0;
     end else begin
       for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
         // Write the arriving flit
@@ -632,6 +645,13 @@ module ynk_input_unit #(
         todo_valid_reg <= 1'b0;
       end
 
+      // Hold the trim as logged until its head acquires or is consumed
+      if (pick_live && pick[`YNK_CLS_C_SNP] && (drop_pop || (kind_bhead && acq_win))) begin
+        trim_logged_reg <= 1'b0;
+      end else if (trim_event) begin
+        trim_logged_reg <= 1'b1;
+      end
+
       // Move the snoop read pointer with the pops, ahead of them while a packet
       // is kept, and back to the front when a group has sent its tail
       if (pick[`YNK_CLS_C_SNP] && bcast_step) begin
@@ -674,15 +694,24 @@ module ynk_input_unit #(
   assign rx_empty = all_empty;
 
   // Register drop events
+  reg [2:0] head_reason;
+  always @(*) begin
+    if (kind_stray) begin
+      head_reason = REASON_STRAY;
+    end else if (kind_bhead) begin
+      head_reason = trim_reason;
+    end else begin
+      head_reason = rc_drop_reason;
+    end
+  end
+
   wire [`YNK_EVT_DATA_W-1:0] head_evt_data;
   assign head_evt_data[`YNK_ED_CLS]  = pick_cls;
   assign head_evt_data[`YNK_ED_PORT] = in_port;
   assign head_evt_data[`YNK_ED_SRC]  = {sel_ctrl[`YNK_RF_SRC_Y], sel_ctrl[`YNK_RF_SRC_X]};
   assign head_evt_data[`YNK_ED_DST]  = {sel_ctrl[`YNK_RF_DST_Y], sel_ctrl[`YNK_RF_DST_X]};
   wire dest_drop = route_drop && (rc_drop_code == `YNK_EVT_DEST_DROP);
-  assign head_evt_data[`YNK_ED_DETAIL] = dest_drop ? 6'd0 : {
-    kind_stray ? REASON_STRAY : rc_drop_reason, sel_ctrl[`YNK_RF_LA_PORT]
-  };
+  assign head_evt_data[`YNK_ED_DETAIL] = dest_drop ? 6'd0 : {head_reason, sel_ctrl[`YNK_RF_LA_PORT]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -700,9 +729,9 @@ module ynk_input_unit #(
           evt_valid <= 1'b1;
           evt_code  <= `YNK_EVT_NOPORT_DROP;
           evt_data  <= head_evt_data;
-        end else if (kind_bhead && !todo_valid_reg && acq_win && rc_bcast_trim) begin
+        end else if (trim_event) begin
           evt_valid <= 1'b1;
-          evt_code  <= rc_bcast_trim_code;
+          evt_code  <= trim_code;
           evt_data  <= head_evt_data;
         end
       end

@@ -194,7 +194,11 @@ module ynk_route_compute #(
   wire [NUM_MESH-1:0] trim_conn = tree_out & ~dom_conn;
   wire [NUM_MESH-1:0] trim_part = tree_out & dom_conn & ~part_equal;
   assign bcast_trim = (|trim_conn) || (|trim_part);
-  assign bcast_trim_code = (|trim_conn) ? `YNK_EVT_CONN_DROP : `YNK_EVT_PART_DROP;
+
+  // Report PART_DROP when ports are trimmed for both reasons. A copy that
+  // would leave its partition is the graver fault, and a failed link that
+  // clears a C bit logs its own LINK_FAIL.
+  assign bcast_trim_code = (|trim_part) ? `YNK_EVT_PART_DROP : `YNK_EVT_CONN_DROP;
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

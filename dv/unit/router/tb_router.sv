@@ -307,6 +307,9 @@ module tb_router;
   flit_t src_q[NP][$];
   flit_t exp_q[NP][NV][NP][$];
   int exp_events[16];
+  int exp_details[int];
+  int got_details[int];
+  bit check_details = 1'b0;
   int lost_events = 0;
   int test_start_errors = 0;
   int test_start_received = 0;
@@ -341,6 +344,12 @@ module tb_router;
     return f;
   endfunction
 
+  // Expect a PART_DROP or CONN_DROP event with detail reason x 8 + LA_PORT
+  function automatic void expect_drop(input int code, input int reason, input logic [2:0] la);
+    exp_events[code]++;
+    exp_details[code*64+reason*8+int'(la)]++;
+  endfunction
+
   // Queue one packet and record what must come out
   task automatic send_packet(
       input int src, input int cls, input int len, input logic [2:0] dx, input logic [2:0] dy,
@@ -363,6 +372,8 @@ module tb_router;
     next = {1'b0, la_in};
 
     if (bcast && cls == `YNK_CLS_C_SNP) begin
+      // Each tree port left out is trimmed with reason 3 (C clear) or 4 (other
+      // partition), and one event per snoop logs PART_DROP if any port has reason 4
       automatic bit trim_conn = 0;
       automatic bit trim_part = 0;
       for (int d = 0; d < NM; d++) begin
@@ -374,8 +385,8 @@ module tb_router;
         end
       end
       if (own[34] && !l_ni_reset && !(sx == OWN_X && sy == OWN_Y)) copies[PL] = 1;
-      if (copies != 0 && trim_conn) exp_events[`YNK_EVT_CONN_DROP]++;
-      else if (copies != 0 && trim_part) exp_events[`YNK_EVT_PART_DROP]++;
+      if (trim_part) expect_drop(`YNK_EVT_PART_DROP, 4, la_in);
+      else if (trim_conn) expect_drop(`YNK_EVT_CONN_DROP, 3, la_in);
     end else if (la_in == 3'd6 || la_in == 3'd7) begin
       drop_code = `YNK_EVT_NOPORT_DROP;
     end else if (la_in < 4 && la_in == src) begin
@@ -390,8 +401,8 @@ module tb_router;
         next = ref_lbdr(nbr_x(la_in), nbr_y(la_in), dx, dy, dm, net_of(nb, cls));
       end
       conn = net_of(own, cls);
-      if (!conn[la_in[1:0]] || !link_present[la_in[1:0]]) drop_code = `YNK_EVT_CONN_DROP;
-      else if (!is_memory(cls) && nb[33:30] != part) drop_code = `YNK_EVT_PART_DROP;
+      if (!conn[la_in[1:0]] || !link_present[la_in[1:0]]) expect_drop(`YNK_EVT_CONN_DROP, 3, la_in);
+      else if (!is_memory(cls) && nb[33:30] != part) expect_drop(`YNK_EVT_PART_DROP, 4, la_in);
       else if (!next[3]) drop_code = `YNK_EVT_NOPORT_DROP;
       else if (next[2:0] == (la_in ^ 2)) drop_code = `YNK_EVT_NOPORT_DROP;
       else copies[la_in] = 1;
@@ -643,6 +654,8 @@ module tb_router;
       $display("ERROR %0d: DEST_DROP with detail %0d", cycle, evt_data[`YNK_ED_DETAIL]);
       errors++;
     end
+    if (rst_n && evt_valid && evt_code inside {`YNK_EVT_PART_DROP, `YNK_EVT_CONN_DROP})
+      got_details[int'(evt_code)*64+int'(evt_data[`YNK_ED_DETAIL])]++;
     if (rst_n && evt_lost) lost_events++;
   end
 
@@ -693,6 +706,9 @@ module tb_router;
       exp_events[c] = 0;
       got_events[c] = 0;
     end
+    exp_details.delete();
+    got_details.delete();
+    check_details = 1'b0;
     lost_events = 0;
     test_start_errors = errors;
     test_start_received = received;
@@ -756,6 +772,24 @@ module tb_router;
         $display("ERROR: %s %0d events expected, %0d seen and %0d counted lost", name, exp_total,
                  got_total, lost_events);
         errors++;
+      end
+    end
+
+    // Compare the PART_DROP and CONN_DROP details where the test asks for it
+    if (check_details && !events_free && lost_events == 0) begin
+      foreach (exp_details[key]) begin
+        if (!got_details.exists(key) || got_details[key] != exp_details[key]) begin
+          $display("ERROR: %s event code %0d detail %0d: %0d expected, %0d seen", name, key / 64,
+                   key % 64, exp_details[key], got_details.exists(key) ? got_details[key] : 0);
+          errors++;
+        end
+      end
+      foreach (got_details[key]) begin
+        if (!exp_details.exists(key)) begin
+          $display("ERROR: %s event code %0d detail %0d: none expected, %0d seen", name, key / 64,
+                   key % 64, got_details[key]);
+          errors++;
+        end
       end
     end
     if (idle !== {NV{1'b1}}) begin
