@@ -50,7 +50,10 @@ bind ynk_input_unit ynk_router_input_chk #(
     .req_out         (req_out),
     .cancel          (cancel),
     .credit_valid    (credit_valid),
-    .counts          (vc_count_reg)
+    .counts          (vc_count_reg),
+    .evt_valid       (evt_valid),
+    .evt_code        (evt_code),
+    .evt_data        (evt_data)
 );
 
 bind ynk_output_unit ynk_router_output_chk #(

@@ -21,7 +21,10 @@ module ynk_router_input_chk #(
     input logic [NUM_PORTS-1:0] req_out,
     input logic cancel,
     input logic credit_valid,
-    input logic [$clog2(VC_DEPTH+1)*`YNK_NUM_VC-1:0] counts
+    input logic [$clog2(VC_DEPTH+1)*`YNK_NUM_VC-1:0] counts,
+    input logic evt_valid,
+    input logic [`YNK_EVT_CODE_W-1:0] evt_code,
+    input logic [`YNK_EVT_DATA_W-1:0] evt_data
 );
 
   localparam int NUM_VC = `YNK_NUM_VC;
@@ -91,5 +94,18 @@ module ynk_router_input_chk #(
   a_credit_on_pop :
   assert property (@(posedge clk) disable iff (!rst_n) credit_valid == (pop && !sel_synth))
   else $error("credit return does not match the pop");
+
+  // Partition and connectivity drops carry reasons 4 and 3 in their detail
+  wire [5:0] evt_detail = evt_data[`YNK_ED_DETAIL];
+
+  a_part_drop_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && evt_code == `YNK_EVT_PART_DROP |-> evt_detail[5:3] == 3'd4)
+  else $error("PART_DROP with detail %0d", evt_detail);
+
+  a_conn_drop_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && evt_code == `YNK_EVT_CONN_DROP |-> evt_detail[5:3] == 3'd3)
+  else $error("CONN_DROP with detail %0d", evt_detail);
 
 endmodule

@@ -776,7 +776,11 @@ module tb_router;
     end
 
     // Compare the PART_DROP and CONN_DROP details where the test asks for it
-    if (check_details && !events_free && lost_events == 0) begin
+    if (check_details && lost_events != 0) begin
+      $display("ERROR: %s lost %0d events, so their details cannot be compared", name,
+               lost_events);
+      errors++;
+    end else if (check_details && !events_free) begin
       foreach (exp_details[key]) begin
         if (!got_details.exists(key) || got_details[key] != exp_details[key]) begin
           $display("ERROR: %s event code %0d detail %0d: %0d expected, %0d seen", name, key / 64,

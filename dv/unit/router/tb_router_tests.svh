@@ -89,6 +89,7 @@
 
     // Tree edges into another partition or over a cleared C bit are trimmed
     reset_all();
+    check_details = 1'b1;
     nbr_export[0*RX_W+30+:4] = 4'd2;
     cfg_route[15+2] = 1'b0;
     for (int k = 0; k < 4; k++) begin
@@ -96,6 +97,140 @@
       send_packet(PL, `YNK_CLS_C_SNP, 1, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0);
     end
     finish_test("broadcast_trimmed");
+    configure_default();
+  endtask
+
+  // Trimmed snoop sets log PART_DROP (detail 4 x 8 + LA_PORT) or CONN_DROP
+  // (3 x 8 + LA_PORT) once per head, also when no port is left
+  task automatic test_snoop_trim_events();
+    logic [RX_W-1:0] nb;
+    int copies;
+
+    // Space the emptied snoops so that every event finds its slot free
+    localparam int GAP = 12;
+
+    // Tree port E leads into partition 1, the rest of the set remains
+    reset_all();
+    configure_default();
+    check_details = 1'b1;
+    drain_pct = 25;
+    nbr_export[`YNK_DIR_E*RX_W+30+:4] = 4'd1;
+    for (int k = 0; k < 6; k++) begin
+      send_packet(PL, `YNK_CLS_C_SNP, 1 + k % 3, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7);
+      send_packet(`YNK_PORT_W, `YNK_CLS_C_SNP, 1 + k % 2, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7,
+                  3'd2, 3'd3);
+    end
+    finish_test("snoop_trim_part_detail", 40000);
+
+    // Tree port W has its DOM C bit clear, the rest of the set remains
+    reset_all();
+    configure_default();
+    check_details = 1'b1;
+    drain_pct = 25;
+    cfg_route[15+`YNK_DIR_W] = 1'b0;
+    for (int k = 0; k < 6; k++) begin
+      send_packet(PL, `YNK_CLS_C_SNP, 1 + k % 3, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7);
+      send_packet(`YNK_PORT_E, `YNK_CLS_C_SNP, 1 + k % 2, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7,
+                  3'd4, 3'd3);
+    end
+    finish_test("snoop_trim_conn_detail", 40000);
+
+    // Tree port E only, into partition 1, and no member copy: the set empties
+    reset_all();
+    configure_default();
+    check_details = 1'b1;
+    cfg_route[`YNK_RX_TREE] = 4'b0010;
+    cfg_route[`YNK_RX_MEMBER] = 1'b0;
+    nbr_export[`YNK_DIR_E*RX_W+30+:4] = 4'd1;
+    for (int k = 0; k < 3; k++) begin
+      send_packet(PL, `YNK_CLS_C_SNP, 1 + k, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7);
+      repeat (GAP) @(posedge clk);
+      send_packet(`YNK_PORT_W, `YNK_CLS_C_SNP, 1 + k, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7, 3'd2,
+                  3'd3);
+      repeat (GAP) @(posedge clk);
+      send_packet(`YNK_PORT_N, `YNK_CLS_C_SNP, 1, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd0, 3'd3, 3'd4);
+      repeat (GAP) @(posedge clk);
+    end
+    copies = 0;
+    for (int o = 0; o < NP; o++)
+      for (int v = 0; v < NV; v++) for (int s = 0; s < NP; s++) copies += exp_q[o][v][s].size();
+    if (exp_events[`YNK_EVT_PART_DROP] != 9 || copies != 0) begin
+      $display("ERROR: reference expects 9 partition drops and no copies, %0d copies due", copies);
+      errors++;
+    end
+    finish_test("snoop_trim_emptied_part");
+
+    // Tree port W only, with its DOM C bit clear: the set empties
+    reset_all();
+    configure_default();
+    check_details = 1'b1;
+    cfg_route[`YNK_RX_TREE] = 4'b1000;
+    cfg_route[`YNK_RX_MEMBER] = 1'b0;
+    cfg_route[15+`YNK_DIR_W] = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      send_packet(PL, `YNK_CLS_C_SNP, 1 + k, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7);
+      repeat (GAP) @(posedge clk);
+      send_packet(`YNK_PORT_E, `YNK_CLS_C_SNP, 1 + k, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7, 3'd4,
+                  3'd3);
+      repeat (GAP) @(posedge clk);
+      send_packet(`YNK_PORT_S, `YNK_CLS_C_SNP, 2, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd2, 3'd3, 3'd2);
+      repeat (GAP) @(posedge clk);
+    end
+    if (exp_events[`YNK_EVT_CONN_DROP] != 9) begin
+      $display("ERROR: reference expects 9 connectivity drops");
+      errors++;
+    end
+    finish_test("snoop_trim_emptied_conn");
+
+    // Both kinds of trim on one head log PART_DROP
+    reset_all();
+    configure_default();
+    check_details = 1'b1;
+    cfg_route[`YNK_RX_TREE] = 4'b1010;
+    cfg_route[15+`YNK_DIR_W] = 1'b0;
+    nbr_export[`YNK_DIR_E*RX_W+30+:4] = 4'd1;
+    for (int k = 0; k < 3; k++) begin
+      send_packet(PL, `YNK_CLS_C_SNP, 1 + k, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7);
+      repeat (GAP) @(posedge clk);
+      send_packet(`YNK_PORT_N, `YNK_CLS_C_SNP, 2, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7, 3'd3, 3'd4);
+      repeat (GAP) @(posedge clk);
+    end
+    if (exp_events[`YNK_EVT_PART_DROP] != 6 || exp_events[`YNK_EVT_CONN_DROP] != 0) begin
+      $display("ERROR: reference expects 6 partition drops");
+      errors++;
+    end
+    finish_test("snoop_trim_both_part_first");
+
+    // A set that is empty before any trim logs nothing, even when the input
+    // port is a tree port into another partition
+    reset_all();
+    configure_default();
+    check_details = 1'b1;
+    cfg_route[`YNK_RX_MEMBER] = 1'b0;
+    cfg_route[`YNK_RX_TREE] = 4'b1000;
+    nb = nbr_export[`YNK_DIR_W*RX_W+:RX_W];
+    nb[`YNK_RX_PART] = 4'd1;
+    nbr_export[`YNK_DIR_W*RX_W+:RX_W] = nb;
+    for (int k = 0; k < 3; k++) begin
+      send_packet(`YNK_PORT_W, `YNK_CLS_C_SNP, 1 + k, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7, 3'd2,
+                  3'd3);
+    end
+    finish_test("snoop_empty_set_silent_input");
+
+    reset_all();
+    configure_default();
+    check_details = 1'b1;
+    cfg_route[`YNK_RX_MEMBER] = 1'b0;
+    cfg_route[`YNK_RX_TREE] = 4'b0000;
+    for (int k = 0; k < 3; k++) begin
+      send_packet(PL, `YNK_CLS_C_SNP, 1 + k, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7);
+      send_packet(`YNK_PORT_E, `YNK_CLS_C_SNP, 2, 3'd0, 3'd0, 1'b0, 4'd0, 1'b1, 3'd7, 3'd4, 3'd3);
+    end
+    if (exp_events.sum() != 0) begin
+      $display("ERROR: reference expects no event");
+      errors++;
+    end
+    finish_test("snoop_empty_set_silent_tree");
     configure_default();
   endtask
 
@@ -1597,6 +1732,7 @@
     test_stream_packets(3, `YNK_CLS_C_RSP, 1);
     test_routing();
     test_broadcast();
+    test_snoop_trim_events();
     test_drops();
     test_drops_north();
     test_mrsp_bundle();
