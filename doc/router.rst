@@ -348,11 +348,14 @@ Broadcasts
 A snoop (class C_SNP with ``BCAST`` set) is copied to the router's own tree
 ports minus the input port, plus L when the tile is a member and not the
 source. Tree ports whose C bit is clear, or whose neighbour is in another
-partition, are left out of the set. The head then logs one event as for a
-unicast, CONN_DROP (reason 3) when a C bit removed a port and PART_DROP
-(reason 4) otherwise, with the snoop's ``LA_PORT`` in the detail. This holds
-also when the trim leaves the set empty. A snoop whose set is empty before
-any trim is consumed without an event.
+partition, are left out of the set, and the head logs one event as for a
+unicast, with the snoop's ``LA_PORT`` in the detail. A port whose C bit is
+clear counts as CONN_DROP (reason 3), and a port into another partition with
+its C bit set as PART_DROP (reason 4). When ports are left out for both
+reasons, the head logs PART_DROP. A port whose link fails while the head
+waits is left out as CONN_DROP. The event is raised once per head, also when
+the trim leaves the set empty. A snoop whose set is empty before any trim is
+consumed without an event.
 
 Each port of the set is a branch of the broadcast. A head takes the snoop VC
 of a port for its branch only when that VC is free and has credits for a whole
