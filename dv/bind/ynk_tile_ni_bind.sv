@@ -11,6 +11,8 @@ bind ynk_tile_ni ynk_tile_ni_chk #(
     .s_axi_ready({s_axi_arready, s_axi_wready, s_axi_awready}),
     .m_tvalid({m_crsp_tvalid, m_csnp_tvalid, m_creq_tvalid}),
     .m_tready({m_crsp_tready, m_csnp_tready, m_creq_tready}),
+    .m_tlast({m_crsp_tlast, m_csnp_tlast, m_creq_tlast}),
+    .s_axi_rlast(s_axi_rlast),
     .m_tbeat({
       m_crsp_tdata,
       m_crsp_tkeep,

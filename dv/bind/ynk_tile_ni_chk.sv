@@ -16,6 +16,9 @@ module ynk_tile_ni_chk #(
     // Tile master streams, whole beat packed per stream
     input logic [2:0] m_tvalid,
     input logic [2:0] m_tready,
+    // Last bits of the tile master streams and of the AXI R channel
+    input logic [2:0] m_tlast,
+    input logic s_axi_rlast,
     input logic [3*(DATA_WIDTH+DATA_WIDTH/8+1+`YNK_TID_W+`YNK_TILE_W+`YNK_TUSER_W)-1:0] m_tbeat,
     // Router port
     input logic m_rtr_valid,
@@ -62,6 +65,11 @@ module ynk_tile_ni_chk #(
   a_no_flit_in_reset :
   assert property (@(posedge clk) !ni_rst_n |-> (m_tvalid == 3'b000))
   else $error("transfer offered during reset");
+
+  // Every last output is low in reset, in the same cycle as the valids
+  a_no_last_in_reset :
+  assert property (@(posedge clk) !ni_rst_n |-> (m_tlast == 3'b000) && !s_axi_rlast)
+  else $error("TLAST or RLAST high during reset");
 
   a_no_router_flit_in_reset :
   assert property (@(posedge clk) !ni_rst_n && $past(!ni_rst_n) |-> !m_rtr_valid)

@@ -101,6 +101,11 @@ module ynk_tni_axi_chk #(
   assert property (@(posedge clk)
       !rst_n |-> !awready && !wready && !arready && !mrsp_ready && !bvalid && !rvalid);
 
+  // RLAST is low in reset like RVALID, although the R queue storage that holds it is not reset
+  a_no_last_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !rlast)
+  else $error("RLAST high during reset");
+
   // Intake order covers every queued address, and its head names a waiting one
   a_intake_order_count :
   assert property (@(posedge clk) disable iff (!rst_n)

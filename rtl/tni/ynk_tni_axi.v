@@ -119,13 +119,15 @@ module ynk_tni_axi #(
   wire ports_open = init_done && rst_n;
 
   // Close every port while in reset, since the readies and valids come from
-  // registers that hold their old value in the first reset cycle
+  // registers that hold their old value in the first reset cycle. RLAST comes from
+  // the R queue storage, which is never reset, and is masked in the same way.
   wire aw_ready_core;
   wire ar_ready_core;
   wire w_ready_core;
   wire mrsp_ready_core;
   wire b_valid_core;
   wire r_valid_core;
+  wire r_last_core;
 
   assign s_axi_awready = aw_ready_core & rst_n;
   assign s_axi_arready = ar_ready_core & rst_n;
@@ -133,6 +135,7 @@ module ynk_tni_axi #(
   assign s_mrsp_ready  = mrsp_ready_core & rst_n;
   assign s_axi_bvalid  = b_valid_core & rst_n;
   assign s_axi_rvalid  = r_valid_core & rst_n;
+  assign s_axi_rlast   = r_last_core & rst_n;
 
   // Address intake and checks
   wire                    burst_valid;
@@ -663,7 +666,7 @@ module ynk_tni_axi #(
       .m_r_id       (s_axi_rid),
       .m_r_data     (s_axi_rdata),
       .m_r_resp     (s_axi_rresp),
-      .m_r_last     (s_axi_rlast)
+      .m_r_last     (r_last_core)
   );
 
   // Event register, a dropped response wins and the timeout scan waits for it

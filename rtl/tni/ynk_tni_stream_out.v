@@ -249,10 +249,11 @@ module ynk_tni_stream_out #(
     end
   end
 
+  // Valid and last are masked in the first reset cycle, before their flops clear
   assign m_tvalid = out_valid_reg && rst_n;
   assign m_tdata = out_data_reg;
   assign m_tkeep = out_keep_reg;
-  assign m_tlast = out_last_reg;
+  assign m_tlast = out_last_reg && rst_n;
   assign m_tid = out_tid_reg;
   assign m_tdest = out_tdest_reg;
   assign m_tuser = out_tuser_reg;

@@ -758,6 +758,15 @@ module tb_tni_axi;
     end
   end
 
+  // RLAST is low in every reset cycle, from the first one on, like RVALID
+  int rlast_in_reset = 0;
+  always @(negedge clk) begin
+    if (!rst_n && rlast !== 1'b0) begin
+      rlast_in_reset++;
+      error($sformatf("RLAST %b during reset", rlast));
+    end
+  end
+
   // Wait until every response is back
   task automatic drain(int limit = 20000);
     int waited = 0;

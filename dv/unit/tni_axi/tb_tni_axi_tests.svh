@@ -554,6 +554,25 @@
     finish_test("reset");
   endtask
 
+  // Two single-beat reads leave RLAST high in both slots of the R queue, whose storage is
+  // not reset. RLAST must still be low in every cycle of the reset that follows.
+  task automatic t_reset_last();
+    int high_start;
+    $display("reset last: RLAST low through a reset after single-beat reads");
+    tgt_mem = ref_mem;
+    axi_read(4, MEM_BASE + 40'h5000, 0, MAXS, 1);
+    axi_read(5, MEM_BASE + 40'h5040, 0, MAXS, 1);
+    drain();
+    if (rlast !== 1'b1) error("RLAST of the last beat is not left on the port, so the reset shows nothing");
+    high_start = rlast_in_reset;
+    do_reset();
+    if (rlast_in_reset != high_start)
+      error($sformatf("RLAST high in %0d cycles of a 4-cycle reset", rlast_in_reset - high_start));
+    axi_read(4, MEM_BASE + 40'h5000, 0, MAXS, 1);
+    drain();
+    finish_test("reset last");
+  endtask
+
   // A response from before a reset never completes the entry that reuses its tag
   task automatic t_reset_epoch();
     req_t old_rsp;
@@ -849,4 +868,5 @@
     t_random("retry storm", 300, 20, 30, 50, 0);
     t_reset();
     t_reset_epoch();
+    t_reset_last();
   endtask
