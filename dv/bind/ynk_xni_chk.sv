@@ -118,6 +118,13 @@ module ynk_xni_chk #(
   assert property (@(posedge clk) disable iff (!rst_int_n)
       wvalid && !wready |=> wvalid && $stable(wlast));
 
+  // WLAST is low from the first reset edge on, like WVALID, whose flops clear there
+  logic reset_held_reg = 1'b0;
+  always @(posedge clk) reset_held_reg <= !rst_int_n;
+  a_no_last_in_reset :
+  assert property (@(posedge clk) !rst_int_n && reset_held_reg |-> !wlast)
+  else $error("WLAST high during reset");
+
   // Bursts stay inside one line of two data flits
   localparam int LINE_BYTES = DATA_WIDTH / 4;
   function automatic int burst_end(int offset, logic [7:0] len, logic [2:0] size);

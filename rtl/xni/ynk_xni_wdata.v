@@ -156,13 +156,15 @@ module ynk_xni_wdata #(
       .rd_data(row_high)
   );
 
-  // W channel register
+  // W channel register, WLAST reset with WVALID
   wire [ROW_WIDTH-1:0] stage_row = stage_half_reg ? row_high : row_low;
   always @(posedge clk) begin
     if (!rst_n) begin
       m_axi_wvalid <= 1'b0;
+      m_axi_wlast  <= 1'b0;
     end else if (stage_move) begin
       m_axi_wvalid <= 1'b1;
+      m_axi_wlast  <= stage_last_reg;
     end else if (m_axi_wready) begin
       m_axi_wvalid <= 1'b0;
     end
@@ -172,7 +174,6 @@ module ynk_xni_wdata #(
     if (stage_move) begin
       m_axi_wdata <= stage_row[DATA_WIDTH-1:0];
       m_axi_wstrb <= stage_row[DATA_WIDTH+:HALF_BYTES] & stage_lanes_reg;
-      m_axi_wlast <= stage_last_reg;
     end
   end
 

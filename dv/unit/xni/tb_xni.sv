@@ -899,6 +899,7 @@ module tb_xni #(
     if (ni_reset && ni_reset_prev) begin
       check(!awvalid && !arvalid && !wvalid && !m_rtr_valid && !rready && !bready &&
             m_rtr_credit == 0, "activity while in reset");
+      check(!wlast, "WLAST high while in reset");
     end
     ni_reset_prev = ni_reset;
   end
@@ -1832,6 +1833,37 @@ module tb_xni #(
     finish_test("grant_losses");
   endtask
 
+  // A write leaves WLAST of its last beat in the W register, whose payload is not reset.
+  // WLAST must be low from the first edge of a controller reset and of a block reset on,
+  // like WVALID.
+  task automatic test_reset_last();
+    int high;
+    $display("test reset_last: WLAST low through a controller and a block reset after a write");
+    for (int block = 0; block < 2; block++) begin
+      void'(new_request(12, 1'b1, 64'h7100_0000 + 64 * block, MAX_SIZE, 1));
+      send_request(next_req_id - 1, 1'b0);
+      wait_drain(2000, "write before the reset");
+      check(wlast === 1'b1, "WLAST of the last beat is not left on the port, so the reset shows nothing");
+      if (block != 0) rst_n = 1'b0;
+      else ctrl_rst_n = 1'b0;
+      high = 0;
+      for (int k = 0; k < 4; k++) begin
+        wait_cycles(1);
+        if (wlast !== 1'b0) high++;
+      end
+      check(high == 0, $sformatf("WLAST high in %0d of the first 4 cycles of a %s reset", high,
+                                 (block != 0) ? string'("block") : string'("controller")));
+      rst_n = 1'b1;
+      ctrl_rst_n = 1'b1;
+      wait_cycles(5);
+    end
+    // The NI serves requests after both resets
+    void'(new_request(12, 1'b0, 64'h7100_0000, MAX_SIZE, 1));
+    send_request(next_req_id - 1, 1'b0);
+    wait_drain(2000, "read after the resets");
+    finish_test("reset_last");
+  endtask
+
   initial begin
     void'($urandom(32'h5eed_0001));
     $display("target NI with %0d entries, %0d-flit buffers and %0d-byte lines", XNI_ENTRIES,
@@ -1863,6 +1895,7 @@ module tb_xni #(
     test_grant_order();
     test_grant_oldest();
     test_grant_losses();
+    test_reset_last();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
