@@ -163,9 +163,10 @@ export DESIGN_NICKNAME = pnr_$(PNR_TOP)
 # every VC in the same cycle, which a 1R1W macro cannot do.
 export SYNTH_MEMORY_MAX_BITS = 16384
 
-# Repair hold with 10 ps to spare, because detailed routing can take back a
-# picosecond of the hold slack that repair leaves at BC.
-export HOLD_SLACK_MARGIN = 10
+# Repair hold with 2 ps to spare, because detailed routing can take back
+# part of a picosecond of the hold slack that repair leaves at BC. A 10 ps
+# margin runs the link transmitter out of hold buffers in clock tree repair.
+export HOLD_SLACK_MARGIN = 2
 
 # Record per-corner slack and power for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr/corners.tcl
