@@ -424,8 +424,7 @@ Tests
        cycles from power-up, and after one-beat reads and a write it holds
        ``tile_rst_n`` and ``ctrl_rst_n`` low together, then each alone and
        then ``rst_n``, with accesses waiting as each ends. The harness
-       asserts this in every test, but until the design holds these outputs
-       low only this test, or a run with ``+last_strict``, fails on them.
+       asserts the same in every test.
      - 2x2, 8x8
    * - ``epoch_short_reset``
      - The reset epoch of one tile (STATUS bits 14:11) is advanced to 1 by

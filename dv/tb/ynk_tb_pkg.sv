@@ -20,20 +20,6 @@ package ynk_tb_pkg;
     ynk_tb_port_shown[what] = 1;
   endfunction
 
-  // Last outputs held high in reset are a known issue of the design, so only reset_last and
-  // runs with +last_strict fail on them, and other tests report them
-  bit ynk_tb_last_strict;
-  int ynk_tb_last_faults;
-
-  function automatic void ynk_tb_last_fault(string what);
-    if (ynk_tb_last_strict) begin
-      ynk_tb_port_fault(what);
-      return;
-    end
-    if (ynk_tb_last_faults == 0) $display("[%0d] known issue, not judged here: %s", ynk_tb_cycle, what);
-    ynk_tb_last_faults++;
-  endfunction
-
   // Bus handles, filled by the harness
   virtual ynk_axi_if ynk_tile_axi_vif[64];
   virtual ynk_axi_if ynk_ctrl_axi_vif[8];

@@ -220,7 +220,7 @@ module ynk_tb_top #(
       assert property (@(posedge clk) top_held || tile_quiet[i] |-> !s_axi_rlast[i] &&
           !m_creq_tlast[i] && !m_csnp_tlast[i] && !m_crsp_tlast[i])
       else
-        ynk_tb_last_fault($sformatf("tile %0d in %0s: RLAST %0d, TLAST of C_REQ %0d, C_SNP %0d, C_RSP %0d",
+        ynk_tb_port_fault($sformatf("tile %0d in %0s: RLAST %0d, TLAST of C_REQ %0d, C_SNP %0d, C_RSP %0d",
                                     i, top_held ? "rst_n" : "tile_rst_n", s_axi_rlast[i],
                                     m_creq_tlast[i], m_csnp_tlast[i], m_crsp_tlast[i]));
 
@@ -314,7 +314,7 @@ module ynk_tb_top #(
       a_last_in_reset :
       assert property (@(posedge clk) top_held || ctrl_quiet[i] |-> !m_axi_wlast[i])
       else
-        ynk_tb_last_fault($sformatf("controller %0d in %0s: WLAST high", i,
+        ynk_tb_port_fault($sformatf("controller %0d in %0s: WLAST high", i,
                                     top_held ? "rst_n" : "ctrl_rst_n"));
 
       a_ready_in_reset :
@@ -509,7 +509,6 @@ module ynk_tb_top #(
     ctl.fuse_disable = '0;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    ynk_tb_last_strict = name == "reset_last" || $test$plusargs("last_strict");
     void'($value$plusargs("max_cycles=%d", ynk_tb_limit));
     void'($urandom(seed));
     #1;
@@ -534,9 +533,6 @@ module ynk_tb_top #(
              environment.sb.bursts_checked, environment.sb.msgs_checked);
     if (ynk_tb_port_faults != 0)
       $display("[%0d] %0d port assertion failures in reset", ynk_tb_cycle, ynk_tb_port_faults);
-    if (ynk_tb_last_faults != 0)
-      $display("[%0d] known issue: a last output high in reset at %0d edges, not judged in this test",
-               ynk_tb_cycle, ynk_tb_last_faults);
     if (environment.sb.errors + ynk_tb_port_faults == 0) $display("PASS: %s", name);
     else $display("FAIL: %s (%0d errors)", name, environment.sb.errors + ynk_tb_port_faults);
     $finish;

@@ -120,7 +120,8 @@ module ynk_tni_axi #(
 
   // Close every port while in reset, since the readies and valids come from
   // registers that hold their old value in the first reset cycle. RLAST comes from
-  // the R queue storage, which is never reset, and is masked in the same way.
+  // the R queue storage, which is never reset, so it is also masked by RVALID to
+  // stay low after the reset ends.
   wire aw_ready_core;
   wire ar_ready_core;
   wire w_ready_core;
@@ -135,7 +136,7 @@ module ynk_tni_axi #(
   assign s_mrsp_ready  = mrsp_ready_core & rst_n;
   assign s_axi_bvalid  = b_valid_core & rst_n;
   assign s_axi_rvalid  = r_valid_core & rst_n;
-  assign s_axi_rlast   = r_last_core & rst_n;
+  assign s_axi_rlast   = r_last_core & r_valid_core & rst_n;
 
   // Address intake and checks
   wire                    burst_valid;
