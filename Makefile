@@ -128,7 +128,8 @@ test-mesh:
 	@$(SUITE) mesh -- bash -c "peak=\$$($(MESH_PEAK) 4x4) && echo \"busiest channel \$$peak\" \
 	  && $(MESH_RUN) $(addprefix -MAKEFLAGS ,$(QUICK_OPT)) -GMESH_X=4 -GMESH_Y=4 -Mdir $(BUILD)/mesh4 -o tb_mesh \
 	  > $(BUILD)/mesh4.log 2>&1 && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 \$$peak \
-	  && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000 \$$peak"
+	  && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 +test=noise +ynk_flit_err=10000 +ynk_sb_err=10000 \$$peak \
+	  && $(BUILD)/mesh4/tb_mesh +verilator+seed+1 +test=snoop_trim"
 
 test-cfg:
 	@rm -f $(COVER_DATA)/cfg.dat

@@ -404,13 +404,29 @@ module tb_mesh #(
     end
   end
 
+  // Logged events, kept while a test expects them
+  typedef struct {
+    int router;
+    int code;
+    logic [`YNK_EVT_DATA_W-1:0] data;
+  } seen_event_t;
+
+  bit events_expected = 1'b0;
+  seen_event_t seen_events[$];
+  int lost_events[T];
+
   // Faults and events are errors in a healthy mesh
   always @(posedge clk) begin
     if (rst_n && link_failed != '0) error("a link failed");
-    for (int t = 0; t < T; t++)
-    if (rst_n && evt_valid[t])
-      error($sformatf("router %0d logged event %0d", t, evt_code[t*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W]
-            ));
+    for (int t = 0; t < T; t++) begin
+      if (rst_n && evt_valid[t] && events_expected)
+        seen_events.push_back('{t, int'(evt_code[t*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W]),
+                                evt_data[t*`YNK_EVT_DATA_W+:`YNK_EVT_DATA_W]});
+      else if (rst_n && evt_valid[t])
+        error($sformatf("router %0d logged event %0d", t,
+                        evt_code[t*`YNK_EVT_CODE_W+:`YNK_EVT_CODE_W]));
+      if (rst_n && evt_lost[t] && events_expected) lost_events[t]++;
+    end
   end
 
   // Helpers
@@ -430,6 +446,9 @@ module tb_mesh #(
     window_end = 0;
     bcast_enable = 1'b0;
     eject_stall_percent = 0;
+    events_expected = 1'b0;
+    seen_events.delete();
+    for (int t = 0; t < T; t++) lost_events[t] = 0;
     expect_q.delete();
     for (int e = 0; e < E; e++) packet_q[e].delete();
     latency_sum.delete();
@@ -540,6 +559,314 @@ module tb_mesh #(
     wait_delivered(20000);
     $display("  every copy delivered %0d cycles after the snoops were queued", cycle - first);
     finish_test("snoop_flood", start);
+  endtask
+
+  // Two partitions split at MESH_X/2. Each is spanned by its part of row 0 and every one of its
+  // columns, a BFS tree from its corner on row 0.
+  localparam int SPLIT = MESH_X / 2;
+
+  typedef struct {
+    int router;
+    int code;
+    int port;
+    int src;
+    int reason;
+    int la_port;
+  } trim_event_t;
+
+  int model_copies[T];
+  trim_event_t model_trims[$];
+  int trim_expected[T];
+  int trim_logged[T];
+  int trim_unexpected[T];
+  int trim_lost[T];
+
+  function automatic int node(int x, int y);
+    return y * MESH_X + x;
+  endfunction
+
+  function automatic string place(int t);
+    return $sformatf("(%0d,%0d)", t % MESH_X, t / MESH_X);
+  endfunction
+
+  function automatic logic [RX_W-1:0] split_route(int x, int y);
+    logic [RX_W-1:0] route = default_route(x, y);
+    int low = (x < SPLIT) ? 0 : SPLIT;
+    int high = (x < SPLIT) ? SPLIT - 1 : MESH_X - 1;
+    route[`YNK_RX_PART] = (x < SPLIT) ? 4'd0 : 4'd1;
+    route[`YNK_RX_TREE] = {y == 0 && x > low, y > 0, y == 0 && x < high, y < MESH_Y - 1};
+    return route;
+  endfunction
+
+  task automatic load_routes(bit split);
+    for (int y = 0; y < MESH_Y; y++)
+    for (int x = 0; x < MESH_X; x++)
+    cfg_route[node(x, y)*RX_W+:RX_W] = split ? split_route(x, y) : default_route(x, y);
+  endtask
+
+  function automatic logic [RX_W-1:0] route_of(int t);
+    return cfg_route[t*RX_W+:RX_W];
+  endfunction
+
+  // Replace one router's tree bits and clear some of its DOM C bits
+  task automatic set_tree(int x, int y, logic [3:0] tree, logic [3:0] conn_clear);
+    logic [RX_W-1:0] route = route_of(node(x, y));
+    logic [`YNK_NR_W-1:0] dom = route[`YNK_RX_DOM];
+    dom[`YNK_NR_C] = dom[`YNK_NR_C] & ~conn_clear;
+    route[`YNK_RX_DOM] = dom;
+    route[`YNK_RX_TREE] = tree;
+    cfg_route[node(x, y)*RX_W+:RX_W] = route;
+  endtask
+
+  task automatic set_member(int x, int y, bit member);
+    logic [RX_W-1:0] route = route_of(node(x, y));
+    route[`YNK_RX_MEMBER] = member;
+    cfg_route[node(x, y)*RX_W+:RX_W] = route;
+  endtask
+
+  function automatic int neighbour(int t, int port);
+    int x = t % MESH_X;
+    int y = t / MESH_X;
+    case (port)
+      `YNK_PORT_N: y++;
+      `YNK_PORT_E: x++;
+      `YNK_PORT_S: y--;
+      default: x--;
+    endcase
+    if (x < 0 || x >= MESH_X || y < 0 || y >= MESH_Y) return -1;
+    return node(x, y);
+  endfunction
+
+  // Tile field of event data, {y, x} with three bits each
+  function automatic int tile_field(int t);
+    return (t / MESH_X) * 8 + t % MESH_X;
+  endfunction
+
+  // Follow one snoop along the configured tree bits, as the broadcast rules replicate it. A tree
+  // port through a clear DOM C bit is trimmed with reason 3, one into another partition with
+  // reason 4, and the head logs one event at each router that trimmed a port. Only a snoop
+  // from the tile NI has a known LA_PORT (NONE), so the port of a forwarded copy is not checked.
+  task automatic snoop_model(int src);
+    int router_q[$];
+    int port_q[$];
+    int steps = 0;
+    logic [3:0] part = route_of(src)[`YNK_RX_PART];
+    for (int t = 0; t < T; t++) model_copies[t] = 0;
+    router_q.push_back(src);
+    port_q.push_back(`YNK_PORT_L);
+    while (router_q.size() > 0 && steps <= 4 * T) begin
+      int router = router_q.pop_front();
+      int arrived = port_q.pop_front();
+      logic [RX_W-1:0] route = route_of(router);
+      logic [`YNK_NR_W-1:0] dom = route[`YNK_RX_DOM];
+      logic [3:0] set = route[`YNK_RX_TREE];
+      int reason = 0;
+      steps++;
+      if (arrived < 4) set[arrived] = 1'b0;
+      if (route[`YNK_RX_MEMBER] && router != src) model_copies[router]++;
+      for (int q = 0; q < 4; q++) begin
+        if (set[q]) begin
+          int next = neighbour(router, q);
+          int cause = 0;
+          if (!dom[q] || next < 0) cause = 3;
+          else if (route_of(next)[`YNK_RX_PART] != part) cause = 4;
+          if (cause == 0) begin
+            router_q.push_back(next);
+            port_q.push_back((q + 2) % 4);
+          end else if (reason != 0 && reason != cause) begin
+            error($sformatf("model: router %s trims for two reasons", place(router)));
+          end else reason = cause;
+        end
+      end
+      if (reason != 0)
+        model_trims.push_back('{router, reason == 3 ? int'(`YNK_EVT_CONN_DROP) :
+                                int'(`YNK_EVT_PART_DROP), arrived, src, reason,
+                                arrived == `YNK_PORT_L ? int'(`YNK_PORT_NONE) : -1});
+    end
+    if (steps > 4 * T) error($sformatf("model: the snoop from %s loops", place(src)));
+    for (int t = 0; t < T; t++) begin
+      if (model_copies[t] > 1)
+        error($sformatf("model: tile %s gets %0d copies", place(t), model_copies[t]));
+      if (model_copies[t] > 0 && route_of(t)[`YNK_RX_PART] != part)
+        error($sformatf("model: tile %s is outside the partition of %s", place(t), place(src)));
+    end
+  endtask
+
+  // Queue a one-flit snoop and expect the copies that the model found
+  function automatic int queue_snoop(int src);
+    rf_t flit = make_flit(src, src, `YNK_CLS_C_SNP, 1'b1, 1'b1, 1'b1);
+    int copies = 0;
+    flit[`YNK_RF_PART] = route_of(src)[`YNK_RX_PART];
+    packet_q[src].push_back(flit);
+    inject_cycle[flit[PAYLOAD_LSB+:64]] = 0;
+    create_cycle[flit[PAYLOAD_LSB+:64]] = cycle;
+    for (int t = 0; t < T; t++) begin
+      for (int c = 0; c < model_copies[t]; c++) begin
+        expect_q[stream_key(t, src, `YNK_CLS_C_SNP)].push_back(flit);
+        expected_total++;
+        copies++;
+      end
+    end
+    return copies;
+  endfunction
+
+  // Wait for every copy and for idle routers, then check that every L slot was freed
+  task automatic settle(int limit);
+    int waited = 0;
+    wait_delivered(limit);
+    repeat (4) @(posedge clk);
+    while (idle != '1 && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (idle != '1) error($sformatf("routers not idle %0d cycles after the last copy", waited));
+    repeat (16) @(posedge clk);
+    for (int e = 0; e < T; e++)
+    for (int v = 0; v < NUM_VC; v++)
+    if (credit[e][v] != VC_DEPTH)
+      error($sformatf("tile %s holds %0d of %0d credits on VC %0d", place(e), credit[e][v],
+                      VC_DEPTH, v));
+  endtask
+
+  function automatic bit trim_matches(trim_event_t trim, seen_event_t seen);
+    logic [5:0] detail = seen.data[`YNK_ED_DETAIL];
+    return seen.router == trim.router && seen.code == trim.code &&
+        seen.data[`YNK_ED_CLS] == `YNK_CLS_C_SNP && int'(seen.data[`YNK_ED_PORT]) == trim.port &&
+        int'(seen.data[`YNK_ED_SRC]) == tile_field(trim.src) &&
+        int'(seen.data[`YNK_ED_DST]) == tile_field(trim.src) &&
+        int'(detail[5:3]) == trim.reason && (trim.la_port < 0 || int'(detail[2:0]) == trim.la_port);
+  endfunction
+
+  // Match the logged events one to one against the model's trims
+  task automatic check_events(bit allow_lost);
+    int missing[T];
+    for (int t = 0; t < T; t++) missing[t] = 0;
+    foreach (model_trims[k]) trim_expected[model_trims[k].router]++;
+    foreach (seen_events[i]) begin
+      int found = -1;
+      for (int k = 0; k < model_trims.size() && found < 0; k++)
+      if (trim_matches(model_trims[k], seen_events[i])) found = k;
+      if (found >= 0) begin
+        model_trims.delete(found);
+        trim_logged[seen_events[i].router]++;
+      end else begin
+        trim_unexpected[seen_events[i].router]++;
+        error($sformatf(
+              "router %s logged event %0d, class %0d, port %0d, source %0d, destination %0d, detail %0d",
+              place(seen_events[i].router),
+              seen_events[i].code,
+              seen_events[i].data[`YNK_ED_CLS],
+              seen_events[i].data[`YNK_ED_PORT],
+              seen_events[i].data[`YNK_ED_SRC],
+              seen_events[i].data[`YNK_ED_DST],
+              seen_events[i].data[`YNK_ED_DETAIL]
+              ));
+      end
+    end
+    foreach (model_trims[k]) begin
+      missing[model_trims[k].router]++;
+      if (!allow_lost)
+        error($sformatf(
+              "router %s logged no event %0d for the snoop from %s on port %0d (detail %0d)",
+              place(model_trims[k].router),
+              model_trims[k].code,
+              place(model_trims[k].src),
+              model_trims[k].port,
+              model_trims[k].la_port < 0 ? model_trims[k].reason * 8 :
+                  model_trims[k].reason * 8 + model_trims[k].la_port
+              ));
+    end
+    for (int t = 0; t < T; t++) begin
+      trim_lost[t] += lost_events[t];
+      if (!allow_lost && lost_events[t] != 0)
+        error($sformatf("router %s lost %0d events", place(t), lost_events[t]));
+      if (allow_lost && missing[t] != lost_events[t])
+        error($sformatf("router %s missed %0d expected events and counted %0d lost", place(t),
+                        missing[t], lost_events[t]));
+      lost_events[t] = 0;
+    end
+    model_trims.delete();
+    seen_events.delete();
+  endtask
+
+  // Send one snoop from every member tile one at a time, then from all at once
+  task automatic run_trim_case(string label);
+    int snoops = 0;
+    int copies = 0;
+    int trims = 0;
+    restart();
+    events_expected = 1'b1;
+    for (int t = 0; t < T; t++) begin
+      trim_expected[t] = 0;
+      trim_logged[t] = 0;
+      trim_unexpected[t] = 0;
+      trim_lost[t] = 0;
+    end
+
+    // Check each snoop's events on their own
+    for (int t = 0; t < T; t++) begin
+      if (route_of(t)[`YNK_RX_MEMBER]) begin
+        snoop_model(t);
+        trims += model_trims.size();
+        copies += queue_snoop(t);
+        snoops++;
+        settle(2000);
+        check_events(1'b0);
+      end
+    end
+    $display("  %s: %0d snoops one at a time, %0d copies and %0d trim events expected", label,
+             snoops, copies, trims);
+
+    // Send them all at once, counting lost events as logged
+    copies = 0;
+    trims  = 0;
+    for (int t = 0; t < T; t++) begin
+      if (route_of(t)[`YNK_RX_MEMBER]) begin
+        snoop_model(t);
+        copies += queue_snoop(t);
+      end
+    end
+    trims = model_trims.size();
+    settle(5000);
+    check_events(1'b1);
+    $display("  %s: %0d snoops at once, %0d copies and %0d trim events expected", label, snoops,
+             copies, trims);
+    for (int t = 0; t < T; t++)
+    if (trim_expected[t] + trim_unexpected[t] > 0)
+      $display("  %s: router %s expected %0d events, matched %0d, %0d lost, %0d unexpected",
+               label, place(t), trim_expected[t], trim_logged[t], trim_lost[t],
+               trim_unexpected[t]);
+  endtask
+
+  // Snoop sets trimmed at the partition boundary, and a set empty from the start
+  task automatic test_snoop_trim();
+    int start = errors;
+    int top = MESH_Y - 1;
+    logic [3:0] tree;
+    $display("test snoop_trim: two partitions split at x = %0d, snoops from every member tile",
+             SPLIT);
+
+    // Add a tree port across the boundary on each side, with its C bit set on the left
+    load_routes(1'b1);
+    tree = route_of(node(SPLIT - 1, top))[`YNK_RX_TREE];
+    set_tree(SPLIT - 1, top, tree | 4'b0010, 4'b0000);
+    tree = route_of(node(SPLIT, 0))[`YNK_RX_TREE];
+    set_tree(SPLIT, 0, tree | 4'b1000, 4'b1000);
+    run_trim_case("extra tree ports");
+
+    // Leave each boundary leaf only its tree port across the boundary
+    load_routes(1'b1);
+    set_tree(SPLIT - 1, top, 4'b0010, 4'b0000);
+    set_tree(SPLIT, top, 4'b1000, 4'b1000);
+    run_trim_case("boundary ports only");
+
+    // Take a leaf out of its partition's members, so its set is empty
+    load_routes(1'b1);
+    set_member(0, top, 1'b0);
+    run_trim_case("leaf not a member");
+
+    load_routes(1'b0);
+    finish_test("snoop_trim", start);
   endtask
 
   // Mean and 99th percentile of a latency sample
@@ -678,6 +1005,7 @@ module tb_mesh #(
     if (name == "all" || name == "snoop_flood") test_snoop_flood();
     if (name == "all" || name == "random") test_random("random", 3000, 1'b1, 1'b0);
     if (name == "noise") test_random("noise", 10000, 1'b1, 1'b1);
+    if (name == "snoop_trim") test_snoop_trim();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
