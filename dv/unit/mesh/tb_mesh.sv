@@ -580,6 +580,7 @@ module tb_mesh #(
   int trim_logged[T];
   int trim_unexpected[T];
   int trim_lost[T];
+  string trim_first[T];
 
   function automatic int node(int x, int y);
     return y * MESH_X + x;
@@ -642,10 +643,10 @@ module tb_mesh #(
     return (t / MESH_X) * 8 + t % MESH_X;
   endfunction
 
-  // Follow one snoop along the configured tree bits, as the broadcast rules replicate it. A tree
-  // port through a clear DOM C bit is trimmed with reason 3, one into another partition with
-  // reason 4, and the head logs one event at each router that trimmed a port. Only a snoop
-  // from the tile NI has a known LA_PORT (NONE), so the port of a forwarded copy is not checked.
+  // Follow one snoop along the configured tree bits, as the broadcast rules replicate it. A head
+  // that loses ports logs one event, reason 3 when a clear DOM C bit removed one and reason 4
+  // when only the partition check did. Only a snoop from the tile NI has a known LA_PORT (NONE),
+  // so the LA_PORT of a forwarded copy is not checked.
   task automatic snoop_model(int src);
     int router_q[$];
     int port_q[$];
@@ -673,9 +674,7 @@ module tb_mesh #(
           if (cause == 0) begin
             router_q.push_back(next);
             port_q.push_back((q + 2) % 4);
-          end else if (reason != 0 && reason != cause) begin
-            error($sformatf("model: router %s trims for two reasons", place(router)));
-          end else reason = cause;
+          end else if (reason != 3) reason = cause;
         end
       end
       if (reason != 0)
@@ -750,17 +749,19 @@ module tb_mesh #(
         model_trims.delete(found);
         trim_logged[seen_events[i].router]++;
       end else begin
+        string text;
+        text = $sformatf(
+            "event %0d, class %0d, port %0d, source %0d, destination %0d, detail %0d",
+            seen_events[i].code,
+            seen_events[i].data[`YNK_ED_CLS],
+            seen_events[i].data[`YNK_ED_PORT],
+            seen_events[i].data[`YNK_ED_SRC],
+            seen_events[i].data[`YNK_ED_DST],
+            seen_events[i].data[`YNK_ED_DETAIL]
+        );
+        if (trim_unexpected[seen_events[i].router] == 0) trim_first[seen_events[i].router] = text;
         trim_unexpected[seen_events[i].router]++;
-        error($sformatf(
-              "router %s logged event %0d, class %0d, port %0d, source %0d, destination %0d, detail %0d",
-              place(seen_events[i].router),
-              seen_events[i].code,
-              seen_events[i].data[`YNK_ED_CLS],
-              seen_events[i].data[`YNK_ED_PORT],
-              seen_events[i].data[`YNK_ED_SRC],
-              seen_events[i].data[`YNK_ED_DST],
-              seen_events[i].data[`YNK_ED_DETAIL]
-              ));
+        error($sformatf("router %s logged %s", place(seen_events[i].router), text));
       end
     end
     foreach (model_trims[k]) begin
@@ -801,6 +802,7 @@ module tb_mesh #(
       trim_logged[t] = 0;
       trim_unexpected[t] = 0;
       trim_lost[t] = 0;
+      trim_first[t] = "";
     end
 
     // Check each snoop's events on their own
@@ -831,11 +833,13 @@ module tb_mesh #(
     check_events(1'b1);
     $display("  %s: %0d snoops at once, %0d copies and %0d trim events expected", label, snoops,
              copies, trims);
-    for (int t = 0; t < T; t++)
-    if (trim_expected[t] + trim_unexpected[t] > 0)
-      $display("  %s: router %s expected %0d events, matched %0d, %0d lost, %0d unexpected",
-               label, place(t), trim_expected[t], trim_logged[t], trim_lost[t],
-               trim_unexpected[t]);
+    for (int t = 0; t < T; t++) begin
+      if (trim_expected[t] + trim_unexpected[t] > 0)
+        $display("  %s: router %s expected %0d events, matched %0d, %0d lost, %0d unexpected",
+                 label, place(t), trim_expected[t], trim_logged[t], trim_lost[t],
+                 trim_unexpected[t]);
+      if (trim_unexpected[t] > 0) $display("    first unexpected: %s", trim_first[t]);
+    end
   endtask
 
   // Snoop sets trimmed at the partition boundary, and a set empty from the start
@@ -859,6 +863,12 @@ module tb_mesh #(
     set_tree(SPLIT - 1, top, 4'b0010, 4'b0000);
     set_tree(SPLIT, top, 4'b1000, 4'b1000);
     run_trim_case("boundary ports only");
+
+    // Trim two ports of one head, one by its C bit and one by the partition check
+    load_routes(1'b1);
+    tree = route_of(node(SPLIT - 1, top))[`YNK_RX_TREE];
+    set_tree(SPLIT - 1, top, tree | 4'b1010, 4'b1000);
+    run_trim_case("two ports at one router");
 
     // Take a leaf out of its partition's members, so its set is empty
     load_routes(1'b1);
