@@ -644,8 +644,8 @@ module tb_mesh #(
   endfunction
 
   // Follow one snoop along the configured tree bits, as the broadcast rules replicate it. A head
-  // that loses ports logs one event, reason 3 when a clear DOM C bit removed one and reason 4
-  // when only the partition check did. Only a snoop from the tile NI has a known LA_PORT (NONE),
+  // that loses ports logs one event, reason 4 when the partition check removed one and reason 3
+  // when only clear DOM C bits did. Only a snoop from the tile NI has a known LA_PORT (NONE),
   // so the LA_PORT of a forwarded copy is not checked.
   task automatic snoop_model(int src);
     int router_q[$];
@@ -674,7 +674,7 @@ module tb_mesh #(
           if (cause == 0) begin
             router_q.push_back(next);
             port_q.push_back((q + 2) % 4);
-          end else if (reason != 3) reason = cause;
+          end else if (reason != 4) reason = cause;
         end
       end
       if (reason != 0)
