@@ -360,11 +360,16 @@ mesh broadcast_cross        two-flit snoops from both ends of row 0 crossing on 
 mesh snoop_flood            16 snoops of one or two flits from every tile at once, all delivered
 mesh random                 open-loop random traffic with snoops, 0.3 flits per endpoint per cycle
 mesh noise                  the same with one damaged word in 10,000 on every link (plusargs)
+mesh snoop_trim             snoops of every member of two partitions whose tree bits cross the
+                            boundary on purpose, each trim event matched with its reason
 =========================== ===================================================================
 
 You run the link tests with ``make test-link`` and the mesh tests on the 4x4
 mesh with ``make test-mesh``, which also runs the noisy mesh
-(``+test=noise +ynk_flit_err=10000 +ynk_sb_err=10000``). ``make
+(``+test=noise +ynk_flit_err=10000 +ynk_sb_err=10000``) and ``snoop_trim``.
+The tree bits of ``snoop_trim`` are the one configuration that does not pass
+the configurator's check, because the test exercises the partition check
+that a rejected configuration would need. ``make
 test-full-mesh`` runs both on the 8x8 mesh. The mesh binary takes
 ``+test=NAME`` to run one test. Each run prints ``PASS`` or ``FAIL`` per test
 and ends with ``N passed, N failed``.
