@@ -391,7 +391,8 @@ Resets
 
 The NI is in reset while ``rst_n`` or ``ctrl_rst_n`` is low, and ``ni_reset``
 is then high. In reset it takes no flit, returns no credit, drives no AXI
-valid, and holds RREADY and BREADY low, so the router sinks flits for it. The
+valid or WLAST, and holds RREADY and BREADY low, so the router sinks flits for
+it. The
 controller must be reset with it, because every open entry is lost. After the
 reset the NI ignores credit returns until ``rtr_rx_empty`` is high, then loads
 VC_DEPTH credits. A request that reaches the NI in the first cycle after the

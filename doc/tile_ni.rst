@@ -463,11 +463,12 @@ Reset and fuse
 
 The NI is in reset while ``rst_n`` or ``tile_rst_n`` is low or ``fuse`` is
 high, and ``ni_reset`` tells the router. In reset every ready is low,
-``m_rtr_valid``, every ``m_<c>_tvalid`` and the AXI BVALID and RVALID are held
-low in the same cycle, and all slots, buffers and counters are cleared. The
-AXI side masks its own AWREADY, WREADY, ARREADY, BVALID and RVALID with the
-reset, because they come from registers that keep their value in the first
-reset cycle. Every port accepts in the first cycle that the NI is out of reset
+``m_rtr_valid``, every ``m_<c>_tvalid`` and ``m_<c>_tlast`` and the AXI BVALID,
+RVALID and RLAST are held low in the same cycle, and all slots, buffers and
+counters are cleared. The AXI side masks its own AWREADY, WREADY, ARREADY,
+BVALID and RVALID with the reset, because they come from registers that keep
+their value in the first reset cycle. RLAST is read from the R queue storage,
+which has no reset, so it is masked by RVALID as well. Every port accepts in the first cycle that the NI is out of reset
 with ``init_done`` set, on the AXI side as on the streams. After ``rst_n`` that
 is cycle 64. The NI's ``tile_rst_n`` input comes from the tile's NI reset
 register, so after the ``tile_rst_n`` pin of the block it is the cycle after
