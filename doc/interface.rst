@@ -271,8 +271,11 @@ others.
      - Resets every router, NI and configuration node, the fault log, the
        timestamp and every reset epoch (to 0, and no epoch advances when
        ``rst_n`` ends). Every configuration node takes its reset value (see
-       the register map). While ``rst_n`` is low every valid, ready, last,
-       ``irq``, ``s_apb_pready`` and ``s_apb_pslverr`` output is low.
+       the register map). The tile AXI and stream ready, valid and last
+       outputs, ``m_axi_bready`` and ``m_axi_rready`` are low in every cycle
+       that ``rst_n`` is low. The other ``m_axi`` valid and last outputs,
+       ``irq``, ``s_apb_pready`` and ``s_apb_pslverr`` come from registers
+       and are low from the first edge at which ``rst_n`` is sampled low.
    * - ``tile_rst_n[i]``
      - Resets tile NI *i* alone. Its AXI and stream ready, valid and last
        outputs are low while it is in reset, and its outstanding transactions,
