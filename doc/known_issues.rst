@@ -49,15 +49,6 @@ Failing tests
      - 1,462 of the 1,470 snoops completed after the damage carry the timeout
        flag (1b19f64), because the snoop load saturates the 8x8 mesh as in
        ``snoop_fair``.
-   * - ``mesh8``
-     - ``random``
-     - At the fixed 0.3 flits per endpoint per cycle the mesh accepted 0.2781
-       (d00c410), and the load capped by the busiest channel (0.193) has not
-       run at 8x8.
-   * - ``mesh8``
-     - ``noise``
-     - The same as ``random`` with bit errors (0.2782 accepted at the fixed
-       load). Every flit was delivered intact and in order.
 
 Missed targets
 --------------
@@ -92,7 +83,11 @@ Not yet built
    * - Gate-level reset check of the layout netlists
      - ``make gate-pnr-mesh`` fails on the netlist of 84a5fca, where ``irq``
        is unknown from cycle 20 after reset and tile 0 never raises
-       ``s_axi_wready``. The cause has not been traced.
+       ``s_axi_wready``. A netlist of the 2x2 mesh before technology mapping,
+       in which every branch is a multiplexer, shows the WREADY fault and
+       unknown stream valids at tiles 2 and 3 from cycle 83, so a valid is
+       likely computed from flit data that is never reset. The cause has not
+       been found.
 
 Not run
 -------
