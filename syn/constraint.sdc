@@ -78,3 +78,12 @@ set neighbour_exports [get_ports -quiet {nbr_export*}]
 if {[llength $neighbour_exports]} {
   set_input_delay -max 120 -clock clk_nbr $neighbour_exports
 }
+
+# The router wires the flit and request of an L or M input unit straight from
+# the NI's output registers, and its valid through one AND with the NI reset
+# flop, which also drives close. These inputs therefore carry the flop-driven
+# delays of the router's own L and M ports.
+if {[info exists ::env(YNK_NI_FED_INPUTS)] && $::env(YNK_NI_FED_INPUTS)} {
+  set_input_delay -max 120 -clock clk_nbr [get_ports {s_flit* s_req* s_valid}]
+  set_input_delay -max 90 -clock clk_nbr [get_ports close]
+}

@@ -57,6 +57,11 @@ export VERILOG_TOP_PARAMS = FLIT_WIDTH $(PNR_FLIT_WIDTH) VC_DEPTH $(PNR_VC_DEPTH
 export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 endif
 
+# The L and M input units take their inputs straight from NI registers
+ifeq ($(PNR_TOP),input_lm)
+export YNK_NI_FED_INPUTS = 1
+endif
+
 # Link transmitter
 ifeq ($(PNR_TOP),link_tx)
 export DESIGN_NAME        = ynk_link_tx_macro
