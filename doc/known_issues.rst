@@ -20,7 +20,7 @@ Failing tests
      - Reason
    * - ``top8``
      - ``reconf_snoop``
-     - The sequence aborts after 1,731 cycles with 249 errors (1b19f64),
+     - The sequence aborts after 1,731 cycles with 249 errors (bed40d1),
        because the test keeps eight snoops in flight per member and the
        reconfiguration bound covers only four.
    * - ``top8``
@@ -32,7 +32,7 @@ Failing tests
    * - ``top8``
      - ``snoop_fair``
      - 1,004 of 1,575 snoops time out and the longest takes 6,273 cycles
-       against 2,699 (1b19f64), because the tile NIs take acks more slowly
+       against 2,699 (bed40d1), because the tile NIs take acks more slowly
        than the copies arrive.
    * - 4x4 (manual)
      - ``snoop_fair``
@@ -42,13 +42,18 @@ Failing tests
    * - ``top8``
      - ``mem_far``
      - At the reset quotas the far tiles complete 39.0 bursts each against
-       270.5 of the nearest (0.14, limit 0.50) on 1b19f64. Where their
+       270.5 of the nearest (0.14, limit 0.50) on bed40d1. Where their
        requests wait has not been traced.
    * - ``top8``
      - ``snoop_split_fault``
      - 1,462 of the 1,470 snoops completed after the damage carry the timeout
        flag (1b19f64), because the snoop load saturates the 8x8 mesh as in
        ``snoop_fair``.
+   * - ``top8``
+     - ``partial_pkt_open``
+     - None of the eight resets of tile 63 catches a write packet partly
+       injected, so the test never reaches its check (bed40d1), because its
+       reset timing is set for the 2x2 mesh.
 
 Missed targets
 --------------
@@ -102,9 +107,11 @@ Not run
      - ``make test`` runs the top level at 2x2 and the mesh at 4x4, because
        the 8x8 top-level testbench takes 28 to 37 minutes to build.
    * - 8x8 tests on the current RTL
-     - Most 8x8 top-level tests last passed on 554c109 (47 of 55), ``make
-       test-full-noise`` last ran on b1cca5a and ``make test-full-mesh`` on
-       d00c410, because the slower 8x8 tests take about an hour each.
+     - ``make test-full-mesh`` and ``make test-full-top`` ran on bed40d1, which
+       lacks the last outputs held low in reset, the EVENT read clear, the
+       epoch detector reset, the snoop trim events and the registered M port
+       reset, and ``make test-full-noise`` last ran on b1cca5a, because an
+       8x8 build and run of every test takes about five hours.
    * - Coverage and elaboration at 8x8
      - ``make coverage`` and ``make elab`` stop at the 2x2 top level, because
        the 8x8 testbenches are not built in CI and Yosys did not finish the
