@@ -111,7 +111,7 @@ Not run
        lacks the last outputs held low in reset, the EVENT read clear, the
        epoch detector reset, the snoop trim events and the registered M port
        reset, and ``make test-full-noise`` last ran on b1cca5a, because an
-       8x8 build and run of every test takes about five hours.
+       8x8 build and run of every test takes about three hours.
    * - Coverage and elaboration at 8x8
      - ``make coverage`` and ``make elab`` stop at the 2x2 top level, because
        the 8x8 testbenches are not built in CI and Yosys did not finish the
