@@ -192,9 +192,10 @@ with the plain new text, because the build takes under a second.
 
 A top row runs the tests ``regs``, ``fault_log``, ``quota_two_part`` (with
 the case ``two_rows_2x2.apb``), ``reset_ctrl``, ``reconf_exclude`` and
-``grant_reclaim`` one after another, and the first that fails kills it. A top
-row can name the test that kills it in its test column (``top:grant_reclaim``
-for M76, ``top:quota_two_part`` for M78 and M86), and that test then runs
+``grant_reclaim`` and ``reset_status`` one after another, and the first that
+fails kills it. A top row can name the test that kills it in its test column
+(``top:grant_reclaim`` for M76, ``top:reset_status`` for M78 and
+``top:quota_two_part`` for M86), and that test then runs
 first. The others still follow when it passes, so the verdict does not
 depend on the name.
 
