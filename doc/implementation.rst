@@ -456,39 +456,41 @@ The reduced runs do not show:
 Results
 ~~~~~~~
 
-Two block runs have been laid out. The link transmitter ran on the current
-RTL, and the input unit of the N port ran on the RTL of fc08a7d, as a
-macro of its own port with the port identity still a parameter. Wall time
-and peak memory are those of ``/usr/bin/time -v`` around the make target on
-a machine shared with other builds. Slack is in ns:
+Three block runs have been laid out, each with ``make pnr PNR_TOP=NAME`` on
+its own. ``link_tx`` and ``input_mesh`` ran on 379f80c and ``target_ni`` on
+d0e10c7. Wall time and peak memory are those of ``/usr/bin/time -v`` around
+the make target on a machine shared with other runs. Slack is in ps:
 
-=================================== ======================= =======================
-Figure                              ``PNR_TOP=link_tx``     ``PNR_TOP=input_n``
-=================================== ======================= =======================
-Cores (``NUM_CORES``)               2                       4
-Neighbour latency                   80 ps                   80 ps
-Cells, utilization                  10,018, 60.2%           27,776, 57.9%
-Area                                1,363.2 um2             3,247.2 um2
-Worst setup slack at WC             +0.174                  +0.044
-Worst hold slack at BC              -0.001                  +0.001
-Worst hold slack at WC              +0.016                  +0.043
-Worst setup slack at BC             +0.515                  +0.442
-Power at WC                         2.82 mW                 3.40 mW
-DRC and antenna after routing       0 and 0                 0 and 0
-Clock insertion at WC               118.9 to 141.8 ps       155.7 to 185.0 ps
-Clock insertion at BC               64.1 to 80.4 ps         89.2 to 107.2 ps
-Wall time                           49 minutes              1 hour 57 minutes
-Peak memory                         3.7 GB                  7.7 GB
-Closed                              no                      yes
-=================================== ======================= =======================
+=================================== ================ ================ ================
+Figure                              ``link_tx``      ``input_mesh``   ``target_ni``
+=================================== ================ ================ ================
+Cores (``NUM_CORES``)               2                3                2
+Neighbour latency                   50 ps            80 ps            0 ps
+Cells                               10,758           28,676           41,137
+Utilization                         62.6%            58.0%            60.7%
+Worst setup slack at WC             +163             +25              +94
+Worst hold slack at BC              +1.5             +1.5             +0.6
+Worst hold slack at WC              +35              +52              +53
+Worst setup slack at BC             +506             +432             +504
+Power at WC                         2.83 mW          3.42 mW          6.43 mW
+DRC and antenna after routing       0 and 0          0 and 0          0 and 0
+Clock insertion at BC               63.6 to 79.2 ps  91.3 to 110.8 ps 106.1 to 131.0 ps
+Wall time                           18 minutes       52 minutes       76 minutes
+Peak memory                         3.8 GB           7.7 GB           10.8 GB
+=================================== ================ ================ ================
 
-The link transmitter run does not close. Its worst hold slack at BC is
--1 ps, and its 80 ps of neighbour latency is 15.9 ps above the smallest
-insertion delay of its own tree at BC, so its input hold checks are
-optimistic as well. ``syn/pnr/config.mk`` now gives the link transmitter
-50 ps, which has not been run. The ``input_mesh``, ``input_lm``,
-``router``, ``tile_ni``, ``target_ni`` and ``mesh`` runs have not been
-laid out on this configuration.
+Every setup and hold figure is positive and no run has a DRC or antenna
+violation. The report of ``target_ni`` still fails, because its neighbour
+latency is checked against the clock tree of the router run, which has not
+been made. The ``input_lm`` run on c4f3a10 had not finished routing, and the
+``router``, ``tile_ni`` and ``mesh`` runs have not been made, because the
+router and the mesh must each run alone on the machine and the tile NI is
+above the size guide.
+
+The L and M input unit takes ``s_flit`` and ``s_req`` with the flop-driven
+delay of the router's L and M ports, and ``s_valid`` with one AND more,
+because the router wires them straight from those ports
+(``YNK_NI_FED_INPUTS`` in ``syn/pnr/config.mk``).
 
 Gate-level tests
 ----------------

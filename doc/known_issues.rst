@@ -69,11 +69,14 @@ Missed targets
        synth-pnr-mesh``), because the AND that masks a router's exported
        connectivity bits drives 102 loads unbuffered.
    * - ``make pnr`` to routed layout
-     - Only ``link_tx`` of the seven router runs is laid out, and it misses
-       hold at BC by 1 ps. The others are not complete, because routing one
-       input unit took about two hours on the shared machine.
+     - ``link_tx``, ``input_mesh`` and ``target_ni`` close. The ``input_lm``
+       run had not finished routing, and the ``router``, ``tile_ni`` and
+       ``mesh`` runs have not been made, because the router and the mesh must
+       each run alone on the machine and the tile NI is above the size guide.
+       The ``target_ni`` report fails its latency check until the router run
+       exists.
    * - CI within half an hour on two cores
-     - ``.ci/run`` took 1,849 s on two cores (d12320c), mostly in the 2x2
+     - ``.ci/run`` took 1,968 s on two cores (0cf4b1a), mostly in the 2x2
        mesh proof, the three 2x2 top-level builds and the mutant copies.
 
 Not yet built
