@@ -482,7 +482,8 @@ Peak memory                         3.8 GB           7.7 GB           10.8 GB
 Every setup and hold figure is positive and no run has a DRC or antenna
 violation. The report of ``target_ni`` still fails, because its neighbour
 latency is checked against the clock tree of the router run, which has not
-been made. The ``input_lm`` run on c4f3a10 had not finished routing, and the
+been made. The ``input_lm`` run on c4f3a10 routes with no DRC violation and
++1 ps of hold at BC, but misses setup at WC by 64 ps. The
 ``router``, ``tile_ni`` and ``mesh`` runs have not been made, because the
 router and the mesh must each run alone on the machine and the tile NI is
 above the size guide.

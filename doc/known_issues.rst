@@ -69,8 +69,8 @@ Missed targets
        synth-pnr-mesh``), because the AND that masks a router's exported
        connectivity bits drives 102 loads unbuffered.
    * - ``make pnr`` to routed layout
-     - ``link_tx``, ``input_mesh`` and ``target_ni`` close. The ``input_lm``
-       run had not finished routing, and the ``router``, ``tile_ni`` and
+     - ``link_tx``, ``input_mesh`` and ``target_ni`` close. ``input_lm``
+       misses setup at WC by 64 ps (c4f3a10), and the ``router``, ``tile_ni`` and
        ``mesh`` runs have not been made, because the router and the mesh must
        each run alone on the machine and the tile NI is above the size guide.
        The ``target_ni`` report fails its latency check until the router run
