@@ -139,6 +139,11 @@ module tb_mesh #(
     return bundle;
   endfunction
 
+  // Spanning tree of row 0 plus every column, over columns low to high
+  function automatic logic [3:0] column_tree(int x, int y, int low, int high);
+    return {y == 0 && x > low, y > 0, y == 0 && x < high, y < MESH_Y - 1};
+  endfunction
+
   function automatic logic [RX_W-1:0] default_route(int x, int y);
     logic [RX_W-1:0] route = '0;
     route[`YNK_RX_MEM] = xy_bundle(x, y);
@@ -146,7 +151,7 @@ module tb_mesh #(
     route[`YNK_RX_MRSP] = xy_bundle(x, y);
     route[`YNK_RX_PART] = 4'd0;
     route[`YNK_RX_MEMBER] = 1'b1;
-    route[`YNK_RX_TREE] = {y == 0 && x > 0, y > 0, y == 0 && x < MESH_X - 1, y < MESH_Y - 1};
+    route[`YNK_RX_TREE] = column_tree(x, y, 0, MESH_X - 1);
     return route;
   endfunction
 
@@ -582,10 +587,6 @@ module tb_mesh #(
   int trim_lost[T];
   string trim_first[T];
 
-  function automatic int node(int x, int y);
-    return y * MESH_X + x;
-  endfunction
-
   function automatic string place(int t);
     return $sformatf("(%0d,%0d)", t % MESH_X, t / MESH_X);
   endfunction
@@ -595,14 +596,14 @@ module tb_mesh #(
     int low = (x < SPLIT) ? 0 : SPLIT;
     int high = (x < SPLIT) ? SPLIT - 1 : MESH_X - 1;
     route[`YNK_RX_PART] = (x < SPLIT) ? 4'd0 : 4'd1;
-    route[`YNK_RX_TREE] = {y == 0 && x > low, y > 0, y == 0 && x < high, y < MESH_Y - 1};
+    route[`YNK_RX_TREE] = column_tree(x, y, low, high);
     return route;
   endfunction
 
   task automatic load_routes(bit split);
     for (int y = 0; y < MESH_Y; y++)
     for (int x = 0; x < MESH_X; x++)
-    cfg_route[node(x, y)*RX_W+:RX_W] = split ? split_route(x, y) : default_route(x, y);
+    cfg_route[tile_endpoint(x, y, 0)*RX_W+:RX_W] = split ? split_route(x, y) : default_route(x, y);
   endtask
 
   function automatic logic [RX_W-1:0] route_of(int t);
@@ -611,18 +612,18 @@ module tb_mesh #(
 
   // Replace one router's tree bits and clear some of its DOM C bits
   task automatic set_tree(int x, int y, logic [3:0] tree, logic [3:0] conn_clear);
-    logic [RX_W-1:0] route = route_of(node(x, y));
+    logic [RX_W-1:0] route = route_of(tile_endpoint(x, y, 0));
     logic [`YNK_NR_W-1:0] dom = route[`YNK_RX_DOM];
     dom[`YNK_NR_C] = dom[`YNK_NR_C] & ~conn_clear;
     route[`YNK_RX_DOM] = dom;
     route[`YNK_RX_TREE] = tree;
-    cfg_route[node(x, y)*RX_W+:RX_W] = route;
+    cfg_route[tile_endpoint(x, y, 0)*RX_W+:RX_W] = route;
   endtask
 
   task automatic set_member(int x, int y, bit member);
-    logic [RX_W-1:0] route = route_of(node(x, y));
+    logic [RX_W-1:0] route = route_of(tile_endpoint(x, y, 0));
     route[`YNK_RX_MEMBER] = member;
-    cfg_route[node(x, y)*RX_W+:RX_W] = route;
+    cfg_route[tile_endpoint(x, y, 0)*RX_W+:RX_W] = route;
   endtask
 
   function automatic int neighbour(int t, int port);
@@ -635,7 +636,7 @@ module tb_mesh #(
       default: x--;
     endcase
     if (x < 0 || x >= MESH_X || y < 0 || y >= MESH_Y) return -1;
-    return node(x, y);
+    return tile_endpoint(x, y, 0);
   endfunction
 
   // Tile field of event data, {y, x} with three bits each
@@ -852,9 +853,9 @@ module tb_mesh #(
 
     // Add a tree port across the boundary on each side, with its C bit set on the left
     load_routes(1'b1);
-    tree = route_of(node(SPLIT - 1, top))[`YNK_RX_TREE];
+    tree = route_of(tile_endpoint(SPLIT - 1, top, 0))[`YNK_RX_TREE];
     set_tree(SPLIT - 1, top, tree | 4'b0010, 4'b0000);
-    tree = route_of(node(SPLIT, 0))[`YNK_RX_TREE];
+    tree = route_of(tile_endpoint(SPLIT, 0, 0))[`YNK_RX_TREE];
     set_tree(SPLIT, 0, tree | 4'b1000, 4'b1000);
     run_trim_case("extra tree ports");
 
@@ -866,7 +867,7 @@ module tb_mesh #(
 
     // Trim two ports of one head, one by its C bit and one by the partition check
     load_routes(1'b1);
-    tree = route_of(node(SPLIT - 1, top))[`YNK_RX_TREE];
+    tree = route_of(tile_endpoint(SPLIT - 1, top, 0))[`YNK_RX_TREE];
     set_tree(SPLIT - 1, top, tree | 4'b1010, 4'b1000);
     run_trim_case("two ports at one router");
 
