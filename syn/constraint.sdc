@@ -79,6 +79,15 @@ if {[llength $neighbour_exports]} {
   set_input_delay -max 120 -clock clk_nbr $neighbour_exports
 }
 
+# An input unit's link_failed leaves failed_reg of the link transmitter and
+# of the link receiver through one OR in the router, so it carries the
+# flop-driven delay. The router's own link_failed is an output.
+foreach port [get_ports -quiet link_failed*] {
+  if {[get_property $port direction] eq "input"} {
+    set_input_delay -max 120 -clock clk_nbr $port
+  }
+}
+
 # The router wires the flit and request of an L or M input unit straight from
 # the NI's output registers, and its valid through one AND with the NI reset
 # flop, which also drives close. These inputs therefore carry the flop-driven
