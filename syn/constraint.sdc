@@ -66,11 +66,12 @@ if {[llength $flop_driven]} {
 # The routing and link settings come from the configuration node's active
 # registers in the same tile and change only at a commit, so they carry a
 # clock-to-output delay too. link_present and the router coordinates are tied
-# at the top level. A
+# at the top level, and the router ties the port identity of each input unit
+# macro (in_port). A
 # neighbour's exported bundle leaves its node register through one AND with
 # that router's link-failure and NI-reset flops, which the extra 30 ps covers.
 # The tile run times cfg_route and cfg_link as internal paths.
-set quasi_static [get_ports -quiet {link_present* coord_* cfg_route* cfg_link*}]
+set quasi_static [get_ports -quiet {link_present* coord_* cfg_route* cfg_link* in_port*}]
 if {[llength $quasi_static]} {
   set_input_delay -max 90 -clock clk_nbr $quasi_static
 }
