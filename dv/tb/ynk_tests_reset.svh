@@ -5,21 +5,40 @@
     int list[$];
     int ctrl = 0;
     int victim = e.tiles - 1;
-    int round;
-    bit found;
+    int writes = 8;
+    int cuts = 0;
 
-    // Load the M_REQ network toward one controller and reset the tile until a packet is cut
     pick_tiles(list, 8);
     if (!(victim inside {list})) list.push_back(victim);
-    for (round = 0; round < 8 && !found; round++) begin
+    for (int round = 0; round < 8; round++) begin
+      bit found;
+      int beats = 0;
+      int waited = 0;
+      int target = writes + round;
+
+      // Load the M_REQ network toward one controller
       foreach (list[index]) begin
-        for (int count = 0; count < 8; count++) begin
+        for (int count = 0; count < writes; count++) begin
           e.submit(e.burst(list[index], 1, line_at(list[index], ctrl, 300 + 16 * round + count),
                            1, 5, `YNK_BURST_INCR, count % 4));
         end
       end
-      e.cycles(60 + $urandom_range(0, 40));
-      @(negedge e.ctl.clk);
+
+      // Wait for part of the tile's W beats. A write is injected whole after its last beat,
+      // and two beats make three flits, so injection runs behind the W stream. Move the count
+      // one beat a round so that the resets meet every flit of a packet.
+      while (beats < target && waited < 20000) begin
+        @(negedge e.ctl.clk);
+        waited++;
+        if (e.master[victim].vif.wvalid && e.master[victim].vif.wready) beats++;
+      end
+      if (beats < target) begin
+        e.sb.error($sformatf("tile %0d took %0d of its %0d W beats in %0d cycles", victim, beats,
+                             2 * writes, waited));
+        break;
+      end
+
+      // Reset the tile as its W beat completes
       e.ctl.tile_rst_n[victim] = 1'b0;
       cut_tile(victim);
       e.cycles(20);
@@ -28,10 +47,13 @@
       e.sb.lossy[victim] = 0;
       e.drain(60000);
       e.find_event(`YNK_EVT_TRUNCATED, found);
-      $display("[%0d] reset %0d of tile %0d, truncated request %0s", ynk_tb_cycle, round + 1,
-               victim, found ? "logged" : "not logged");
+      cuts += found;
+      $display("[%0d] reset %0d of tile %0d at W beat %0d of %0d, truncated request %0s",
+               ynk_tb_cycle, round + 1, victim, beats, 2 * writes,
+               found ? "logged" : "not logged");
     end
-    if (!found) e.sb.error("no reset cut a write packet open");
+    $display("[%0d] %0d of 8 resets cut a write packet open", ynk_tb_cycle, cuts);
+    if (cuts == 0) e.sb.error("no reset cut a write packet open");
 
     // Check that every tile still reaches the controller
     foreach (list[index]) begin
