@@ -465,11 +465,13 @@ Tests
        controller must serve every tile afterwards.
      - 2x2, 8x8
    * - ``partial_pkt_open``
-     - Every tile writes 16 lines to controller 0, and the last tile is
-       reset after 60 to 100 cycles of this load. The round is repeated, up
-       to 8 times, until a target NI logs a truncated request (TRUNCATED),
-       which shows that the reset cut a write packet open in the network.
-       Every tile must then write and read the controller.
+     - In each of 8 rounds every tile writes 8 lines to controller 0, and
+       the last tile is reset when it has taken 8 of its 16 W beats, one
+       beat more in each later round. A write is injected whole after its
+       last beat and takes three flits, so the resets meet the packets at
+       different flits. At least one reset must cut a write packet open,
+       which the target NI shows by logging a truncated request
+       (TRUNCATED). Every tile must then write and read the controller.
      - 2x2
    * - ``reset_tile_held``
      - Tile 0 sends 40 C_REQ messages to a tile that holds TREADY low. It
