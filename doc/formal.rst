@@ -36,8 +36,7 @@ limit, or when a task leaves no verdict.
 
 Debian does not package bitwuzla. Where it is missing, the script runs the
 router inductions as tasks ``kind_yices`` and ``ni_kind_yices``, the same
-proofs with yices. ``kind_yices`` took 683 s against 387 s with bitwuzla on
-the RTL before split broadcast acquisition.
+proofs with yices, which take about twice as long.
 
 The 2x2 mesh task runs first, because it is the longest, and it runs in
 ``make formal`` and in CI. For a quick local run without it you set::
@@ -131,10 +130,8 @@ progress within a bound                           on a clean channel, the watche
 
 The task ``progress`` runs the same harness with no fault and no
 ``fail_in`` in any cycle, and with an ack timeout of zero or above five
-cycles. Below six the transmitter resends flits whose acks are still on
-their way, and with a timeout of one a flit behind three others was still
-not delivered six cycles after it was written, so no fixed bound holds
-there.
+cycles. A shorter timeout makes the transmitter resend flits whose acks are
+still on their way, so no fixed latency bound holds there.
 
 Recovery after damage is bounded too. Once the channel is clean, the oldest
 flit must be accepted within the ack timeout plus 16 cycles of being
@@ -196,13 +193,10 @@ credits                                           while both ends are up, sender
                                                   to ``VC_DEPTH`` per class
 ================================================= ======================================
 
-The task reads the CRC model of the router proof (see below), which fits
-this harness because its damage flips CRC bits only. The bounded task
+The task reads the CRC model of the router proof (see Link CRC model), which
+fits this harness because its damage flips CRC bits only. The bounded task
 ``bmc`` keeps the real CRC and checks the same properties to depth 15, which
-also shows that both ends cover the same message bits. With the real CRC the
-induction step at length 4 was not decided by yices within 300 s, and
-``abc pdr`` with the CRC model had left the credit sums open after 14
-minutes.
+also shows that both ends cover the same message bits.
 
 Single router
 -------------
@@ -265,7 +259,7 @@ Router depth
 ~~~~~~~~~~~~
 
 The task ``bmc`` runs to depth 9, which is eight cycles after reset. From the
-pipeline timing in ``doc/router.rst`` and the two-cycle latency of a clean
+pipeline timing of the router chapter and the two-cycle latency of a clean
 link, a flit that the NI presents in cycle 1 is written into the east retry
 buffer in cycle 2 and accepted by the east receiver in cycle 4, and a flit
 that the east transmitter takes in cycle 1 is accepted by the router in
@@ -274,24 +268,19 @@ inputs therefore contend for the L output VCs from cycle 3 on, a packet of
 the longest length (three flits) is injected whole at L in cycles 1 to 3
 with the next head behind it in its VC, the two-cycle credit loop of the L
 input turns several times and the five-cycle credit loop of the east output
-turns once. Depth 10, which the router passed before its SA requests were
-registered, would add one cycle after these. The router harness has no
-damage, so no replay has to fit.
+turns once. The router harness has no damage, so no replay has to fit.
 
-The bound is set by the solver. The tracked-flit checks take most of it,
+The depth is set by solver time. The tracked-flit checks take most of it,
 because they pull the payload path and the unreset contents of every VC and
-retry buffer into the problem. With the real CRC, frame 9 did not end within
-the 1,800 s limit, and with the CRC model below frame 9 was stopped
-unfinished. Without the tracked flits frame 8 took 35 s.
+retry buffer into the problem, and frame 9 does not end within the 1,800 s
+task limit.
 
-Both router tasks let ABC simplify the model before ``bmc3`` (``dc2``,
-``scorr``, ``dc2``). In a single run this took the AIG from 5,249 latches
-and 183,067 AND gates to 4,715 latches and 68,593 AND gates, cut frame 8
-from 133 s to 52 s, and cut the whole engine step from 160 s to 107 s. The
-AIG has no register with an undefined initial value, which ABC would
-otherwise take as zero, so ``scorr`` keeps every behaviour from reset. The
-same simplification did not help the mesh, where ``dc2`` and ``bmc3``
-together took 143 s against 140 s for ``bmc3`` alone.
+The bounded router tasks let ABC simplify the model before ``bmc3``
+(``dc2``, ``scorr``, ``dc2``), which removes about 60% of the AND gates and
+more than halves the time of the last frame. The AIG has no register with an
+undefined initial value, which ABC would otherwise take as zero, so
+``scorr`` keeps every behaviour from reset. The mesh task runs ``bmc3``
+alone, because the simplification does not shorten it.
 
 Reads of the VC buffers at an index past their last entry, and variable
 part-selects past the end of a vector, leave undefined bits, which the
@@ -311,10 +300,10 @@ Router induction
 The task ``kind`` proves the router harness by k-induction (``smtbmc`` with
 bitwuzla, induction length 1). It checks every property of the router table,
 with ``l_ni_reset`` held low. The task ``ni_kind`` below adds NI resets.
-The task adds these
-invariants as assertions, and the proof covers them too. The east link
-invariants come from ``ynk_formal_link_inv``, which states the link pair
-invariants for a fault-free channel and is placed once per direction.
+The task adds these invariants as assertions, and the proof covers them
+too. The east link invariants come from ``ynk_formal_link_inv``, which states
+the link pair invariants for a fault-free channel and is placed once per
+direction.
 
 Every invariant is written in a combinational block (``always @(*)``).
 Yosys checks an assertion in a clocked block in the cycle after the state
@@ -482,142 +471,11 @@ east link                                         the link pair invariants above
 ================================================= ======================================
 
 The task passes, base case and induction step, and ``make formal`` runs it.
-On the RTL with split broadcast acquisition, a run of ``sby -f
-ynk_formal_router.sby kind`` on its own (not through ``make formal``, load
-average about 12) took 359 s of wall time and 421 s of processor time.
-Yosys took 147 s to read and prepare the model, the base case passed in
-39 s and the induction step in 209 s. Before that change, on a machine
-shared with other builds and not pinned, a run with bitwuzla
-took 387 s of wall time and 424 s of processor time. Yosys took 160 s to
-read and prepare the model, the base case passed in 53 s, and the
-induction step took 226 s, of which 154 s went to its last solver call.
-With yices the same proof took 683 s of wall time and 739 s of processor
-time, 569 s of it in the induction step, so the task uses bitwuzla.
-
-Getting there took the runs below. In every one the base case held, and
-no step failure showed a design fault. Each step failure started from a
-state that an invariant added for it now excludes, and the proof shows
-those invariants hold in every state reachable from reset, so none of the
-start states is reachable.
-
-The first seven runs used an induction length of 4 and clocked invariant
-blocks.
-
-* In the first, the induction step failed on one tracked-flit invariant,
-  with no other assertion broken in its counterexample. A copy of the first
-  tracked flit, a body of an M_RSP packet, was in ST at E, while its route
-  fields gave a drop at L and so no port it may leave through. The step
-  started from an L VC that sent that packet to E as a unicast while the
-  route of the NI's open packet of the class was one that L drops. The
-  invariant that ties the mode of each L VC to the route of its packet (the
-  second half of the route fields row) was added for it.
-* In the second, the step failed on the order of the tracked flits. The
-  second tracked flit was in ST at L, while the first, sent earlier and
-  routed to L, was nowhere: not delivered, not on its way and not in the L
-  input. The invariant then allowed at most one copy per port. It now
-  requires exactly one copy at every port that the route gives once the
-  flit is sent, which is the check that no flit is lost.
-* In the third, the step failed on that check. The second tracked flit, an
-  M_REQ head first in its L VC, was dropped by the L input. The drop
-  decision that the input had registered for the VC was the one that the
-  route compute gives for the flit in the buffer. That flit's route fields
-  were not the first flit's, from which the harness computes the ports of
-  both, because the harness constrains the second flit's fields only when
-  the NI sends it. The tracked-flit row now also holds every buffered copy
-  to the first flit's fields. The same trace showed a registered drop
-  decision that differed from the route of its VC head, which the step
-  also left free, so the registered-requests row was added.
-* In the fourth, the step failed on the order check when both tracked
-  flits had been delivered at E. Delivered copies share the rank 0, so the
-  check failed whenever both arrive. It now compares only a second copy
-  that is still on its way, and the delivery order itself is checked at
-  the port.
-* In the fifth, the second tracked flit had been sent and the first had
-  not, and the first was then sent with other route fields. The second is
-  now required to follow the first.
-* In the sixth, an L VC held three flits. The NI credit count of that VC
-  was 15 and its count of flits not yet returned was 3, whose 4-bit sum
-  wraps to ``VC_DEPTH``. Both counts are now bounded by ``VC_DEPTH``.
-* In the seventh, the snoop VC of the east input was in unicast mode and
-  owned an output. A snoop head without the broadcast bit had been waiting
-  in the east retry buffer. The harness requires the bit of the flits that
-  the senders send, and the step left the retry buffer free. Every snoop
-  flit in the VC buffers, in the east retry buffer and in SA at E, and the
-  open snoop packet of each sender, must now carry the broadcast bit.
-
-An eighth run, with the broadcast-bit invariants, held its base case in
-about 290 s. Its induction step waited more than 15 minutes on one solver
-call and was stopped undecided after 19 minutes of wall time.
-
-The later runs used an induction length of 1, where each failing step
-ended within 90 s.
-
-* In the ninth, the step failed on the class of the flit in ST. The
-  invariant blocks were still clocked, so the start state of the step was
-  held to none of them. From then on they are combinational, and the head
-  departure, pick and pop, port bound and link-end rows were added for
-  state that the clocked runs had held through their history.
-* In the tenth, the east credit sum failed. The flit in ST at E came from
-  the L input as a synthesized tail of another class, which needs an NI
-  reset. The ST row now covers synthesized tails.
-* In the eleventh, the router's east transmitter took the flit in ST into a
-  full retry buffer. The allocator grants E only while a retry entry is
-  free beyond the flit already in ST, so the ST row now requires a free
-  entry.
-* In the twelfth, the router's east receiver accepted the expected flit
-  while the east input had not marked it in SA, so the flit was counted
-  by the link and never written into a VC. The east arrival row was added,
-  and the U-turn bounds of the east input with it.
-* The thirteenth passed with yices, and the fourteenth with bitwuzla.
-
-The base case and the step run in parallel. The first three runs took
-471 s, 320 s and 342 s of wall time (406 s, 361 s and 422 s of processor
-time), outside ``make formal`` and not pinned. The fourth to seventh took
-379 s, 392 s, 483 s and 921 s (605 s, 583 s, 635 s and 1,085 s of processor
-time), on six cores shared with other jobs. The ninth to twelfth each took
-about 200 s of wall time.
 
 The task ``inv`` checks the same harness and invariants as a bounded run
 from reset (``abc bmc3`` after ``dc2``, ``scorr``, ``dc2``, depth 8), which
 gives a trace from reset when an invariant is changed and fails. It is not
-part of ``make formal`` and was not run on the invariants of the passing
-proof. With the credit, pointer, owner, NI packet, absent-input, sink and
-link invariants alone it passed in 324 s, and with the broadcast-bit
-invariants a run found no failing assertion in frames 0 to 4 and was
-stopped in frame 5 after 11 minutes.
-
-Drop mode and VC ownership
-^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-An earlier induction run, on the router before its input unit was split
-into buffer, route and VC-state modules, and with only the credit, pointer,
-owner, NI packet, absent-input, sink and link invariants, ended in a state
-in which the L output's VC of one class was owned by the L input while that
-input's VC of the class was in drop mode. Reading the logic finds no way
-into that state from reset. A VC enters drop mode only at a pop that is not a grant and leaves a
-packet unfinished: a dropped head, a body in an idle VC (a stray flit) or a
-snoop head with an empty set. A dropped head and a stray flit cancel their
-own grant, a VC in drop mode requests no output, and the input pick is
-one-hot from the second cycle on. An output VC gets an owner only from a
-counted grant of a head or from a snoop acquisition, and loses it with the
-grant of a tail. The logic that does this is the same in both versions of
-the input unit. Read this way, no step from a state that meets the owner
-invariant leads into that state, yet the induction step found one. Its
-trace was not kept and the step did not recur on this RTL, so how it got
-there is not known, and no design fault was found. That run had clocked
-invariant blocks and no invariant for the one-hot pick. The owner
-invariant is part of the task, which now passes, so the state is
-unreachable from reset in this harness.
-
-On the RTL of these runs the first step failures were different, and each
-was a state that one of the added invariants excludes:
-
-* The credits at the L output did not sum to ``VC_DEPTH``. The W input
-  had a flit in its receive stage, which an absent link never fills, and
-  the flit in ST read a slot that held a flit of another class.
-* The flit in ST at E was a synthesized error tail of an L VC that was
-  closing while the NI waited after a reset, which cannot happen without
-  an NI reset.
+part of ``make formal`` and has not been run on the current invariants.
 
 Split broadcast acquisition
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -634,34 +492,12 @@ and ties go to the input that acquired least recently, from the pairwise
 order bits ``ahead_reg``. The proofs run at a flit width of 4, which has no
 stamp, so every age is 0 there and only the tie order is exercised.
 
-On this RTL the induction step first failed on the registered head
-description of a VC against its buffered first flit (ports, head bit and
-broadcast bit). The registered description of the snoop VC is now that of
-the flit at ``snoop_rd_reg``, and in the start state the east input's
-snoop read pointer was one slot away from its read pointer with no branch
-to do, while the absent inputs had branches to do. Neither is reachable:
-only a step of a group moves the snoop read pointer off the read pointer,
-a step needs branches to do, and an input needs a held snoop packet
-before it keeps any. No trace from reset was made for it. The invariants
-of the snoop branches to do, the snoop tail count and the acquisition order
-were added, and the registered-request, snoop VC, route and tracked-flit
-rows were written for the snoop read pointer and for groups.
-
-The next run failed on the count of tracked-flit copies at a port. Its
-start state had the L snoop VC in broadcast mode and empty, waiting for a
-body, with a group of one branch while the packet's set had two. A group
-smaller than the set exists only for a packet held whole, so the route row
-now asks for the whole set while no tail is in the snoop VC. The run after
-that passed.
-
-The pass shows that the added invariants hold in every state reachable
-from reset in this harness. The task ``split`` checks that the harness
-reaches a split at all. It covers ``todo_valid_reg`` of the L input
-(``smtbmc`` with bitwuzla, depth 10), and bitwuzla reached it in step 5,
-after 79 s of solver time. The sby run was still writing the trace after more than ten
-minutes and had given no verdict when it was stopped, so the task has no
-recorded pass and the trace was not read. The bounded tasks ``bmc`` and
-``inv`` were not run on this RTL.
+The task ``split`` checks that the harness reaches a split at all, by
+covering ``todo_valid_reg`` of the L input (``smtbmc`` with bitwuzla, depth
+10). Bitwuzla reaches it in step 5, but sby takes more than ten minutes to
+write the trace, so the task has no recorded pass and is not part of ``make
+formal``. The bounded tasks ``bmc`` and ``inv`` have not been run on the
+RTL with split broadcast acquisition.
 
 Router induction with NI resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -731,40 +567,9 @@ error tail                                        every packet open at the L inp
                                                   the error tail is built
 ================================================= ======================================
 
-The task passed in its eleventh run, base case and induction step, in
-186 s of wall time. Each run before failed its induction step on a start
-state that no invariant yet excluded, and none showed a design fault. The
-base case held in every run.
-
-* The first run, with only the invariants of ``kind``, failed on the check
-  that nothing is handed to an NI in reset, on ST sinking at L, on the
-  output packet order and on the tracked-flit count and order. The rows for
-  the cycle after a reset, the sink at L and the weaker output forms were
-  added.
-* The second failed on the snoop sets of the L and E inputs. The router
-  leaves L out of every set that it computes while ``l_ni_reset`` is high,
-  and the harness computed its reference with the same live bit, so a set
-  stored in one cycle was compared with the reference of the next. The
-  reference now takes the tile as a member.
-* The third failed on the tracked-flit count. The stored set of a snoop
-  head held L where the reference did not, because the comparison ignored
-  L in both directions. It is now one-sided, and exact when no reset came in
-  the cycle before. Its trace was still being written after ten minutes, so
-  the run was repeated as the fourth with ``vcd_sim on``, which writes the trace through
-  the Yosys simulator in seconds, and the task keeps that option.
-* The fifth failed on the class of an error tail in ST, and the sixth on
-  the drop mode of a snoop packet whose only branch was L. The error-tail
-  row and the drop-mode form were added.
-* The seventh failed on a closing snoop packet with branches to do, the
-  eighth on a snoop packet dropped for an empty set while the NI did not
-  wait, the ninth on a closing snoop packet that had sent its error tail
-  to L and not yet to E, and the tenth on a snoop packet open at L whose
-  set lacked L while the NI did not wait. Each was excluded by the forms
-  of the snoop rows above.
-
-Runs two to ten each took about 200 to 280 s of wall time on the shared
-machine (load average 14 to 22), except the tenth, whose last solver call
-took six minutes.
+The task passes, base case and induction step. It sets ``vcd_sim on``, so
+that a failed step writes its trace through the Yosys simulator in seconds
+instead of the ten minutes and more of the default writer.
 
 Link CRC model
 ~~~~~~~~~~~~~~
@@ -844,48 +649,21 @@ The link counts are read from the ports of ``ynk_link_tx`` and
 ``req_head``, ``st_valid`` and ``xbar_flit``, as in the router harness. The
 proof file maps the memories the same way as the router proof.
 
-Two harness faults
-~~~~~~~~~~~~~~~~~~
-
-Two earlier failures of the mesh task were faults of the harness, and both
-are fixed in it.
-
-* The harness left ``s_l_req`` and ``s_mp_req`` of every router open, so
-  their bits were free in every cycle. On the router that builds its SA
-  requests from registers the task then failed in frame 3: at (1, 1) the L
-  input requested two classes for one C_SNP head, a grant was recorded for
-  a head that ST did not carry, and the head departure check fired.
-* With the bundles driven, the task failed in frame 7 on the destination
-  check. The NI at L of (1, 1) sent a one-flit C_REQ, the first tracked
-  flit, toward (0, 1) with DST_M set. The route compute at (1, 1) found
-  (0, 1) in tree mode, where ``ynk_tree_route`` ejects a head whose number
-  matches at L whatever DST_M says, and the flit left at L of (0, 1) in
-  frame 6 instead of at M. The tile NI sets DST_M on M_REQ only, which
-  always takes LBDR on the memory network, so the harness now does the
-  same. The failure seen before at depth 8, a C_RSP addressed to M of
-  (0, 1) that left at L of (0, 1), has the same shape, because C_RSP is
-  tree routed too.
-
-Both witnesses were read as described in the section on reading a failure.
-The replay leaves the route fields of buffered flits undefined (``x``), but
-the class, HEAD, TAIL, payload and every input are defined, and the route
-compute signals of the input units show the port each head was given.
-
 Whole packets across the mesh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The requirements ask for six properties over whole packets that cross the
-mesh: order within a VC, exclusive VC ownership, nothing lost, nothing
-duplicated, progress within a bound, and the routing rules (no head through
-a port whose C bit is clear, and delivery only at the port that the
-destination names). These are not shown yet. The mesh task covers them only
-for the first six cycles after reset, which reach one link receiver.
+Six properties are wanted over whole packets that cross the mesh: order
+within a VC, exclusive VC ownership, nothing lost, nothing duplicated,
+progress within a bound, and the routing rules (no head through a port whose
+C bit is clear, and delivery only at the port that the destination names).
+These are not shown yet. The mesh task covers them only for the first six
+cycles after reset, which reach one link receiver.
 
 From the pipeline timing, a three-flit packet from L of (0, 0) to L of
 (1, 1) with one go-back-N replay on its first link is whole at its
-destination only after about 22 to 25 cycles. A plain bounded check of
-that depth does not fit, because frame 6 alone took 311 s and frame 7 was
-stopped undecided after 19 minutes.
+destination only after about 22 to 25 cycles. A plain bounded check of that
+depth does not fit, because the solver time grows by three to five times
+with every frame added and frame 7 is not decided within 19 minutes.
 
 The route that fits is an assume-guarantee composition. The mesh is built
 from two kinds of component, routers and link pairs, which meet only at the
@@ -942,8 +720,8 @@ of the 2x2 mesh, with every link present or absent, and must assert at its
 outputs the packet length, the field repetition and the ``BCAST`` rule that it
 assumes at its inputs. Its ``ERR`` assumption must allow the error tails that
 it can produce itself, and the routing rules need the configuration to be
-limited to what the configurator produces. ``doc/known_issues.rst`` lists
-the gap.
+limited to what the configurator produces. The gap is listed under Not run
+in the known issues chapter.
 
 Assumptions
 -----------
@@ -1054,7 +832,9 @@ simulating it on the prepared model, from the run folder::
         formalff -assume; flatten; sim -r trace.yw -vcd trace.vcd -w"
 
 Yosys then names the failed assertion by its line, and ``trace.vcd`` holds
-every harness and router signal.
+every harness and router signal. The replay leaves the route fields of buffered flits undefined (``x``), but
+the class, HEAD, TAIL, payload and every input are defined, and the route
+compute signals of the input units show the port each head was given.
 
 A failed induction step of ``kind`` leaves ``engine_0/trace_induct.vcd``,
 and the log names the failed assertion. With an induction length of 1 the
@@ -1066,17 +846,18 @@ yet, and reproduce the failure from reset with ``bmc`` or ``inv``.
 What is left out
 ----------------
 
-* Unbounded proofs of the link flit path with the real CRC. With the
-  flit-path invariants, ``abc pdr`` proved 37 of the 62 assertions within
-  ten minutes, every one of them a pointer, sideband or failure assertion,
-  and k-induction with yices at length 4 was not decided within 300 s.
-  Clause learning does poorly on the CRC relations that tie each copy of a
-  flit to its retry entry. The task ``kind`` therefore proves the flit path
-  with the CRC model, and ``bmc`` checks it with the real CRC to depth 15,
-  which covers a damaged flit, its nack over the five-cycle ack loop and the
-  replay that follows.
-* An unbounded proof of the mesh. Its bounded depth is set by the solver
-  time, which grows by three to five times with every cycle added.
+* Unbounded proofs of the link flit path with the real CRC. ``abc pdr``
+  proved only the pointer, sideband and failure assertions (37 of 62) within
+  ten minutes, and k-induction with yices at length 4 was not decided within
+  300 s, because clause learning does poorly on the CRC relations that tie
+  each copy of a flit to its retry entry. The task ``kind`` therefore proves
+  the flit path with the CRC model, and ``bmc`` checks it with the real CRC
+  to depth 15, which covers a damaged flit, its nack over the five-cycle ack
+  loop and the replay that follows.
+* A deeper or unbounded proof of the 2x2 mesh. Depth 7 reaches one link
+  receiver but not a second hop or a replay. The section on whole packets
+  across the mesh gives the composition that would cover them and what it
+  still lacks.
 * Liveness beyond the link latency bound. No proof shows that a router
   grants every waiting flit.
 * The heartbeat flit (sent after 63 idle cycles), the heartbeat timeout and
@@ -1085,22 +866,15 @@ What is left out
   exclusion.
 * The M, N, S and W ports of the router beyond the six cycles that the
   mesh proof covers.
-* A deep 2x2 mesh proof. In the ``make formal`` run pinned to two cores
-  that still held the mesh (see the results), Yosys took 18 minutes to
-  prepare the mesh model (310 s for the proof file's script, 169 s for the
-  sby preparation and 611 s for the AIGER model, 4.1 GB peak), and ``abc
-  bmc3`` then reached frame 5 in 53 s and frame 6 in 364 s. Frame 7, for depth 8, was stopped undecided after 19 minutes in
-  an earlier run. Depth 7 reaches one link receiver but not a second hop or
-  a replay. The section on whole packets across the mesh gives the
-  composition that would cover them and what it still lacks.
 
 Results
 -------
 
-On the RTL with the snoop age order, ``make formal`` (not pinned, two tasks
-at a time, load average about 8) passed 7 of 7 in 607 s of wall time and
-1,284 s of processor time. The mesh task set the wall time. The router
-induction tasks ran with bitwuzla.
+The last ``make formal`` run with its times recorded was made on e0ab931,
+two tasks at a time and not pinned, under a load average of about 8. It
+passed 7 of 7 in 607 s of wall time and 1,284 s of processor time, with the
+router inductions on bitwuzla. The mesh task set the wall time. Frame 0 is
+the reset cycle, so a depth of N covers the first N - 1 cycles after reset.
 
 ============================ ============== ======== ======= ============================
 Task                         Engine         Depth    Time    Result
@@ -1118,99 +892,13 @@ link kind                    ``smtbmc``     length 2 12 s    pass
                              yices
 ============================ ============== ======== ======= ============================
 
-Three runs outside ``make formal`` were made on the same RTL under a load
-average of 8 to 14. ``ni_kind_yices``, the task that CI runs where bitwuzla
-is missing, passed in 560 s of wall time and 582 s of processor time, most
-of it in one solver call of the induction step. ``ni_reset``, no longer in
-``make formal``, passed to depth 8 in 216 s. The mesh task, run on its own
-after the proof harnesses were folded, passed in 984 s under a load average
-of about 20.
+Two tasks outside ``make formal`` were run on the same RTL. ``ni_kind_yices``,
+the task that runs where bitwuzla is missing, passed in 560 s of wall time,
+most of it in one solver call of the induction step. ``ni_reset`` passed to
+depth 8 in 216 s.
 
-The runs below were made on earlier RTL with Yosys 0.69 on a shared
-eight-core machine with a load average of about 15. ``make formal`` was pinned to two cores with
-``taskset -c 4,5``, to stand for a two-core CI machine, but other jobs ran
-on those cores as well, so the times are longer than on an idle machine.
-Frame 0 is the reset cycle, so a depth of N covers the first N - 1 cycles
-after reset. The model size is the AIG that the engine reads, in latches
-and AND gates, after the ABC simplification where a task has one.
+The router and link RTL has changed since e0ab931. ``make formal`` passed
+7 of 7 again in ``.ci/run`` on 0cf4b1a, whose task times were not recorded.
 
-=============== ============== ======== =============== ======= ============================
-Task            Engine         Depth    Model           Time    Result
-=============== ============== ======== =============== ======= ============================
-router kind     ``smtbmc``     length 1 SMT model       260 s   pass, base case and
-                bitwuzla                                        induction step
-router ni_reset ABC ``dc2``,   8        4,723 / 68,851  360 s   pass, no assertion fails in
-                ``scorr``,                                      frames 0 to 7
-                ``dc2``,
-                ``bmc3``
-link bmc        ``abc bmc3``   15       627 / 9,087     191 s   pass, no assertion fails in
-                                                                frames 0 to 14
-link failure    ``abc pdr``    any      608 / 12,417    18 s    pass, every assertion proved
-link progress   ``abc bmc3``   20       558 / 8,251     154 s   pass, no assertion fails in
-                                                                frames 0 to 19
-link kind       ``smtbmc``     length 2 SMT model       33 s    pass, base case and
-                yices                                           induction step
-mesh bmc        ``abc bmc3``   7        25,048 /        skipped not run, see below
-                                        1,089,110
-router bmc      as router      9        4,715 / 68,593  419 s   not in ``make formal``,
-                ni_reset                                        which runs ``kind`` in its
-                                                                place, no assertion fails
-                                                                in frames 0 to 8
-router inv      as router      8        not recorded    324 s   not in ``make formal``,
-                ni_reset                                        no invariant fails in
-                                                                frames 0 to 7, run before
-                                                                the broadcast-bit
-                                                                invariants
-=============== ============== ======== =============== ======= ============================
-
-Without the mesh task a ``make formal`` run pinned to two cores took 592 s
-of wall time and 866 s of processor time. With it, on the RTL with the split
-input unit and not pinned (load average 13 to 16), ``make formal`` passed 7
-of 7 in 1,299 s of wall time and 1,980 s of processor time, the mesh task
-setting the wall time. The mesh time in the table is from that run, the
-router ``kind`` time is from the run below, and the other times are from
-the pinned run.
-
-With the router task ``kind`` in place of ``bmc``, ``FORMAL_MESH=0
-FORMAL_JOBS=1 make formal`` (one task at a time, not pinned, load average
-about 9.6) reported 6 passed, 0 failed, 1 skipped in 776 s of wall time and
-822 s of processor time. The router ``kind`` task took 260 s (300 s of
-processor time), ``ni_reset`` 207 s, link ``bmc`` 170 s, ``failure`` 13 s,
-``progress`` 103 s and link ``kind`` 19 s. The mesh task was not run for
-this change, which does not touch the mesh proof.
-
-``make formal`` was not run again on the RTL with split broadcast
-acquisition. On that RTL only the router task ``kind`` was run, on its own,
-and it passed in 359 s (see the section on router induction).
-
-The run before the mesh was left out, with the same pinning, took 1,537 s
-of wall time and 2,073 s of processor time, 7 passed and 0 failed. The mesh
-task set it at 1,537 s: 310 s for the proof file's script, 169 s for the
-sby preparation, 611 s for the AIGER model (4.1 GB peak) and 365 s in
-``abc bmc3`` (1,089,110 AND gates and 25,048 latches, frame 6 alone
-311 s). In the same run the router ``bmc`` task took 449 s, ``ni_reset``
-344 s, link ``bmc`` 354 s, ``failure`` 25 s, ``progress`` 268 s and link
-``kind`` 54 s.
-
-The mesh preparation order was changed for these runs. The proof script
-used to run a full ``techmap`` and ``opt -fast`` after ``memory_map``, and
-that one step took 797 s of the 1,268 s mesh task in an earlier ``make
-formal`` run under a load of about 12 (1,065 s for all three Yosys steps).
-The script now runs ``opt -fast -keepdc`` on the word-level design and
-lowers only ``$shiftx``. A single run of the mesh task with this script,
-not pinned and under a load of about 4, then took 771 s: 137 s, 115 s and
-338 s for the three Yosys steps and 140 s in ``abc bmc3``. A single run of
-the router ``bmc`` task took 105 s for its three Yosys steps, against the
-180 s recorded before for the old order. A variant that optimized each
-module with ``opt -full`` before flattening was slower and was stopped after
-6 minutes in the first step.
-
-Faster engines were tried on the bounded link tasks. ``smtbmc`` with yices
-reached step 10 of the link ``bmc`` task after 110 s and had not finished
-step 11 three minutes later, where ``abc bmc3`` checks all 15 steps in
-about 220 s, so the link tasks keep ``abc bmc3``.
-
-With the twin checkers bound, ``make test-link`` passed its 13 tests and
-``make test-router`` and ``make test-router_small`` passed their 24 tests
-each, before the mesh harness was added. They were not run again for
-these changes, which touch no checker in ``dv/bind``.
+The link tasks keep ``abc bmc3``, because ``smtbmc`` with yices takes more
+than twice as long on the link ``bmc`` task.
