@@ -422,8 +422,9 @@ checked per port and class.
    * - a stale response dropped by epoch and one dropped by generation
      - ``c_tni_stale_epoch``, ``c_tni_stale_generation``
      - tile NI AXI side, top level
-   * - every event code in the fault log, EVENT_LOST and a log overflow
-     - ``c_log_<code>`` for the 13 codes, ``c_event_lost``,
+   * - every event code in the fault log except DEST_DROP, EVENT_LOST and a
+       log overflow
+     - ``c_log_<code>`` for 13 of the 14 codes, ``c_event_lost``,
        ``c_log_overflow``
      - configuration, top level
    * - a reconfiguration aborted at each step, and one committed with a node
@@ -486,22 +487,4 @@ When ccache is installed, the Makefile passes it to every build with its
 cache in ``build/make/ccache``, so the Verilator runtime that each build
 links is compiled once per set of flags.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Target
-     - Result of ``.ci/run`` on 3222dd2
-   * - ``make lint``
-     - clean
-   * - ``make elab``
-     - clean
-   * - ``make formal``
-     - 7 of 7 tasks passed
-   * - ``make test``
-     - 959 passed, 0 failed
-   * - ``make coverage``
-     - 3024 of 3031 lines and 1406 of 1409 branches (99.8%), every cover
-       point hit or excluded
-   * - ``make mutants``
-     - 77 killed, 6 proved equivalent and 2 waived of 85
+The README gives the result and the running time of the last ``.ci/run``.
