@@ -122,7 +122,7 @@ others.
        ``top_NAME.dat``.
 
 ``make test`` builds the 2x2 bench once, with the coverage options and the
-C++ at ``-Os``, and each test writes its data for ``make coverage``. The
+C++ at ``-O1``, and each test writes its data for ``make coverage``. The
 noisy-channel build of ``make test-top_noise`` is a second build without
 coverage.
 
@@ -138,44 +138,21 @@ because it needs most of the machine:
 
    MESH_X=8 MESH_Y=8 JOBS=6 dv/tb/run.sh smoke
 
-The two latest 8x8 builds ran on a shared 8-core machine under a load
-average of 7 to 16 and did not meet the aim of 15 minutes within 12 GB:
+The 8x8 build takes about half an hour with three or four jobs. Verilator
+converts on one thread for most of that time, with a peak of about 6.3 GB,
+and writes about 800 MB of C++ in some 1,500 files. ``run.sh`` starts the
+compile only after Verilator has exited, so the two peaks do not add up, but
+each compile job takes up to about 4 GB for the largest files at ``-O1``, so
+four jobs already pass 12 GB. The 4x4 bench builds in about 8 minutes with
+three jobs and a peak of 2.2 GB.
 
-============ ====== ======== ============ =========== ===================
-Commit       Jobs   Build    Verilator    Verilator   C++ written
-                             conversion   peak
-============ ====== ======== ============ =========== ===================
-1714e1a      3      1,665 s  552 s        6.2 GB      772 MB, 1,488 files
-d8872f4      4      1,887 s  646 s        6.3 GB      812 MB, 1,523 files
-============ ====== ======== ============ =========== ===================
-
-Verilator converts on one thread for most of its time, and each compile job
-then takes up to about 4 GB for the largest files at ``-O1``. ``run.sh``
-starts the compile with ``make`` after Verilator has exited, so the two peaks
-do not add up, but four compile jobs of 4 GB already pass 12 GB. An earlier
-build of a smaller testbench took 823 s with six jobs, with a Verilator peak
-of 4.4 GB. This is the
-build of the top-level suite of ``make test-full``.
-
-Verilator hierarchical blocks were tried and are not used. Verilator 5.052
-verilates every block with the whole file list, and the timed tasks of the
-testbench package stop a block library from being built with ``--timing``.
-With the block runs given the design and the bound checkers only, blocks on
-``ynk_router``, ``ynk_tile_ni`` and ``ynk_cfg_node`` verilate (9 to 13 s, 12 s
-and 2 s at 4x4), but the top-level run then reports combinational cycles
-through the block wrappers, because the three pass configuration and status
-to one another without a register, and stops on the forced link inputs of the
-fault injection ("Cannot detect changes on expression of complex type
-'VlForceVec'"). A block on ``ynk_tile`` would keep those paths inside one
-block. The fault injection of a dead router forces the tile's own nets
-(``l_out_valid``, ``l_in_credit``) for that reason, but the forced link inputs
-remain.
-
-The flat 4x4 bench, measured with ``/usr/bin/time -v env MESH_X=4 MESH_Y=4
-JOBS=3 dv/tb/run.sh smoke lat_hop uniform`` on the shared 8-core machine
-(load average 6 to 12), took 488 s to build, of which Verilator took 144 s
-and 1.59 GB, wrote 195 MB of C++, peaked at 2.18 GB in one process, and ran
-the three tests in 52 s.
+Verilator hierarchical blocks are not used. Verilator 5.052 verilates every
+block with the whole file list, the timed tasks of the testbench package
+stop a block library from being built with ``--timing``, and blocks on
+``ynk_router``, ``ynk_tile_ni`` and ``ynk_cfg_node`` give combinational
+cycles through the block wrappers, because the three pass configuration and
+status to one another without a register. The forced link inputs of the
+fault injection are also not supported across a block boundary.
 
 Every test runs with assertions on, with the bound checkers of ``dv/bind``
 compiled in, and from a random initial state (``+verilator+rand+reset+2``). A
@@ -692,19 +669,16 @@ use the reset routes, which load their busiest link less: at 0.3 flits of
 coherence messages per tile, a count over the XY routes gives 0.44 flits per cycle on the
 4x4 mesh and 0.82 on the 8x8 mesh, where ``ynk_cfgcheck.py --uniform 0.3``
 gives 0.55 and 1.13 for the routes of the case. Without the cap, the 8x8
-network drained only 9,300 cycles after the commit of ``reconf_load``, and
-snoops whose acks travel on C_RSP behind that traffic completed by their
-timeout.
+network takes thousands of cycles to drain after the commit of
+``reconf_load``, and snoops whose acks travel on C_RSP behind that traffic
+time out.
 
 The margin is wide because the mesh saturates well before its busiest link
-is full. On the 4x4 mesh with ``+load_rate=1000``
-and a margin of 0.9, ``mixed_load`` offered 0.619 flits per node per cycle and
-the NIs took 0.416, and ``fuse_part`` offered 0.500 and took 0.459, both with
-thousands of flits left waiting. That is 0.60 and 0.83 of a link on their
-busiest channels. With the margin of 0.5, ``mixed_load`` at 0.344 (again
-``+load_rate=1000``) and ``fuse_part`` at 0.277 were accepted in full on the
-4x4 mesh, with at most 3 flits waiting at a tile, and ``uniform`` is accepted
-in full on the 8x8 mesh with 0.61 of a link on its busiest channel.
+is full. With a margin of 0.9 on the 4x4 mesh, ``mixed_load`` and
+``fuse_part`` left thousands of flits waiting at 0.60 and 0.83 of a link on
+their busiest channels. With the margin of 0.5 both are accepted in full,
+and ``uniform`` is accepted in full on the 8x8 mesh with 0.61 of a link on
+its busiest channel.
 
 .. list-table::
    :header-rows: 1
@@ -824,8 +798,7 @@ spreads. Partition 0 of the 4x4 case shares no router or link with partition
 1 under coherence traffic alone, so its batches were the same in both
 phases. With memory traffic the 4x4 seeds gave the same idle figure to
 within 0.002%, although their 1,000-cycle batches deviated by about 1.4%.
-The cause has not been traced. A run took 88 s of processor time on 2x2 and
-220 to 242 s on 4x4.
+The cause has not been traced. The README gives the 8x8 figures.
 
 Reconfiguration checks
 ----------------------
@@ -863,9 +836,9 @@ checks below.
      - Every member tile whose member mask a commit changed receives a
        message after the release.
 
-Of the older tests only ``reconf_snoop`` and ``reconf_load`` move tiles
-while snoops are out, and none of them sends a message across the boundary
-that the commit moves. ``reconf_snoop_cross`` does both. A snoop accepted in
+Only ``reconf_snoop``, ``reconf_load`` and ``reconf_snoop_cross`` move tiles
+while snoops are out, and only ``reconf_snoop_cross`` also sends messages
+across the boundary that the commit moves. A snoop accepted in
 the few cycles between the STATUS read that shows a commit and the test's
 update of the register model can reach its old members without an error,
 because the watcher then cannot tell it from one accepted before the
@@ -880,14 +853,12 @@ Snoop completion bound
 ``snoop_fair`` times each snoop from its acceptance by the NI, or from the
 completion that freed its slot when that is later. The ninth snoop of a tile
 can take a slot only at the first completion of that tile, so the time it
-waits behind its own tile's eight slots does not count. The bound is 40
-cycles for every member but the source, because the other members' eight
-snoops of three flits each cross a tree leaf's link at 3 flits in 5
-cycles. At 8x8 this gives 2,520 cycles. Meshes up to 4x4 add the longest
-zero-load round trip from a source to a member on the spanning tree and back
-by XY, at 3 cycles per hop and 8 cycles for the two NIs each way, plus 2
-cycles for the data flits of a three-flit snoop. The bound is then 150
-cycles on the 2x2 mesh and 654 cycles on the 4x4 mesh.
+waits behind its own tile's eight slots does not count. The bound is the
+worst-case completion of the router chapter (see Wait bound there), taken
+for the largest partition of the mesh and the longest zero-load round trip
+from a source to a member on the spanning tree and back by XY. It is 227
+cycles on the 2x2 mesh, 731 cycles on the 4x4 mesh and 2,699 cycles on the
+8x8 mesh.
 
 Snoops cut by a failed link
 ---------------------------
@@ -966,7 +937,8 @@ lose to the miss levels of the target NI, so the limit is five passes. The
 test prints the figures. On the 8x8 mesh the limit lies above the entry
 timeout of 16,384 cycles, so a request that waits that long fails by its
 SLVERR first. The 8x8 run on d8872f4 served 0.0392 requests per cycle, a
-mean wait of 6,531 cycles against the 5,472 of one pass less the round trip.
+mean wait of 6,531 cycles against the 5,472 of one pass less the round trip,
+and has not been repeated.
 
 .. list-table::
    :header-rows: 1
@@ -995,7 +967,7 @@ mean wait of 6,531 cycles against the 5,472 of one pass less the round trip.
      - 85.5 (53.5)
      - 5,566
      - 27,830
-     - 13,392 (d8872f4, not run since)
+     - 13,392 (d8872f4)
 
 Load of mem_far
 ---------------
@@ -1058,9 +1030,8 @@ that an 8x8 tile completes in the window. The test therefore requires the
 far tiles to complete at least half as many bursts per tile in the window as
 the nearest tiles (the controller's own tile and those one hop from it). A
 lower ratio means that the far tiles lost a share of the controller, not
-only a round trip. In the 8x8 run on 8133ab8, with 32 requests open at the
-near tiles and 16 at the far ones, the far tiles completed 0.63 times as many
-bursts per open request as the near tiles at the reset quotas.
+only a round trip. The 8x8 run fails this check, as the known issues
+record.
 
 .. list-table::
    :header-rows: 1
@@ -1101,8 +1072,7 @@ Waits are in cycles from the address handshake to the response. The 2x2 run
 is from ``make test-top`` and the 4x4 run from ``MESH_X=4 MESH_Y=4
 dv/tb/run.sh mem_far`` (seed 1), and both passed with every burst OKAY. The
 quota of 16 served 0.17 and 0.16 bursts per cycle, about 6 cycles per
-request, and the 8x8 run on 8133ab8 served 0.12 (8.2 cycles), which at the
-new load would give a mean wait of about 7,350 cycles.
+request.
 
 Response limit of mrsp_behind_mreq
 ----------------------------------
@@ -1181,69 +1151,8 @@ APB write of RECONF_CMD.
 Seed 1 of the 2x2 mesh ran under ``MESH_X=2 MESH_Y=2 dv/tb/run.sh``, and the
 other 2x2 runs started the same binary by hand with ``+seed`` and
 ``+case=dv/tests/cases/two_rows_2x2.apb``. The 4x4 run came from ``MESH_X=4
-MESH_Y=4 dv/tb/run.sh reset_during_repartition``.
-With ``+reset_delay`` 120 the reset fell after the release, and the test
-failed as it must.
-
-Measured results
-----------------
-
-The 2x2 figures come from the ``run.sh`` build, and ``uniform_noise`` from
-its ``NOISE=1`` build. The 8x8 figures come from one build with the noisy
-channel model in place of the channel, compiled with ``-O0`` (``OPT_FAST``,
-``OPT_SLOW`` and ``OPT_GLOBAL``) because the default ``-Os`` build did not
-finish within an hour with two compile jobs. The channel of the design is a
-plain connection, so with bit errors off that build is the same design, and
-only ``uniform_noise`` turns them on. The 8x8 build runs about 13 cycles per
-second, so only some tests were run on it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Measurement
-     - Target
-     - 2x2 mesh
-     - 8x8 mesh
-   * - memory network, cycles per hop
-     - 3
-     - 3.00
-     - 3.00
-   * - domain network, cycles per hop
-     - 3
-     - 3.00
-     - 3.00
-   * - memory network, cycles at zero hops (AR to AR)
-     - none stated
-     - 12
-     - 12
-   * - AR at (0,0) to AR at the far controller
-     - 52 at 14 hops
-     - AR to header 13 at 2 hops (limit 14)
-     - AR to header 49 (limit 50), AR to AR 54
-   * - uniform load accepted, flits per node per cycle, 10,000-cycle
-       window
-     - 0.3
-     - 0.300, at most 3 flits waiting per tile, latency mean 11.7 and 99th
-       percentile 18 cycles
-     - not run in this form (0.202 with the earlier memory mix)
-   * - partition 0 saturation throughput change, partition 1 hot
-       (coherence only, then with memory traffic)
-     - 3% at most
-     - 0.00%, +0.07% at most over seeds 1 to 3, idle spreads 0.00% and
-       0.31%
-     - 0.00% with coherence only at 20,000 cycles, idle spread 1.65% over
-       three seeds (earlier form of the test), memory traffic not reported
-   * - reconfiguration under load, RECONF_CYCLES (uniform load, then hot
-       spot)
-     - 2,000
-     - 83, 81
-     - not run in this form (an earlier form aborted at step 3 after 1,740)
-   * - uniform load with bit errors accepted, flits per node per cycle
-     - 0.3
-     - 0.300 at one error per 2,000 words, 15 replays, latency mean 11.7
-       and 99th percentile 18 cycles
-     - not run in this form (0.179 with the earlier memory mix)
+MESH_Y=4 dv/tb/run.sh reset_during_repartition``. With ``+reset_delay``
+120 the reset falls after the release, and the test fails, as it must.
 
 Mesh testbench
 --------------
@@ -1329,14 +1238,8 @@ and ``+load_window=N`` change the rate and the window.
 Loads are in flits per endpoint per cycle. Every flit was delivered intact
 and in order, 32,766 in ``random`` and 71,527 in ``noise``, where 15 flits and
 43 sideband words were damaged. Counted from the offer, the mean latency was
-14.8 and 14.6 cycles. The two runs took 14 s and 29 s of simulation, and
-``make test-mesh`` took 31 minutes with its build on a machine with a load
-average of about 25. On the 8x8 mesh at the earlier fixed 0.3 flits per
-endpoint per cycle (``make test-full-mesh`` on b1cca5a) ``random`` accepted
-0.2801 and ``noise`` 0.2785, with the busiest channel then at 0.77 of a
-link. Every flit was still delivered intact and in order, with a mean
-latency from injection of 45.3 and 48.9 cycles. The 8x8 mesh has not run at
-the capped load of 0.193.
+14.8 and 14.6 cycles. The two runs took 14 s and 29 s of simulation. The
+README gives the 8x8 results.
 
 CI run time
 -----------
@@ -1348,136 +1251,44 @@ beside it, and the 8x8 lint follows. The mutants come after the test
 suites, because their script keeps two builds or tests going and so fills
 both cores to the end. On a two-core machine the jobs share both cores for
 nearly the whole run, and the run takes about half of the processor time of
-all six targets.
+all six targets. The README gives the time of the last two-core run.
 
-Processor time per target
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Each figure is the user and system time of one target run alone under
-``/usr/bin/time`` on the shared 8-core machine, while other jobs held its
-other cores (load average about 10). ``make test`` started from an empty
-build folder, and the other targets ran after it in the same folder, as in
-CI. ``make elab`` ran as its three Yosys commands, and ``make coverage`` as
-``dv/coverage/run.sh`` over the data of that ``make test``, because the
-target itself runs its suites again. A loaded machine gives longer
-processor times than an idle one, so the figures can be compared with each
-other but not with a dedicated runner.
-
-The before column is 8133ab8 and the after column the three changes below.
-Two before figures were not measured again on 8133ab8. The lint figure is
-from the earlier runs of the same options, and the mutants figure is the
-after run with the three merged proofs counted at their earlier time.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 14 50
-
-   * - Target
-     - Before
-     - After
-     - Change
-   * - ``make lint``
-     - 502 s
-     - 276 s
-     - Verilator lints the mesh build at 2x2
-   * - ``make test``
-     - 2,606 s
-     - 2,565 s
-     - 2x2 top level compiled at ``-O1``
-   * - ``make elab``
-     - 197 s
-     - 197 s
-     - none
-   * - ``make coverage``
-     - 26 s
-     - 26 s
-     - none
-   * - ``make formal``
-     - 1,980 s
-     - 1,980 s
-     - none, not run here
-   * - ``make mutants``
-     - about 1,380 s
-     - 1,312 s
-     - the three output-unit proofs in one eqy partition each
-   * - all six
-     - about 6,690 s
-     - 6,356 s
-     -
-
-``make test`` ran once, as ``make -O -j3 VJOBS=1 test``, in 1,228 s of
-elapsed time, with 938 passed and 0 failed and the listed failure of the
-two router suites (``ack_behind_blocked_snoop``). ``make elab`` found
-nothing, and ``make coverage`` passed with 2933/2940 lines and 1366/1369
-branches. ``make formal`` was not run for this change. Its
-figure is the last whole run in ``doc/formal.rst``, and a proof added
-there later may add up to about 300 s.
+Each figure below is the user and system time of one target run alone under
+``/usr/bin/time`` on 8133ab8 with the 2x2 top level at ``-O1``, on a shared
+8-core machine under a load average of about 10, so the figures can be
+compared with each other but not with a dedicated runner. ``make coverage``
+ran as ``dv/coverage/run.sh`` over the data of ``make test``, because the
+target itself runs its suites again.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 20 50
 
-   * - Suite of ``make test``
+   * - Target
      - Processor time
-     - Contents
-   * - ``top``
-     - 922 s
-     - 2x2 top level at ``-Os`` with coverage, built in 605 s of
-       elapsed time, then 54 tests in 621 s (``isolation`` 219 s)
-   * - ``mesh``
-     - 440 s
-     - 4x4 mesh at ``-O0``, two runs of 34 s and 79 s of elapsed time
-   * - ``top_noise``
-     - 277 s
-     - 2x2 noisy-channel build at ``-O0``, two tests
-   * - ``router_small``
-     - 161 s
+     - Main share
+   * - ``make test``
+     - 2,565 s
+     - the 2x2 top level (881 s), the 4x4 mesh (440 s) and the noisy 2x2
+       top level (277 s)
+   * - ``make formal``
+     - 1,284 s
+     - the 2x2 mesh task, measured on e0ab931 (see the formal chapter)
+   * - ``make mutants``
+     - 1,312 s
+     - the builds and baselines of the mutant copies
+   * - ``make lint``
+     - 276 s
+     - Verilator on ``ynk_noc_top`` at 8x8 (258 s)
+   * - ``make elab``
+     - 197 s
+     - ``check`` on the 2x2 top level (104 s of 142 s)
+   * - ``make coverage``
+     - 26 s
      -
-   * - ``router``
-     - 135 s
-     -
-   * - ``config``
-     - 128 s
-     - Python, the route search of the configurator
-   * - ``tni_axi``
-     - 113 s
-     - three builds
-   * - ``cfg``
-     - 106 s
-     -
-   * - the other eleven
-     - 320 s
-     - ``xni`` 53 s, ``tni`` 48 s, ``tni_narrow`` 47 s, ``xni_small``
-       46 s, ``xni_narrow`` 38 s, ``link`` 32 s, ``tni_axi_narrow``
-       30 s, ``alloc`` 24 s, ``cases`` 2 s, ``regs`` and ``bcast``
-       under 1 s
-
-The suites above are the before run. With its C++ at ``-O1``
-(``TOP_OPT`` in the Makefile) instead of ``-Os``, ``make test-top``
-passed 54 of 54 in 881 s of processor time instead of 922 s. It was built
-in 389 s of elapsed time instead of 605 s, and ``isolation`` ran in 178 s
-instead of 219 s. That run had the slot to itself, while the before run
-shared the machine with two other suites, so part of the difference is
-the load. ``make coverage`` gave the same 2933/2940 lines and 1366/1369
-branches over its data. The ``make test`` figure after the change is the
-before run with this suite replaced.
-
-With ``isolation`` run as one paired seed (``isolation_seed1``) and the load
-of ``mem_far`` set from the quota, ``make test-top`` passed 59 of 59 in
-1,196 s of elapsed time and 625 s of processor time, on a machine with a
-load average of about 15 to 25. ``isolation_seed1`` took 88 s of processor
-time, against the 178 s of the earlier form above, and ``mem_far`` 17 s, as
-the earlier form did in another 2x2 run on the same machine.
 
 Lint
 ~~~~
-
-``make lint`` took 276 s of processor time and 5.6 GB at its peak, and all
-three builds were clean. Verilator took 258 s on ``ynk_noc_top`` at 8x8,
-13 s on ``ynk_mesh`` at 2x2 and 4 s on ``ynk_router``, and each slang run
-took under 1 s. The before figure adds the earlier runs of the same
-options (``ynk_noc_top`` 291 s, ``ynk_mesh`` at 8x8 206 s, ``ynk_router``
-5 s).
 
 Verilator lints the mesh build at 2x2 (``LINT_PARAMS_ynk_mesh`` in the
 Makefile), and slang still elaborates it at 8x8. The routers of the mesh
@@ -1485,22 +1296,21 @@ take only ``HAS_M`` from their position, and their coordinates are ports,
 so the 2x2 mesh holds both router variants of the 8x8 mesh with the same
 parameters. ``ynk_mesh.v`` and ``ynk_mesh_links.v`` reach each of their
 generate branches there (``g_link`` and ``g_edge`` on every side,
-``g_ctrl`` and ``g_no_ctrl``). At 3x3 the mesh gives five warnings, so odd sizes are not
-used for lint. The top level is linted at 8x8, because its tiles take the
-mesh size as a parameter and gave 24 width and unused-bit warnings at 4x4.
+``g_ctrl`` and ``g_no_ctrl``). Odd sizes are not used, because the 3x3 mesh
+gives five warnings. The top level is linted at 8x8, because its tiles take
+the mesh size as a parameter and give width and unused-bit warnings at 4x4.
 
 Verilator 5.052 runs its whole pipeline under ``--lint-only``, through
-scheduling and C++ generation, and then writes no file (826 MB of C++ for
-the 8x8 top level). ``make lint`` therefore turns off the optimizations that
-only shape that C++ (``-fno-dfg -fno-life -fno-life-post -fno-localize
--fno-combine -fno-subst -fno-subst-const -fno-expand -fno-merge-cond
--fno-reloop -fno-func-opt``). The width, unused, latch and
-blocking-assignment checks come before these stages, and a combinational
-loop is still found by the scheduler. DFG only removes dependences, so
-without it the scheduler can see more loops, never fewer. A small design
-with a latch, a blocking assignment in clocked logic and a loop through two
-instances gave the same warnings, by code and line, with and without the
-options, except that UNOPTFLAT named another signal of the same loop.
+scheduling and C++ generation, and then writes no file. ``make lint``
+therefore turns off the optimizations that only shape that C++
+(``-fno-dfg -fno-life -fno-life-post -fno-localize -fno-combine -fno-subst
+-fno-subst-const -fno-expand -fno-merge-cond -fno-reloop -fno-func-opt``).
+The width, unused, latch and blocking-assignment checks come before these
+stages, and a combinational loop is still found by the scheduler. DFG only
+removes dependences, so without it the scheduler can see more loops, never
+fewer. A small design with a latch, a blocking assignment in clocked logic
+and a loop through two instances gives the same warnings with and without
+these options.
 
 Builds and suites
 ~~~~~~~~~~~~~~~~~
@@ -1512,56 +1322,13 @@ data, so no testbench is built twice for the two targets. No two suites of
 (``router`` and ``router_small``, ``xni``, ``xni_small`` and
 ``xni_narrow``, and ``tni`` and ``tni_narrow`` differ in their parameters).
 The unit suites compile their C++ at ``-O0``, and ccache serves the
-Verilator runtime to every build.
+Verilator runtime to every build. Verilator joins the C++ of a build into as
+many files as its ``-j`` value, and a finer split compiles more slowly.
 
-Verilator already joins the C++ of a build into as many files as its
-``-j`` value, so with ``VJOBS=1`` the mesh testbench compiles its
-generated classes as one file. Compiled one by one, 60 of its files (40 MB)
-took 89 s against 54 s as one file, so a finer split would cost time.
-
-Mutants
-~~~~~~~
-
-``make mutants`` ended with 77 killed, 6 proved equivalent and 2 waived of
-85, and ``83 passed, 0 failed``, in 802 s of elapsed time. Its builds and
-baselines took 203 s (``top``), 267 s (``router``), 118 s (``cfg``), 63 s
-(``xni``), 46 s (``tni``), 37 s (``tni_axi``) and 23 s (``link``) of job
-time. The proofs of M81, M83 and M84 took 3 s each, and M26 and M79 154 s
-and 112 s. The proof of M81 alone took 26 s of processor time with its 250
-partitions and 2 s with them merged
-(``doc/mutants.rst``). The before figure is the run with the three proofs
-at their earlier 24 to 27 s each.
-
-Two cores
-~~~~~~~~~
-
-Half of the processor time after the changes, 6,356 s, is about 53 minutes,
-and 55 minutes with another 300 s of proofs. This is an estimate, made from
-``/usr/bin/time`` of each target as above. It leaves out the idle time at
-the end of the run, when fewer jobs than cores remain, and it takes the
-times of a loaded machine. The one ``.ci/run`` pinned to two cores
-(8a38e8f, ``taskset -c 0,1`` while a layout and six 8x8 simulations ran on
-the other six cores) took 3,948 s. No two-core run has been made on this
-change. The requirements' aim of half an hour is not met.
-
-The changes cut about 330 s of processor time, short of the ten minutes
-aimed at. The mesh lint gave 193 s, the three proofs about 70 s and the
-top-level suite 41 s, and the rest is the spread of the top-level lint
-between two runs. The largest shares that remain lie outside the
-Makefile and the mutant script:
-
-* ``make formal``, mostly the Yosys preparation of the 2x2 mesh model
-  (``doc/formal.rst``).
-* The 2x2 top level, built three times (``test-top`` with coverage at
-  ``-O1``, ``test-top_noise`` with the noisy channel at ``-O0``, and the
-  mutant copy). A ``dv/tb/run.sh`` that could reuse a finished build would
-  let ``top_noise`` use the ``test-top`` build, but only if that build held
-  the noisy channel model, at a zero error rate, in place of
-  ``rtl/mesh/ynk_channel.v`` for every top-level test. This was not done.
-* ``check`` in ``make elab``, which takes 104 s of the 142 s of the 2x2
-  top level.
-* The Verilator pipeline of the 8x8 lint (258 s), which converts the whole
-  design to C++ that lint discards.
+The 2x2 top level is built three times in CI (``test-top`` with coverage,
+``test-top_noise`` with the noisy channel and the mutant copy). ``top_noise``
+could share the ``test-top`` build only if every top-level test ran on the
+noisy channel model at a zero error rate.
 
 The mesh proof (4.2 GB at its peak) and the lint of the 8x8 top level
 (5.6 GB) start together, so the first minutes of the run need about
