@@ -315,51 +315,19 @@ failure and no row without a verdict.
 Run time
 --------
 
-``make mutants`` shares the CI run with five other targets. The table below
-splits a run pinned to two cores (``taskset -c 0,1 make mutants``) on a
-shared machine, which took 1,366 s in ``run.py`` and 22 min 46 s in all,
-with 35 min 4 s of user time. A unit test stops at its first failure, a row
-with an eqy script is proved without its test, and eqy runs on one job.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Part
-     - Job time
-     - Content
-   * - Test builds and baselines
-     - 1,092 s
-     - top 344 s, router 292 s, cfg 118 s, tni 107 s, xni 107 s, tni_axi
-       73 s, link 51 s, bcast under 1 s
-   * - cfg rows
-     - 598 s
-     - 20 rows, most of them 20 to 30 s, because a row runs the suite up
-       to the test that fails
-   * - eqy proofs
-     - 394 s
-     - M26 127 s, M79 120 s, M50 45 s, M81, M83 and M84 33 to 36 s each
-   * - Other rows
-     - 588 s
-     - router and tree_route 280 s (M34 and M35 43 and 51 s), top 274 s,
-       xni 214 s with the separate build of M68, tni_axi 169 s with M26,
-       link 40 s, tni 5 s
-
-Since that run the ``cfg``, ``xni`` and ``router`` copies are compiled at
-``-O1``, every copy keeps loops of more than 1,000 statements rolled, ccache
-serves the builds, and the top rows M76, M78 and M86 run the test that kills
-them first. The testbench chapter gives the run time of ``make mutants`` in
-CI.
-
-The ``cfg``, ``router``, ``xni``, ``tni`` and ``tni_axi`` testbenches cannot
-run one named test, so their rows run the suite up to the test that fails,
-and the cycle watchdog stays at four times the baseline.
+The testbench chapter gives the processor time of ``make mutants`` (see CI
+run time there). Most of it goes into the test builds with their baselines,
+the eqy proofs and the ``cfg`` rows. The ``cfg``, ``router``, ``xni``,
+``tni`` and ``tni_axi`` testbenches cannot run one named test, so their rows
+run the suite up to the test that fails, and the cycle watchdog stays at four
+times the baseline.
 
 Tests for the former survivors
 ------------------------------
 
-These mutants survived their first run, and each has a directed test in its
-testbench, with expected values from the interface or unit chapter. Every
+These mutants survived the tests of their place when they were drawn, and
+each now has a directed test in its testbench, with expected values from the
+interface or unit chapter. Every
 test killed its mutants and passes on the product RTL. M67 is killed by
 ``grant_queue_room``.
 
