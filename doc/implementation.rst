@@ -31,9 +31,9 @@ Constraints
 Every run reads ``syn/constraint.sdc``. The clock period is 2,083 ps with
 50 ps of uncertainty. Every input and output other than the clock has a
 maximum delay of 30% of the period (625 ps) and a minimum delay of 20 ps,
-given against the neighbour clock described under Port clock. Before
-placement the reset ports are false paths, because reset is not yet
-buffered.
+given against the neighbour clock described under Port clock. The
+synthesis timing script (``syn/sta_synth.tcl``) makes the reset ports false
+paths, because reset is not yet buffered before placement.
 
 A port whose far end is a flop with no logic between carries that flop's
 clock-to-output delay plus wire instead of the 30% budget, and a few inputs
@@ -58,6 +58,11 @@ Inputs                                   Delay (ps) Far end
                                                     node, or ``ni_exclude_reg``
 ``s_rtr_valid``, ``s_rtr_flit``,         120        the router's L or M output and credit
 ``s_rtr_credit``                                    registers
+``link_failed`` of an input unit         120        ``failed_reg`` of the link transmitter
+                                                    and receiver, through one OR
+``s_flit``, ``s_req``, ``s_valid`` of    120        the NI output registers, the valid
+the L and M input unit                              through one AND with the NI reset flop
+``close`` of the L and M input unit      90         the NI reset flop
 ======================================== ========== =======================================
 
 The 90 ps is about the clock-to-output delay of a flop at the slow corner,
@@ -254,9 +259,7 @@ so each macro is also one cell.
      - 84a5fca
 
 Both routers have no negative slack, and their total negative slack is 0,
-but both fall short of the 0.15 ns margin wanted before placement. The
-router with the M port was synthesized before the snoop age order was
-merged, and the router without it after.
+but both fall short of the 0.15 ns margin wanted before placement.
 
 =================== ============================== ================================
 Target              Worst register path            Worst input path
@@ -269,9 +272,9 @@ Target              Worst register path            Worst input path
                     register, +0.095 ns
 =================== ============================== ================================
 
-The port paths from ``s_l_valid`` and ``cfg_drain_exclude`` that missed the
-clock under the 30% budget now take the 120 ps delay of their NI and node
-flops.
+The port paths from ``s_l_valid`` and ``cfg_drain_exclude`` are timed with
+the 120 ps delay of their NI and node flops (see Constraints), because the
+30% budget does not apply to them.
 
 The whole 2x2 mesh at the layout parameters misses by 0.50 ns register to
 register, with -401.5 ns of total negative slack. Its worst path starts at
@@ -292,9 +295,8 @@ transaction table's state, and its worst port paths start at ``fuse``,
 which gates every ready through the NI reset (+0.266 ns to
 ``s_axi_awready``, +0.324 ns into the table state).
 
-``make synth-cfg-fabric`` and ``synth-tile`` have not been run on this
-RTL. Their last figures are in the git history of this
-chapter, from RTL before the snoop age order. On two cores of a machine
+``make synth-cfg-fabric`` and ``synth-tile`` have not been run on the RTL
+of this table, and the README gives their last figures. On two cores of a machine
 shared with other builds, ``synth-router-m1`` ran for 13 minutes with a
 peak of 1.5 GB, ``synth-router-m0`` for 10 minutes with 1.3 GB,
 ``synth-tile-ni`` for 5 minutes with 0.6 GB, ``synth-target-ni`` for
