@@ -313,7 +313,7 @@ configuration checker gives the busiest link of a case under uniform load
 
 These figures are a budget that the reconfiguration-under-load test must
 confirm by reading RECONF_CYCLES. The top-level test ``reconf_load`` does so,
-and its figures are among the measured results of the testbench chapter.
+and the README gives its figures.
 
 Snoop load
 ~~~~~~~~~~
