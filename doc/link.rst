@@ -354,6 +354,7 @@ link dead_from_reset        HBEAT low from reset, nbr_dead after exactly 4H good
 link nack_names_tail        damaged duplicate of flit 0 gives a nack that names the tail
 link back_to_back           20 back-to-back flits, no episode and no flit sent twice
 link reset_mid_traffic      reset of both ends in a noisy stream, a flit in the first cycle after
+link timeout_symmetry      both ends, dead from reset or cut later, time out after the same count
 mesh zero_load              latency at every distance from tile 0, 3 cycles per hop
 mesh stream                 one VC over one hop at one flit per cycle with five credits
 mesh broadcast_cross        two-flit snoops from both ends of row 0 crossing on the default tree
@@ -377,8 +378,8 @@ and ends with ``N passed, N failed``.
 Results
 -------
 
-The link tests ran on seeds 1, 2 and 3, the mesh tests on seed 1, and the
-noisy mesh on seeds 1 and 2, all with Verilator 5.052.
+All runs used Verilator 5.052. The README gives the 8x8 mesh results of
+``make test-full-mesh``.
 
 .. list-table::
    :header-rows: 1
@@ -387,24 +388,9 @@ noisy mesh on seeds 1 and 2, all with Verilator 5.052.
    * - Run
      - Result
      - Measured by
-   * - link, 12 tests
-     - 12 passed on every seed
-     - ``make test-link``
-   * - mesh 8x8, 4 tests
-     - 4 passed
-     - ``make test-full-mesh``
-   * - mesh 8x8 zero_load
-     - 3h + 2 cycles for h = 1 to 14, so 3 cycles per hop and 44 corner to corner
-     - ``make test-full-mesh``
-   * - mesh 8x8 stream
-     - 400 flits of one VC over one hop in 406 cycles
-     - ``make test-full-mesh``
-   * - mesh 8x8 random
-     - 48,423 flits delivered of 48,423 expected, snoops included
-     - ``make test-full-mesh``
-   * - mesh 8x8 noise, 1 in 10,000
-     - 61 flits and 227 sideband words damaged (seed 1), every flit delivered
-     - ``make test-full-mesh``
+   * - link, 14 tests
+     - 14 passed, 0 failed
+     - ``make test-link`` (seed 1)
    * - mesh 4x4 noise, 1 in 1,000
      - 145 flits and 502 sideband words damaged (seed 1), every flit delivered
      - the 4x4 ``tb_mesh`` with ``+test=noise +ynk_flit_err=1000 +ynk_sb_err=1000``
@@ -414,6 +400,5 @@ NI's output register to the cycle in which it sits in the destination NI's
 input register, so the 14 hops from (0,0) to (7,7) take 44 cycles.
 
 Verilator emits separate code for each router instance, so the 8x8 model is
-about 240 MB of C++ and takes about 26 minutes to compile with two jobs and
-``-CFLAGS -O1``. The 4x4 model compiles in about six minutes and runs the
-same tests.
+about 240 MB of C++ and takes tens of minutes to compile. The 4x4 model of
+``make test-mesh`` compiles in about six minutes and runs the same tests.
