@@ -354,12 +354,12 @@ link dead_from_reset        HBEAT low from reset, nbr_dead after exactly 4H good
 link nack_names_tail        damaged duplicate of flit 0 gives a nack that names the tail
 link back_to_back           20 back-to-back flits, no episode and no flit sent twice
 link reset_mid_traffic      reset of both ends in a noisy stream, a flit in the first cycle after
-link timeout_symmetry      both ends, dead from reset or cut later, time out after the same count
+link timeout_symmetry       both ends, dead from reset or cut later, time out after the same count
 mesh zero_load              latency at every distance from tile 0, 3 cycles per hop
 mesh stream                 one VC over one hop at one flit per cycle with five credits
 mesh broadcast_cross        two-flit snoops from both ends of row 0 crossing on the default tree
 mesh snoop_flood            16 snoops of one or two flits from every tile at once, all delivered
-mesh random                 open-loop random traffic with snoops, 0.3 flits per endpoint per cycle
+mesh random                 open-loop random traffic with snoops, capped by the busiest channel
 mesh noise                  the same with one damaged word in 10,000 on every link (plusargs)
 mesh snoop_trim             snoops of every member of two partitions whose tree bits cross the
                             boundary on purpose, each trim event matched with its reason
