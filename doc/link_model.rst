@@ -177,8 +177,9 @@ choices.
 Counterexamples
 ---------------
 
-Each counterexample below was found by a model, fixed in the model as stated,
-and must be a directed test in ``dv/unit/link``.
+Each counterexample below was found by a model and is fixed as stated. Each
+is a directed test in ``dv/unit/link`` (``nack_names_tail`` and
+``back_to_back``).
 
 **1. A nack can name a flit that was never sent** (message model).
 Flits 0 and 1 are sent and accepted. Before their ack reaches the
