@@ -297,7 +297,7 @@ covered by the link test ``replay_wrap``.
 
 The table gives the figures of seed 1 on the 2x2 mesh (``make test-top``)
 and on the 8x8 mesh (``make test-full-top``), where every test of the table
-above passed. Times are counted from the cycle at which the testbench stops
+above passed except ``snoop_split_fault``, which the known issues list. Times are counted from the cycle at which the testbench stops
 the router or starts to damage the link. The time to the first ``LINK_FAIL``
 record is taken from the record's timestamp, and the time to the commit
 includes the APB writes that load the bypass case. On the 8x8 mesh these
