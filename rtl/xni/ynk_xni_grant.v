@@ -56,9 +56,11 @@ module ynk_xni_grant #(
   localparam integer X_MASK_I = MESH_X - 1;
   localparam [`YNK_COORD_W-1:0] X_MASK = X_MASK_I[`YNK_COORD_W-1:0];
 
-  // Waiting tiles
-  reg [COUNT_WIDTH-1:0] wait_count_reg[0:TILES-1];
-  reg [3:0] wait_part_reg[0:TILES-1];
+  // Waiting tiles. Reset state is kept in flat vectors rather than arrays, because synthesis
+  // maps a reset array as a memory whose reset is one more write port, and that netlist
+  // stays X through a one-cycle reset.
+  reg [TILES*COUNT_WIDTH-1:0] wait_count_reg;
+  reg [TILES*4-1:0] wait_part_reg;
   reg [NUM_PARTS-1:0] has_waiters_reg;
   reg [NUM_PARTS-1:0] has_waiters;
   integer i;
@@ -67,8 +69,9 @@ module ynk_xni_grant #(
   always @(*) begin
     for (part_index = 0; part_index < NUM_PARTS; part_index = part_index + 1) begin
       for (i = 0; i < TILES; i = i + 1) begin
-        part_tiles[part_index][i] = (wait_count_reg[i] != {COUNT_WIDTH{1'b0}}) &&
-            (wait_part_reg[i] == part_index[3:0]);
+        part_tiles[part_index][i] =
+            (wait_count_reg[i*COUNT_WIDTH+:COUNT_WIDTH] != {COUNT_WIDTH{1'b0}}) &&
+            (wait_part_reg[i*4+:4] == part_index[3:0]);
       end
       has_waiters[part_index] = |part_tiles[part_index];
     end
@@ -91,7 +94,7 @@ module ynk_xni_grant #(
   // times the timeout, until the next reset. A far tile whose resends cannot arrive within
   // the timeout would otherwise lose every grant it gets. A longer life costs capacity only
   // when a tile ignores its GRANT.
-  reg [LEVEL_WIDTH-1:0] miss_level_reg[0:TILES-1];
+  reg [TILES*LEVEL_WIDTH-1:0] miss_level_reg;
 
   // Partition pick, round robin, on registered eligibility
   reg [3:0] part_last_reg;
@@ -137,15 +140,15 @@ module ynk_xni_grant #(
   wire grant_fire;
 
   // Tile pick inside the partition, round robin
-  reg [`YNK_TILE_W-1:0] tile_last_reg[0:NUM_PARTS-1];
+  reg [NUM_PARTS*`YNK_TILE_W-1:0] tile_last_reg;
   wire [`YNK_TILE_W-1:0] tile_pick;
   wire tile_found;
   reg [TILES-1:0] tile_candidates;
   integer j;
   always @(*) begin
     for (j = 0; j < TILES; j = j + 1) begin
-      tile_candidates[j] = (wait_count_reg[j] != {COUNT_WIDTH{1'b0}}) &&
-          (wait_part_reg[j] == part_pick_reg);
+      tile_candidates[j] = (wait_count_reg[j*COUNT_WIDTH+:COUNT_WIDTH] != {COUNT_WIDTH{1'b0}}) &&
+          (wait_part_reg[j*4+:4] == part_pick_reg);
     end
   end
 
@@ -154,7 +157,7 @@ module ynk_xni_grant #(
   // again ahead of the other waiting tiles of its partition.
   wire grant_moves_last = grant_fire && (offer_part_reg == part_pick_next);
   wire [`YNK_TILE_W-1:0] tile_last_next =
-      grant_moves_last ? offer_tile_reg : tile_last_reg[part_pick_next];
+      grant_moves_last ? offer_tile_reg : tile_last_reg[part_pick_next*`YNK_TILE_W+:`YNK_TILE_W];
 
   ynk_rr_pick #(
       .WIDTH(TILES),
@@ -215,7 +218,8 @@ module ynk_xni_grant #(
   always @(*) begin
     for (t = 0; t < TILES; t = t + 1) begin
       offer_match[t] = (offer_tile_reg == t[`YNK_TILE_W-1:0]) &&
-          (wait_count_reg[t] != {COUNT_WIDTH{1'b0}}) && (wait_part_reg[t] == offer_part_reg);
+          (wait_count_reg[t*COUNT_WIDTH+:COUNT_WIDTH] != {COUNT_WIDTH{1'b0}}) &&
+          (wait_part_reg[t*4+:4] == offer_part_reg);
     end
   end
   wire offer_waiting = |offer_match;
@@ -293,22 +297,22 @@ module ynk_xni_grant #(
   integer p;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (p = 0; p < TILES; p = p + 1) begin
-        wait_count_reg[p] <= {COUNT_WIDTH{1'b0}};
-        wait_part_reg[p]  <= 4'd0;
-      end
+      wait_count_reg  <= {(TILES * COUNT_WIDTH) {1'b0}};
+      wait_part_reg   <= {(TILES * 4) {1'b0}};
       has_waiters_reg <= {NUM_PARTS{1'b0}};
     end else begin
       has_waiters_reg <= has_waiters;
       for (p = 0; p < TILES; p = p + 1) begin
         if (refuse_valid && (refuse_tile == p[`YNK_TILE_W-1:0])) begin
-          wait_part_reg[p] <= refuse_part;
+          wait_part_reg[p*4+:4] <= refuse_part;
           if (!(grant_fire && offer_tile_reg == p[`YNK_TILE_W-1:0]) &&
-              wait_count_reg[p] != COUNT_MAX) begin
-            wait_count_reg[p] <= wait_count_reg[p] + 1'b1;
+              wait_count_reg[p*COUNT_WIDTH+:COUNT_WIDTH] != COUNT_MAX) begin
+            wait_count_reg[p*COUNT_WIDTH+:COUNT_WIDTH] <=
+                wait_count_reg[p*COUNT_WIDTH+:COUNT_WIDTH] + 1'b1;
           end
         end else if (grant_fire && offer_tile_reg == p[`YNK_TILE_W-1:0]) begin
-          wait_count_reg[p] <= wait_count_reg[p] - 1'b1;
+          wait_count_reg[p*COUNT_WIDTH+:COUNT_WIDTH] <=
+              wait_count_reg[p*COUNT_WIDTH+:COUNT_WIDTH] - 1'b1;
         end
       end
     end
@@ -318,20 +322,19 @@ module ynk_xni_grant #(
   // that tile by its old life, so every live grant has the life of the new level. The raise
   // is made from the registered reclaim, a cycle after the expiry, and a grant offered to
   // that tile in the same cycle takes the raised level.
-  wire [LEVEL_WIDTH-1:0] reclaim_tile_level = miss_level_reg[reclaim_tile];
+  wire [LEVEL_WIDTH-1:0] reclaim_tile_level = miss_level_reg[reclaim_tile*LEVEL_WIDTH+:LEVEL_WIDTH];
   wire level_raise = reclaim_valid && (reclaim_tile_level != LEVEL_MAX);
   wire [TIMER_WIDTH-1:0] level_extend = {4'd0, cfg_grant_timeout} << reclaim_tile_level;
 
   integer level_tile;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (level_tile = 0; level_tile < TILES; level_tile = level_tile + 1) begin
-        miss_level_reg[level_tile] <= {LEVEL_WIDTH{1'b0}};
-      end
+      miss_level_reg <= {(TILES * LEVEL_WIDTH) {1'b0}};
     end else begin
       for (level_tile = 0; level_tile < TILES; level_tile = level_tile + 1) begin
         if (level_raise && (reclaim_tile == level_tile[`YNK_TILE_W-1:0])) begin
-          miss_level_reg[level_tile] <= miss_level_reg[level_tile] + 1'b1;
+          miss_level_reg[level_tile*LEVEL_WIDTH+:LEVEL_WIDTH] <=
+              miss_level_reg[level_tile*LEVEL_WIDTH+:LEVEL_WIDTH] + 1'b1;
         end
       end
     end
@@ -339,7 +342,8 @@ module ynk_xni_grant #(
 
   // Grant life for the offered tile
   wire offer_raise = level_raise && (reclaim_tile == offer_tile_reg);
-  wire [LEVEL_WIDTH-1:0] offer_level = miss_level_reg[offer_tile_reg] + {2'd0, offer_raise};
+  wire [LEVEL_WIDTH-1:0] offer_level = miss_level_reg[offer_tile_reg*LEVEL_WIDTH+:LEVEL_WIDTH] +
+      {2'd0, offer_raise};
   wire [TIMER_WIDTH-1:0] grant_life = {4'd0, cfg_grant_timeout} << offer_level;
 
   // Newest live grant of the offered tile, which a new grant follows
@@ -363,9 +367,7 @@ module ynk_xni_grant #(
   always @(posedge clk) begin
     if (!rst_n) begin
       part_last_reg <= 4'hf;
-      for (q = 0; q < NUM_PARTS; q = q + 1) begin
-        tile_last_reg[q] <= {`YNK_TILE_W{1'b1}};
-      end
+      tile_last_reg <= {(NUM_PARTS * `YNK_TILE_W) {1'b1}};
       slot_valid_reg <= {GRANT_SLOTS{1'b0}};
       slot_first_reg <= {GRANT_SLOTS{1'b0}};
       slot_newest_reg <= {GRANT_SLOTS{1'b0}};
@@ -410,7 +412,7 @@ module ynk_xni_grant #(
       // Issue a grant behind the newest one of its tile
       if (grant_fire) begin
         part_last_reg <= offer_part_reg;
-        tile_last_reg[offer_part_reg] <= offer_tile_reg;
+        tile_last_reg[offer_part_reg*`YNK_TILE_W+:`YNK_TILE_W] <= offer_tile_reg;
         slot_valid_reg[free_slot] <= 1'b1;
         slot_tile_reg[free_slot] <= offer_tile_reg;
         slot_part_reg[free_slot] <= offer_part_reg;
