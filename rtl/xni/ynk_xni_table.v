@@ -130,8 +130,9 @@ module ynk_xni_table #(
   localparam ATTR_QOS_LSB = 7;
   localparam ATTR_REGION_LSB = 11;
 
-  // Control state
-  reg [2:0] state_reg[0:E-1];
+  // Control state. The entry states are a flat vector rather than an array, because synthesis
+  // maps a reset array as a memory whose reset is one more write port.
+  reg [E*3-1:0] state_reg;
   reg [E-1:0] dep_valid_reg;
   reg [ID_WIDTH-1:0] dep_index_reg[0:E-1];
   reg [E-1:0] tail_reg;
@@ -160,11 +161,11 @@ module ynk_xni_table #(
   integer i;
   always @(*) begin
     for (i = 0; i < E; i = i + 1) begin
-      free_vec[i] = state_reg[i] == ST_FREE;
-      done_vec[i] = state_reg[i] == ST_DONE;
-      ready_vec[i] = (state_reg[i] == ST_WAIT) && !dep_valid_reg[i];
-      line_active_vec[i] = (state_reg[i] == ST_RECV) || (state_reg[i] == ST_WAIT) ||
-          (state_reg[i] == ST_ISSUED);
+      free_vec[i] = state_reg[i*3+:3] == ST_FREE;
+      done_vec[i] = state_reg[i*3+:3] == ST_DONE;
+      ready_vec[i] = (state_reg[i*3+:3] == ST_WAIT) && !dep_valid_reg[i];
+      line_active_vec[i] = (state_reg[i*3+:3] == ST_RECV) || (state_reg[i*3+:3] == ST_WAIT) ||
+          (state_reg[i*3+:3] == ST_ISSUED);
     end
   end
 
@@ -263,9 +264,7 @@ module ynk_xni_table #(
   integer k;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (k = 0; k < E; k = k + 1) begin
-        state_reg[k] <= ST_FREE;
-      end
+      state_reg <= {E{ST_FREE}};
       dep_valid_reg <= {E{1'b0}};
       tail_reg <= {E{1'b0}};
       err_reg <= {E{1'b0}};
@@ -281,7 +280,7 @@ module ynk_xni_table #(
 
       // New entry
       if (alloc_valid) begin
-        state_reg[alloc_index] <= alloc_complete ? ST_WAIT : ST_RECV;
+        state_reg[alloc_index*3+:3] <= alloc_complete ? ST_WAIT : ST_RECV;
         dep_valid_reg[alloc_index] <= dep_found;
         dep_index_reg[alloc_index] <= dep_found_index;
         tail_reg[alloc_index] <= 1'b1;
@@ -291,14 +290,14 @@ module ynk_xni_table #(
 
       // Packet received
       if (recv_valid) begin
-        state_reg[recv_index] <= ST_WAIT;
+        state_reg[recv_index*3+:3] <= ST_WAIT;
         if (recv_err) err_reg[recv_index] <= 1'b1;
       end
 
       // Issue
       if (iss_drain) iss_valid_reg <= 1'b0;
       if (pick_fire) begin
-        state_reg[pick_index] <= ST_ISSUED;
+        state_reg[pick_index*3+:3] <= ST_ISSUED;
         iss_valid_reg <= 1'b1;
         iss_index_reg <= pick_index;
         pick_last_reg <= pick_index;
@@ -309,10 +308,10 @@ module ynk_xni_table #(
       if (r_fire) rfirst_reg[m_axi_rid] <= 1'b0;
 
       // Completion
-      if (iss_to_err) state_reg[iss_index_reg] <= ST_DONE;
-      if (r_last) state_reg[m_axi_rid] <= ST_DONE;
-      if (b_fire) state_reg[m_axi_bid] <= ST_DONE;
-      if (free_valid) state_reg[free_index] <= ST_FREE;
+      if (iss_to_err) state_reg[iss_index_reg*3+:3] <= ST_DONE;
+      if (r_last) state_reg[m_axi_rid*3+:3] <= ST_DONE;
+      if (b_fire) state_reg[m_axi_bid*3+:3] <= ST_DONE;
+      if (free_valid) state_reg[free_index*3+:3] <= ST_FREE;
     end
   end
 
