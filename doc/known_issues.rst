@@ -94,8 +94,10 @@ Not yet built
        ``s_axi_wready``. A netlist of the 2x2 mesh before technology mapping,
        in which every branch is a multiplexer, shows the WREADY fault and
        unknown stream valids at tiles 2 and 3 from cycle 83, so a valid is
-       likely computed from flit data that is never reset. The cause has not
-       been found.
+       likely computed from flit data that is never reset. The cause of the
+       WREADY fault has not been found. The unknown ``irq`` is reproduced by
+       ``make gate-target-ni`` on the target NI netlist of that RTL, which
+       passes on the current RTL. The mesh netlist has not been run again.
 
 Not run
 -------
