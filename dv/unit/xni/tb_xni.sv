@@ -434,6 +434,19 @@ module tb_xni #(
     return new_request(tile, write, line + offset, size, len);
   endfunction
 
+  // Create a request and queue its packet without a grant
+  task automatic issue_request(int tile, bit write, longint addr, int size, int len);
+    send_request(new_request(tile, write, addr, size, len), 1'b0);
+  endtask
+
+  task automatic issue_random(int tile, bit write, longint line);
+    send_request(random_request(tile, write, line), 1'b0);
+  endtask
+
+  task automatic issue_sized(int tile, bit write, longint line, int size);
+    send_request(sized_request(tile, write, line, size), 1'b0);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Response checking at the router M port
   // ---------------------------------------------------------------------------
@@ -944,12 +957,9 @@ module tb_xni #(
         int beats = (LINE - offset) >> size;
         int len = (size + offset) % beats;
         longint line = 64'h1000_0000 + longint'(size * 64 + offset) * 64;
-        void'(new_request(1 + size, 1'b1, line + offset, size, len));
-        send_request(next_req_id - 1, 1'b0);
-        void'(new_request(1 + size, 1'b0, line + offset, size, len));
-        send_request(next_req_id - 1, 1'b0);
-        void'(new_request(9, 1'b0, line, MAX_SIZE, 1));
-        send_request(next_req_id - 1, 1'b0);
+        issue_request(1 + size, 1'b1, line + offset, size, len);
+        issue_request(1 + size, 1'b0, line + offset, size, len);
+        issue_request(9, 1'b0, line, MAX_SIZE, 1);
         while (outstanding >= MAX_OUT) @(negedge clk);
       end
     end
@@ -969,8 +979,7 @@ module tb_xni #(
         wait_cycles(10);
         continue;
       end
-      void'(random_request(tile, $urandom % 2, line));
-      send_request(next_req_id - 1, 1'b0);
+      issue_random(tile, $urandom % 2, line);
       while (outstanding >= MAX_OUT) @(negedge clk);
     end
     wait_drain(50000, "same_line");
@@ -983,8 +992,7 @@ module tb_xni #(
     $display("test errors: controller SLVERR and DECERR passed back");
     for (int n = 0; n < 20; n++) begin
       longint base = (n % 2) ? 64'h10_0000 : 64'h20_0000;
-      void'(random_request(20, n % 4 < 2, base + 64'h4000 + n * 64));
-      send_request(next_req_id - 1, 1'b0);
+      issue_random(20, n % 4 < 2, base + 64'h4000 + n * 64);
     end
     wait_drain(20000, "errors");
     finish_test("errors");
@@ -1003,8 +1011,7 @@ module tb_xni #(
       for (int b = 0; b < LINE; b++) ref_mem.delete(64'h3000_0000 + n * 64 + b);
       send_request(id, 1'b0);
     end
-    void'(new_request(21, 1'b0, 64'h3000_0000, MAX_SIZE, 1));
-    send_request(next_req_id - 1, 1'b0);
+    issue_request(21, 1'b0, 64'h3000_0000, MAX_SIZE, 1);
     wait_drain(5000, "truncated");
     check(axi_issued - issued_before == 1, $sformatf("%0d bursts issued, only the read expected",
                                               axi_issued - issued_before));
@@ -1029,8 +1036,7 @@ module tb_xni #(
     slave_hold = 1;
     for (int n = 0; n < 40; n++) begin
       int tile = (n % 2) ? 30 + (n / 2) % 4 : 40 + (n / 2) % 4;
-      void'(random_request(tile, n % 3 == 0, 64'h4000_0000 + n * 64));
-      send_request(next_req_id - 1, 1'b0);
+      issue_random(tile, n % 3 == 0, 64'h4000_0000 + n * 64);
     end
     wait_cycles(400);
     check(jobs.size() == quota1 + quota2, $sformatf("%0d bursts held at the controller, want %0d",
@@ -1057,15 +1063,13 @@ module tb_xni #(
     retry_seen = 0;
     slave_hold = 1;
     for (int n = 0; n < XNI_ENTRIES; n++) begin
-      void'(random_request(30 + n % 4, 1'b0, 64'h5000_0000 + n * 64));
-      send_request(next_req_id - 1, 1'b0);
+      issue_random(30 + n % 4, 1'b0, 64'h5000_0000 + n * 64);
     end
     wait_cycles(600);
     check(jobs.size() == XNI_ENTRIES - reserved3, $sformatf(
           "%0d bursts from partition 1, want %0d", jobs.size(), XNI_ENTRIES - reserved3));
     for (int n = 0; n < reserved3 + 2; n++) begin
-      void'(random_request(50 + n % 2, 1'b0, 64'h5100_0000 + n * 64));
-      send_request(next_req_id - 1, 1'b0);
+      issue_random(50 + n % 2, 1'b0, 64'h5100_0000 + n * 64);
     end
     wait_cycles(200);
     check(jobs.size() == XNI_ENTRIES, $sformatf("%0d bursts with the reservation, want %0d",
@@ -1099,8 +1103,7 @@ module tb_xni #(
     slave_hold = 1;
     slave_release = 0;
     for (int n = 0; n < XNI_ENTRIES; n++) begin
-      void'(new_request(20 + n % 4, 1'b0, 64'h6800_0000 + n * 64, MAX_SIZE, 0));
-      send_request(next_req_id - 1, 1'b0);
+      issue_request(20 + n % 4, 1'b0, 64'h6800_0000 + n * 64, MAX_SIZE, 0);
     end
     wait_cycles(40 * XNI_ENTRIES);
     check(jobs.size() == XNI_ENTRIES, $sformatf("%0d bursts held, want %0d", jobs.size(),
@@ -1110,8 +1113,7 @@ module tb_xni #(
     // A new reservation lets partition 1 pass every rule but the free-entry one
     set_quota(1, XNI_ENTRIES, XNI_ENTRIES);
     foreach (tiles[n]) begin
-      void'(new_request(tiles[n], 1'b0, 64'h6900_0000 + n * 64, MAX_SIZE, 0));
-      send_request(next_req_id - 1, 1'b0);
+      issue_request(tiles[n], 1'b0, 64'h6900_0000 + n * 64, MAX_SIZE, 0);
     end
     wait_cycles(300);
     check(retry_seen == 3, $sformatf("%0d RETRY for 3 refused", retry_seen));
@@ -1153,8 +1155,7 @@ module tb_xni #(
     grant_seen = 0;
     slave_hold = 1;
     for (int n = 0; n < 3; n++) begin
-      void'(random_request(30 + n, 1'b1, 64'h6000_0000 + n * 64));
-      send_request(next_req_id - 1, 1'b0);
+      issue_random(30 + n, 1'b1, 64'h6000_0000 + n * 64);
     end
     wait_cycles(200);
     check(retry_seen == 2, "two refused");
@@ -1176,37 +1177,39 @@ module tb_xni #(
     finish_test("reclaim");
   endtask
 
-  // A GRANT waits for room in the message queue and is never lost
-
-  task automatic test_grant_queue_full();
-    int start_reclaim = reclaim_events;
-    $display("test grant_queue_full: GRANT offered while RETRY messages fill the queue");
+  // Raise a quota of one while refused requests fill the message queue
+  task automatic grant_into_full_queue(int first_tile, longint base, string name);
     cfg_quota = {16{16'h0040}};
     set_quota(1, 1, 0);
     cfg_grant_timeout = 16'd2000;
-    for (int t = 30; t < 34; t++) tile_part[t] = 1;
+    for (int t = first_tile; t < first_tile + 4; t++) tile_part[t] = 1;
     retry_seen = 0;
     grant_seen = 0;
     slave_hold = 1;
 
-    // One request holds the quota, and the refused ones fill the credits and the queue
-    void'(random_request(30, 1'b1, 64'h6800_0000));
-    send_request(next_req_id - 1, 1'b0);
+    // Fill the credits and the queue
+    issue_random(first_tile, 1'b1, base);
     wait_cycles(100);
     hold_rsp_credits = 1;
     for (int n = 1; n < 12; n++) begin
-      void'(random_request(30 + n % 4, 1'b1, 64'h6800_0000 + n * 64));
-      send_request(next_req_id - 1, 1'b0);
+      issue_random(first_tile + n % 4, 1'b1, base + n * 64);
     end
     wait_cycles(300);
 
-    // Raise the quota while the queue is full, so that a GRANT must wait for room
+    // Raise the quota and let every request complete
     set_quota(1, 16, 0);
     wait_cycles(300);
     hold_rsp_credits = 0;
     slave_hold = 0;
-    wait_drain(40000, "grant_queue_full");
+    wait_drain(40000, name);
     check(grant_seen > 0, "no GRANT after the quota was raised");
+  endtask
+
+  // A GRANT waits for room in the message queue and is never lost
+  task automatic test_grant_queue_full();
+    int start_reclaim = reclaim_events;
+    $display("test grant_queue_full: GRANT offered while RETRY messages fill the queue");
+    grant_into_full_queue(30, 64'h6800_0000, "grant_queue_full");
     check(reclaim_events == start_reclaim, $sformatf(
           "%0d grants reclaimed although every tile resends on its GRANT",
           reclaim_events - start_reclaim));
@@ -1214,35 +1217,10 @@ module tb_xni #(
     finish_test("grant_queue_full");
   endtask
 
+  // The reclaims of each tile are checked against its GRANTs when the test finishes
   task automatic test_grant_queue_room();
     $display("test grant_queue_room: no GRANT is lost while RETRY messages fill the queue");
-    cfg_quota = {16{16'h0040}};
-    set_quota(1, 1, 0);
-    cfg_grant_timeout = 16'd2000;
-    for (int t = 40; t < 44; t++) tile_part[t] = 1;
-    retry_seen = 0;
-    grant_seen = 0;
-    slave_hold = 1;
-
-    // One request holds the quota, and the refused ones fill the credits and the queue
-    void'(random_request(40, 1'b1, 64'h6c00_0000));
-    send_request(next_req_id - 1, 1'b0);
-    wait_cycles(100);
-    hold_rsp_credits = 1;
-    for (int n = 1; n < 12; n++) begin
-      void'(random_request(40 + n % 4, 1'b1, 64'h6c00_0000 + n * 64));
-      send_request(next_req_id - 1, 1'b0);
-    end
-    wait_cycles(300);
-
-    // Raise the quota while the queue is full, then let every request complete. The
-    // reclaims of each tile are checked against its GRANTs when the test finishes.
-    set_quota(1, 16, 0);
-    wait_cycles(300);
-    hold_rsp_credits = 0;
-    slave_hold = 0;
-    wait_drain(40000, "grant_queue_room");
-    check(grant_seen > 0, "no GRANT after the quota was raised");
+    grant_into_full_queue(40, 64'h6c00_0000, "grant_queue_room");
     cfg_grant_timeout = 16'd256;
     finish_test("grant_queue_room");
   endtask
@@ -1264,8 +1242,7 @@ module tb_xni #(
 
     // Fill the table with full-line reads held at the controller
     for (int n = 0; n < XNI_ENTRIES; n++) begin
-      void'(new_request(20 + n % 4, 1'b0, 64'h6a00_0000 + n * 64, MAX_SIZE, 1));
-      send_request(next_req_id - 1, 1'b0);
+      issue_request(20 + n % 4, 1'b0, 64'h6a00_0000 + n * 64, MAX_SIZE, 1);
     end
     while (jobs.size() < XNI_ENTRIES && tx_queue.size() > 0) @(negedge clk);
     wait_cycles(20);
@@ -1275,8 +1252,7 @@ module tb_xni #(
     // leave more slowly than refused reads arrive, then release the held reads
     credit_delay = 3 * VC_DEPTH;
     for (int n = 0; n < flood; n++) begin
-      void'(new_request(40 + n % 8, 1'b0, 64'h6b00_0000 + n * 64, MAX_SIZE, 1));
-      send_request(next_req_id - 1, 1'b0);
+      issue_request(40 + n % 8, 1'b0, 64'h6b00_0000 + n * 64, MAX_SIZE, 1);
     end
     wait_cycles(100);
     check(retry_seen > 0, "no RETRY with the table full");
@@ -1333,9 +1309,8 @@ module tb_xni #(
         int tile = (n < 4) ? near_tiles[n] : far_tiles[n-4];
         int open = open_by_tile.exists(tile) ? open_by_tile[tile] : 0;
         if (open < live_limit && tx_queue.size() < 8) begin
-          void'(random_request(tile, $urandom % 2, 64'h7000_0000 + tile * 64'h10_0000 +
-                               ($urandom % 256) * LINE));
-          send_request(next_req_id - 1, 1'b0);
+          issue_random(tile, $urandom % 2, 64'h7000_0000 + tile * 64'h10_0000 +
+                       ($urandom % 256) * LINE);
         end
       end
       if (step % 4000 == 3999)
@@ -1364,16 +1339,20 @@ module tb_xni #(
     finish_test("late_grant");
   endtask
 
+  // Mixed traffic of tiles 12 to 15 on 16 lines
+  task automatic ctrl_traffic(int count);
+    for (int n = 0; n < count; n++) begin
+      issue_random(12 + n % 4, n % 2, 64'h7000_0000 + (n % 16) * 64);
+      while (outstanding >= MAX_OUT) @(negedge clk);
+    end
+  endtask
+
   task automatic test_ctrl_reset();
     int dropped;
     int gap_saved;
     $display("test ctrl_reset: controller reset in mid traffic, access in the first cycle after");
     cfg_quota = {16{16'h0040}};
-    for (int n = 0; n < 80; n++) begin
-      void'(random_request(12 + n % 4, n % 2, 64'h7000_0000 + (n % 16) * 64));
-      send_request(next_req_id - 1, 1'b0);
-      while (outstanding >= MAX_OUT) @(negedge clk);
-    end
+    ctrl_traffic(80);
     wait_cycles(20);
 
     // Reset the NI and the controller model, drop what was lost
@@ -1408,8 +1387,7 @@ module tb_xni #(
 
     // First cycle after reset: a request is already at the port. Turn the
     // random gaps off, or the first flit may wait a few cycles.
-    void'(new_request(12, 1'b0, 64'h7000_0000, MAX_SIZE, 1));
-    send_request(next_req_id - 1, 1'b0);
+    issue_request(12, 1'b0, 64'h7000_0000, MAX_SIZE, 1);
     gap_saved = tx_gap_pct;
     tx_gap_pct = 0;
     @(posedge clk);
@@ -1419,11 +1397,7 @@ module tb_xni #(
     rtr_rx_empty = 1'b1;
     wait_drain(5000, "first access after reset");
     tx_gap_pct = gap_saved;
-    for (int n = 0; n < 60; n++) begin
-      void'(random_request(12 + n % 4, n % 2, 64'h7000_0000 + (n % 16) * 64));
-      send_request(next_req_id - 1, 1'b0);
-      while (outstanding >= MAX_OUT) @(negedge clk);
-    end
+    ctrl_traffic(60);
     wait_drain(20000, "ctrl_reset traffic");
     check(dropped > 0, "reset hit requests in flight");
     check(idle == 5'b11111, "idle after traffic");
@@ -1434,8 +1408,7 @@ module tb_xni #(
     int heads_at_stop;
     $display("test stop: M_RSP stop holds responses at a packet boundary");
     for (int n = 0; n < 40; n++) begin
-      void'(random_request(16 + n % 4, n % 2, 64'h8000_0000 + n * 64));
-      send_request(next_req_id - 1, 1'b0);
+      issue_random(16 + n % 4, n % 2, 64'h8000_0000 + n * 64);
     end
     wait_cycles(60);
     cfg_stop[`YNK_CLS_M_RSP] = 1'b1;
@@ -1462,8 +1435,7 @@ module tb_xni #(
     cfg_route[`YNK_RX_MRSP] = {`YNK_PORT_NONE, 8'b0011_0011, own_xy[3:0]};
     rsp_yx = 1'b1;
     foreach (tiles[n]) begin
-      void'(new_request(tiles[n], n % 2, 64'h7100_0000 + n * 64, MAX_SIZE, 1));
-      send_request(next_req_id - 1, 1'b0);
+      issue_request(tiles[n], n % 2, 64'h7100_0000 + n * 64, MAX_SIZE, 1);
     end
     wait_drain(5000, "rsp_bundle");
     rsp_yx = 1'b0;
@@ -1498,8 +1470,7 @@ module tb_xni #(
         wait_cycles(10);
         continue;
       end
-      void'(sized_request(tile, n % 8 == 7, line, size));
-      send_request(next_req_id - 1, 1'b0);
+      issue_sized(tile, n % 8 == 7, line, size);
       while (outstanding >= MAX_OUT) @(negedge clk);
     end
     wait_drain(50000, "narrow_reads");
@@ -1565,8 +1536,7 @@ module tb_xni #(
 
     // Requests after the exclusion are served as before
     for (int n = 0; n < 20; n++) begin
-      void'(random_request(36 + n % 3, n % 2, 64'h7200_0000 + (n % 3) * 64));
-      send_request(next_req_id - 1, 1'b0);
+      issue_random(36 + n % 3, n % 2, 64'h7200_0000 + (n % 3) * 64);
     end
     wait_drain(20000, "after drain_cut");
     check(idle == 5'b11111, "idle after traffic");
@@ -1600,8 +1570,7 @@ module tb_xni #(
             wait_cycles(10);
             continue;
           end
-          void'(sized_request(tile, 1'b0, line, size));
-          send_request(next_req_id - 1, 1'b0);
+          issue_sized(tile, 1'b0, line, size);
           while (outstanding >= MAX_OUT) @(negedge clk);
         end
         done_sending = 1;
@@ -1667,8 +1636,7 @@ module tb_xni #(
             wait_cycles(4);
             continue;
           end
-          void'(new_request(tile, 1'b0, 64'hb000_0000 + longint'(n) * 64, 0, 0));
-          send_request(next_req_id - 1, 1'b0);
+          issue_request(tile, 1'b0, 64'hb000_0000 + longint'(n) * 64, 0, 0);
           while (tx_queue.size() > 2 * VC_DEPTH || outstanding >= XNI_ENTRIES) @(negedge clk);
         end
         done_sending = 1;
@@ -1744,12 +1712,10 @@ module tb_xni #(
     grant_seen = 0;
     grant_order.delete();
     slave_hold = 1;
-    void'(new_request(holder, 1'b0, base, MAX_SIZE, 0));
-    send_request(next_req_id - 1, 1'b0);
+    issue_request(holder, 1'b0, base, MAX_SIZE, 0);
     wait_cycles(100);
     for (int n = 0; n < count; n++) begin
-      void'(new_request(tiles[n%tiles.size()], 1'b0, base + (n + 1) * LINE, MAX_SIZE, 0));
-      send_request(next_req_id - 1, 1'b0);
+      issue_request(tiles[n%tiles.size()], 1'b0, base + (n + 1) * LINE, MAX_SIZE, 0);
     end
     wait_cycles(300);
     check(retry_seen == count, $sformatf("%0d RETRY for %0d refused", retry_seen, count));
@@ -1840,8 +1806,7 @@ module tb_xni #(
     int high;
     $display("test reset_last: WLAST low through a controller and a block reset after a write");
     for (int block = 0; block < 2; block++) begin
-      void'(new_request(12, 1'b1, 64'h7100_0000 + 64 * block, MAX_SIZE, 1));
-      send_request(next_req_id - 1, 1'b0);
+      issue_request(12, 1'b1, 64'h7100_0000 + 64 * block, MAX_SIZE, 1);
       wait_drain(2000, "write before the reset");
       check(wlast === 1'b1, "WLAST of the last beat is not left on the port, so the reset shows nothing");
       if (block != 0) rst_n = 1'b0;
@@ -1858,8 +1823,7 @@ module tb_xni #(
       wait_cycles(5);
     end
     // The NI serves requests after both resets
-    void'(new_request(12, 1'b0, 64'h7100_0000, MAX_SIZE, 1));
-    send_request(next_req_id - 1, 1'b0);
+    issue_request(12, 1'b0, 64'h7100_0000, MAX_SIZE, 1);
     wait_drain(2000, "read after the resets");
     finish_test("reset_last");
   endtask
