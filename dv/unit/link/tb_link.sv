@@ -367,6 +367,30 @@ module tb_link;
     @(posedge clk);
   endtask
 
+  // Restart with a heartbeat timeout of 20 and run idle for a while
+  task automatic restart_idle(int cycles);
+    restart(0, 0);
+    set_link_cfg(8, 64, 20, 32);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Restart with a heartbeat timeout of 20 and an end already dead when reset ends
+  task automatic restart_dead(bit link_dead, bit sb_dead, bit hbeat_dead);
+    restart(0, 0);
+    rst_n = 1'b0;
+    cut_link = link_dead;
+    cut_sb = sb_dead;
+    if (hbeat_dead) begin
+      hbeat_stuck = 1'b1;
+      hbeat = 1'b0;
+      sb_kill = 1'b1;
+    end
+    set_link_cfg(8, 64, 20, 32);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
   task automatic wait_drained(int limit);
     int waited = 0;
     while ((to_send > 0 || expected_q.size() > 0) && waited < limit) begin
@@ -586,9 +610,7 @@ module tb_link;
     int waited;
     start = errors;
     $display("test heartbeat_timeout: idle link, forward wires cut, then the sideband cut");
-    restart(0, 0);
-    set_link_cfg(8, 64, 20, 32);
-    repeat (300) @(posedge clk);
+    restart_idle(300);
     if (rx_failed || tx_failed) error("idle link with heartbeats failed");
     cut_link = 1'b1;
     waited   = 0;
@@ -602,9 +624,7 @@ module tb_link;
     repeat (10) @(posedge clk);
     if (!tx_failed) error("transmitter did not follow the FAIL bit");
 
-    restart(0, 0);
-    set_link_cfg(8, 64, 20, 32);
-    repeat (100) @(posedge clk);
+    restart_idle(100);
     cut_sb = 1'b1;
     waited = 0;
     while (!tx_failed && waited < 200) begin
@@ -615,9 +635,7 @@ module tb_link;
     if (!tx_failed || waited < 20 * 4 || waited > 20 * 4 + 2)
       error("transmitter missed the sideband timeout");
 
-    restart(0, 0);
-    set_link_cfg(8, 64, 20, 32);
-    repeat (100) @(posedge clk);
+    restart_idle(100);
     hbeat_stuck = 1'b1;
     repeat (200) @(posedge clk);
     if (!nbr_dead || !tx_failed) error("stuck router heartbeat not detected");
@@ -648,17 +666,9 @@ module tb_link;
     start = errors;
     limit = 4 * 20;
     $display("test dead_from_reset: HBEAT held low from reset, %0d good words to nbr_dead", limit);
-    restart(0, 0);
 
     // Reset again with the heartbeat stuck low and the sideband damaged
-    rst_n = 1'b0;
-    hbeat_stuck = 1'b1;
-    hbeat = 1'b0;
-    sb_kill = 1'b1;
-    set_link_cfg(8, 64, 20, 32);
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    restart_dead(1'b0, 1'b0, 1'b1);
 
     // One word short of the timeout
     pass_good_words(limit - 1);
@@ -796,36 +806,20 @@ module tb_link;
     $display("test timeout_symmetry: both ends, after reset and after a cut, time out alike");
 
     // Sideband dead from reset
-    restart(0, 0);
-    rst_n = 1'b0;
-    cut_sb = 1'b1;
-    set_link_cfg(8, 64, 20, 32);
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    restart_dead(1'b0, 1'b1, 1'b0);
     cycles_to_fail(1'b0, tx_reset);
 
     // Forward wires dead from reset
-    restart(0, 0);
-    rst_n = 1'b0;
-    cut_link = 1'b1;
-    set_link_cfg(8, 64, 20, 32);
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    restart_dead(1'b1, 1'b0, 1'b0);
     cycles_to_fail(1'b1, rx_reset);
 
     // Sideband cut after a good word
-    restart(0, 0);
-    set_link_cfg(8, 64, 20, 32);
-    repeat (100) @(posedge clk);
+    restart_idle(100);
     cut_after_good(1'b0);
     cycles_to_fail(1'b0, tx_cut);
 
     // Forward wires cut after a heartbeat
-    restart(0, 0);
-    set_link_cfg(8, 64, 20, 32);
-    repeat (100) @(posedge clk);
+    restart_idle(100);
     cut_after_good(1'b1);
     cycles_to_fail(1'b1, rx_cut);
 
