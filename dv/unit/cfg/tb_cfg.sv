@@ -474,6 +474,20 @@ module tb_cfg;
     rt_evt_valid[node] <= 1'b0;
   endtask
 
+  // Pulse one tile NI event and one target NI event for a cycle
+  task automatic pulse_ni_events(int tile, logic [3:0] tile_code, logic [23:0] tile_data,
+                                 int target, logic [3:0] target_code, logic [23:0] target_data);
+    tni_evt_valid[tile] <= 1'b1;
+    tni_evt_code[tile*4+:4] <= tile_code;
+    tni_evt_data[tile*24+:24] <= tile_data;
+    xni_evt_valid[target] <= 1'b1;
+    xni_evt_code[target*4+:4] <= target_code;
+    xni_evt_data[target*24+:24] <= target_data;
+    @(posedge clk);
+    tni_evt_valid[tile] <= 1'b0;
+    xni_evt_valid[target] <= 1'b0;
+  endtask
+
   // Test: events into the log, irq, mask and overflow
   task automatic test_events();
     logic [31:0] rdata;
@@ -483,15 +497,7 @@ module tb_cfg;
 
     // One event from a router, a tile NI and a target NI
     raise_event(10, `YNK_EVT_PART_DROP, 24'h00_0abc);
-    tni_evt_valid[20] <= 1'b1;
-    tni_evt_code[20*4+:4] <= `YNK_EVT_STALE_RSP;
-    tni_evt_data[20*24+:24] <= 24'h12_3456;
-    xni_evt_valid[2] <= 1'b1;
-    xni_evt_code[2*4+:4] <= `YNK_EVT_GRANT_RECLAIM;
-    xni_evt_data[2*24+:24] <= 24'h65_4321;
-    @(posedge clk);
-    tni_evt_valid[20] <= 1'b0;
-    xni_evt_valid[2] <= 1'b0;
+    pulse_ni_events(20, `YNK_EVT_STALE_RSP, 24'h12_3456, 2, `YNK_EVT_GRANT_RECLAIM, 24'h65_4321);
     repeat (40) @(posedge clk);
     check(irq, "irq with log entries");
     expect_read(`YNK_G_LOG_COUNT, 3, "LOG_COUNT");
@@ -1161,15 +1167,7 @@ module tb_cfg;
 
     // Let the fault manager move one record of each kind of node into the log
     raise_event(23, `YNK_EVT_SINK, 24'h21_4c05);
-    tni_evt_valid[22] <= 1'b1;
-    tni_evt_code[22*4+:4] <= `YNK_EVT_TNI_TIMEOUT;
-    tni_evt_data[22*24+:24] <= 24'h6a_03d9;
-    xni_evt_valid[5] <= 1'b1;
-    xni_evt_code[5*4+:4] <= `YNK_EVT_STALE_RSP;
-    xni_evt_data[5*24+:24] <= 24'h0f_f00f;
-    @(posedge clk);
-    tni_evt_valid[22] <= 1'b0;
-    xni_evt_valid[5] <= 1'b0;
+    pulse_ni_events(22, `YNK_EVT_TNI_TIMEOUT, 24'h6a_03d9, 5, `YNK_EVT_STALE_RSP, 24'h0f_f00f);
     repeat (60) @(posedge clk);
     expect_read(`YNK_G_LOG_COUNT, 3, "records in the log");
     expect_read(node_addr(23, `YNK_R_EVENT), 0, "router EVENT after the log took it");
