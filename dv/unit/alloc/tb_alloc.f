@@ -1,6 +1,7 @@
 // Class and port macros are sized constants passed to int arguments
 -Wno-WIDTHEXPAND
 -Irtl/include
+-Idv/unit
 -Idv/unit/alloc
 rtl/common/ynk_rr_arb.v
 rtl/router/ynk_prio_rr.v

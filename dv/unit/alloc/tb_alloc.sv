@@ -173,8 +173,7 @@ module tb_alloc;
   // Checks
   // ---------------------------------------------------------------------
   int errors = 0;
-  int passed = 0;
-  int failed = 0;
+  `include "ynk_unit_results.svh"
   int test_errors = 0;
   int cycle = 0;
   int grant_count[NP][NP];
@@ -257,13 +256,7 @@ module tb_alloc;
   endtask
 
   task automatic end_test(string name);
-    if (errors == test_errors) begin
-      $display("PASS %s", name);
-      passed++;
-    end else begin
-      $display("FAIL %s", name);
-      failed++;
-    end
+    count_test(name, errors - test_errors);
   endtask
 
   // Request from one input for one output

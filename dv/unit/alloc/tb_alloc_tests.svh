@@ -324,6 +324,6 @@
     test_random(1);
     test_random(2);
     test_random(3);
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     $finish;
   end

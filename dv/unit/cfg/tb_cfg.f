@@ -1,4 +1,5 @@
 -Irtl/include
+-Idv/unit
 rtl/xni/ynk_rr_pick.v
 rtl/cfg/ynk_cfg_down_stage.v
 rtl/cfg/ynk_cfg_reduce_stage.v

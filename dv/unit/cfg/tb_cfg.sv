@@ -145,8 +145,7 @@ module tb_cfg;
   );
 
   // Results
-  int passed = 0;
-  int failed = 0;
+  `include "ynk_unit_results.svh"
   int errors = 0;
 
   function automatic void check(bit ok, string what);
@@ -157,13 +156,7 @@ module tb_cfg;
   endfunction
 
   task automatic finish_test(string name);
-    if (errors == 0) begin
-      passed++;
-      $display("PASS %s", name);
-    end else begin
-      failed++;
-      $display("FAIL %s (%0d errors)", name, errors);
-    end
+    count_test(name, errors);
     errors = 0;
   endtask
 
@@ -1255,7 +1248,7 @@ module tb_cfg;
     test_abort_prio();
     test_event_read_clear();
     test_epoch_short_reset();
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     $finish;
   end
 
@@ -1263,7 +1256,7 @@ module tb_cfg;
   initial begin
     #4000000;
     $display("FAIL watchdog");
-    $display("%0d passed, %0d failed", passed, failed + 1);
+    print_totals(1'b1);
     $finish;
   end
 

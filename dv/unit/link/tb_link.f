@@ -1,4 +1,5 @@
 -Irtl/include
+-Idv/unit
 rtl/link/ynk_link_crc.v
 rtl/link/ynk_link_tx.v
 rtl/link/ynk_link_rx.v

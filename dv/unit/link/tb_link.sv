@@ -419,17 +419,10 @@ module tb_link;
   endtask
 
   // Tests
-  int passed = 0;
-  int failed = 0;
+  `include "ynk_unit_results.svh"
 
   task automatic finish_test(string name, int errors_before);
-    if (errors == errors_before) begin
-      passed++;
-      $display("PASS %s", name);
-    end else begin
-      failed++;
-      $display("FAIL %s (%0d errors)", name, errors - errors_before);
-    end
+    count_test(name, errors - errors_before);
   endtask
 
   task automatic test_clean_stream();
@@ -851,7 +844,7 @@ module tb_link;
     if (name == "all" || name == "back_to_back") test_back_to_back();
     if (name == "all" || name == "reset_mid_traffic") test_reset_mid_traffic();
     if (name == "all" || name == "timeout_symmetry") test_timeout_symmetry();
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     $finish;
   end
 
@@ -859,7 +852,7 @@ module tb_link;
   initial begin
     #4000000;
     $display("ERROR: simulation time-out");
-    $display("%0d passed, %0d failed", passed, failed + 1);
+    print_totals(1'b1);
     $finish;
   end
 

@@ -1,4 +1,5 @@
 -Irtl/include
+-Idv/unit
 -f rtl/ynk_router.f
 rtl/mesh/ynk_mesh_links.v
 rtl/mesh/ynk_mesh.v

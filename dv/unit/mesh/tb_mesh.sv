@@ -475,17 +475,10 @@ module tb_mesh #(
     if (outstanding() > 0) error($sformatf("%0d flits not delivered", outstanding()));
   endtask
 
-  int passed = 0;
-  int failed = 0;
+  `include "ynk_unit_results.svh"
 
   task automatic finish_test(string name, int errors_before);
-    if (errors == errors_before) begin
-      passed++;
-      $display("PASS %s", name);
-    end else begin
-      failed++;
-      $display("FAIL %s (%0d errors)", name, errors - errors_before);
-    end
+    count_test(name, errors - errors_before);
   endtask
 
   // Zero-load latency, one head flit at a time along every distance
@@ -1017,14 +1010,14 @@ module tb_mesh #(
     if (name == "all" || name == "random") test_random("random", 3000, 1'b1, 1'b0);
     if (name == "noise") test_random("noise", 10000, 1'b1, 1'b1);
     if (name == "snoop_trim") test_snoop_trim();
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     $finish;
   end
 
   initial begin
     #10000000;
     $display("ERROR: simulation time-out");
-    $display("%0d passed, %0d failed", passed, failed + 1);
+    print_totals(1'b1);
     $finish;
   end
 

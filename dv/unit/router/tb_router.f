@@ -1,6 +1,7 @@
 // Class and port macros are sized constants passed to int arguments
 -Wno-WIDTHEXPAND
 -Irtl/include
+-Idv/unit
 -Idv/unit/router
 rtl/common/ynk_lbdr.v
 rtl/common/ynk_tree_route.v

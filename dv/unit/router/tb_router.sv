@@ -662,8 +662,7 @@ module tb_router;
   // ---------------------------------------------------------------------
   // Test control
   // ---------------------------------------------------------------------
-  int passed = 0;
-  int failed = 0;
+  `include "ynk_unit_results.svh"
 
   task automatic configure_default();
     cfg_route = make_export(4'd0, 1'b1, 4'b1111, 4'b1111);
@@ -800,14 +799,9 @@ module tb_router;
       $display("ERROR: %s router not idle at the end (%b)", name, idle);
       errors++;
     end
-    if (errors == start_errors) begin
-      $display("PASS %s (%0d flits, %0d events, cycle %0d)", name, received - test_start_received,
-               got_events.sum(), cycle);
-      passed++;
-    end else begin
-      $display("FAIL %s", name);
-      failed++;
-    end
+    count_test(name, errors - start_errors, $sformatf(
+               " (%0d flits, %0d events, cycle %0d)", received - test_start_received,
+               got_events.sum(), cycle));
   endtask
 
   `include "tb_router_tests.svh"

@@ -1775,6 +1775,6 @@
     test_snoop_split_ni_reset();
     test_crsp_grade();
     $display("simulated %0d cycles, %0d bit errors injected", cycle, injected_errors);
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     $finish;
   end

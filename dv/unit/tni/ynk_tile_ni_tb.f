@@ -1,4 +1,5 @@
 -Irtl/include
+-Idv/unit
 rtl/common/ynk_lbdr.v
 rtl/common/ynk_tree_route.v
 rtl/common/ynk_rr_arb.v

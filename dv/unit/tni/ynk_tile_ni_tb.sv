@@ -891,17 +891,10 @@ module ynk_tile_ni_tb;
   end
 
   // Tests
-  int passed = 0;
-  int failed = 0;
+  `include "ynk_unit_results.svh"
 
   task automatic report(string name, int err_before);
-    if (errors == err_before) begin
-      passed++;
-      $display("PASS %s", name);
-    end else begin
-      failed++;
-      $display("FAIL %s (%0d errors)", name, errors - err_before);
-    end
+    count_test(name, errors - err_before);
   endtask
 
   // Record the order of C_RSP messages while armed
@@ -1762,7 +1755,7 @@ module ynk_tile_ni_tb;
     t_block_reset();
 
     $display("%0d cycles, %0d events lost", cycle, lost_count);
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     if (failed != 0) $fatal(1, "tile NI tests failed");
     $finish;
   end
@@ -1770,7 +1763,7 @@ module ynk_tile_ni_tb;
   initial begin
     #2000000;
     $display("FAIL global time-out");
-    $display("%0d passed, %0d failed", passed, failed + 1);
+    print_totals(1'b1);
     $fatal(1, "tile NI tests timed out");
   end
 

@@ -1,4 +1,5 @@
 -Irtl/include
+-Idv/unit
 -Idv/unit/tni_axi
 rtl/common/ynk_fifo.v
 rtl/common/ynk_rr_arb.v

@@ -170,8 +170,7 @@ module tb_tni_axi;
   );
 
   // Bookkeeping
-  int passed = 0;
-  int failed = 0;
+  `include "ynk_unit_results.svh"
   int errors = 0;
 
   task automatic error(string msg);
@@ -813,13 +812,7 @@ module tb_tni_axi;
   endtask
 
   task automatic finish_test(string name);
-    if (errors == 0) begin
-      passed++;
-      $display("PASS %s", name);
-    end else begin
-      failed++;
-      $display("FAIL %s (%0d errors)", name, errors);
-    end
+    count_test(name, errors);
     errors = 0;
     axi_gap = 0;
     ready_stall = 0;
@@ -841,7 +834,7 @@ module tb_tni_axi;
     $display("tile NI AXI side, %0d entries, %0d-bit data, seed %0d", TNI_ENTRIES, DATA_WIDTH, seed);
     do_reset();
     run_tests();
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     $finish;
   end
 
@@ -849,7 +842,7 @@ module tb_tni_axi;
   initial begin
     #4000000;
     $display("FAIL global time-out");
-    $display("%0d passed, %0d failed", passed, failed + 1);
+    print_totals(1'b1);
     $finish;
   end
 

@@ -1,4 +1,5 @@
 -Irtl/include
+-Idv/unit
 rtl/common/ynk_lbdr.v
 rtl/common/ynk_fifo.v
 rtl/common/ynk_ram_1r1w.v

@@ -148,8 +148,7 @@ module tb_xni #(
   );
 
   // Results
-  int passed = 0;
-  int failed = 0;
+  `include "ynk_unit_results.svh"
   int errors = 0;
 
   function automatic void check(bit ok, string what);
@@ -200,13 +199,7 @@ module tb_xni #(
 
   task automatic finish_test(string name);
     check_reclaims();
-    if (errors == 0) begin
-      passed++;
-      $display("PASS %s", name);
-    end else begin
-      failed++;
-      $display("FAIL %s (%0d errors)", name, errors);
-    end
+    count_test(name, errors);
     errors = 0;
   endtask
 
@@ -1860,14 +1853,14 @@ module tb_xni #(
     test_grant_oldest();
     test_grant_losses();
     test_reset_last();
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     $finish;
   end
 
   initial begin
     #2000000;
     $display("FAIL watchdog at cycle %0d", cycle);
-    $display("%0d passed, %0d failed", passed, failed + 1);
+    print_totals(1'b1);
     $finish;
   end
 
