@@ -98,17 +98,9 @@ module tb_mesh #(
       .link_failed      (link_failed)
   );
 
-  // Endpoint positions, tiles first, then controllers
-  // Build the NI request bundle from the flit, as an NI output register does
-  function automatic logic [`YNK_NQ_W-1:0] ni_bundle(input rf_t f);
-    ni_bundle = '0;
-    ni_bundle[`YNK_NQ_CLS] = 5'd1 << f[`YNK_RF_CLS];
-    ni_bundle[`YNK_NQ_PORT] = 6'd1 << f[`YNK_RF_LA_PORT];
-    ni_bundle[`YNK_NQ_HEAD] = f[`YNK_RF_HEAD];
-    ni_bundle[`YNK_NQ_TAIL] = f[`YNK_RF_TAIL];
-    ni_bundle[`YNK_NQ_BCAST] = f[`YNK_RF_BCAST];
-  endfunction
+  `include "ynk_ni_bundle.svh"
 
+  // Endpoint positions, tiles first, then controllers
   function automatic int endpoint_x(int e);
     if (e < T) return e % MESH_X;
     return (e - T < K / 2) ? 0 : MESH_X - 1;
@@ -330,11 +322,11 @@ module tb_mesh #(
             if (e < T) begin
               s_l_valid[e] <= 1'b1;
               s_l_flit[e*RF_W+:RF_W] <= flit;
-              s_l_req[e*`YNK_NQ_W+:`YNK_NQ_W] <= ni_bundle(flit);
+              s_l_req[e*`YNK_NQ_W+:`YNK_NQ_W] <= ni_bundle(flit[`YNK_RF_CTRL_W-1:0]);
             end else begin
               s_mp_valid[e-T] <= 1'b1;
               s_mp_flit[(e-T)*RF_W+:RF_W] <= flit;
-              s_mp_req[(e-T)*`YNK_NQ_W+:`YNK_NQ_W] <= ni_bundle(flit);
+              s_mp_req[(e-T)*`YNK_NQ_W+:`YNK_NQ_W] <= ni_bundle(flit[`YNK_RF_CTRL_W-1:0]);
             end
           end
         end

@@ -49,15 +49,7 @@ module tb_router;
   logic [NM*LF_W-1:0] in_error = '0;
   logic [NM*LF_W-1:0] out_error = '0;
 
-  // Build the NI request bundle from the flit, as an NI output register does
-  function automatic logic [`YNK_NQ_W-1:0] ni_bundle(input flit_t f);
-    ni_bundle = '0;
-    ni_bundle[`YNK_NQ_CLS] = 5'd1 << f[`YNK_RF_CLS];
-    ni_bundle[`YNK_NQ_PORT] = 6'd1 << f[`YNK_RF_LA_PORT];
-    ni_bundle[`YNK_NQ_HEAD] = f[`YNK_RF_HEAD];
-    ni_bundle[`YNK_NQ_TAIL] = f[`YNK_RF_TAIL];
-    ni_bundle[`YNK_NQ_BCAST] = f[`YNK_RF_BCAST];
-  endfunction
+  `include "ynk_ni_bundle.svh"
 
   // Local ports
   logic s_l_valid = 1'b0;
@@ -515,7 +507,7 @@ module tb_router;
         s_l_valid <= go_l;
         if (go_l) begin
           s_l_flit <= src_q[PL][0];
-          s_l_req  <= ni_bundle(src_q[PL][0]);
+          s_l_req  <= ni_bundle(src_q[PL][0][`YNK_RF_CTRL_W-1:0]);
           credit[PL][src_q[PL][0][2:0]]--;
           void'(src_q[PL].pop_front());
         end
@@ -527,7 +519,7 @@ module tb_router;
         s_mp_valid <= go_m;
         if (go_m) begin
           s_mp_flit <= src_q[PM][0];
-          s_mp_req  <= ni_bundle(src_q[PM][0]);
+          s_mp_req  <= ni_bundle(src_q[PM][0][`YNK_RF_CTRL_W-1:0]);
           credit[PM][src_q[PM][0][2:0]]--;
           void'(src_q[PM].pop_front());
         end

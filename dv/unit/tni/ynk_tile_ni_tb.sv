@@ -259,15 +259,7 @@ module ynk_tile_ni_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Build the router request bundle from a flit
-  function automatic logic [`YNK_NQ_W-1:0] ni_bundle(input flit_t f);
-    ni_bundle = '0;
-    ni_bundle[`YNK_NQ_CLS] = 5'd1 << f[`YNK_RF_CLS];
-    ni_bundle[`YNK_NQ_PORT] = 6'd1 << f[`YNK_RF_LA_PORT];
-    ni_bundle[`YNK_NQ_HEAD] = f[`YNK_RF_HEAD];
-    ni_bundle[`YNK_NQ_TAIL] = f[`YNK_RF_TAIL];
-    ni_bundle[`YNK_NQ_BCAST] = f[`YNK_RF_BCAST];
-  endfunction
+  `include "ynk_ni_bundle.svh"
 
   function automatic void fail(string msg);
     errors++;
@@ -530,7 +522,7 @@ module ynk_tile_ni_tb;
     // The router masks the port with the NI reset, as the NI valid is not gated
     if (m_rtr_valid && !ni_reset) begin
       f = m_rtr_flit;
-      if (m_rtr_req !== ni_bundle(f)) fail("router request bundle does not match the flit");
+      if (m_rtr_req !== ni_bundle(f[`YNK_RF_CTRL_W-1:0])) fail("router request bundle does not match the flit");
       c = f[`YNK_RF_CLS];
       if (rtr_vc[c].size() >= VCD) fail($sformatf("router VC %0d overflow", c));
       rtr_vc[c].push_back(f);
