@@ -456,6 +456,20 @@ module tb_router;
   logic [NM-1:0] up_sent_last = '0;
   int inject_pct = 100;
 
+  // Take the head flit of a source and spend its credit
+  function automatic flit_t take_head(int src);
+    flit_t head = src_q[src][0];
+    credit[src][head[2:0]]--;
+    void'(src_q[src].pop_front());
+    return head;
+  endfunction
+
+  // Offer the head flit of a local source while its NI is out of reset and the VC has a credit
+  function automatic bit local_go(int src, bit ni_reset);
+    return !ni_reset && src_q[src].size() > 0 && credit[src][src_q[src][0][2:0]] > 0 &&
+        $urandom_range(0, 99) < inject_pct;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < NP; s++) for (int v = 0; v < NV; v++) credit[s][v] = VC_DEPTH;
@@ -488,40 +502,27 @@ module tb_router;
         end
         up_valid[d] <= go;
         up_sent_last[d] <= go;
-        if (go) begin
-          up_flit[d] <= src_q[d][0];
-          credit[d][src_q[d][0][2:0]]--;
-          void'(src_q[d].pop_front());
-        end
+        if (go) up_flit[d] <= take_head(d);
       end
 
       // Local inputs, the NI output register
       begin
-        automatic bit go_l = 0;
-        automatic bit go_m = 0;
-        if (!l_ni_reset && src_q[PL].size() > 0 && credit[PL][src_q[PL][0][2:0]] > 0 &&
-            $urandom_range(
-                0, 99
-            ) < inject_pct)
-          go_l = 1;
+        automatic bit go_l;
+        automatic bit go_m;
+        automatic flit_t head;
+        go_l = local_go(PL, l_ni_reset);
         s_l_valid <= go_l;
         if (go_l) begin
-          s_l_flit <= src_q[PL][0];
-          s_l_req  <= ni_bundle(src_q[PL][0][`YNK_RF_CTRL_W-1:0]);
-          credit[PL][src_q[PL][0][2:0]]--;
-          void'(src_q[PL].pop_front());
+          head = take_head(PL);
+          s_l_flit <= head;
+          s_l_req  <= ni_bundle(head[`YNK_RF_CTRL_W-1:0]);
         end
-        if (!mp_ni_reset && src_q[PM].size() > 0 && credit[PM][src_q[PM][0][2:0]] > 0 &&
-            $urandom_range(
-                0, 99
-            ) < inject_pct)
-          go_m = 1;
+        go_m = local_go(PM, mp_ni_reset);
         s_mp_valid <= go_m;
         if (go_m) begin
-          s_mp_flit <= src_q[PM][0];
-          s_mp_req  <= ni_bundle(src_q[PM][0][`YNK_RF_CTRL_W-1:0]);
-          credit[PM][src_q[PM][0][2:0]]--;
-          void'(src_q[PM].pop_front());
+          head = take_head(PM);
+          s_mp_flit <= head;
+          s_mp_req  <= ni_bundle(head[`YNK_RF_CTRL_W-1:0]);
         end
       end
     end
