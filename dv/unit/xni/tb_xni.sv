@@ -1536,6 +1536,26 @@ module tb_xni #(
     finish_test("drain_cut");
   endtask
 
+  // Run the exclusion tests on a fast controller with no request gaps, and let the router
+  // model report its input empty
+  task automatic begin_exclusions(int latency);
+    cfg_quota = {16{16'h0040}};
+    rsp_cut = 0;
+    rsp_lost = 0;
+    slave_latency = latency;
+    tx_gap_pct = 0;
+    rx_empty_model = 1;
+  endtask
+
+  task automatic end_exclusions(int gap_saved, string name);
+    check(idle == 5'b11111, "idle after traffic");
+    rx_empty_model = 0;
+    rtr_rx_empty = 1'b1;
+    slave_latency = 20;
+    tx_gap_pct = gap_saved;
+    finish_test(name);
+  endtask
+
   // Response traffic with short drain exclusions at random points. The router ignores the
   // port and returns no credits while excluded, so the NI must hold its responses, drop
   // the rest of a cut packet and take its credits back only once the router input is empty.
@@ -1545,13 +1565,8 @@ module tb_xni #(
     int gap_saved = tx_gap_pct;
     bit done_sending = 0;
     $display("test rsp_exclude: response packets across drain exclusions of 1 to 4 cycles");
-    cfg_quota = {16{16'h0040}};
-    rsp_cut = 0;
-    rsp_lost = 0;
+    begin_exclusions(4);
     retry_seen = 0;
-    slave_latency = 4;
-    tx_gap_pct = 0;
-    rx_empty_model = 1;
     fork
       begin
         // Header-only reads, so no request packet is open at an exclusion
@@ -1594,12 +1609,7 @@ module tb_xni #(
           "%0d responses hit by %0d exclusions", rsp_cut + rsp_lost, exclusions));
     check(rsp_cut > 0, "no exclusion met an open response packet");
     check(retry_seen == 0, "RETRY with open quotas");
-    check(idle == 5'b11111, "idle after traffic");
-    rx_empty_model = 0;
-    rtr_rx_empty = 1'b1;
-    slave_latency = 20;
-    tx_gap_pct = gap_saved;
-    finish_test("rsp_exclude");
+    end_exclusions(gap_saved, "rsp_exclude");
   endtask
 
   // Header-only reads back to back, with exclusions of 1 to 3 cycles at random points while
@@ -1614,12 +1624,7 @@ module tb_xni #(
     int last_outstanding;
     bit done_sending = 0;
     $display("test req_exclude: request flits in the eject buffer at drain exclusions");
-    cfg_quota = {16{16'h0040}};
-    rsp_cut = 0;
-    rsp_lost = 0;
-    slave_latency = 2;
-    tx_gap_pct = 0;
-    rx_empty_model = 1;
+    begin_exclusions(2);
     sent_at.delete();
     fork
       begin
@@ -1686,12 +1691,7 @@ module tb_xni #(
     check(starts.size() >= 10, "too few exclusions");
     check(flushed > 0, "no exclusion met a request in the eject buffer");
     check(flushed <= starts.size() * VC_DEPTH, "more requests flushed than the buffer holds");
-    check(idle == 5'b11111, "idle after traffic");
-    rx_empty_model = 0;
-    rtr_rx_empty = 1'b1;
-    slave_latency = 20;
-    tx_gap_pct = gap_saved;
-    finish_test("req_exclude");
+    end_exclusions(gap_saved, "req_exclude");
   endtask
 
   // Refuse reads of the given tiles in turn while one read of the holder keeps a quota of one,
