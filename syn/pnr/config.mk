@@ -97,6 +97,10 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(call pnr_libs,$(PNR_ROUTER_BLOCK
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
+
+# Leave room for the M5 and M6 core ring, which needs about 1.7 um outside
+# the core
+export CORE_MARGIN = 2
 endif
 
 # Tile NI macro
@@ -150,6 +154,7 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call pnr_libs
 export PDN_TCL           = $(SYN_DIR)/pnr/pdn_mesh.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
+export CORE_MARGIN       = 2
 endif
 
 # Map every RAM wrapper over 4,096 bits to register-file macros, as in synthesis
