@@ -164,6 +164,17 @@ export ADDITIONAL_LEFS += $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS += $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 endif
 
+# Route every block below the layer on which its parent straps it: the
+# input units, link transmitters and NIs up to M5 under the M6 straps of the
+# router and the mesh, and the router up to M6 under the M7 straps of the
+# mesh. An abstract obstructs every layer that its block routes on.
+ifneq ($(filter $(PNR_TOP),$(PNR_ROUTER_BLOCKS) tile_ni target_ni),)
+export MAX_ROUTING_LAYER = M5
+endif
+ifeq ($(PNR_TOP),router)
+export MAX_ROUTING_LAYER = M6
+endif
+
 # Chain the block runs from make pnr instead of the BLOCKS variable, because
 # with two corners an abstract holds one library per corner and BLOCKS expects
 # a single typical one.
