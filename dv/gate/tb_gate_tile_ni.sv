@@ -38,9 +38,23 @@ module tb_gate_tile_ni;
   reg rst_n = 1'b0;
   always #1 clk = !clk;
 
-  // The tile holds its NI reset register one cycle past rst_n
+  // The tile registers its NI reset, which so lasts one cycle past rst_n
+  reg tile_rst_n = 1'b1;
   reg ni_reset_reg;
-  always @(posedge clk) ni_reset_reg <= !rst_n;
+  always @(posedge clk) ni_reset_reg <= !rst_n || !tile_rst_n;
+
+  // Count tile NI resets in the epoch as the node does
+  reg ni_running_reg;
+  reg [3:0] epoch_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ni_running_reg <= 1'b0;
+      epoch_reg <= 4'd0;
+    end else begin
+      ni_running_reg <= !ni_reset_reg;
+      if (ni_running_reg && ni_reset_reg) epoch_reg <= epoch_reg + 4'd1;
+    end
+  end
 
   // Configuration node and router outputs, unknown until the first reset edge
   reg started = 1'b0;
@@ -146,7 +160,7 @@ module tb_gate_tile_ni;
       .cfg_member    (started ? {TILES{1'b1}} : {TILES{1'bx}}),
       .cfg_token     (started ? 32'd0 : 32'bx),
       .cfg_timeouts  (started ? {16'd256, 16'd1024} : 32'bx),
-      .cfg_epoch     (started ? 4'd0 : 4'bx),
+      .cfg_epoch     (epoch_reg),
       .cfg_stop      (started ? {NUM_VC{1'b0}} : {NUM_VC{1'bx}}),
       .tree_req_tile (tree_req_tile),
       .tree_req_num  (started ? 6'd0 : 6'bx),
@@ -440,6 +454,9 @@ module tb_gate_tile_ni;
       s_rtr_credit <= '0;
       s_rtr_flit   <= {RF_W{1'bx}};
       rsp_credit = VC_DEPTH;
+      request_flits.delete();
+      response_flits.delete();
+      response_due.delete();
     end else begin
       edge_count = edge_count + 1;
 
@@ -500,9 +517,74 @@ module tb_gate_tile_ni;
     @(negedge clk);
   endtask
 
-  function automatic [DATA_WIDTH-1:0] pattern(input [15:0] beat);
-    pattern = {DATA_WIDTH / 16{16'ha5c3 ^ beat[15:0]}} ^ {DATA_WIDTH / 32{beat[7:0], 24'h5a0f1e}};
+  function automatic [DATA_WIDTH-1:0] pattern(input [7:0] seed, input [7:0] beat);
+    pattern = {DATA_WIDTH / 16{16'ha5c3 ^ {seed, beat}}} ^ {DATA_WIDTH / 32{beat, 24'h5a0f1e}};
   endfunction
+
+  // Send the address and the first beats of a line write
+  task automatic start_write(input [7:0] seed, input integer beats);
+    s_axi_awvalid = 1'b1;
+    s_axi_awaddr = LINE_ADDR;
+    s_axi_awid = WRITE_ID;
+    s_axi_awlen = BEATS - 1;
+    s_axi_awsize = SIZE;
+    s_axi_awburst = `YNK_BURST_INCR;
+    wait_handshake("AW");
+    s_axi_awvalid = 1'b0;
+    {s_axi_awaddr, s_axi_awid, s_axi_awlen, s_axi_awsize, s_axi_awburst} = 'x;
+    for (int beat = 0; beat < beats; beat++) begin
+      s_axi_wvalid = 1'b1;
+      s_axi_wdata  = pattern(seed, beat);
+      s_axi_wstrb  = '1;
+      s_axi_wlast  = beat == BEATS - 1;
+      wait_handshake("W");
+    end
+    s_axi_wvalid = 1'b0;
+    {s_axi_wdata, s_axi_wstrb, s_axi_wlast} = 'x;
+  endtask
+
+  // Write the whole line and take the response
+  task automatic write_line(input [7:0] seed);
+    $display("gate: cycle %0d, write of %0d beats at %h", cycle, BEATS, LINE_ADDR);
+    start_write(seed, BEATS);
+    s_axi_bready = 1'b1;
+    wait_handshake("B");
+    s_axi_bready = 1'b0;
+    if (got_id !== WRITE_ID || got_resp !== `YNK_RESP_OKAY)
+      fail($sformatf("B id %h resp %b", got_id, got_resp));
+    $display("gate: cycle %0d, write response", cycle);
+  endtask
+
+  // Read the line back and compare every beat
+  task automatic read_line(input [7:0] seed);
+    reg [DATA_WIDTH-1:0] expected;
+    s_axi_arvalid = 1'b1;
+    s_axi_araddr = LINE_ADDR;
+    s_axi_arid = READ_ID;
+    s_axi_arlen = BEATS - 1;
+    s_axi_arsize = SIZE;
+    s_axi_arburst = `YNK_BURST_INCR;
+    wait_handshake("AR");
+    s_axi_arvalid = 1'b0;
+    {s_axi_araddr, s_axi_arid, s_axi_arlen, s_axi_arsize, s_axi_arburst} = 'x;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      expected = pattern(seed, beat);
+      s_axi_rready = 1'b1;
+      wait_handshake("R");
+      if (got_data !== expected || got_id !== READ_ID || got_resp !== `YNK_RESP_OKAY)
+        fail($sformatf(
+             "R beat %0d data %h id %h resp %b, expected data %h",
+             beat,
+             got_data,
+             got_id,
+             got_resp,
+             expected
+             ));
+      if (got_last !== (beat == BEATS - 1)) fail($sformatf("R beat %0d last %b", beat, got_last));
+    end
+    s_axi_rready = 1'b0;
+    $display("gate: cycle %0d, read of %0d beats done", cycle, BEATS);
+  endtask
 
   initial begin
     $display("gate: ynk_tile_ni netlist from X, %0d reset cycles", RESET_CYCLES);
@@ -523,66 +605,22 @@ module tb_gate_tile_ni;
     rst_n = 1'b1;
     checking = 1'b1;
 
-    // Write one line from the first cycle out of reset
-    $display("gate: cycle %0d, write of %0d beats at %h", cycle, BEATS, LINE_ADDR);
-    s_axi_awvalid = 1'b1;
-    s_axi_awaddr = LINE_ADDR;
-    s_axi_awid = WRITE_ID;
-    s_axi_awlen = BEATS - 1;
-    s_axi_awsize = SIZE;
-    s_axi_awburst = `YNK_BURST_INCR;
-    wait_handshake("AW");
-    s_axi_awvalid = 1'b0;
-    {s_axi_awaddr, s_axi_awid, s_axi_awlen, s_axi_awsize, s_axi_awburst} = 'x;
-    for (int beat = 0; beat < BEATS; beat++) begin
-      s_axi_wvalid = 1'b1;
-      s_axi_wdata  = pattern(beat);
-      s_axi_wstrb  = '1;
-      s_axi_wlast  = beat == BEATS - 1;
-      wait_handshake("W");
-    end
-    s_axi_wvalid = 1'b0;
-    {s_axi_wdata, s_axi_wstrb, s_axi_wlast} = 'x;
+    // Write and read one line from the first cycle out of reset
+    write_line(0);
+    read_line(0);
 
-    // Take the write response
-    s_axi_bready = 1'b1;
-    wait_handshake("B");
-    s_axi_bready = 1'b0;
-    if (got_id !== WRITE_ID || got_resp !== `YNK_RESP_OKAY)
-      fail($sformatf("B id %h resp %b", got_id, got_resp));
-    $display("gate: cycle %0d, write response", cycle);
+    // Reset the tile NI alone in the middle of a write
+    $display("gate: cycle %0d, tile NI reset in a write", cycle);
+    start_write(1, 2);
+    tile_rst_n = 1'b0;
+    @(negedge clk);
+    tile_rst_n = 1'b1;
+    wait (ni_reset_reg === 1'b0);
+    @(negedge clk);
 
-    // Read the line back
-    s_axi_arvalid = 1'b1;
-    s_axi_araddr = LINE_ADDR;
-    s_axi_arid = READ_ID;
-    s_axi_arlen = BEATS - 1;
-    s_axi_arsize = SIZE;
-    s_axi_arburst = `YNK_BURST_INCR;
-    wait_handshake("AR");
-    s_axi_arvalid = 1'b0;
-    {s_axi_araddr, s_axi_arid, s_axi_arlen, s_axi_arsize, s_axi_arburst} = 'x;
-    for (int beat = 0; beat < BEATS; beat++) begin
-      s_axi_rready = 1'b1;
-      wait_handshake("R");
-      if (got_data !== pattern(
-              beat
-          ) || got_id !== READ_ID || got_resp !== `YNK_RESP_OKAY ||
-              got_last !== (beat == BEATS - 1))
-        fail($sformatf(
-             "R beat %0d data %h id %h resp %b last %b, expected data %h",
-             beat,
-             got_data,
-             got_id,
-             got_resp,
-             got_last,
-             pattern(
-                 beat
-             )
-             ));
-    end
-    s_axi_rready = 1'b0;
-    $display("gate: cycle %0d, read of %0d beats done", cycle, BEATS);
+    // Write and read again from the first cycle after the tile NI reset
+    write_line(2);
+    read_line(2);
 
     // Idle, then report
     repeat (IDLE_CYCLES) @(negedge clk);
