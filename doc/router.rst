@@ -725,6 +725,8 @@ snoop_split_back_to_back            a snoop from W sends E while L is full, with
 snoop_split_link_fail               link N (still to do) and then link E (copy under way) fail during a
                                     split snoop, the other copies arrive whole and the snoop leaves
                                     its VC
+snoop_trim_link_fail                the only port (E) of a snoop head waiting for credits fails, and
+                                    the head is consumed and logs CONN_DROP with detail 3 x 8 + LA_PORT
 snoop_split_ni_reset                the tile NI is reset while a split snoop has its copy on L under
                                     way and E still to do, the copy on E arrives whole, the snoop
                                     leaves its VC and L takes snoops right after the reset

@@ -1599,6 +1599,43 @@
     finish_test("snoop_split_link_fail");
   endtask
 
+  // The only port of a waiting snoop head fails. The head is consumed with its set emptied
+  // and logs CONN_DROP with reason 3, although its set was registered with the link up.
+  task automatic test_snoop_trim_link_fail();
+    int waited = 0;
+    reset_all();
+    configure_default();
+    check_details = 1'b1;
+    failed_port = `YNK_PORT_E;
+    cfg_route[`YNK_RX_TREE] = 4'b0010;
+    cfg_route[`YNK_RX_MEMBER] = 1'b0;
+
+    // Fill the credits of E with one snoop, so that the next head waits
+    drain_hold[`YNK_PORT_E] = 1'b1;
+    send_snoop(`YNK_PORT_W, SNOOP_LEN, tick_stamp(0));
+    send_snoop(`YNK_PORT_W, SNOOP_LEN, tick_stamp(0));
+    repeat (40) @(posedge clk);
+    if (credit[`YNK_PORT_W][`YNK_CLS_C_SNP] != VC_DEPTH - SNOOP_LEN) begin
+      $display("ERROR %0d: the second snoop is not waiting in W (%0d credits)", cycle,
+               credit[`YNK_PORT_W][`YNK_CLS_C_SNP]);
+      errors++;
+    end
+
+    // Fail link E and stop checking it
+    nbr_fail[`YNK_PORT_E] <= 1'b1;
+    while (!link_failed[`YNK_PORT_E] && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("  link E failed after %0d cycles", waited);
+    port_unchecked[`YNK_PORT_E] = 1'b1;
+    for (int v = 0; v < NV; v++) for (int s = 0; s < NP; s++) exp_q[`YNK_PORT_E][v][s].delete();
+    exp_events[`YNK_EVT_LINK_FAIL]++;
+    expect_drop(`YNK_EVT_CONN_DROP, 3, 3'd0);
+    finish_test("snoop_trim_link_fail");
+    configure_default();
+  endtask
+
   // NI reset during a split snoop whose copy on L is under way and E still to
   // do. Responses from M win L, so the copy on L moves slowly.
   task automatic test_snoop_split_ni_reset();
@@ -1772,6 +1809,7 @@
     test_snoop_age_blocked();
     test_snoop_split_back_to_back();
     test_snoop_split_link_fail();
+    test_snoop_trim_link_fail();
     test_snoop_split_ni_reset();
     test_crsp_grade();
     $display("simulated %0d cycles, %0d bit errors injected", cycle, injected_errors);
