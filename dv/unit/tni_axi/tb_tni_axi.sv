@@ -767,6 +767,11 @@ module tb_tni_axi;
     end
   end
 
+  // RLAST is low while RVALID is low, also over a last beat left in the R queue by a reset
+  always @(negedge clk) begin
+    if (rst_n && rvalid === 1'b0 && rlast !== 1'b0) error($sformatf("RLAST %b without RVALID", rlast));
+  end
+
   // Wait until every response is back
   task automatic drain(int limit = 20000);
     int waited = 0;
