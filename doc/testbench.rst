@@ -580,6 +580,15 @@ Tests
        bit 2 as 0, and a SINK event must be logged. After the bit is cleared
        the tile takes new requests again.
      - 2x2, 8x8
+   * - ``xni_exclude``
+     - A line read from the last tile waits at controller 0 while the
+       target NI's drain exclude bit is set, and the controller then
+       answers it. With an entry timeout of 4,096 cycles, a second read sent
+       during the exclusion must not reach the controller, must end with
+       SLVERR and must leave a SINK event in the log. The first read must not
+       complete before the bit is cleared and must then complete with OKAY
+       and its data, and a third read after the exclusion must be served.
+     - 2x2, 8x8
    * - ``first_access``
      - A read and a C_REQ message wait at the ports of the last tile through
        ``rst_n`` and then through its ``tile_rst_n``. Both must be taken at

@@ -53,6 +53,7 @@ class tests;
       "reconf_load": reconf_load();
       "reconf_abort": reconf_abort();
       "reconf_exclude": reconf_exclude();
+      "xni_exclude": xni_exclude();
       "retry_repartition": retry_repartition();
       "bcast_opposing": bcast_opposing();
       "bcast_cross": bcast_cross();

@@ -871,6 +871,58 @@
     e.drain(20000);
   endtask
 
+  // Drain exclude of a target NI with a read response waiting at its controller
+  task xni_exclude();
+    int tile = e.tiles - 1;
+    int ctrl = 0;
+    int node = `YNK_NODE_XNI_BASE + ctrl;
+    longint unsigned held_line = line_at(tile, ctrl, 660);
+    axi_burst held = full_line(tile, 0, held_line, 1);
+    axi_burst sunk = full_line(tile, 0, line_at(tile, ctrl, 661), 2);
+    axi_burst after = full_line(tile, 0, line_at(tile, ctrl, 662), 3);
+    int seen;
+    bit found;
+
+    // Shorten the entry timeout to 4,096 cycles, so that the sunk read ends in the test
+    for (int other = 0; other < e.tiles; other++) begin
+      e.reg_write(e.node_reg(other, `YNK_R_TIMEOUTS), 32'h0100_0100);
+    end
+    e.reconfigure();
+
+    // Hold a read at the controller
+    e.memory[ctrl].hold_line[held_line>>6] = 1;
+    seen = e.memory[ctrl].addr_log.size();
+    e.submit(held);
+    wait_controller(ctrl, seen + 1);
+
+    // Exclude the target NI, then let the controller answer
+    e.reg_write(e.node_reg(node, `YNK_X_NODE_CTRL), 1);
+    $display("[%0d] target NI %0d excluded with a read at its controller", ynk_tb_cycle, ctrl);
+    e.memory[ctrl].hold_line.delete(held_line >> 6);
+
+    // Send a read that the M port must sink
+    sunk.may_fail = 1;
+    seen = e.memory[ctrl].addr_log.size();
+    e.submit(sunk);
+    e.cycles(300);
+    if (held.done) e.sb.error("held read answered while its target NI was excluded");
+    if (e.memory[ctrl].addr_log.size() != seen)
+      e.sb.error("a request reached the controller of the excluded target NI");
+
+    // Clear the bit, and the held answer must leave
+    e.reg_write(e.node_reg(node, `YNK_X_NODE_CTRL), 0);
+    $display("[%0d] target NI %0d back in service", ynk_tb_cycle, ctrl);
+    e.submit(after);
+    e.drain(20000);
+    if (!held.done || held.rresp[0] != `YNK_RESP_OKAY)
+      e.sb.error($sformatf("held read done %0d with response %0d, OKAY expected after the exclusion",
+                           held.done, held.rresp.size() ? held.rresp[0] : 0));
+    if (!sunk.done || sunk.rresp[0] != `YNK_RESP_SLVERR)
+      e.sb.error("sunk read did not end with SLVERR at its entry timeout");
+    e.find_event(`YNK_EVT_SINK, found);
+    if (!found) e.sb.error("the excluded target NI's M port logged no SINK event");
+  endtask
+
   // A write and a read held after RETRY, then their tile moves to a window without them
   task retry_repartition();
     int ctrl = 0;
