@@ -5,7 +5,7 @@ A mutant is a deliberate one-line fault in the RTL, a planted test bug. It is
 applied to a copy of ``rtl/`` and ``dv/`` under ``build/mutants/`` and never
 to the product RTL, and the test named for it must fail. Every mutant is kept
 in one table, ``dv/mutants/mutants.tsv``, with its file, line, old text, new
-text and test. The table holds 85 rows.
+text and test. The table holds 98 rows.
 
 Drawing the lines
 -----------------
@@ -133,6 +133,73 @@ brings the top level back to ten rows after the removal of M74. Every draw
 of the output place fell on ``ynk_output_unit.v``, because the crossbar has
 few logic lines.
 
+Rows M87 to M99 were not drawn but placed by hand, each with a one-line slip
+on a line that keeps the last outputs low in reset, clears the EVENT record
+on a read, resets the reset epoch detector, logs a snoop trim or registers
+the M port reset and drain exclude of a target NI. Their unit column names
+the unit of their file, so ``--units`` selects them with the drawn rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 42 20
+
+   * - Id
+     - File
+     - Fault
+     - Test
+   * - M87
+     - ``ynk_tni_axi.v``
+     - RLAST is not masked by RVALID
+     - tni_axi
+   * - M88
+     - ``ynk_tni_stream_out.v``
+     - TLAST is not masked by the reset
+     - tni
+   * - M89
+     - ``ynk_xni_wdata.v``
+     - WLAST keeps its value in reset
+     - xni
+   * - M90
+     - ``ynk_cfg_node.v``
+     - an EVENT read keeps the event data
+     - cfg
+   * - M91
+     - ``ynk_xni_node.v``
+     - an EVENT read keeps the event code
+     - cfg
+   * - M92
+     - ``ynk_cfg_node.v``
+     - the epoch detector is reset to ``tile_rst_n``
+     - cfg
+   * - M93
+     - ``ynk_input_unit.v``
+     - trim reasons 3 and 4 are swapped
+     - router
+   * - M94
+     - ``ynk_input_unit.v``
+     - a trim is never marked as logged
+     - router
+   * - M95
+     - ``ynk_input_unit.v``
+     - a consumed head does not clear the logged trim
+     - router
+   * - M96
+     - ``ynk_route_compute.v``
+     - a set trimmed for both reasons logs CONN_DROP
+     - router
+   * - M97
+     - ``ynk_input_route.v``
+     - a port of a registered set lost to a failed link is not a trim
+     - router
+   * - M98
+     - ``ynk_noc_top.v``
+     - the M port reset leaves out drain exclude
+     - top:xni_exclude
+   * - M99
+     - ``ynk_noc_top.v``
+     - the target NI never sees drain exclude
+     - top:xni_exclude
+
 When the table exists, ``draw.py`` without ``--add`` refuses to draw again.
 A row is removed only when its mutant does not build or its line is gone, and
 the ids of removed rows are not reused. When an edit above a row moves its
@@ -192,11 +259,11 @@ with the plain new text, because the build takes under a second.
 
 A top row runs the tests ``regs``, ``fault_log``, ``quota_two_part`` (with
 the case ``two_rows_2x2.apb``), ``reset_ctrl``, ``reconf_exclude`` and
-``grant_reclaim`` and ``reset_status`` one after another, and the first that
-fails kills it. A top row can name the test that kills it in its test column
+``grant_reclaim``, ``reset_status`` and ``xni_exclude`` one after another,
+and the first that fails kills it. A top row can name the test that kills it in its test column
 (``top:grant_reclaim`` for M76, ``top:reset_status`` for M78 and
-``top:quota_two_part`` for M86), and that test then runs
-first. The others still follow when it passes, so the verdict does not
+``top:quota_two_part`` for M86 and ``top:xni_exclude`` for M98 and M99),
+and that test then runs first. The others still follow when it passes, so the verdict does not
 depend on the name.
 
 The script binds ``dv/mutants/ynk_mutant_watchdog.sv`` into the testbench top.
@@ -254,9 +321,10 @@ PLACE``, which changes nothing but the status column.
 Results
 -------
 
-Every place is active, and ``make mutants`` runs all 85 rows. In the CI run
-on 3222dd2 it killed 77, proved 6 equivalent (M26, M50, M79, M81, M83 and
-M84) and counted the 2 waived rows M40 and M66, with no survivor, no build
+Every place is active, and ``make mutants`` runs the 97 active rows. M97 is
+pending because it survives (below). In the CI run on 3222dd2, before the
+hand-placed rows, it killed 77, proved 6 equivalent (M26, M50, M79, M81, M83
+and M84) and counted the 2 waived rows M40 and M66, with no survivor, no build
 failure and no row without a verdict.
 
 .. list-table::
@@ -311,6 +379,10 @@ failure and no row without a verdict.
      - M81 to M85
      - router
      - M82 and M85 killed, M81, M83 and M84 equivalent
+   * - hand-placed
+     - M87 to M99
+     - several
+     - M97 survived, all others killed (run with ``--ids``, not in CI)
 
 Run time
 --------
@@ -454,6 +526,24 @@ test killed its mutants and passes on the product RTL. M67 is killed by
        reclaimed before it arrives. With M67 the GRANTs offered at the full
        queue are lost and reclaimed, and the held requests are never
        answered, so the run also ends at the cycle watchdog.
+   * - M87
+     - tni_axi, every test
+     - RLAST must be low in every cycle in which RVALID is low, as the tile
+       NI chapter states. With M87 the last beat of a finished burst stays
+       on RLAST, and the first test (``sizes``) fails.
+   * - M98, M99
+     - top ``xni_exclude``
+     - The test in the testbench chapter. With M98 the excluded target NI
+       takes a request flit, which its bound checker reports, and with M99
+       the NI sends the held response while the router ignores its port, so
+       the read ends with SLVERR.
+
+M97 still survives. It drops the failed-link term from the trim flag of a
+stored snoop head, which only matters when the head was picked in the cycle
+before its link failed. The router test ``snoop_trim_link_fail`` fails the
+only port of a waiting head, but a waiting head enters the pick only one
+cycle after the failure, when the route compute flag already holds the trim.
+Row M97 stays pending until a test reaches that cycle.
 
 Equivalent and waived mutants
 -----------------------------

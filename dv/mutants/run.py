@@ -53,6 +53,7 @@ TOP_TESTS = [
     ("reconf_exclude", ""),
     ("grant_reclaim", ""),
     ("reset_status", ""),
+    ("xni_exclude", ""),
 ]
 TOP_SOURCES = ["dv/model/ynk_model_pkg.sv", "dv/tb/ynk_tb_if.sv", "dv/tb/ynk_fault_inject.sv",
                "dv/tb/ynk_tb_pkg.sv"]
