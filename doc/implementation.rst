@@ -390,6 +390,13 @@ The router grid ends on M6, so ``syn/pnr/pdn_mesh.tcl`` adds M7 straps and
 a ring on M6 and M7, and connects the router macro from M6 to M7 and the NI
 macros from M5 to M6.
 
+An abstract obstructs every layer on which its block routes, so each block
+routes only below the straps of its parent. The input units, the link
+transmitter and both NIs route on M2 to M5, and the router on M2 to M6
+(``MAX_ROUTING_LAYER`` in ``syn/pnr/config.mk``). The router and mesh runs
+keep 2 um between core and die (``CORE_MARGIN``), because their core ring
+needs about 1.7 um.
+
 Reduced configuration
 ~~~~~~~~~~~~~~~~~~~~~
 
