@@ -160,7 +160,7 @@ bind ynk_input_unit ynk_cover_input #(
     .rst_n      (rst_n),
     .close      (close),
     .open_reg   (open_reg),
-    .snoop_head (has_flit[`YNK_CLS_C_SNP] && (mode_reg[`YNK_CLS_C_SNP] == MODE_IDLE) &&
+    .snoop_head (has_flit[`YNK_CLS_C_SNP] && (mode_reg[`YNK_CLS_C_SNP*MODE_W+:MODE_W] == MODE_IDLE) &&
                  head_ctrl[`YNK_CLS_C_SNP][`YNK_RF_HEAD] && head_ctrl[`YNK_CLS_C_SNP][`YNK_RF_BCAST]),
     .snoop_set  (snoop_set),
     .out_pkt_ok (out_pkt_ok),

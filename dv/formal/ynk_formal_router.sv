@@ -538,10 +538,10 @@ module ynk_formal_router
       assign st_cls[port_index] = u_router.g_out[port_index].u_output.st_cls;
       for (vc_index = 0; vc_index < NUM_VC; vc_index = vc_index + 1) begin : g_vc
         assign in_count[port_index][vc_index] = u_router.g_in[port_index].u_input.vc_count_reg[vc_index*RC_W+:RC_W];
-        assign in_mode[port_index][vc_index] = u_router.g_in[port_index].u_input.mode_reg[vc_index];
+        assign in_mode[port_index][vc_index] = u_router.g_in[port_index].u_input.mode_reg[vc_index*2+:2];
         assign in_out[port_index][vc_index] = u_router.g_in[port_index].u_input.out_reg[vc_index*`YNK_PORT_WIDTH+:`YNK_PORT_WIDTH];
-        assign in_rd[port_index][vc_index] = u_router.g_in[port_index].u_input.rd_ptr_reg[vc_index];
-        assign in_wr[port_index][vc_index] = u_router.g_in[port_index].u_input.wr_ptr_reg[vc_index];
+        assign in_rd[port_index][vc_index] = u_router.g_in[port_index].u_input.rd_ptr_reg[vc_index*PTR_W+:PTR_W];
+        assign in_wr[port_index][vc_index] = u_router.g_in[port_index].u_input.wr_ptr_reg[vc_index*PTR_W+:PTR_W];
         assign out_credit[port_index][vc_index] = u_router.g_out[port_index].u_output.credit_reg[vc_index];
         assign out_owner[port_index][vc_index] = u_router.g_out[port_index].u_output.owner_reg[vc_index];
       end

@@ -89,6 +89,7 @@ module ynk_input_unit #(
   localparam KEY_W = 4;
 
   // VC modes
+  localparam MODE_W = 2;
   localparam [1:0] MODE_IDLE = 2'd0;
   localparam [1:0] MODE_UNI = 2'd1;
   localparam [1:0] MODE_BCAST = 2'd2;
@@ -99,13 +100,13 @@ module ynk_input_unit #(
   localparam [2:0] REASON_STRAY = 3'd7;
 
   // Per-VC state
-  // Keep the VC counts and ports in vectors. As arrays they are inferred as
-  // memories, and their words come back as flops whose reset is folded into
-  // the D logic, which gate-level simulation cannot clear from X.
+  // Keep the VC counts, pointers, modes and ports in vectors. As arrays they
+  // are inferred as memories, and their reset comes back folded into flop
+  // enables and D logic, which gate-level simulation may not clear from X.
   reg [NUM_VC*COUNT_W-1:0] vc_count_reg;
-  reg [PTR_W-1:0] rd_ptr_reg[0:NUM_VC-1];
-  reg [PTR_W-1:0] wr_ptr_reg[0:NUM_VC-1];
-  reg [1:0] mode_reg[0:NUM_VC-1];
+  reg [NUM_VC*PTR_W-1:0] rd_ptr_reg;
+  reg [NUM_VC*PTR_W-1:0] wr_ptr_reg;
+  reg [NUM_VC*MODE_W-1:0] mode_reg;
   reg [NUM_VC*PORT_W-1:0] out_reg;
   reg [NUM_VC*PORT_W-1:0] la_reg;
   reg [NUM_VC-1:0] open_reg;
@@ -209,7 +210,7 @@ module ynk_input_unit #(
   always @(*) begin : read_pointers
     integer vc;
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
-      read_ptr[vc] = (vc[CLS_W-1:0] == `YNK_CLS_C_SNP) ? snoop_rd_reg : rd_ptr_reg[vc];
+      read_ptr[vc] = (vc[CLS_W-1:0] == `YNK_CLS_C_SNP) ? snoop_rd_reg : rd_ptr_reg[vc*PTR_W+:PTR_W];
     end
   end
 
@@ -225,7 +226,7 @@ module ynk_input_unit #(
         read_ptr[vc],
         vc[CLS_W-1:0],
         la_reg[vc*PORT_W+:PORT_W],
-        mode_reg[vc],
+        mode_reg[vc*MODE_W+:MODE_W],
         head_ctrl[vc]
       };
     end
@@ -272,10 +273,10 @@ module ynk_input_unit #(
     integer vc;
     for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
       rd_ptrs[vc*PTR_W+:PTR_W] = read_ptr[vc];
-      wr_ptrs[vc*PTR_W+:PTR_W] = wr_ptr_reg[vc];
-      idle_vcs[vc] = mode_reg[vc] == MODE_IDLE;
-      uni_vcs[vc] = mode_reg[vc] == MODE_UNI;
-      bcast_vcs[vc] = mode_reg[vc] == MODE_BCAST;
+      wr_ptrs[vc*PTR_W+:PTR_W] = wr_ptr_reg[vc*PTR_W+:PTR_W];
+      idle_vcs[vc] = mode_reg[vc*MODE_W+:MODE_W] == MODE_IDLE;
+      uni_vcs[vc] = mode_reg[vc*MODE_W+:MODE_W] == MODE_UNI;
+      bcast_vcs[vc] = mode_reg[vc*MODE_W+:MODE_W] == MODE_BCAST;
       out_ports[vc*PORT_W+:PORT_W] = out_reg[vc*PORT_W+:PORT_W];
     end
   end
@@ -562,11 +563,9 @@ module ynk_input_unit #(
   always @(posedge clk) begin : update_vc
     integer lane;
     if (!rst_n) begin
-      for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
-        rd_ptr_reg[lane] <= {PTR_W{1'b0}};
-        wr_ptr_reg[lane] <= {PTR_W{1'b0}};
-        mode_reg[lane]   <= MODE_IDLE;
-      end
+      rd_ptr_reg <= {NUM_VC * PTR_W{1'b0}};
+      wr_ptr_reg <= {NUM_VC * PTR_W{1'b0}};
+      mode_reg <= {NUM_VC{MODE_IDLE}};
       vc_count_reg <= {NUM_VC * COUNT_W{1'b0}};
       out_reg <= {NUM_VC{`YNK_PORT_NONE}};
       la_reg <= {NUM_VC{`YNK_PORT_NONE}};
@@ -583,7 +582,8 @@ module ynk_input_unit #(
       for (lane = 0; lane < NUM_VC; lane = lane + 1) begin
         // Write the arriving flit
         if (write[lane]) begin
-          wr_ptr_reg[lane] <= (wr_ptr_reg[lane] == LAST_SLOT) ? {PTR_W{1'b0}} : wr_ptr_reg[lane] + 1'b1;
+          wr_ptr_reg[lane*PTR_W+:PTR_W] <= (wr_ptr_reg[lane*PTR_W+:PTR_W] == LAST_SLOT) ?
+              {PTR_W{1'b0}} : wr_ptr_reg[lane*PTR_W+:PTR_W] + 1'b1;
           if (s_flit[`YNK_RF_TAIL]) begin
             open_reg[lane] <= 1'b0;
           end else if (s_flit[`YNK_RF_HEAD]) begin
@@ -604,15 +604,16 @@ module ynk_input_unit #(
             open_reg[lane] <= 1'b0;
             closing_reg[lane] <= 1'b0;
           end else begin
-            rd_ptr_reg[lane] <= (rd_ptr_reg[lane] == LAST_SLOT) ? {PTR_W{1'b0}} : rd_ptr_reg[lane] + 1'b1;
+            rd_ptr_reg[lane*PTR_W+:PTR_W] <= (rd_ptr_reg[lane*PTR_W+:PTR_W] == LAST_SLOT) ?
+                {PTR_W{1'b0}} : rd_ptr_reg[lane*PTR_W+:PTR_W] + 1'b1;
           end
-          mode_reg[lane] <= mode_after;
+          mode_reg[lane*MODE_W+:MODE_W] <= mode_after;
           if (kind_uhead) begin
             out_reg[lane*PORT_W+:PORT_W] <= rc_out_port;
             la_reg[lane*PORT_W+:PORT_W]  <= rc_la_next;
           end
         end else if (bcast_held && pick[lane]) begin
-          mode_reg[lane] <= (bcast_step && sel_is_tail) ? MODE_IDLE : MODE_BCAST;
+          mode_reg[lane*MODE_W+:MODE_W] <= (bcast_step && sel_is_tail) ? MODE_IDLE : MODE_BCAST;
         end
 
         // Track occupancy
@@ -656,13 +657,13 @@ module ynk_input_unit #(
       // is kept, and back to the front when a group has sent its tail
       if (pick[`YNK_CLS_C_SNP] && bcast_step) begin
         if (sel_is_tail) begin
-          snoop_rd_reg <= rd_ptr_reg[`YNK_CLS_C_SNP];
+          snoop_rd_reg <= rd_ptr_reg[`YNK_CLS_C_SNP*PTR_W+:PTR_W];
         end else begin
           snoop_rd_reg <= (snoop_rd_reg == LAST_SLOT) ? {PTR_W{1'b0}} : snoop_rd_reg + 1'b1;
         end
       end else if (pop && pick[`YNK_CLS_C_SNP] && !sel_synth) begin
-        snoop_rd_reg <= (rd_ptr_reg[`YNK_CLS_C_SNP] == LAST_SLOT) ? {PTR_W{1'b0}} :
-            rd_ptr_reg[`YNK_CLS_C_SNP] + 1'b1;
+        snoop_rd_reg <= (rd_ptr_reg[`YNK_CLS_C_SNP*PTR_W+:PTR_W] == LAST_SLOT) ? {PTR_W{1'b0}} :
+            rd_ptr_reg[`YNK_CLS_C_SNP*PTR_W+:PTR_W] + 1'b1;
       end
 
       // Count the tails held in the snoop VC

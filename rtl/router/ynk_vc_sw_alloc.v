@@ -247,8 +247,9 @@ module ynk_vc_sw_alloc #(
 
   // Count waiting cycles per input VC
   // Both limit compares are made on the registered count and its increment,
-  // and the grant only picks one of them.
-  reg [WAIT_W-1:0] wait_reg[0:NP*NUM_VC-1];
+  // and the grant only picks one of them. The counts are one vector, because
+  // an array is inferred as a memory whose reset is only taken under an enable.
+  reg [NP*NUM_VC*WAIT_W-1:0] wait_reg;
   reg [NP*NUM_VC-1:0] wait_clear;
   reg [NP*NUM_VC-1:0] wait_full;
   always @(*) begin : wait_select
@@ -258,7 +259,8 @@ module ynk_vc_sw_alloc #(
       for (vc = 0; vc < NUM_VC; vc = vc + 1) begin
         wait_clear[input_port*NUM_VC+vc] = !vc_busy[input_port*NUM_VC+vc] ||
             (cls_hot[input_port][vc] && (|in_gnt[input_port*NP+:NP]));
-        wait_full[input_port*NUM_VC+vc] = wait_reg[input_port*NUM_VC+vc] == {WAIT_W{1'b1}};
+        wait_full[input_port*NUM_VC+vc] =
+            wait_reg[(input_port*NUM_VC+vc)*WAIT_W+:WAIT_W] == {WAIT_W{1'b1}};
       end
     end
   end
@@ -269,24 +271,22 @@ module ynk_vc_sw_alloc #(
   always @(posedge clk) begin : wait_update
     integer lane;
     if (!rst_n) begin
-      for (lane = 0; lane < NP * NUM_VC; lane = lane + 1) begin
-        wait_reg[lane] <= {WAIT_W{1'b0}};
-      end
+      wait_reg  <= {NP * NUM_VC * WAIT_W{1'b0}};
       vc_aged   <= {NP * NUM_VC{1'b0}};
       vc_starve <= {NP * NUM_VC{1'b0}};
     end else begin
       for (lane = 0; lane < NP * NUM_VC; lane = lane + 1) begin
         if (wait_clear[lane]) begin
-          wait_reg[lane]  <= {WAIT_W{1'b0}};
-          vc_aged[lane]   <= zero_aged;
+          wait_reg[lane*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+          vc_aged[lane] <= zero_aged;
           vc_starve[lane] <= zero_starve;
         end else if (!wait_full[lane]) begin
-          wait_reg[lane]  <= wait_reg[lane] + 1'b1;
-          vc_aged[lane]   <= (wait_reg[lane] + 1'b1) >= cfg_age_limit;
-          vc_starve[lane] <= (wait_reg[lane] + 1'b1) >= cfg_starve_limit;
+          wait_reg[lane*WAIT_W+:WAIT_W] <= wait_reg[lane*WAIT_W+:WAIT_W] + 1'b1;
+          vc_aged[lane] <= (wait_reg[lane*WAIT_W+:WAIT_W] + 1'b1) >= cfg_age_limit;
+          vc_starve[lane] <= (wait_reg[lane*WAIT_W+:WAIT_W] + 1'b1) >= cfg_starve_limit;
         end else begin
-          vc_aged[lane]   <= wait_reg[lane] >= cfg_age_limit;
-          vc_starve[lane] <= wait_reg[lane] >= cfg_starve_limit;
+          vc_aged[lane]   <= wait_reg[lane*WAIT_W+:WAIT_W] >= cfg_age_limit;
+          vc_starve[lane] <= wait_reg[lane*WAIT_W+:WAIT_W] >= cfg_starve_limit;
         end
       end
     end
