@@ -535,6 +535,7 @@ Test                Netlist                  Cells     Result
 =================== ======================== ========= ======================
 gate-cfg-fabric     synth-cfg-fabric-small   40,161    pass, 833 cycles known
 gate-target-ni      synth-target-ni-small    36,079    pass, 631 cycles known
+gate-pnr-router     synth-pnr-router         226,840   pass, 200 cycles known
 =================== ======================== ========= ======================
 
 Note that reset state is written as flat vectors, not arrays. The synthesis
@@ -549,6 +550,5 @@ The run was stopped at cycle 15,800 after 61 minutes. The target NI
 netlist of that RTL fails ``make gate-target-ni`` the same way (its
 ``evt_valid``, which reaches ``irq`` through the fault log, is unknown from
 cycle 8 after reset). The mesh netlist has not been run on the current RTL.
-``make gate-pnr-router`` has not been run on this RTL. With ``RESET_CYCLES``
-and ``WAIT_CYCLES`` (``-P`` parameters of the testbench) you can lengthen
-the reset and the wait for each handshake.
+With ``RESET_CYCLES`` and ``WAIT_CYCLES`` (``-P`` parameters of the
+testbench) you can lengthen the reset and the wait for each handshake.
