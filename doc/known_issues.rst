@@ -51,9 +51,10 @@ Failing tests
        ``snoop_fair``.
    * - ``top8``
      - ``partial_pkt_open``
-     - None of the eight resets of tile 63 catches a write packet partly
-       injected, so the test never reaches its check (bed40d1), because its
-       reset timing is set for the 2x2 mesh.
+     - None of the eight resets of tile 63 caught a write packet partly
+       injected on bed40d1, so the test never reached its check. The test now
+       resets the tile after 8 to 15 of its 16 W beats and cuts a packet in 5
+       of 8 rounds at 2x2 and 4x4, but it has not run at 8x8 since.
 
 Missed targets
 --------------
@@ -68,6 +69,10 @@ Missed targets
      - The 2x2 mesh at the layout parameters misses by 0.50 ns (``make
        synth-pnr-mesh``), because the AND that masks a router's exported
        connectivity bits drives 102 loads unbuffered.
+   * - 480 MHz from the ports of one tile
+     - ``make synth-tile`` (router with the M port, tile NI and node) misses
+       by 0.40 ns on paths from its ports on 06ff526, and its worst path has
+       not been read on the current RTL.
    * - ``make pnr`` to routed layout
      - ``link_tx``, ``input_mesh`` and ``target_ni`` close. ``input_lm``
        misses setup at WC by 64 ps (c4f3a10), and the ``router``, ``tile_ni`` and
@@ -88,16 +93,16 @@ Not yet built
 
    * - Feature
      - Reason
-   * - Gate-level reset check of the layout netlists
-     - ``make gate-pnr-mesh`` fails on the netlist of 84a5fca, where ``irq``
-       is unknown from cycle 20 after reset and tile 0 never raises
-       ``s_axi_wready``. A netlist of the 2x2 mesh before technology mapping,
-       in which every branch is a multiplexer, shows the WREADY fault and
-       unknown stream valids at tiles 2 and 3 from cycle 83, so a valid is
-       likely computed from flit data that is never reset. The cause of the
-       WREADY fault has not been found. The unknown ``irq`` is reproduced by
-       ``make gate-target-ni`` on the target NI netlist of that RTL, which
-       passes on the current RTL. The mesh netlist has not been run again.
+   * - Gate-level reset check of the 2x2 mesh netlist
+     - ``make gate-pnr-mesh`` fails on the netlist of 84a5fca, where tile 0
+       never raises ``s_axi_wready`` and the stream valids of tiles 2 and 3
+       are unknown from cycle 83. The tile NI, target NI, router and
+       configuration fabric netlists each pass their own gate-level check,
+       and the tile NI check shows the same fault when its L port valid is
+       unknown for two cycles. The unknown therefore likely enters at a
+       router's L port from a link input whose payload is never reset, which
+       ``make gate-pnr-router`` does not drive. The mesh netlist has not been
+       run on the current RTL, because Icarus compiles it for over an hour.
 
 Not run
 -------
@@ -114,8 +119,9 @@ Not run
    * - 8x8 tests on the current RTL
      - ``make test-full-mesh`` and ``make test-full-top`` ran on bed40d1, which
        lacks the last outputs held low in reset, the EVENT read clear, the
-       epoch detector reset, the snoop trim events and the registered M port
-       reset, and ``make test-full-noise`` last ran on b1cca5a, because an
+       epoch detector reset, the snoop trim events, the registered M port
+       reset and the reset state of the router and target NI in flat vectors,
+       and ``make test-full-noise`` last ran on b1cca5a, because an
        8x8 build and run of every test takes about three hours.
    * - Coverage and elaboration at 8x8
      - ``make coverage`` and ``make elab`` stop at the 2x2 top level, because
@@ -203,3 +209,7 @@ Limits and weaknesses
      - The ``cfg``, ``router``, ``xni``, ``tni`` and ``tni_axi`` mutant rows
        run the suite up to the failing test, because those testbenches
        cannot run one named test.
+   * - Trim flag of a stored snoop head
+     - Mutant M97 (a deliberate test bug, row ``pending``) drops the
+       failed-link term from that flag and survives, because no test fails a
+       link in the one cycle after the head's pick was decided.
