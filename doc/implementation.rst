@@ -527,21 +527,26 @@ the tile and controller resets released and every fuse clear, and checks:
 ``make gate-pnr-router`` does the reset check alone on the router netlist of
 ``make synth-pnr-router``.
 
-``make gate-cfg-fabric`` and ``make gate-target-ni`` make the same check on
-two units, whose netlists Icarus compiles in seconds. They read the netlists
-of ``make synth-cfg-fabric-small`` (the configuration fabric of the 2x2 mesh)
-and ``make synth-target-ni-small`` (the target NI at the layout parameters).
+``make gate-cfg-fabric``, ``make gate-target-ni`` and ``make gate-tile-ni``
+make the same check on three units, whose netlists Icarus compiles in
+seconds. They read the netlists of ``make synth-cfg-fabric-small`` (the
+configuration fabric of the 2x2 mesh), ``make synth-target-ni-small`` and
+``make synth-tile-ni-small`` (both NIs at the layout parameters).
 The fabric test holds the event code and data inputs unknown while their
 valid is low, writes and reads back one global and one node register over
 APB, and logs one router event, which must raise ``irq``. The target NI test
 takes one line write and one line read from the router side, serves them
-from a memory and checks the response packets and the read data.
+from a memory and checks the response packets and the read data. The tile
+NI test drives every idle input with an unknown payload, acts as the router
+and the controller on the L port, writes and reads one line, resets the NI
+alone in the middle of a second write, and writes and reads again.
 
 =================== ======================== ========= ======================
 Test                Netlist                  Cells     Result
 =================== ======================== ========= ======================
 gate-cfg-fabric     synth-cfg-fabric-small   40,161    pass, 833 cycles known
 gate-target-ni      synth-target-ni-small    36,079    pass, 631 cycles known
+gate-tile-ni        synth-tile-ni-small      48,792    pass, 399 cycles known
 gate-pnr-router     synth-pnr-router         226,840   pass, 200 cycles known
 =================== ======================== ========= ======================
 
@@ -550,12 +555,11 @@ front end maps an array as a memory, whose reset becomes one more write port,
 and such a netlist can stay X through a one-cycle reset.
 
 Icarus compiles the mesh netlist of 84a5fca (1,139,593 cells) in about two
-minutes, and the simulation holds 4.1 GB. The run fails. From cycle 20
-after reset ``irq`` is unknown, and tile 0 takes the AW beat but never
-raises ``s_axi_wready``, so the write waits out five 3,000-cycle time-outs.
-The run was stopped at cycle 15,800 after 61 minutes. The target NI
-netlist of that RTL fails ``make gate-target-ni`` the same way (its
-``evt_valid``, which reaches ``irq`` through the fault log, is unknown from
-cycle 8 after reset). The mesh netlist has not been run on the current RTL.
-With ``RESET_CYCLES`` and ``WAIT_CYCLES`` (``-P`` parameters of the
+minutes, and the simulation holds 4.1 GB. The run fails. Tile 0 takes the AW
+beat but never raises ``s_axi_wready``, so the write waits out five
+3,000-cycle time-outs, and the run was stopped at cycle 15,800 after 61
+minutes. The unknown ``irq`` of that run came from the target NI, which
+``make gate-target-ni`` reproduces on that RTL and passes on the current
+one. The mesh netlist has not been run on the current RTL (see the known
+issues). With ``RESET_CYCLES`` and ``WAIT_CYCLES`` (``-P`` parameters of the
 testbench) you can lengthen the reset and the wait for each handshake.
