@@ -898,7 +898,9 @@ most of it in one solver call of the induction step. ``ni_reset`` passed to
 depth 8 in 216 s.
 
 The router and link RTL has changed since e0ab931. ``make formal`` passed
-7 of 7 again in ``.ci/run`` on 0cf4b1a, whose task times were not recorded.
+7 of 7 again in ``.ci/run`` on 660a48b on two cores, where the router ``kind``
+task took 246 s, ``ni_kind`` 280 s, the link ``bmc`` 177 s and the mesh
+``bmc`` 928 s.
 
 The link tasks keep ``abc bmc3``, because ``smtbmc`` with yices takes more
 than twice as long on the link ``bmc`` task.

@@ -109,11 +109,11 @@ than its clock pin, and a router faces other routers through its links.
 ================ ============ ============================== ======================
 Run              Latency (ps) Other side of the ports        Smallest at BC (ps)
 ================ ============ ============================== ======================
-``input_mesh``,  80           router flops, one input unit   89.2 (``input_n`` run)
+``input_mesh``,  80           router flops, one input unit   86.7
 ``input_lm``                  tree later
-``link_tx``      50           router flops, one transmitter  64.1
+``link_tx``      50           router flops, one transmitter  65.0
                               tree later
-``router``       50           routers, tile NI, target NI    64.1 (a neighbour's
+``router``       50           routers, tile NI, target NI    65.0 (a neighbour's
                                                              link transmitter)
 ``tile_ni``      0            router, the tile's agent       none (the agent is not
                                                              laid out)
@@ -465,37 +465,37 @@ The reduced runs do not show:
 Results
 ~~~~~~~
 
-Three block runs have been laid out, each with ``make pnr PNR_TOP=NAME`` on
-its own. ``link_tx`` and ``input_mesh`` ran on 379f80c and ``target_ni`` on
-d0e10c7. Wall time and peak memory are those of ``/usr/bin/time -v`` around
-the make target on a machine shared with other runs. Slack is in ps:
+The three block runs of the router have been laid out, each with ``make pnr
+PNR_TOP=NAME``, routed on M2 to M5. ``link_tx`` ran on dd9c771 and both
+input units on 660a48b, whose link transmitter RTL is the same. Wall time
+and peak memory are those of ``/usr/bin/time -v`` around the make target on a
+machine shared with other runs. The ``input_lm`` run was resumed from global
+routing after it was stopped for memory, so its wall time is the sum of both
+parts. Slack is in ps:
 
 =================================== ================ ================ ================
-Figure                              ``link_tx``      ``input_mesh``   ``target_ni``
+Figure                              ``link_tx``      ``input_mesh``   ``input_lm``
 =================================== ================ ================ ================
-Cores (``NUM_CORES``)               2                3                2
-Neighbour latency                   50 ps            80 ps            0 ps
-Cells                               10,758           28,676           41,137
-Utilization                         62.6%            58.0%            60.7%
-Worst setup slack at WC             +163             +25              +94
-Worst hold slack at BC              +1.5             +1.5             +0.6
-Worst hold slack at WC              +35              +52              +53
-Worst setup slack at BC             +506             +432             +504
-Power at WC                         2.83 mW          3.42 mW          6.43 mW
+Cores (``NUM_CORES``)               2                3                3, then 5
+Neighbour latency                   50 ps            80 ps            80 ps
+Cells                               10,814           28,583           28,875
+Utilization                         62.7%            58.2%            57.9%
+Worst setup slack at WC             +162             +16              +39
+Worst hold slack at BC              +1.5             +1.5             +1.5
+Worst hold slack at WC              +43              +48              +52
+Worst setup slack at BC             +508             +433             +446
+Power at WC                         2.83 mW          3.43 mW          5.52 mW
 DRC and antenna after routing       0 and 0          0 and 0          0 and 0
-Clock insertion at BC               63.6 to 79.2 ps  91.3 to 110.8 ps 106.1 to 131.0 ps
-Wall time                           18 minutes       52 minutes       76 minutes
-Peak memory                         3.8 GB           7.7 GB           10.8 GB
+Clock insertion at BC               65.0 to 80.6 ps  86.7 to 108.2 ps 86.7 to 108.2 ps
+Wall time                           20 minutes       42 minutes       48 minutes
+Peak memory                         3.3 GB           7.8 GB           8.4 GB
 =================================== ================ ================ ================
 
 Every setup and hold figure is positive and no run has a DRC or antenna
-violation. The report of ``target_ni`` still fails, because its neighbour
-latency is checked against the clock tree of the router run, which has not
-been made. The ``input_lm`` run on c4f3a10 routes with no DRC violation and
-+1 ps of hold at BC, but misses setup at WC by 64 ps. The
-``router``, ``tile_ni`` and ``mesh`` runs have not been made, because the
-router and the mesh must each run alone on the machine and the tile NI is
-above the size guide.
+violation. The ``router``, ``tile_ni``, ``target_ni`` and ``mesh`` runs have
+not been made on the current RTL. The router and the mesh must each run
+alone on the machine, the tile NI is above the size guide, and the target
+NI RTL has changed since its last layout.
 
 The L and M input unit takes ``s_flit`` and ``s_req`` with the flop-driven
 delay of the router's L and M ports, and ``s_valid`` with one AND more,

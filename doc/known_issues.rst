@@ -74,14 +74,13 @@ Missed targets
        by 0.40 ns on paths from its ports on 06ff526, and its worst path has
        not been read on the current RTL.
    * - ``make pnr`` to routed layout
-     - ``link_tx``, ``input_mesh`` and ``target_ni`` close. ``input_lm``
-       misses setup at WC by 64 ps (c4f3a10), and the ``router``, ``tile_ni`` and
-       ``mesh`` runs have not been made, because the router and the mesh must
-       each run alone on the machine and the tile NI is above the size guide.
-       The ``target_ni`` report fails its latency check until the router run
-       exists.
+     - ``link_tx``, ``input_mesh`` and ``input_lm`` close (660a48b). The
+       ``router``, ``tile_ni``, ``target_ni`` and ``mesh`` runs have not been
+       made on the current RTL, because the router and the mesh must each run
+       alone on the machine, the tile NI is above the size guide and the
+       target NI RTL has changed since its last layout.
    * - CI within half an hour on two cores
-     - ``.ci/run`` took 1,968 s on two cores (0cf4b1a), mostly in the 2x2
+     - ``.ci/run`` took 2,142 s on two cores (660a48b), mostly in the 2x2
        mesh proof, the three 2x2 top-level builds and the mutant copies.
 
 Not yet built

@@ -20,10 +20,10 @@ PNR_NI_PARAMS   = $(PNR_MESH_PARAMS) DATA_WIDTH $(PNR_DATA_WIDTH) ADDR_WIDTH $(P
 
 # Neighbour clock latency of each run in ps, at most the smallest insertion
 # delay at BC of the block on the other side of its ports
-PNR_LATENCY_input_mesh = 80  # router flops one input unit tree later, 89 ps
-PNR_LATENCY_input_lm   = 80  # router flops one input unit tree later, 89 ps
-PNR_LATENCY_link_tx    = 50  # router flops one transmitter tree later, 64 ps
-PNR_LATENCY_router     = 50  # a neighbour's link transmitter, 64 ps
+PNR_LATENCY_input_mesh = 80  # router flops one input unit tree later, 86 ps
+PNR_LATENCY_input_lm   = 80  # router flops one input unit tree later, 86 ps
+PNR_LATENCY_link_tx    = 50  # router flops one transmitter tree later, 65 ps
+PNR_LATENCY_router     = 50  # a neighbour's link transmitter, 65 ps
 PNR_LATENCY_tile_ni    = 0   # the tile's agent, not laid out here
 PNR_LATENCY_target_ni  = 0   # the controller, not laid out here
 PNR_LATENCY_mesh       = 0   # agents and controllers, not laid out here
