@@ -189,5 +189,10 @@ export SYNTH_MEMORY_MAX_BITS = 16384
 # margin runs the link transmitter out of hold buffers in clock tree repair.
 export HOLD_SLACK_MARGIN = 2
 
+# Lift the hold buffer cap of the repairs after clock tree synthesis and
+# global routing
+export PRE_CTS_TCL          = $(SYN_DIR)/pnr/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr/hold_repair.tcl
+
 # Record per-corner slack and power for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr/corners.tcl
