@@ -330,24 +330,38 @@ the run:
 ``all``                               the seven runs above in this order (default)
 =============== ===================== ==============================================
 
+The runs go one after another, because a layout can take 8 GB or more.
+Each run uses ``PNR_CORES`` cores, which defaults to every core of the
+machine (``nproc``), while ``NUM_CORES`` sets the synthesis targets only.
 You run one part with, for example, ``make pnr PNR_TOP=input_mesh
-NUM_CORES=4``. The router run reads the block abstracts and the mesh run
+PNR_CORES=4``. The router run reads the block abstracts and the mesh run
 reads the router and NI abstracts from ``$(BUILD)/pnr/<run>/work``, so the
-runs that they read must have finished first. The router and mesh runs must
-run alone on the machine.
+runs that they read must have finished first. When one of those abstracts
+is missing, the run does not start the flow. It prints a ``FAILED without
+starting`` line that names the runs to make first, and ``make pnr`` goes on
+with the next run and fails at the end. The router and mesh runs must run
+alone on the machine.
 
 After each run ``syn/pnr_report.py`` prints its cells (every instance but
 fillers, with macros and tap cells), area and utilization, the worst setup
 slack and total negative slack at WC, the worst hold slack and total
 negative slack at BC, the other two worst slacks, the power at WC, the DRC
-and antenna counts after detailed routing, and the clock insertion delays.
-A run closes when all four worst slacks are zero or positive, both counts
-are zero and its neighbour latency passes the check of Port clock. The script fails when a report or a figure is missing or
-cannot be parsed, or when the violations listed in ``5_route_drc.rpt``
-differ in number from the detailed-route metric. The per-corner figures
-come from ``syn/pnr/corners.tcl``, which the flow runs after its final
-report, because the flow's own reports give the worst slack over both
-corners only.
+and antenna counts after detailed routing, the signal nets and how many of
+them are unrouted, and the clock insertion delays. A run closes when all
+four worst slacks are zero or positive, the DRC, antenna and unrouted counts
+are zero and its neighbour latency passes the check of Port clock. The script
+fails when a report or a figure is missing or cannot be parsed, or when the
+violations listed in ``5_route_drc.rpt`` differ in number from the
+detailed-route metric.
+
+The per-corner figures and the net counts come from
+``syn/pnr/corners.tcl``, which the flow runs after its final report,
+because the flow's own reports give the worst slack over both corners only
+and count no unrouted net. A signal net with two or more pins is unrouted
+when it has no wire in the final layout. ``6_nets.rpt`` in the run's
+reports gives both counts and lists each unrouted net. An open in a routed
+net is not counted there, because the detailed router checks the
+connections of every net after each pass and stops the run on an open.
 
 Block macros
 ~~~~~~~~~~~~
@@ -476,7 +490,7 @@ parts. Slack is in ps:
 =================================== ================ ================ ================
 Figure                              ``link_tx``      ``input_mesh``   ``input_lm``
 =================================== ================ ================ ================
-Cores (``NUM_CORES``)               2                3                3, then 5
+Cores                               2                3                3, then 5
 Neighbour latency                   50 ps            80 ps            80 ps
 Cells                               10,814           28,583           28,875
 Utilization                         62.7%            58.2%            57.9%

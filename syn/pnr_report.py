@@ -12,6 +12,8 @@ CORNER_LINE = re.compile(
     r" insertion (\S+) (\S+)$")
 NEIGHBOUR_LATENCY = re.compile(r"^set_clock_latency -source (\S+) \[get_clocks \{clk_nbr\}\]$")
 DRC_ENTRY = re.compile(r"^\s*violation type:")
+NETS_LINE = re.compile(r"^nets (\d+) unrouted (\d+)$")
+UNROUTED_ENTRY = re.compile(r"^unrouted \S")
 
 # Runs in the order of make pnr
 RUN_ORDER = ("pnr_input_mesh", "pnr_input_lm", "pnr_link_tx", "pnr_router", "pnr_tile_ni",
@@ -93,6 +95,25 @@ def count_drc(path):
     return sum(1 for line in path.read_text().splitlines() if DRC_ENTRY.match(line))
 
 
+def read_nets(path):
+    # Check the count against the nets listed under it
+    if not path.is_file():
+        fail(f"missing report {path}")
+    lines = path.read_text().splitlines()
+    match = NETS_LINE.match(lines[0]) if lines else None
+    if not match:
+        fail(f"cannot parse the first line of {path}")
+    nets, unrouted = (int(value) for value in match.groups())
+    for line in lines[1:]:
+        if not UNROUTED_ENTRY.match(line):
+            fail(f"cannot parse '{line}' in {path}")
+    if len(lines) - 1 != unrouted:
+        fail(f"{path.name} lists {len(lines) - 1} unrouted nets, its count {unrouted}")
+    if nets == 0:
+        fail(f"{path} counts no signal net")
+    return nets, unrouted
+
+
 def report(work, nickname):
     logs = work / "logs" / "asap7" / nickname / "base"
     results = work / "results" / "asap7" / nickname / "base"
@@ -105,6 +126,7 @@ def report(work, nickname):
     drc, antenna = read_metrics(logs / "5_2_route.json", [
         "detailedroute__route__drc_errors", "detailedroute__antenna__violating__nets"])
     corners = read_corners(reports / "6_corners.rpt")
+    nets, unrouted = read_nets(reports / "6_nets.rpt")
     wc_setup_ws, wc_setup_tns, wc_hold_ws, _, wc_power, wc_tree_min, wc_tree_max = corners["WC"]
     bc_setup_ws, _, bc_hold_ws, bc_hold_tns, _, bc_tree_min, bc_tree_max = corners["BC"]
     neighbour = read_neighbour(results / "6_final.sdc")
@@ -125,10 +147,11 @@ def report(work, nickname):
     print(f"  WC hold worst {wc_hold_ws / 1000:+.3f} ns, BC setup worst {bc_setup_ws / 1000:+.3f} ns")
     print(f"  power at WC {wc_power * 1000:.2f} mW")
     print(f"  detailed route: {drc:.0f} DRC violations, {antenna:.0f} antenna nets")
+    print(f"  signal nets: {nets}, {unrouted} unrouted")
     print(f"  clock insertion {wc_tree_min:.1f} to {wc_tree_max:.1f} ps at WC, "
           f"{bc_tree_min:.1f} to {bc_tree_max:.1f} ps at BC, neighbour latency {neighbour:.1f} ps")
     slacks = (wc_setup_ws, wc_hold_ws, bc_setup_ws, bc_hold_ws)
-    closed = min(slacks) >= 0 and drc == 0 and antenna == 0
+    closed = min(slacks) >= 0 and drc == 0 and antenna == 0 and unrouted == 0
     figures = {nickname: (neighbour, bc_tree_min)}
     for latency_run, tree_run in facing_pairs(nickname):
         closed = check_neighbour(work, nickname, figures, latency_run, tree_run) and closed

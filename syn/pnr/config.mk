@@ -34,6 +34,8 @@ pnr_block = $(PNR_OUT)/$(1)/work/results/asap7/pnr_$(1)/base/$(2)
 pnr_lefs  = $(foreach run,$(1),$(call pnr_block,$(run),$(PNR_MACRO_$(run)).lef))
 pnr_gds   = $(foreach run,$(1),$(call pnr_block,$(run),6_final.gds))
 pnr_libs  = $(foreach run,$(1),$(call pnr_block,$(run),$(PNR_MACRO_$(run))_$(2).lib))
+pnr_abstracts = $(call pnr_lefs,$(1)) $(call pnr_gds,$(1)) $(call pnr_libs,$(1),WC) \
+                $(call pnr_libs,$(1),BC)
 
 # Block macros of the router: one input unit for the four mesh ports, one for
 # L and M, and one link transmitter for the four links
@@ -88,10 +90,11 @@ export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/pnr/router_macros.tcl
 # needs a size for every black box.
 export SYNTH_HIERARCHICAL = 0
 
-export ADDITIONAL_LEFS = $(call pnr_lefs,$(PNR_ROUTER_BLOCKS))
-export ADDITIONAL_GDS  = $(call pnr_gds,$(PNR_ROUTER_BLOCKS))
-export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(call pnr_libs,$(PNR_ROUTER_BLOCKS),WC)
-export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(call pnr_libs,$(PNR_ROUTER_BLOCKS),BC)
+PNR_BLOCK_RUNS = $(PNR_ROUTER_BLOCKS)
+export ADDITIONAL_LEFS = $(call pnr_lefs,$(PNR_BLOCK_RUNS))
+export ADDITIONAL_GDS  = $(call pnr_gds,$(PNR_BLOCK_RUNS))
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(call pnr_libs,$(PNR_BLOCK_RUNS),WC)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(call pnr_libs,$(PNR_BLOCK_RUNS),BC)
 
 # Strap the block macros on M5 and M6 and bring the router grid out on M6
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
@@ -145,10 +148,11 @@ export SYNTH_HIERARCHICAL = 0
 
 # The router abstract holds the input unit macros, and its layout merges
 # their GDS, so the mesh lists only its own three blocks.
-export ADDITIONAL_LEFS = $(call pnr_lefs,$(PNR_BLOCKS))
-export ADDITIONAL_GDS  = $(call pnr_gds,$(PNR_BLOCKS))
-export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call pnr_libs,$(PNR_BLOCKS),WC)
-export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call pnr_libs,$(PNR_BLOCKS),BC)
+PNR_BLOCK_RUNS = $(PNR_BLOCKS)
+export ADDITIONAL_LEFS = $(call pnr_lefs,$(PNR_BLOCK_RUNS))
+export ADDITIONAL_GDS  = $(call pnr_gds,$(PNR_BLOCK_RUNS))
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call pnr_libs,$(PNR_BLOCK_RUNS),WC)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call pnr_libs,$(PNR_BLOCK_RUNS),BC)
 
 # Strap the NIs on M5 and M6 and the router, whose grid ends on M6, on M7
 export PDN_TCL           = $(SYN_DIR)/pnr/pdn_mesh.tcl
@@ -174,6 +178,11 @@ endif
 ifeq ($(PNR_TOP),router)
 export MAX_ROUTING_LAYER = M6
 endif
+
+# List the block runs that have left no abstract, so make pnr can refuse to
+# start a run that would stop on a missing file
+PNR_MISSING_RUNS = $(foreach run,$(PNR_BLOCK_RUNS),$(if \
+  $(filter-out $(wildcard $(call pnr_abstracts,$(run))),$(call pnr_abstracts,$(run))),$(run)))
 
 # Chain the block runs from make pnr instead of the BLOCKS variable, because
 # with two corners an abstract holds one library per corner and BLOCKS expects

@@ -1,4 +1,4 @@
-# Per-corner timing and power of a finished layout
+# Per-corner figures and routed nets of a finished layout
 
 # Read the smallest and largest insertion delay of the clock tree
 # A report that cannot be read gives none, which syn/pnr_report.py rejects,
@@ -26,5 +26,31 @@ foreach corner $::env(CORNERS) {
     [sta::time_sta_ui [sta::worst_slack_scene $scene min]] \
     [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene min]] \
     $power $insertion_min $insertion_max]
+}
+close $report
+
+# List the signal nets that have no wire
+# The router checks the connections of every net after each pass and stops
+# on an open, so a net with a wire is taken as connected.
+set nets 0
+set unrouted {}
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND} || [$net isConnectedByAbutment]} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  incr nets
+  set wire [$net getWire]
+  if {$wire eq "NULL" || [$wire length] == 0} {
+    lappend unrouted [$net getName]
+  }
+}
+
+set report [open $::env(REPORTS_DIR)/6_nets.rpt w]
+puts $report "nets $nets unrouted [llength $unrouted]"
+foreach name $unrouted {
+  puts $report "unrouted $name"
 }
 close $report
