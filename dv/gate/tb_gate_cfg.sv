@@ -129,33 +129,7 @@ module tb_gate_cfg;
     xni_stop
   };
 
-  integer errors = 0;
-  integer unknown_cycles = 0;
-  integer cycle = 0;
-  reg checking = 1'b0;
-
-  task automatic fail(input string message);
-    errors = errors + 1;
-    if (errors <= 20) $display("gate: cycle %0d %0s", cycle, message);
-  endtask
-
-  // Check every control output in every cycle once reset is released
-  always @(negedge clk) begin
-    #0.5;
-    if (checking) begin
-      cycle = cycle + 1;
-      if (cycle % 100 == 0) $display("gate: cycle %0d", cycle);
-      if (^control === 1'bx) begin
-        unknown_cycles = unknown_cycles + 1;
-        if (unknown_cycles <= 5) begin
-          for (int bit_index = 0; bit_index < $bits(control); bit_index++)
-            if (control[bit_index] !== 1'b0 && control[bit_index] !== 1'b1)
-              $display("gate: cycle %0d control bit %0d is %b", cycle, bit_index,
-                       control[bit_index]);
-        end
-      end
-    end
-  end
+  `include "ynk_gate_check.svh"
 
   // Run one APB transfer and return at the falling edge after it completes
   reg [31:0] read_data;
@@ -201,12 +175,8 @@ module tb_gate_cfg;
 
     // Hold reset, then check the outputs in the last reset cycle. The tiles
     // release their NI resets one cycle after rst_n.
-    repeat (RESET_CYCLES) @(posedge clk);
-    #0.5;
-    if (^control === 1'bx) fail("a control output is unknown in reset");
-    @(negedge clk);
-    rst_n = 1'b1;
-    checking = 1'b1;
+    hold_reset();
+    release_reset();
     @(negedge clk);
     tile_rst_n = '1;
 
@@ -249,10 +219,7 @@ module tb_gate_cfg;
 
     // Idle, then report
     repeat (IDLE_CYCLES) @(negedge clk);
-    if (unknown_cycles != 0) fail($sformatf("%0d cycles with an unknown control output", unknown_cycles));
-    if (errors == 0) $display("gate: PASS, %0d cycles with every control output known", cycle);
-    else $display("gate: FAIL, %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

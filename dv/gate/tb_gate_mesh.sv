@@ -285,33 +285,7 @@ module tb_gate_mesh;
     m_axi_arvalid
   };
 
-  integer errors = 0;
-  integer unknown_cycles = 0;
-  integer cycle = 0;
-  reg checking = 1'b0;
-
-  task automatic fail(input string message);
-    errors = errors + 1;
-    if (errors <= 20) $display("gate: cycle %0d %0s", cycle, message);
-  endtask
-
-  // Check every control output in every cycle once reset is released
-  always @(negedge clk) begin
-    #0.5;
-    if (checking) begin
-      cycle = cycle + 1;
-      if (cycle % 100 == 0) $display("gate: cycle %0d", cycle);
-      if (^control === 1'bx) begin
-        unknown_cycles = unknown_cycles + 1;
-        if (unknown_cycles <= 5) begin
-          for (int bit_index = 0; bit_index < $bits(control); bit_index++)
-            if (control[bit_index] !== 1'b0 && control[bit_index] !== 1'b1)
-              $display("gate: cycle %0d control bit %0d is %b", cycle, bit_index,
-                       control[bit_index]);
-        end
-      end
-    end
-  end
+  `include "ynk_gate_check.svh"
 
   // Controller memories, one word per beat
   reg [DATA_WIDTH-1:0] memory[0:MESH_Y*WORDS-1];
@@ -451,13 +425,9 @@ module tb_gate_mesh;
     if (^control !== 1'bx) fail("control outputs are known before the first clock edge");
 
     // Hold reset, then check the outputs in the last reset cycle
-    repeat (RESET_CYCLES) @(posedge clk);
-    #0.5;
-    if (^control === 1'bx) fail("a control output is unknown in reset");
+    hold_reset();
     if (valids !== '0) fail($sformatf("a valid output is %b in reset", valids));
-    @(negedge clk);
-    rst_n = 1'b1;
-    checking = 1'b1;
+    release_reset();
 
     // Write one line from tile 0
     $display("gate: tile 0 writes %0d beats at %h", BEATS, LINE_ADDR);
@@ -511,10 +481,7 @@ module tb_gate_mesh;
     repeat (IDLE_CYCLES) @(negedge clk);
     #0.5;
     if (valids !== '0) fail($sformatf("a valid output is %b after the test", valids));
-    if (unknown_cycles != 0) fail($sformatf("%0d cycles with an unknown control output", unknown_cycles));
-    if (errors == 0) $display("gate: PASS, %0d cycles with every control output known", cycle);
-    else $display("gate: FAIL, %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -180,33 +180,7 @@ module tb_gate_target_ni;
     flit_framing
   };
 
-  integer errors = 0;
-  integer unknown_cycles = 0;
-  integer cycle = 0;
-  reg checking = 1'b0;
-
-  task automatic fail(input string message);
-    errors = errors + 1;
-    if (errors <= 20) $display("gate: cycle %0d %0s", cycle, message);
-  endtask
-
-  // Check every control output in every cycle once reset is released
-  always @(negedge clk) begin
-    #0.5;
-    if (checking) begin
-      cycle = cycle + 1;
-      if (cycle % 100 == 0) $display("gate: cycle %0d", cycle);
-      if (^control === 1'bx) begin
-        unknown_cycles = unknown_cycles + 1;
-        if (unknown_cycles <= 5) begin
-          for (int bit_index = 0; bit_index < $bits(control); bit_index++)
-            if (control[bit_index] !== 1'b0 && control[bit_index] !== 1'b1)
-              $display("gate: cycle %0d control bit %0d is %b", cycle, bit_index,
-                       control[bit_index]);
-        end
-      end
-    end
-  end
+  `include "ynk_gate_check.svh"
 
   // Raise init_done as the fabric does after its member broadcast
   initial begin
@@ -415,13 +389,9 @@ module tb_gate_target_ni;
     if (^control !== 1'bx) fail("control outputs are known before the first clock edge");
 
     // Hold reset, then check the outputs in the last reset cycle
-    repeat (RESET_CYCLES) @(posedge clk);
-    #0.5;
-    if (^control === 1'bx) fail("a control output is unknown in reset");
+    hold_reset();
     if ({m_rtr_valid, awvalid, wvalid, arvalid} !== '0) fail("a valid output is high in reset");
-    @(negedge clk);
-    rst_n = 1'b1;
-    checking = 1'b1;
+    release_reset();
 
     // Idle
     $display("gate: idle for %0d cycles", IDLE_CYCLES);
@@ -462,10 +432,7 @@ module tb_gate_target_ni;
     repeat (IDLE_CYCLES) @(negedge clk);
     #0.5;
     if ({m_rtr_valid, awvalid, wvalid, arvalid} !== '0) fail("a valid output is high after the test");
-    if (unknown_cycles != 0) fail($sformatf("%0d cycles with an unknown control output", unknown_cycles));
-    if (errors == 0) $display("gate: PASS, %0d cycles with every control output known", cycle);
-    else $display("gate: FAIL, %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -269,9 +269,9 @@ module tb_gate_tile_ni;
       .evt_lost      (evt_lost)
   );
 
-  // Gather the control outputs, each with its name for the report
+  // Gather the control outputs, each single bit with its name for the report
   localparam int CONTROLS = 19;
-  wire [CONTROLS-1:0] control = {
+  wire [CONTROLS-1:0] named_control = {
     s_axi_awready,
     s_axi_wready,
     s_axi_bvalid,
@@ -293,6 +293,7 @@ module tb_gate_tile_ni;
     evt_lost
   };
   wire [2*NUM_VC+`YNK_NQ_W-1:0] control_buses = {m_rtr_credit, idle, m_rtr_req};
+  wire [CONTROLS+2*NUM_VC+`YNK_NQ_W-1:0] control = {named_control, control_buses};
   wire [5:0] valids = {
     s_axi_bvalid, s_axi_rvalid, m_creq_tvalid, m_csnp_tvalid, m_crsp_tvalid, m_rtr_valid
   };
@@ -323,21 +324,15 @@ module tb_gate_tile_ni;
     control_name = names[CONTROLS-1-index];
   endfunction
 
-  integer errors = 0;
-  integer unknown_cycles = 0;
-  integer cycle = 0;
-  reg checking = 1'b0;
-
-  task automatic fail(input string message);
-    errors = errors + 1;
-    if (errors <= 20) $display("gate: cycle %0d %0s", cycle, message);
-  endtask
+  // Shared checks, with the named report below
+  `define YNK_GATE_NAMED_CONTROL
+  `include "ynk_gate_check.svh"
 
   // Report the unknown bits of one check
   task automatic show_unknown();
     for (int index = 0; index < CONTROLS; index++)
-      if (control[index] !== 1'b0 && control[index] !== 1'b1)
-        $display("gate: cycle %0d %0s is %b", cycle, control_name(index), control[index]);
+      if (named_control[index] !== 1'b0 && named_control[index] !== 1'b1)
+        $display("gate: cycle %0d %0s is %b", cycle, control_name(index), named_control[index]);
     if (^control_buses === 1'bx)
       $display(
           "gate: cycle %0d m_rtr_credit %b idle %b m_rtr_req %b",
@@ -347,19 +342,6 @@ module tb_gate_tile_ni;
           m_rtr_req
       );
   endtask
-
-  // Check every control output in every cycle once reset is released
-  always @(negedge clk) begin
-    #0.5;
-    if (checking) begin
-      cycle = cycle + 1;
-      if (cycle % 100 == 0) $display("gate: cycle %0d", cycle);
-      if (^{control, control_buses} === 1'bx) begin
-        unknown_cycles = unknown_cycles + 1;
-        if (unknown_cycles <= 5) show_unknown();
-      end
-    end
-  end
 
   // Controller memory, one byte per address in a 4 KB page
   localparam int PAGE_BYTES = 4096;
@@ -591,19 +573,12 @@ module tb_gate_tile_ni;
 
     // Confirm that the flops start unknown
     #0.5;
-    if (^control !== 1'bx) fail("control outputs are known before the first clock edge");
+    if (^named_control !== 1'bx) fail("control outputs are known before the first clock edge");
 
     // Hold reset, then check the outputs in the last reset cycle
-    repeat (RESET_CYCLES) @(posedge clk);
-    #0.5;
-    if (^{control, control_buses} === 1'bx) begin
-      fail("a control output is unknown in reset");
-      show_unknown();
-    end
+    hold_reset();
     if (valids !== '0) fail($sformatf("a valid output is %b in reset", valids));
-    @(negedge clk);
-    rst_n = 1'b1;
-    checking = 1'b1;
+    release_reset();
 
     // Write and read one line from the first cycle out of reset
     write_line(0);
@@ -626,11 +601,7 @@ module tb_gate_tile_ni;
     repeat (IDLE_CYCLES) @(negedge clk);
     #0.5;
     if (valids !== '0) fail($sformatf("a valid output is %b after the test", valids));
-    if (unknown_cycles != 0)
-      fail($sformatf("%0d cycles with an unknown control output", unknown_cycles));
-    if (errors == 0) $display("gate: PASS, %0d cycles with every control output known", cycle);
-    else $display("gate: FAIL, %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule
