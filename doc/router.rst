@@ -507,13 +507,15 @@ In a partition of *m* members the same parts give (*m* - 1) x 40 cycles, plus
 the zero-load path out on the tree and back by XY (3 cycles a hop, 8 cycles
 for the NIs each way and 2 for the data flits), plus 32 + 45 cycles for the
 tile's ack and the flits queued ahead of it. ``snoop_fair`` checks the longest
-completion against this figure at every mesh size.
+completion against this figure at every mesh size. At 64 members it comes to
+2,699 cycles, 14 more than the table, because the round trip of the formula
+also counts the NIs and the data flits.
 
 Every L output also ejects each snoop once, 63 x 8 x 3 = 1,512 flits, plus
 the 8 x 63 = 504 acks of its own tile's snoops, about 2,020 cycles at one flit
 per cycle. That work overlaps with the leaf link's and is smaller, so it does
-not set the time. The reset snoop timeout of 4,096 cycles covers the total of
-2,685 cycles with a margin of 1,411 cycles, about a third of the timeout.
+not set the time. The reset snoop timeout of 4,096 cycles covers the 2,699 cycles of the
+formula with a margin of 1,397 cycles, about a third of the timeout.
 Without age order the far tiles' snoops would lose their share at every hop
 and exceed the timeout.
 
