@@ -525,7 +525,10 @@ the tile and controller resets released and every fuse clear, and checks:
   and the right ID, with RLAST on the eighth beat only.
 
 ``make gate-pnr-router`` does the reset check alone on the router netlist of
-``make synth-pnr-router``.
+``make synth-pnr-router``. Each of its four links is looped back into its own
+port, so every receiver sees what a neighbour's transmitter drives after
+reset, a low valid and a payload that stays unknown until the first
+heartbeat. The testbench also checks that no looped link fails.
 
 ``make gate-cfg-fabric``, ``make gate-target-ni`` and ``make gate-tile-ni``
 make the same check on three units, whose netlists Icarus compiles in

@@ -98,10 +98,15 @@ Not yet built
        are unknown from cycle 83. The tile NI, target NI, router and
        configuration fabric netlists each pass their own gate-level check,
        and the tile NI check shows the same fault when its L port valid is
-       unknown for two cycles. The unknown therefore likely enters at a
-       router's L port from a link input whose payload is never reset, which
-       ``make gate-pnr-router`` does not drive. The mesh netlist has not been
-       run on the current RTL, because Icarus compiles it for over an hour.
+       unknown for two cycles. On that RTL the grant unit of the target NI
+       leaves a one-edge reset with unknown wait counts, so the valid of its
+       M port output is unknown once ``init_done`` rises, and the routers
+       of tiles 2 and 3 carry it to their L ports. The current RTL resets
+       those counts. The link payload that stays unknown until the first
+       heartbeat does not reach a control output, because
+       ``make gate-pnr-router`` drives every receiver with it and passes. The
+       mesh netlist has not been run on the current RTL, because Icarus
+       compiles it for over an hour.
 
 Not run
 -------

@@ -25,9 +25,13 @@ module tb_gate_router;
   reg [`YNK_LC_W-1:0] cfg_link = {8'd16, 8'd16, 8'd32, 8'd64, 8'd64, 8'd8};
   reg [NM*RX_W-1:0] nbr_export = {NM * RX_W{1'b0}};
   reg [NM-1:0] link_present = {NM{1'b1}};
-  reg [NM*LF_W-1:0] s_link_flit = {NM * LF_W{1'b0}};
-  reg [NM*SB_W-1:0] s_link_sb = {NM * SB_W{1'b0}};
   reg [RF_W-1:0] s_flit = {RF_W{1'b0}};
+
+  // Loop each link back into its own port. Every receiver then sees what a
+  // neighbour's transmitter drives after reset, a low valid and a payload that
+  // stays unknown until the first heartbeat.
+  wire [NM*LF_W-1:0] s_link_flit;
+  wire [NM*SB_W-1:0] s_link_sb;
 
   // Outputs
   wire [RX_W-1:0] rt_export;
@@ -47,6 +51,9 @@ module tb_gate_router;
   wire [`YNK_EVT_DATA_W-1:0] evt_data;
   wire evt_lost;
   wire [NM-1:0] link_failed;
+
+  assign s_link_flit = m_link_flit;
+  assign s_link_sb   = m_link_sb;
 
   ynk_router u_router (
       .clk              (clk),
@@ -109,6 +116,7 @@ module tb_gate_router;
   integer errors = 0;
   integer cycle = 0;
   integer bit_index;
+  integer unknown_payload = 0;
   task check_known(input [255:0] phase);
     begin
       if (^control === 1'bx) begin
@@ -148,6 +156,14 @@ module tb_gate_router;
       @(posedge clk);
       #0.5;
       check_known("idle");
+      if (^s_link_flit === 1'bx) unknown_payload = unknown_payload + 1;
+    end
+    $display("gate: link inputs carried an unknown payload for %0d cycles", unknown_payload);
+
+    // Expect every looped link to stay up
+    if (link_failed !== {NM{1'b0}}) begin
+      errors = errors + 1;
+      $display("gate: looped links failed, link_failed %b", link_failed);
     end
 
     if (errors == 0) $display("gate: PASS, every control output known for %0d cycles", IDLE_CYCLES);
