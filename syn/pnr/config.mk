@@ -104,6 +104,12 @@ export MACRO_ROWS_HALO_Y = 2
 # Leave room for the M5 and M6 core ring, which needs about 1.7 um outside
 # the core
 export CORE_MARGIN = 2
+
+# Keep 10 um of rows around every macro, because with the platform's 2 um the
+# macros sit on the die edge and the buffers of the ports beside them cannot
+# be legalized. The lower utilization leaves room for the wider halos.
+export MACRO_PLACE_HALO = 10 10
+export CORE_UTILIZATION = 45
 endif
 
 # Tile NI macro
@@ -112,6 +118,15 @@ export DESIGN_NAME        = ynk_tile_ni
 export VERILOG_FILES      = $(call rtl_files,rtl/common/*.v rtl/tni/*.v)
 export VERILOG_TOP_PARAMS = $(PNR_NI_PARAMS) TNI_ENTRIES $(PNR_TNI_ENTRIES)
 export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+
+# Spread the tile NI, because at 55% the hold buffers of its agent ports
+# leave M2 to M5 congested after global routing
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.50
+
+# Keep three tracks between pins, because the pins gather on one stretch of
+# the bottom edge and leave it congested with their hold buffers
+export PLACE_PINS_ARGS  = -min_distance 3 -min_distance_in_tracks
 endif
 
 # Target NI macro, one for both controllers because CTRL_INDEX changes no logic
@@ -159,6 +174,10 @@ export PDN_TCL           = $(SYN_DIR)/pnr/pdn_mesh.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 export CORE_MARGIN       = 2
+
+# Keep rows for the port buffers between the macros and the die edge, as in
+# the router run
+export MACRO_PLACE_HALO = 10 10
 endif
 
 # Map every RAM wrapper over 4,096 bits to register-file macros, as in synthesis
