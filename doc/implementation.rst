@@ -411,6 +411,24 @@ transmitter and both NIs route on M2 to M5, and the router on M2 to M6
 keep 2 um between core and die (``CORE_MARGIN``), because their core ring
 needs about 1.7 um.
 
+Floorplan and repair
+~~~~~~~~~~~~~~~~~~~~
+
+Every run repairs hold after clock tree synthesis and again after global
+routing. The inputs that face a block outside the mesh are credited no clock
+tree, so each needs about 300 ps of added delay at WC. The tile NI has about
+5,400 such endpoints and takes about 7,000 hold buffers, more than the
+resizer's default cap of 20% of the instances, so
+``syn/pnr/hold_repair.tcl`` lifts that cap in both repairs of every run.
+
+The router and mesh runs keep 10 um around every macro
+(``MACRO_PLACE_HALO``). With the platform's 2 um the macro placer sets the
+macros on the die edge, and the buffers of the ports beside them cannot be
+legalized. The router runs at 45% utilization to leave room for the halos.
+The tile NI runs at 40% utilization with a placement density of 0.50 and
+three tracks between pins, because at 55% its hold buffers leave M2 to M5
+congested after global routing.
+
 Reduced configuration
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -439,28 +457,24 @@ flops without macros.
 
 Each run must finish within about four hours, so each stays under about
 40,000 cells besides its macros. The blocks come to these sizes at the
-layout parameters, as cells and flops of the synthesized netlist, where a
-macro counts as one cell:
+layout parameters, as standard cells of the netlist at the floorplan and
+flops of the synthesized netlist:
 
 =================== ============== ======= ==========================================
 Run                 Cells          Flops   Source of the figure
 =================== ============== ======= ==========================================
-``input_mesh``      about 27,600   2,621   one mesh input unit in the hierarchical
-                                           synthesis of the whole router, before the
-                                           port identity became a pin
-``input_lm``        27,515         2,621   ``input_l`` run of the same RTL
-``link_tx``         8,454          1,298   ``make pnr PNR_TOP=link_tx``
-``router``          about 18,500           52,068 cells of the router run with six
-                                           input unit macros, less four transmitters
-``tile_ni``         48,391         8,809   ``make synth-tile-ni-small``, earlier RTL
-``target_ni``       32,720                 ``make synth-target-ni-small``, earlier RTL
+``input_mesh``      26,671         2,670   floorplan of ``make pnr PNR_TOP=input_mesh``
+``input_lm``        27,103         2,648   floorplan of ``make pnr PNR_TOP=input_lm``
+``link_tx``         9,083          1,298   floorplan of ``make pnr PNR_TOP=link_tx``
+``router``          22,109                 floorplan of ``make pnr PNR_TOP=router``,
+                                           besides its 10 macros
+``tile_ni``         44,352         8,817   floorplan of ``make pnr PNR_TOP=tile_ni``
+``target_ni``       36,383         5,730   floorplan of ``make pnr PNR_TOP=target_ni``
 ``mesh``            40,363         6,737   synthesis of the mesh run with the blocks
                                            as black boxes, earlier RTL
 =================== ============== ======= ==========================================
 
-The router figure is a subtraction, because the router run with the three
-block macros has not been synthesized. The tile NI is above the guide by
-about a fifth, and it has not been split.
+The tile NI is above the guide by about a tenth, and it is laid out whole.
 
 The reduced runs do not show:
 
@@ -479,37 +493,34 @@ The reduced runs do not show:
 Results
 ~~~~~~~
 
-The three block runs of the router have been laid out, each with ``make pnr
-PNR_TOP=NAME``, routed on M2 to M5. ``link_tx`` ran on dd9c771 and both
-input units on 660a48b, whose link transmitter RTL is the same. Wall time
+The three block runs of the router and the target NI close, each laid out
+with ``make pnr PNR_TOP=NAME`` on 7d3dd87 and routed on M2 to M5. Wall time
 and peak memory are those of ``/usr/bin/time -v`` around the make target on a
-machine shared with other runs. The ``input_lm`` run was resumed from global
-routing after it was stopped for memory, so its wall time is the sum of both
-parts. Slack is in ps:
+machine shared with other runs. Slack is in ps:
 
-=================================== ================ ================ ================
-Figure                              ``link_tx``      ``input_mesh``   ``input_lm``
-=================================== ================ ================ ================
-Cores                               2                3                3, then 5
-Neighbour latency                   50 ps            80 ps            80 ps
-Cells                               10,814           28,583           28,875
-Utilization                         62.7%            58.2%            57.9%
-Worst setup slack at WC             +162             +16              +39
-Worst hold slack at BC              +1.5             +1.5             +1.5
-Worst hold slack at WC              +43              +48              +52
-Worst setup slack at BC             +508             +433             +446
-Power at WC                         2.83 mW          3.43 mW          5.52 mW
-DRC and antenna after routing       0 and 0          0 and 0          0 and 0
-Clock insertion at BC               65.0 to 80.6 ps  86.7 to 108.2 ps 86.7 to 108.2 ps
-Wall time                           20 minutes       42 minutes       48 minutes
-Peak memory                         3.3 GB           7.8 GB           8.4 GB
-=================================== ================ ================ ================
+=============================== ============ ============== ============ =============
+Figure                          ``link_tx``  ``input_mesh`` ``input_lm`` ``target_ni``
+=============================== ============ ============== ============ =============
+Cores                           2            3              3            2
+Neighbour latency               50 ps        80 ps          80 ps        0 ps
+Cells                           10,814       28,583         28,875       41,586
+Utilization                     62.7%        58.2%          57.9%        60.7%
+Worst setup slack at WC         +162         +16            +39          +52
+Worst hold slack at BC          +1.5         +1.5           +1.5         +1.0
+Worst hold slack at WC          +43          +48            +51          +54
+Worst setup slack at BC         +508         +433           +446         +574
+Power at WC                     2.83 mW      3.43 mW        5.52 mW      6.51 mW
+DRC, antenna, unrouted nets     0, 0, 0      0, 0, 0        0, 0, 0      0, 0, 0
+Clock insertion at BC (ps)      65.0 to 80.6 86.7 to 108.2  86.7 to      103.7 to
+                                                            108.2        131.7
+Wall time                       34 minutes   83 minutes     90 minutes   177 minutes
+Peak memory                     3.3 GB       7.7 GB         8.4 GB       10.9 GB
+=============================== ============ ============== ============ =============
 
-Every setup and hold figure is positive and no run has a DRC or antenna
-violation. The ``router``, ``tile_ni``, ``target_ni`` and ``mesh`` runs have
-not been made on the current RTL. The router and the mesh must each run
-alone on the machine, the tile NI is above the size guide, and the target
-NI RTL has changed since its last layout.
+The ``router`` and ``tile_ni`` runs do not close and the ``mesh`` run has not
+been made, as the known issues list. The target NI report also checks the
+router's latency against the target NI tree, which needs the router's final
+report, so ``make pnr`` still counts the target NI run as failed.
 
 The L and M input unit takes ``s_flit`` and ``s_req`` with the flop-driven
 delay of the router's L and M ports, and ``s_valid`` with one AND more,

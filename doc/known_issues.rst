@@ -73,14 +73,25 @@ Missed targets
      - ``make synth-tile`` (router with the M port, tile NI and node) misses
        by 0.40 ns on paths from its ports on 06ff526, and its worst path has
        not been read on the current RTL.
-   * - ``make pnr`` to routed layout
-     - ``link_tx``, ``input_mesh`` and ``input_lm`` close (660a48b). The
-       ``router``, ``tile_ni``, ``target_ni`` and ``mesh`` runs have not been
-       made on the current RTL, because the router and the mesh must each run
-       alone on the machine, the tile NI is above the size guide and the
-       target NI RTL has changed since its last layout.
+   * - ``make pnr PNR_TOP=router``
+     - Setup misses by 1.02 ns at WC after clock tree synthesis (7d3dd87),
+       because the allocation path crosses two input unit macros through
+       their input-to-output arcs (a transmitter's ``link_failed`` through
+       ``req_out`` of one input unit, the allocator and ``credit_valid`` of
+       another into a link receiver), and the macros were closed against the
+       30% port budget only. Global routing on M2 to M6 also runs into its
+       congestion iterations. Closing it needs tighter budgets on those arcs
+       in the input unit runs or a router laid out without input unit macros.
+   * - ``make pnr PNR_TOP=tile_ni``
+     - Global routing ends with congestion at 55% utilization and at 40%
+       (7d3dd87), on the edge stretch where the pins and the hold buffers of
+       about 5,400 agent-side endpoints gather (554 gcells with three tracks
+       between pins).
+   * - ``make pnr PNR_TOP=mesh``
+     - Not run on the current RTL, because it reads the router and tile NI
+       abstracts, which the two runs above do not produce.
    * - CI within half an hour on two cores
-     - ``.ci/run`` took 2,142 s on two cores (660a48b), mostly in the 2x2
+     - ``.ci/run`` took 2,794 s on two cores (7d3dd87), mostly in the 2x2
        mesh proof, the three 2x2 top-level builds and the mutant copies.
 
 Not yet built
@@ -93,20 +104,10 @@ Not yet built
    * - Feature
      - Reason
    * - Gate-level reset check of the 2x2 mesh netlist
-     - ``make gate-pnr-mesh`` fails on the netlist of 84a5fca, where tile 0
-       never raises ``s_axi_wready`` and the stream valids of tiles 2 and 3
-       are unknown from cycle 83. The tile NI, target NI, router and
-       configuration fabric netlists each pass their own gate-level check,
-       and the tile NI check shows the same fault when its L port valid is
-       unknown for two cycles. On that RTL the grant unit of the target NI
-       leaves a one-edge reset with unknown wait counts, so the valid of its
-       M port output is unknown once ``init_done`` rises, and the routers
-       of tiles 2 and 3 carry it to their L ports. The current RTL resets
-       those counts. The link payload that stays unknown until the first
-       heartbeat does not reach a control output, because
-       ``make gate-pnr-router`` drives every receiver with it and passes. The
-       mesh netlist has not been run on the current RTL, because Icarus
-       compiles it for over an hour.
+     - ``make gate-pnr-mesh`` failed on the netlist of 84a5fca, whose target
+       NI grant unit left reset with unknown wait counts, and it has not been
+       run on the current RTL, which resets them, because Icarus takes over
+       an hour on the mesh netlist.
 
 Not run
 -------
