@@ -50,11 +50,16 @@ def number(text, where):
     return value
 
 
-def read_metrics(path, keys):
+def report_text(path):
+    # Read a report that the run must have left
     if not path.is_file():
         fail(f"missing report {path}")
+    return path.read_text()
+
+
+def read_metrics(path, keys):
     try:
-        metrics = json.loads(path.read_text())
+        metrics = json.loads(report_text(path))
     except json.JSONDecodeError as error:
         fail(f"cannot parse {path}: {error}")
     for key in keys:
@@ -64,10 +69,8 @@ def read_metrics(path, keys):
 
 
 def read_corners(path):
-    if not path.is_file():
-        fail(f"missing report {path}")
     corners = {}
-    for line in path.read_text().splitlines():
+    for line in report_text(path).splitlines():
         match = CORNER_LINE.match(line)
         if not match:
             fail(f"cannot parse '{line}' in {path}")
@@ -79,9 +82,7 @@ def read_corners(path):
 
 
 def read_neighbour(path):
-    if not path.is_file():
-        fail(f"missing report {path}")
-    figures = [match.group(1) for match in map(NEIGHBOUR_LATENCY.match, path.read_text().splitlines())
+    figures = [match.group(1) for match in map(NEIGHBOUR_LATENCY.match, report_text(path).splitlines())
                if match]
     if len(figures) != 1:
         fail(f"{path} gives {len(figures)} source latencies of clk_nbr, not one")
@@ -90,16 +91,12 @@ def read_neighbour(path):
 
 def count_drc(path):
     # The router writes an empty file when it leaves no violation
-    if not path.is_file():
-        fail(f"missing report {path}")
-    return sum(1 for line in path.read_text().splitlines() if DRC_ENTRY.match(line))
+    return sum(1 for line in report_text(path).splitlines() if DRC_ENTRY.match(line))
 
 
 def read_nets(path):
     # Check the count against the nets listed under it
-    if not path.is_file():
-        fail(f"missing report {path}")
-    lines = path.read_text().splitlines()
+    lines = report_text(path).splitlines()
     match = NETS_LINE.match(lines[0]) if lines else None
     if not match:
         fail(f"cannot parse the first line of {path}")
