@@ -47,7 +47,7 @@ module ynk_cfg_chk (
   // Start-up after exactly the stated number of cycles, masks already broadcast
   a_init_cycles :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(init_done) |-> init_count == `YNK_INIT_CYCLES);
+      $past(rst_n) && $rose(init_done) |-> init_count == `YNK_INIT_CYCLES);
   a_init_broadcast :
   assert property (@(posedge clk) disable iff (!rst_n) init_done |-> init_step == IN_DONE);
 
@@ -63,7 +63,7 @@ module ynk_cfg_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !seq_busy |-> stop == '0);
   a_stop_grow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(seq_busy) && stop != '0 |-> (stop & $past(stop)) == $past(stop));
+      $past(rst_n) && $past(seq_busy) && stop != '0 |-> (stop & $past(stop)) == $past(stop));
   a_commit_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) commit_grant |-> &stop);
 

@@ -9,13 +9,16 @@ module ynk_cover_tile_ni (
     input logic [4:0] handshake
 );
 
-  // Remember which reset came last
+  // Remember which reset came last. Inside the tile the NI reset follows rst_n by
+  // one edge, so that edge does not count as a tile reset.
   logic tile_alone_reg;
   logic accept_seen_reg;
+  logic rst_prev_reg;
   always_ff @(posedge clk) begin
+    rst_prev_reg <= rst_n;
     if (!rst_n) begin
       tile_alone_reg <= 1'b0;
-    end else if (!tile_rst_n) begin
+    end else if (!tile_rst_n && rst_prev_reg) begin
       tile_alone_reg <= 1'b1;
     end
     accept_seen_reg <= accept_en;

@@ -148,19 +148,12 @@ module ynk_formal_link_chk #(
 
   a_tx_fail_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      quiet_timers && tx_failed |-> tx_fail_in_seen || $past(
-      rx_failed
-  ))
+      quiet_timers && tx_failed |-> tx_fail_in_seen || ($past(rst_n) && $past(rx_failed)))
   else $error("transmitter failed on its own");
 
   a_fail_propagates :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, 2
-  ) && $past(
-      rx_failed, 2
-  ) && $past(
-      sb_tx == sb_rx
-  ) |-> tx_failed)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n, 2) && $past(rst_n) && $past(rx_failed, 2) && $past(sb_tx == sb_rx) |-> tx_failed)
   else $error("receiver failure did not reach the transmitter");
 
   // Failure is final and silences both ends

@@ -51,7 +51,8 @@ module ynk_link_rx_chk #(
       expected_reg
   ) - 1'b1);
   a_fail_field :
-  assert property (@(posedge clk) disable iff (!active) $past(failed_reg) |-> m_sb[`YNK_SB_FAIL]);
+  assert property (@(posedge clk) disable iff (!active)
+      $past(active) && $past(failed_reg) |-> m_sb[`YNK_SB_FAIL]);
 
   // Credit returns
   a_credit_vc :

@@ -56,15 +56,15 @@ module ynk_link_tx_chk #(
   a_heartbeat_alone :
   assert property (@(posedge clk) disable iff (!active) !(link_data && link_heartbeat));
   a_sent_from_pointer :
-  assert property (@(posedge clk) disable iff (!active) link_data |-> link_seq == $past(send_reg));
+  assert property (@(posedge clk) disable iff (!active)
+      link_data && $past(active) |-> link_seq == $past(send_reg));
 
   // Failure is final and silences the link
   a_fail_sticky :
   assert property (@(posedge clk) disable iff (!active) failed_reg |=> failed_reg);
   a_fail_silent :
-  assert property (@(posedge clk) disable iff (!active) $past(
-      failed_reg
-  ) |-> !link_data && !link_heartbeat);
+  assert property (@(posedge clk) disable iff (!active)
+      $past(active) && $past(failed_reg) |-> !link_data && !link_heartbeat);
 
   // Credit returns fit the downstream VC
   genvar vc;

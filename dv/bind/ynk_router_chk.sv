@@ -142,9 +142,8 @@ module ynk_router_chk #(
 
   // Nothing is handed to an NI that has been in reset for a cycle
   a_no_flit_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) l_ni_reset && $past(
-      l_ni_reset
-  ) |-> !m_l_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l_ni_reset && $past(l_ni_reset || !rst_n) |-> !m_l_valid)
   else $error("flit sent to an NI in reset");
 
   a_event_code :

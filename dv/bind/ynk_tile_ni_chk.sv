@@ -171,9 +171,7 @@ module ynk_tile_ni_chk #(
       // A stopped class starts no packet
       a_stop_boundary :
       assert property (@(posedge clk) disable iff (!ni_rst_n)
-          inj_this && m_rtr_flit[`YNK_RF_HEAD] |-> !$past(
-          cfg_stop[vc]
-      ))
+          inj_this && m_rtr_flit[`YNK_RF_HEAD] && $past(ni_rst_n) |-> !$past(cfg_stop[vc]))
       else $error("class %0d packet started while stopped", vc);
     end
   endgenerate

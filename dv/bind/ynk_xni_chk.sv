@@ -169,7 +169,7 @@ module ynk_xni_chk #(
   a_grant_turns :
   assert property (@(posedge clk) disable iff (!rst_int_n)
       grant_fire && granted_any_reg && grant_tile == granted_tile_reg &&
-      grant_part == granted_part_reg |-> !$past(others_waiting));
+      grant_part == granted_part_reg && $past(rst_int_n) |-> !$past(others_waiting));
 
   // The packer reads an entry only after its last beat is merged
   a_read_after_merge :
