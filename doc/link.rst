@@ -355,6 +355,8 @@ link nack_names_tail        damaged duplicate of flit 0 gives a nack that names 
 link back_to_back           20 back-to-back flits, no episode and no flit sent twice
 link reset_mid_traffic      reset of both ends in a noisy stream, a flit in the first cycle after
 link timeout_symmetry       both ends, dead from reset or cut later, time out after the same count
+link reset_after_fail       one-cycle rst_n with both ends failed and with the receiver alone
+                            failed, then 200 clean flits from sequence 0
 mesh zero_load              latency at every distance from tile 0, 3 cycles per hop
 mesh stream                 one VC over one hop at one flit per cycle with five credits
 mesh broadcast_cross        two-flit snoops from both ends of row 0 crossing on the default tree
@@ -388,8 +390,8 @@ All runs used Verilator 5.052. The README gives the 8x8 mesh results of
    * - Run
      - Result
      - Measured by
-   * - link, 14 tests
-     - 14 passed, 0 failed
+   * - link, 15 tests
+     - 15 passed, 0 failed
      - ``make test-link`` (seed 1)
    * - mesh 4x4 noise, 1 in 1,000
      - 145 flits and 502 sideband words damaged (seed 1), every flit delivered

@@ -826,6 +826,89 @@ module tb_link;
     finish_test("timeout_symmetry", start);
   endtask
 
+  // Hold rst_n low for one rising edge, called at a falling edge
+  task automatic reset_one_cycle();
+    to_send = 0;
+    expected_q.delete();
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Check a short clean stream after a reset
+  task automatic check_recovery(int count);
+    int first_index;
+    int episodes_before;
+    if (rx_failed || tx_failed || nbr_dead) error("link still failed after the reset");
+    first_index = accepted_seq.size();
+    episodes_before = episodes;
+    check_delivery = 1'b1;
+    send_rate = 100;
+    to_send = count;
+    wait_drained(20 * count);
+    if (rx_failed || tx_failed) error("link failed again in the clean stream");
+    if (episodes != episodes_before) error("an episode opened in the clean stream");
+    if (accepted_seq.size() != first_index + count)
+      error($sformatf("%0d flits accepted for %0d", accepted_seq.size() - first_index, count));
+    for (int i = first_index; i < accepted_seq.size(); i++)
+      if (accepted_seq[i] != (i - first_index) % 16)
+        error($sformatf("flit %0d accepted with sequence %0d", i - first_index, accepted_seq[i]));
+  endtask
+
+  // One-cycle resets of a failed link in mid-traffic
+  task automatic test_reset_after_fail();
+    int start;
+    int resets;
+    start = errors;
+    $display("test reset_after_fail: one-cycle reset of a failed link, then 200 clean flits");
+
+    // Fail both ends at the error threshold
+    restart(0, 0);
+    set_link_cfg(4, 255, 64, 32);
+    check_delivery = 1'b0;
+    send_rate = 50;
+    to_send = 100000;
+    flip_bit = 40;
+    for (int round = 0; round < 4; round++) begin
+      repeat (60) @(posedge clk);
+      arm = ARM_DATA;
+      wait (arm == ARM_NONE);
+    end
+    repeat (20) @(posedge clk);
+    if (!rx_failed || !tx_failed) error("link did not fail at the threshold");
+
+    // Reset both ends for one edge
+    @(negedge clk);
+    $display("  reset at cycle %0d with both ends failed", cycle);
+    reset_one_cycle();
+    check_recovery(200);
+
+    // Reset at each edge at which the receiver has failed and the transmitter not yet
+    resets = 0;
+    for (int delay = 0; delay < 4; delay++) begin
+      restart(0, 0);
+      check_delivery = 1'b0;
+      send_rate = 50;
+      to_send = 100000;
+      repeat (100) @(posedge clk);
+
+      // Fail the receiver alone
+      @(negedge clk);
+      rx_fail_in = 1'b1;
+      @(negedge clk);
+      rx_fail_in = 1'b0;
+      repeat (delay) @(negedge clk);
+      if (tx_failed) break;
+      if (!rx_failed) error("receiver did not fail on fail_in");
+      $display("  reset at cycle %0d, receiver failed since cycle %0d", cycle, cycle - delay - 1);
+      reset_one_cycle();
+      check_recovery(200);
+      resets++;
+    end
+    if (resets == 0) error("the transmitter failed before a reset could reach the receiver alone");
+    finish_test("reset_after_fail", start);
+  endtask
+
   initial begin
     string name;
     set_link_cfg(8, 64, 64, 32);
@@ -844,6 +927,7 @@ module tb_link;
     if (name == "all" || name == "back_to_back") test_back_to_back();
     if (name == "all" || name == "reset_mid_traffic") test_reset_mid_traffic();
     if (name == "all" || name == "timeout_symmetry") test_timeout_symmetry();
+    if (name == "all" || name == "reset_after_fail") test_reset_after_fail();
     print_totals();
     $finish;
   end
