@@ -156,7 +156,12 @@ fault injection are also not supported across a block boundary.
 
 Every test runs with assertions on, with the bound checkers of ``dv/bind``
 compiled in, and from a random initial state (``+verilator+rand+reset+2``). A
-test also fails when it runs past its cycle limit (``+max_cycles``).
+test also fails when it runs past its cycle limit (``+max_cycles``). The
+power-up reset holds ``rst_n`` low for several edges, and for exactly one in
+``reset_one_cycle``. A checker property that reads block state
+through ``$past``, ``$rose`` or ``$stable`` also requires that edge to be out
+of reset, because ``disable iff`` covers only the edge being checked. The
+checkers therefore hold after a reset of one cycle.
 
 A test that is known to fail can be listed in ``dv/known_failures.txt`` as
 ``top:`` and its name, followed by a one-line reason. It is then reported as known failing and
@@ -402,6 +407,12 @@ Tests
        ``tile_rst_n`` and ``ctrl_rst_n`` low together, then each alone and
        then ``rst_n``, with accesses waiting as each ends. The harness
        asserts the same in every test.
+     - 2x2, 8x8
+   * - ``reset_one_cycle``
+     - ``rst_n`` of exactly one edge from power-up, with the failed register
+       of the east link receiver of router (0,0) set before that edge. Reads
+       and writes from the four corner tiles and tile 1 to every controller,
+       and messages across that link, must then complete.
      - 2x2, 8x8
    * - ``epoch_short_reset``
      - The reset epoch of one tile (STATUS bits 14:11) is advanced to 1 by

@@ -181,6 +181,9 @@ cycle after it ends.
      - Tests
    * - ``rst_n``
      - top ``reset_top``, configuration ``first_access``
+   * - ``rst_n`` of one cycle
+     - top ``reset_one_cycle`` (from power-up), ``epoch_short_reset``, link
+       ``reset_after_fail``
    * - ``tile_rst_n``
      - top ``reset_tile``, ``reset_tile_held``, ``stale_rsp``,
        ``partial_pkt``, ``partial_pkt_open``, tile NI ``t_tile_reset``,

@@ -19,7 +19,7 @@ tree_repart tree_renumber tree_pairs tree_pairs_path tree_tile_reset uniform uni
 isolation_seed1 isolation_seed2 isolation_seed3
 mixed_load reconf_exclude xni_exclude retry_repartition garbage fuse_one fuse_two fuse_commit lat_corner
 smoke regs bursts errors coherence snoop backpressure device_order two_writers same_line same_line_reset
-quota_two_part reconf_bcast reconf_snoop snoop_fair mem_hot mem_busy grant_late reset_top reset_tile reset_ctrl reset_status reset_last epoch_short_reset event_clear stale_rsp partial_pkt partial_pkt_open reset_tile_held reset_ctrl_rsp lat_hop
+quota_two_part reconf_bcast reconf_snoop snoop_fair mem_hot mem_busy grant_late reset_top reset_tile reset_ctrl reset_status reset_last reset_one_cycle epoch_short_reset event_clear stale_rsp partial_pkt partial_pkt_open reset_tile_held reset_ctrl_rsp lat_hop
 bcast_opposing bcast_cross fault_log grant_reclaim first_access reconf_snoop_cross mem_far mrsp_behind_mreq
 reset_during_repartition snoop_split_fault"
 

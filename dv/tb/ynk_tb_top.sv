@@ -497,6 +497,14 @@ module ynk_tb_top #(
       .irq(irq)
   );
 
+  // Count power-up edges with rst_n low
+  int power_up_edges = 0;
+  bit power_up_done = 1'b0;
+  always @(posedge clk) begin
+    if (ctl.rst_n) power_up_done <= 1'b1;
+    else if (!power_up_done) power_up_edges <= power_up_edges + 1;
+  end
+
   // Run one test picked by plusarg
   initial begin
     string name;
@@ -512,6 +520,14 @@ module ynk_tb_top #(
     void'($value$plusargs("max_cycles=%d", ynk_tb_limit));
     void'($urandom(seed));
     #1;
+
+    // Power up one link receiver failed, which the reset of one edge must clear
+    if (name == "reset_one_cycle") begin
+      dut.g_row[0].g_col[0].u_tile.u_router.g_link[1].u_rx.failed_reg = 1'b1;
+      $display("[0] failed register of the east link receiver of router (0,0) set to %0d",
+               dut.g_row[0].g_col[0].u_tile.u_router.g_link[1].u_rx.failed_reg);
+    end
+
     environment = new(MESH_X, MESH_Y);
     suite = new(environment);
     fork
@@ -525,7 +541,13 @@ module ynk_tb_top #(
       end
     join_none
     $display("[0] test %s on a %0dx%0d mesh, seed %0d", name, MESH_X, MESH_Y, seed);
-    environment.reset_all(name == "reset_last" ? 5 : 10);
+    environment.reset_all(name == "reset_last" ? 5 : name == "reset_one_cycle" ? 0 : 10);
+    if (name == "reset_one_cycle") begin
+      $display("[%0d] power-up rst_n sampled low by %0d %s", ynk_tb_cycle, power_up_edges,
+               power_up_edges == 1 ? string'("edge") : string'("edges"));
+      if (power_up_edges != 1)
+        environment.sb.error($sformatf("power-up rst_n held for %0d edges, not 1", power_up_edges));
+    end
     environment.wait_init();
     suite.run(name);
     if (environment.sb.open_count() != 0) environment.sb.report_open();

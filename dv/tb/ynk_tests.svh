@@ -23,6 +23,7 @@ class tests;
       "reset_ctrl": reset_ctrl();
       "reset_status": reset_status();
       "reset_last": reset_last();
+      "reset_one_cycle": reset_one_cycle();
       "epoch_short_reset": epoch_short_reset();
       "event_clear": event_clear();
       "reset_split": reset_split();

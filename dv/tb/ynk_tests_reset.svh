@@ -323,6 +323,31 @@
     join_none
   endtask
 
+  // Traffic after a power-up rst_n of one edge
+  task reset_one_cycle();
+    int list[$];
+    $display("[%0d] power-up rst_n of one edge, %0d harness assertion failures", ynk_tb_cycle,
+             ynk_tb_port_faults);
+
+    // Write and read a line at every controller
+    pick_tiles(list, 4);
+    if (!(1 inside {list})) list.push_back(1);
+    foreach (list[index]) begin
+      int tile = list[index];
+      for (int ctrl = 0; ctrl < e.ctrls; ctrl++) begin
+        e.submit(e.burst(tile, 1, line_at(tile, ctrl, 90), 1, 5, `YNK_BURST_INCR, ctrl % 4));
+        e.submit(e.burst(tile, 0, line_at(tile, ctrl, 90), 1, 5, `YNK_BURST_INCR, ctrl % 4));
+      end
+    end
+
+    // Send messages, one over the east link of router (0,0)
+    foreach (list[index]) begin
+      e.send(e.message(list[index], `YNK_CLS_C_REQ, (list[index] + 1) % e.tiles, 2));
+    end
+    e.send(e.message(1, `YNK_CLS_C_REQ, 0, 2));
+    e.drain(20000);
+  endtask
+
   // STATUS epoch of every tile against the model
   task check_epochs(string when);
     bit [31:0] status;
