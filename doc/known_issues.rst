@@ -214,6 +214,12 @@ Limits and weaknesses
      - The ``cfg``, ``router``, ``xni``, ``tni`` and ``tni_axi`` mutant rows
        run the suite up to the failing test, because those testbenches
        cannot run one named test.
+   * - Response assertions of the harness in transit-only mode
+     - ``a_b_stable``, ``a_r_stable`` and ``a_msg_stable`` of
+       ``dv/tb/ynk_tb_top.sv`` are not disabled by the NI reset that the
+       transit-only bit applies, so a response stalled as the bit is set
+       would fail them. No test stalls a response then. Found by reasoning,
+       not tested.
    * - Trim flag of a stored snoop head
      - Mutant M97 (a deliberate test bug, row ``pending``) drops the
        failed-link term from that flag and survives, because no test fails a
