@@ -91,7 +91,7 @@ Missed targets
      - Not run on the current RTL, because it reads the router and tile NI
        abstracts, which the two runs above do not produce.
    * - CI within half an hour on two cores
-     - ``.ci/run`` took 2,794 s on two cores (7d3dd87), mostly in the 2x2
+     - ``.ci/run`` took 3,000 s on two cores (75a0639), mostly in the 2x2
        mesh proof, the three 2x2 top-level builds and the mutant copies.
 
 Not yet built
